@@ -1,0 +1,81 @@
+# =============================================================================
+# Makefile : lint, elaboration, tests, mutants and models
+# =============================================================================
+
+PYTHON      ?= python3
+BUILD       ?= $(CURDIR)/build
+TOP         := nfm_top
+RTL_FILES   := $(filter-out rtl/nfm_hash_table.sv,$(wildcard rtl/*.sv rtl/check/*.sv))
+LINT_BUILDS := $(basename $(notdir $(wildcard rtl/*.f)))
+
+VERIBLE_FLAGS := \
+  --assignment_statement_alignment=align \
+  --module_net_variable_alignment=align \
+  --port_declarations_alignment=align \
+  --struct_union_members_alignment=align \
+  --enum_assignment_statement_alignment=align \
+  --named_port_alignment=align \
+  --formal_parameters_alignment=align \
+  --named_parameter_alignment=align \
+  --case_items_alignment=align
+
+export NFM_BUILD_DIR := $(BUILD)
+
+.PHONY: all ci lint format format-fix elab test mutants model clean
+
+all: ci
+
+ci: format lint elab test mutants
+
+# -----------------------------------------------------------------------------
+# Lint: Verilator -Wall and slang on every shipped build
+# -----------------------------------------------------------------------------
+
+lint:
+	@set -e; for build in $(LINT_BUILDS); do \
+	  echo "lint $$build"; \
+	  verilator --lint-only -Wall lint/waivers.vlt -f rtl/$$build.f --top-module $$build; \
+	  slang --quiet -f rtl/$$build.f --top $$build; \
+	done
+
+# -----------------------------------------------------------------------------
+# Format: Verible, with the project's alignment settings
+# -----------------------------------------------------------------------------
+
+format:
+	verible-verilog-format $(VERIBLE_FLAGS) --verify $(RTL_FILES)
+
+format-fix:
+	verible-verilog-format $(VERIBLE_FLAGS) --inplace $(RTL_FILES)
+
+# -----------------------------------------------------------------------------
+# Elaboration: Yosys reads the whole design and checks its netlist
+# -----------------------------------------------------------------------------
+
+elab:
+	mkdir -p $(BUILD)/elab
+	yosys -q -l $(BUILD)/elab/yosys.log -p "read_slang -f rtl/$(TOP).f --top $(TOP)" -s syn/elab.ys
+
+# -----------------------------------------------------------------------------
+# Tests: cocotb on Verilator, every unit and the top level
+# -----------------------------------------------------------------------------
+
+test:
+	$(PYTHON) -m pytest -q -p no:cacheprovider dv
+
+# -----------------------------------------------------------------------------
+# Mutants: deliberate test bugs applied to copies of rtl/
+# -----------------------------------------------------------------------------
+
+mutants:
+	$(PYTHON) tools/mutants.py run
+
+# -----------------------------------------------------------------------------
+# Record path protocol models (outside CI)
+# -----------------------------------------------------------------------------
+
+model:
+	bash model/run.sh $(BUILD)/model
+
+clean:
+	rm -rf $(BUILD)

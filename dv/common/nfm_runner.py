@@ -1,0 +1,94 @@
+# =============================================================================
+# nfm_runner.py : build and run one cocotb test module on Verilator
+# =============================================================================
+
+import os
+from pathlib import Path
+
+from cocotb_tools.runner import get_results, get_runner
+
+REPO = Path(__file__).resolve().parents[2]
+
+# A mutant run points this at a patched copy of rtl/
+RTL = Path(os.environ.get("NFM_RTL_DIR", REPO / "rtl"))
+KNOWN_FAILURES = REPO / "dv" / "known_failures.txt"
+
+# Fixed seed so that every run of CI sees the same stimulus and initial state
+DEFAULT_SEED = 20261220
+
+BUILD_ARGS = [
+    "--assert",
+    "--x-assign", "unique",
+    "--x-initial", "unique",
+    "-Wno-fatal",
+    "-Wno-lint",
+    "-Wno-style",
+    "-O2",
+]
+
+
+def read_file_list(name):
+    """Sources of one shipped or test build, from rtl/<name>.f."""
+    sources = []
+    for line in (RTL / f"{name}.f").read_text().splitlines():
+        line = line.split("//")[0].strip()
+        if line:
+            sources.append(str((RTL / line).resolve()))
+    return sources
+
+
+def known_failures():
+    names = {}
+    if KNOWN_FAILURES.exists():
+        for line in KNOWN_FAILURES.read_text().splitlines():
+            line = line.strip()
+            if line and not line.startswith("#"):
+                name, _, reason = line.partition(" ")
+                names[name] = reason.strip()
+    return names
+
+
+def failed_tests(results_xml):
+    import xml.etree.ElementTree as ElementTree
+
+    failed = []
+    for case in ElementTree.parse(results_xml).getroot().iter("testcase"):
+        if case.find("failure") is not None or case.find("error") is not None:
+            failed.append(case.get("name"))
+    return failed
+
+
+def run(toplevel, test_module, sources, test_dir, parameters=None, seed=DEFAULT_SEED,
+        testcase=None, extra_env=None, build_name=None):
+    """Build the model once per build name and run every test of the module."""
+    build_root = Path(os.environ.get("NFM_BUILD_DIR", REPO / "build"))
+    build_dir = build_root / "sim" / (build_name or toplevel)
+    runner = get_runner("verilator")
+    testcase = testcase or os.environ.get("NFM_TESTCASE") or None
+    try:
+        runner.build(
+            sources=sources,
+            hdl_toplevel=toplevel,
+            build_dir=build_dir,
+            build_args=BUILD_ARGS + ["-j", os.environ.get("NFM_JOBS", "2")],
+            parameters=parameters or {},
+            always=False,
+        )
+    except Exception as error:
+        # The mutant flow tells a build error from a kill by this line
+        raise AssertionError(f"NFM BUILD FAILED: {toplevel}") from error
+    results_xml = runner.test(
+        hdl_toplevel=toplevel,
+        test_module=test_module,
+        test_dir=str(test_dir),
+        build_dir=build_dir,
+        seed=seed,
+        testcase=testcase,
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed % 65536 + 1}"],
+        extra_env=extra_env or {},
+    )
+    total, _ = get_results(results_xml)
+    assert total > 0, f"{test_module}: no test ran"
+    known = known_failures()
+    unexpected = [name for name in failed_tests(results_xml) if name not in known]
+    assert not unexpected, f"{test_module}: failing tests {unexpected}"

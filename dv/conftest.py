@@ -1,0 +1,8 @@
+# =============================================================================
+# conftest.py : keep cocotb test modules out of pytest collection
+# =============================================================================
+
+import sys
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parent / "common"))
