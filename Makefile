@@ -34,8 +34,8 @@ ci: format lint elab test mutants
 lint:
 	@set -e; for build in $(LINT_BUILDS); do \
 	  echo "lint $$build"; \
-	  verilator --lint-only -Wall lint/waivers.vlt -f rtl/$$build.f --top-module $$build; \
-	  slang --quiet -f rtl/$$build.f --top $$build; \
+	  verilator --lint-only -Wall lint/waivers.vlt -F rtl/$$build.f --top-module $$build; \
+	  slang --quiet -F rtl/$$build.f --top $$build; \
 	done
 
 # -----------------------------------------------------------------------------
@@ -54,7 +54,7 @@ format-fix:
 
 elab:
 	mkdir -p $(BUILD)/elab
-	yosys -q -l $(BUILD)/elab/yosys.log -p "read_slang -f rtl/$(TOP).f --top $(TOP)" -s syn/elab.ys
+	yosys -q -l $(BUILD)/elab/yosys.log -p "read_slang -F rtl/$(TOP).f --top $(TOP)" -s syn/elab.ys
 
 # -----------------------------------------------------------------------------
 # Tests: cocotb on Verilator, every unit and the top level

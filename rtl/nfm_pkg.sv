@@ -392,7 +392,6 @@ package nfm_pkg;
 
   // Flow key as 40 bytes in a command
   typedef struct packed {
-    logic [7:0]       reserved;
     logic [2:0]       reserved_bits;
     logic             rx_port;
     logic [11:0]      vlan_id;
@@ -405,12 +404,11 @@ package nfm_pkg;
   } cmd_key_t;
 
   typedef struct packed {
-    logic [7:0]  reserved_hi;
+    logic [31:0] reserved_hi;
     logic [7:0]  wild_index;
     logic [7:0]  field_enable;
     logic [7:0]  dst_prefix;
     logic [7:0]  src_prefix;
-    logic [23:0] reserved_lo;
     cmd_key_t    key;
     logic [63:0] action;
     logic [31:0] tag;
@@ -420,7 +418,7 @@ package nfm_pkg;
   } cmd_rule_t;
 
   typedef struct packed {
-    logic [351:0] reserved;
+    logic [383:0] reserved;
     logic [31:0]  count;
     logic [31:0]  first_index;
     logic [31:0]  tag;
