@@ -1,0 +1,2 @@
+nfm_pkg.sv
+nfm_export.sv
