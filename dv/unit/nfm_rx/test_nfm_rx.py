@@ -1,0 +1,717 @@
+# =============================================================================
+# test_nfm_rx.py : ingress tests with the packet buffer
+# =============================================================================
+
+import os
+import random
+import sys
+from collections import deque
+from pathlib import Path
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly
+
+BEAT_BYTES = 64
+WINDOW_BYTES = 256
+MIN_FRAME = 60
+MAX_FRAME_RESET = 1518
+CELLS = 2048
+CELL_BYTES = 256
+PORTS = 2
+FIFO_FRAMES = 32
+INIT_BOUND = 300
+
+# Counter indices of the package
+CNT = {
+    "rx_frames": 0,
+    "err_mac": 2,
+    "err_runt": 4,
+    "err_oversize": 6,
+    "err_keep": 8,
+    "err_reset_cut": 10,
+    "overload_no_cell": 12,
+    "overload_fifo": 14,
+}
+
+# desc_t, least significant field first
+WINDOW_W = WINDOW_BYTES * 8
+HANDLE_LSB = WINDOW_W
+LEN_LSB = HANDLE_LSB + 11
+TIME_LSB = LEN_LSB + 14
+PORT_LSB = TIME_LSB + 64
+MARKER_LSB = PORT_LSB + 1
+
+LINE_BYTES_PER_CYCLE = 100e9 / 8 / 575e6
+
+
+def ptp_at(cycle):
+    """Time driven on ptp_time in a cycle: nanoseconds of a 575 MHz clock."""
+    return 1_000_000 + (cycle * 1739) // 1000
+
+
+def full_keep(count):
+    return (1 << count) - 1
+
+
+class Frame:
+    def __init__(self, data, start=0, user=0, keeps=None, gap=0):
+        self.data = data
+        self.start = start
+        self.user = user
+        self.keeps = keeps or {}  # beat index -> tkeep override
+        self.gap = gap
+        self.first_cycle = None
+        self.max_frame = None
+        self.cut = False
+        self.fate = None
+        self.expect = None
+
+    def beats(self):
+        count = max(1, (len(self.data) + BEAT_BYTES - 1) // BEAT_BYTES)
+        result = []
+        for index in range(count):
+            chunk = self.data[index * BEAT_BYTES:(index + 1) * BEAT_BYTES]
+            keep = self.keeps.get(index, full_keep(len(chunk)))
+            result.append((int.from_bytes(chunk, "little"), keep, index == count - 1))
+        return result
+
+
+def model_fate(frame):
+    """Fate of a frame from the checks in their documented order."""
+    beats = frame.beats()
+    if frame.cut:
+        return "err_reset_cut"
+    if frame.user:
+        return "err_mac"
+    for index, (_, keep, last) in enumerate(beats):
+        if not last and keep != full_keep(64):
+            return "err_keep"
+        if last and (keep == 0 or keep & (keep + 1)):
+            return "err_keep"
+    length = sum(bin(keep).count("1") for _, keep, _ in beats)
+    if length < MIN_FRAME:
+        return "err_runt"
+    if length > frame.max_frame:
+        return "err_oversize"
+    return frame.expect or "accept"
+
+
+class MacPort:
+    def __init__(self, bench, port):
+        self.bench = bench
+        self.port = port
+        self.frames = deque()
+        self.frame = None
+        self.beats = None
+        self.beat = 0
+        self.idle_until = 0
+        self.hold_share = 0.0
+
+    def busy(self):
+        return self.frame is not None or bool(self.frames)
+
+    def drive(self, cycle):
+        """Present the beat of this cycle; returns (data, keep, last, user, valid)."""
+        if self.frame is None and self.frames and self.frames[0].start <= cycle \
+                and cycle >= self.idle_until:
+            self.frame = self.frames.popleft()
+            self.beats = self.frame.beats()
+            self.beat = 0
+        if self.frame is None:
+            return 0, 0, 0, 0, 0
+        # The MAC FIFO may run dry inside a frame.
+        if self.beat and self.bench.random.random() < self.hold_share:
+            return 0, 0, 0, 0, 0
+        data, keep, last = self.beats[self.beat]
+        return data, keep, int(last), self.frame.user if last else 0, 1
+
+    def accepted(self, cycle):
+        frame = self.frame
+        if self.beat == 0:
+            frame.first_cycle = cycle
+            if not frame.cut:
+                frame.max_frame = self.bench.max_frame
+        self.beat += 1
+        if self.beat == len(self.beats):
+            self.frame = None
+            self.idle_until = cycle + 1 + frame.gap
+            self.bench.frame_done(self.port, frame)
+
+
+class Bench:
+    def __init__(self, dut, seed, parse_ready_share=1.0, data_ready_share=1.0):
+        self.dut = dut
+        self.random = random.Random(seed)
+        self.cycle = 0
+        self.macs = [MacPort(self, port) for port in range(PORTS)]
+        self.max_frame = MAX_FRAME_RESET
+        self.expected_desc = [deque(), deque()]
+        self.expected_markers = 0
+        self.markers_seen = 0
+        self.inserted_pulses = 0
+        self.counts = [0] * 64
+        self.expected_counts = [0] * 64
+        self.reads = deque()
+        self.read_valid = False
+        self.expected_beats = deque()
+        self.parse_ready_share = parse_ready_share
+        self.data_ready_share = data_ready_share
+        self.read_enable = True
+        self.hold_frees = []
+        self.descs_out = 0
+        self.commit_request = False
+        self.pending_max = None
+        self.csr_max_frame = MAX_FRAME_RESET
+        self.sequence = []
+
+    async def start(self):
+        dut = self.dut
+        Clock(dut.clk, 2, unit="ns").start()
+        self.idle_inputs()
+        dut.por_n.value = 0
+        dut.rst_n.value = 0
+        for _ in range(4):
+            await FallingEdge(dut.clk)
+        dut.por_n.value = 1
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+        await self.wait_ready()
+
+    async def wait_ready(self):
+        for _ in range(INIT_BOUND):
+            await FallingEdge(self.dut.clk)
+            self.cycle += 1
+            self.collect_counts()
+            if int(self.dut.rx_mac0_tready.value) and int(self.dut.rx_mac1_tready.value):
+                assert int(self.dut.rx_csr_ready.value) == 1
+                return
+        raise AssertionError("tready not raised within the initialization bound")
+
+    def idle_inputs(self):
+        dut = self.dut
+        for port in range(PORTS):
+            getattr(dut, f"mac{port}_rx_tvalid").value = 0
+            getattr(dut, f"mac{port}_rx_tdata").value = 0
+            getattr(dut, f"mac{port}_rx_tkeep").value = 0
+            getattr(dut, f"mac{port}_rx_tlast").value = 0
+            getattr(dut, f"mac{port}_rx_tuser").value = 0
+        dut.ptp_time.value = 0
+        dut.csr_rx_max_frame.value = MAX_FRAME_RESET
+        dut.csr_rx_commit_request.value = 0
+        dut.rx_parse_ready.value = 0
+        dut.exact_pbuf_free_valid.value = 0
+        dut.exact_pbuf_free_handle.value = 0
+        dut.out_pbuf_read_valid.value = 0
+        dut.out_pbuf_read_handle.value = 0
+        dut.out_pbuf_read_byte_count.value = 0
+        dut.pbuf_out_data_ready.value = 0
+
+    def frame_done(self, port, frame):
+        frame.fate = model_fate(frame)
+        self.expected_counts[CNT["rx_frames"] + port] += 1
+        if frame.fate == "accept":
+            self.expected_desc[port].append(frame)
+        else:
+            self.expected_counts[CNT[frame.fate] + port] += 1
+
+    def collect_counts(self):
+        value = int(self.dut.rx_csr_counter_inc.value)
+        index = 0
+        while value:
+            if value & 1:
+                self.counts[index] += 1
+            value >>= 1
+            index += 1
+
+    def busy(self):
+        return (any(mac.busy() for mac in self.macs) or any(self.expected_desc)
+                or self.reads or self.expected_beats or self.read_valid
+                or self.markers_seen < self.expected_markers)
+
+    def check_desc(self, value):
+        marker = (value >> MARKER_LSB) & 1
+        if marker:
+            assert value == 1 << MARKER_LSB, "marker carries fields"
+            self.sequence.append("marker")
+            self.markers_seen += 1
+            assert self.markers_seen <= self.expected_markers, "marker not asked for"
+            return
+        port = (value >> PORT_LSB) & 1
+        self.sequence.append(port)
+        assert self.expected_desc[port], f"cycle {self.cycle}: descriptor from port {port} not expected"
+        frame = self.expected_desc[port].popleft()
+        length = (value >> LEN_LSB) & 0x3FFF
+        stamp = (value >> TIME_LSB) & ((1 << 64) - 1)
+        handle = (value >> HANDLE_LSB) & 0x7FF
+        window = value & ((1 << WINDOW_W) - 1)
+        assert length == len(frame.data), f"length {length} expected {len(frame.data)}"
+        assert stamp == ptp_at(frame.first_cycle), "time stamp not from the first beat"
+        expected_window = int.from_bytes(frame.data[:WINDOW_BYTES], "little")
+        assert window == expected_window, f"cycle {self.cycle}: window mismatch"
+        self.descs_out += 1
+        if self.read_enable:
+            self.reads.append((handle, len(frame.data), frame.data))
+        else:
+            self.hold_frees.append((handle, frame))
+
+    async def step(self):
+        dut = self.dut
+        await FallingEdge(dut.clk)
+        self.cycle += 1
+        self.collect_counts()
+        if int(dut.rx_csr_commit_inserted.value):
+            self.inserted_pulses += 1
+            if self.pending_max is not None:
+                self.max_frame = self.pending_max
+                self.pending_max = None
+
+        dut.ptp_time.value = ptp_at(self.cycle)
+        ready = int(dut.rx_mac0_tready.value), int(dut.rx_mac1_tready.value)
+        valids = []
+        for port, mac in enumerate(self.macs):
+            data, keep, last, user, valid = mac.drive(self.cycle)
+            getattr(dut, f"mac{port}_rx_tdata").value = data
+            getattr(dut, f"mac{port}_rx_tkeep").value = keep
+            getattr(dut, f"mac{port}_rx_tlast").value = last
+            getattr(dut, f"mac{port}_rx_tuser").value = user
+            getattr(dut, f"mac{port}_rx_tvalid").value = valid
+            valids.append(valid)
+
+        dut.csr_rx_max_frame.value = self.csr_max_frame
+        dut.csr_rx_commit_request.value = int(self.commit_request)
+        self.commit_request = False
+
+        parse_ready = self.random.random() < self.parse_ready_share
+        dut.rx_parse_ready.value = int(parse_ready)
+
+        if not self.read_valid and self.reads:
+            self.read_valid = True
+        if self.read_valid:
+            handle, count, _ = self.reads[0]
+            dut.out_pbuf_read_valid.value = 1
+            dut.out_pbuf_read_handle.value = handle
+            dut.out_pbuf_read_byte_count.value = count
+        else:
+            dut.out_pbuf_read_valid.value = 0
+        data_ready = self.random.random() < self.data_ready_share
+        dut.pbuf_out_data_ready.value = int(data_ready)
+
+        await ReadOnly()
+
+        for port, mac in enumerate(self.macs):
+            if valids[port] and ready[port]:
+                mac.accepted(self.cycle)
+        if parse_ready and int(dut.rx_parse_valid.value):
+            self.check_desc(int(dut.rx_parse_desc.value))
+        if self.read_valid and int(dut.out_pbuf_read_ready.value):
+            _, count, data = self.reads.popleft()
+            chunks = (count + BEAT_BYTES - 1) // BEAT_BYTES
+            for index in range(chunks):
+                chunk = data[index * BEAT_BYTES:(index + 1) * BEAT_BYTES]
+                self.expected_beats.append((int.from_bytes(chunk, "little"), full_keep(len(chunk)),
+                                            index == chunks - 1))
+            self.read_valid = False
+        if data_ready and int(dut.pbuf_out_data_valid.value):
+            assert self.expected_beats, "unexpected buffer beat"
+            data, keep, last = self.expected_beats.popleft()
+            assert int(dut.pbuf_out_data_keep.value) == keep
+            assert int(dut.pbuf_out_data_last.value) == int(last)
+            assert int(dut.pbuf_out_data_data.value) == data, f"cycle {self.cycle}: frame data"
+
+    async def run(self, limit):
+        start = self.cycle
+        while self.busy():
+            await self.step()
+            assert self.cycle - start < limit, f"watchdog: busy after {limit} cycles"
+        for _ in range(8):
+            await self.step()
+
+    def free_cells(self):
+        """Cells in the bank free lists, from their counters."""
+        alloc = self.dut.u_pbuf.u_alloc
+        free = 0
+        for bank in range(8):
+            lists = alloc.g_bank[bank].u_freelist
+            free += int(lists.stored_count_q.value) + 256 - int(lists.fresh_next_q.value)
+            free += int(lists.head_valid_q.value)
+        return free
+
+    async def check_buffer_empty(self):
+        """Once traffic is over every one of the 2,048 cells is free again."""
+        for _ in range(300):
+            if self.free_cells() == CELLS:
+                return
+            await self.step()
+        raise AssertionError(f"{CELLS - self.free_cells()} cells still held after traffic")
+
+    def check_counts(self):
+        for name, base in CNT.items():
+            for port in range(PORTS):
+                got = self.counts[base + port]
+                want = self.expected_counts[base + port]
+                assert got == want, f"counter {name}[{port}] is {got}, expected {want}"
+        assert self.inserted_pulses == self.expected_markers
+        assert self.markers_seen == self.expected_markers
+
+
+def payload(rng, length):
+    return bytes(rng.getrandbits(8) for _ in range(length))
+
+
+def schedule(frames, start, rng=None, line_rate=True):
+    """Start cycles at line rate (wire overhead of 24 bytes per frame)."""
+    clock = float(start)
+    for frame in frames:
+        frame.start = int(clock)
+        wire = max(len(frame.data), 60) + 24
+        clock += wire / LINE_BYTES_PER_CYCLE if line_rate else 0
+    return frames
+
+
+# =============================================================================
+# Tests
+# =============================================================================
+
+@cocotb.test()
+async def test_frame_checks(dut):
+    """Every frame check with its counter, good frames read back from the buffer."""
+    bench = Bench(dut, seed=1, parse_ready_share=0.7, data_ready_share=0.8)
+    await bench.start()
+    rng = random.Random(101)
+    for port, mac in enumerate(bench.macs):
+        frames = []
+        for length in [60, 61, 63, 64, 65, 127, 128, 129, 255, 256, 257, 1000, 1518]:
+            frames.append(Frame(payload(rng, length)))
+        for length in [1, 30, 59]:
+            frames.append(Frame(payload(rng, length)))
+        for length in [1519, 2000, 9000]:
+            frames.append(Frame(payload(rng, length)))
+        for length in [60, 300, 1518]:
+            frames.append(Frame(payload(rng, length), user=1))
+        frames.append(Frame(payload(rng, 200), keeps={1: full_keep(63)}))
+        frames.append(Frame(payload(rng, 100), keeps={1: 0b1011}))
+        frames.append(Frame(payload(rng, 128), keeps={1: 0}))
+        frames.append(Frame(payload(rng, 70), keeps={1: 0x3F0}))
+        frames.append(Frame(payload(rng, 64), keeps={0: full_keep(64) ^ 1}))
+        frames.append(Frame(payload(rng, 40), user=1, keeps={0: 0x5}))
+        rng.shuffle(frames)
+        for frame in frames:
+            frame.gap = rng.choice([0, 0, 1, 3])
+        schedule(frames, bench.cycle + 2 + port, line_rate=False)
+        mac.frames.extend(frames)
+        mac.hold_share = 0.1
+    await bench.run(limit=20000)
+    bench.check_counts()
+    await bench.check_buffer_empty()
+    for port in range(PORTS):
+        assert bench.expected_counts[CNT["err_keep"] + port] == 5
+        assert bench.expected_counts[CNT["err_mac"] + port] == 4
+
+
+@cocotb.test()
+async def test_random_traffic(dut):
+    """Random sizes and errors at line rate on both ports, with backpressure."""
+    bench = Bench(dut, seed=7, parse_ready_share=0.75, data_ready_share=0.85)
+    await bench.start()
+    rng = random.Random(707)
+    count = 1500 if os.environ.get("NFM_LONG") else 150
+    for port, mac in enumerate(bench.macs):
+        frames = []
+        for _ in range(count):
+            roll = rng.random()
+            if roll < 0.3:
+                length = rng.randint(60, 128)
+            elif roll < 0.93:
+                length = rng.randint(60, 1518)
+            elif roll < 0.96:
+                length = rng.randint(1, 59)
+            else:
+                length = rng.randint(1519, 4000)
+            frame = Frame(payload(rng, length), user=int(rng.random() < 0.04))
+            if rng.random() < 0.04 and length > 64:
+                frame.keeps = {rng.randrange((length + 63) // 64): rng.getrandbits(64)}
+            frames.append(frame)
+        schedule(frames, bench.cycle + 2 + port)
+        mac.frames.extend(frames)
+        mac.hold_share = 0.05
+    await bench.run(limit=count * 200)
+    bench.check_counts()
+    await bench.check_buffer_empty()
+
+
+@cocotb.test()
+async def test_latency(dut):
+    """An idle port: descriptor five cycles and counter pulse three cycles after tlast."""
+    bench = Bench(dut, seed=8)
+    await bench.start()
+    rng = random.Random(808)
+    for port in range(PORTS):
+        frame = Frame(payload(rng, 130))
+        frame.start = bench.cycle + 1
+        bench.macs[port].frames.append(frame)
+        last_cycle = None
+        desc_cycle = None
+        count_cycle = None
+        for _ in range(40):
+            await bench.step()
+            if bench.macs[port].frame is None and last_cycle is None and frame.fate:
+                last_cycle = bench.cycle
+            if desc_cycle is None and int(dut.rx_parse_valid.value):
+                desc_cycle = bench.cycle
+            if count_cycle is None and (int(dut.rx_csr_counter_inc.value) >> port) & 1:
+                count_cycle = bench.cycle
+        assert desc_cycle - last_cycle == 5, f"tlast {last_cycle}, descriptor {desc_cycle}"
+        assert count_cycle - last_cycle == 3, f"tlast {last_cycle}, counter {count_cycle}"
+    await bench.run(limit=500)
+    bench.check_counts()
+
+
+@cocotb.test()
+async def test_back_to_back_bursts(dut):
+    """Bursts of 64-byte wire frames back to back on both ports, no overload."""
+    bench = Bench(dut, seed=2)
+    await bench.start()
+    rng = random.Random(202)
+    bursts = 8 if os.environ.get("NFM_LONG") else 4
+    burst = 56
+    start = bench.cycle + 2
+    for _ in range(bursts):
+        for mac in bench.macs:
+            for index in range(burst):
+                mac.frames.append(Frame(payload(rng, 60), start=start + index))
+        # The next burst starts when the average is back at line rate.
+        start += int(burst * 84 / LINE_BYTES_PER_CYCLE) + 1
+    first = bench.cycle
+    await bench.run(limit=bursts * 400 + 2000)
+    bench.check_counts()
+    assert bench.descs_out == bursts * burst * PORTS
+    await bench.check_buffer_empty()
+    for port in range(PORTS):
+        assert bench.counts[CNT["overload_fifo"] + port] == 0
+        assert bench.counts[CNT["overload_no_cell"] + port] == 0
+    dut._log.info("%d descriptors in %d cycles", bench.descs_out, bench.cycle - first)
+
+
+@cocotb.test()
+async def test_overload_fifo(dut):
+    """A stalled merge: a port holds 32 descriptors plus the one in the merge register."""
+    bench = Bench(dut, seed=3, parse_ready_share=0.0)
+    await bench.start()
+    rng = random.Random(303)
+    for port in range(PORTS):
+        mac = bench.macs[port]
+        frames = [Frame(payload(rng, rng.randint(60, 200))) for _ in range(FIFO_FRAMES + 9)]
+        for index, frame in enumerate(frames):
+            frame.start = bench.cycle + 2 + 3 * index
+            if index >= FIFO_FRAMES + 1:
+                frame.expect = "overload_fifo"
+        mac.frames.extend(frames)
+        while mac.busy():
+            await bench.step()
+            assert bench.cycle < 10000, "watchdog: fill"
+        for _ in range(10):
+            await bench.step()
+        bench.parse_ready_share = 1.0
+        await bench.run(limit=4000)
+        bench.check_counts()
+        bench.parse_ready_share = 0.0
+    assert bench.descs_out == 2 * (FIFO_FRAMES + 1)
+    await bench.check_buffer_empty()
+
+
+@cocotb.test()
+async def test_overload_no_cell(dut):
+    """The buffer runs out of cells, in the first beat and in mid-frame."""
+    bench = Bench(dut, seed=4)
+    await bench.start()
+    bench.read_enable = False
+    rng = random.Random(404)
+    mac = bench.macs[0]
+    frames = [Frame(payload(rng, CELL_BYTES)) for _ in range(CELLS - 1)]
+    # One cell left: a three-cell frame takes it and misses the next one, and
+    # its cell comes back for the frame after it.
+    frames.append(Frame(payload(rng, 600)))
+    frames[-1].expect = "overload_no_cell"
+    frames.append(Frame(payload(rng, CELL_BYTES)))
+    frames[-2].gap = 20
+    for _ in range(3):
+        frames.append(Frame(payload(rng, 100)))
+        frames[-1].expect = "overload_no_cell"
+    for frame in frames:
+        frame.gap = frame.gap or 4
+    schedule(frames, bench.cycle + 2, line_rate=False)
+    mac.frames.extend(frames)
+    await bench.run(limit=CELLS * 12)
+    bench.check_counts()
+    assert len(bench.hold_frees) == CELLS
+    assert bench.free_cells() == 0
+    # Read every frame back, which frees the buffer, then traffic flows again.
+    for handle, frame in bench.hold_frees:
+        bench.reads.append((handle, len(frame.data), frame.data))
+    bench.read_enable = True
+    await bench.run(limit=CELLS * 8)
+    more = [Frame(payload(rng, rng.randint(60, 1500))) for _ in range(20)]
+    schedule(more, bench.cycle + 2)
+    mac.frames.extend(more)
+    await bench.run(limit=4000)
+    bench.check_counts()
+    await bench.check_buffer_empty()
+
+
+async def reset_cut(bench, cut_port, length=1000, cut_after=5):
+    """Reset while cut_port is inside a frame; the other port starts a frame at once."""
+    dut = bench.dut
+    rng = random.Random(500 + cut_port)
+    other = 1 - cut_port
+    frame = Frame(payload(rng, length))
+    frame.start = bench.cycle + 1
+    bench.macs[cut_port].frames.append(frame)
+    for _ in range(cut_after):
+        await bench.step()
+    assert bench.macs[cut_port].frame is frame and bench.macs[cut_port].beat == cut_after
+    # The part of the frame after the cut reaches nfm_rx as a frame of its own.
+    rest = Frame(frame.data[cut_after * BEAT_BYTES:])
+    rest.cut = True
+    bench.macs[cut_port].frame = None
+    bench.macs[cut_port].frames.appendleft(rest)
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    bench.idle_inputs()
+    for _ in range(4):
+        await FallingEdge(dut.clk)
+        assert int(dut.rx_mac0_tready.value) == 0 and int(dut.rx_mac1_tready.value) == 0
+        assert int(dut.rx_parse_valid.value) == 0
+    # Frames still in flight are lost with the reset.
+    bench.expected_desc = [deque(), deque()]
+    bench.reads.clear()
+    bench.expected_beats.clear()
+    bench.read_valid = False
+    bench.max_frame = MAX_FRAME_RESET
+    bench.csr_max_frame = MAX_FRAME_RESET
+    # Both ports present a beat from the first cycle after reset on: the rest of
+    # the cut frame and a new frame.
+    fresh = Frame(payload(rng, 300))
+    fresh.start = 0
+    bench.macs[other].frames.appendleft(fresh)
+    tail = [Frame(payload(rng, rng.randint(60, 400))) for _ in range(6)]
+    bench.macs[cut_port].frames.extend(tail)
+    dut.rst_n.value = 1
+    ready_cycle = None
+    for _ in range(INIT_BOUND + 1):
+        await bench.step()
+        if int(dut.rx_mac0_tready.value):
+            ready_cycle = bench.cycle
+            break
+    assert ready_cycle is not None, "tready not raised within the initialization bound"
+    assert fresh.first_cycle == ready_cycle, "new frame not taken in the first ready cycle"
+    assert rest.first_cycle == ready_cycle, "cut frame not taken in the first ready cycle"
+    await bench.run(limit=3000)
+    assert fresh.fate == "accept" and rest.fate == "err_reset_cut"
+    assert all(frame.fate == "accept" for frame in tail)
+
+
+@cocotb.test()
+async def test_reset_mid_frame(dut):
+    """Reset in mid-frame on each port, a new frame on the first cycle after reset."""
+    bench = Bench(dut, seed=5, parse_ready_share=0.9)
+    await bench.start()
+    rng = random.Random(505)
+    warm = [Frame(payload(rng, rng.randint(60, 500))) for _ in range(10)]
+    schedule(warm, bench.cycle + 2)
+    bench.macs[0].frames.extend(warm)
+    await bench.run(limit=3000)
+    for port in range(PORTS):
+        before = bench.counts[CNT["err_reset_cut"] + port]
+        await reset_cut(bench, port)
+        assert bench.counts[CNT["err_reset_cut"] + port] == before + 1
+    bench.check_counts()
+    await bench.check_buffer_empty()
+
+
+@cocotb.test()
+async def test_commit_marker(dut):
+    """Commit markers: one per request, and the new maximum for later frames."""
+    bench = Bench(dut, seed=6, parse_ready_share=0.6)
+    await bench.start()
+    rng = random.Random(606)
+    for new_max, lengths in [(100, [60, 100, 101, 128, 1518]), (1518, [100, 128, 1518, 1519]),
+                             (16383, [1519, 9000, 9600])]:
+        bench.csr_max_frame = new_max
+        bench.commit_request = True
+        bench.pending_max = new_max
+        bench.expected_markers += 1
+        while bench.pending_max is not None:
+            await bench.step()
+            assert bench.cycle < 100000, "watchdog: marker"
+        for port, mac in enumerate(bench.macs):
+            frames = [Frame(payload(rng, length)) for length in lengths]
+            schedule(frames, bench.cycle + 2)
+            mac.frames.extend(frames)
+        await bench.run(limit=10000)
+        bench.check_counts()
+    # A marker asked for while the merge is stalled goes out right behind the
+    # descriptor already in the merge register, and the ports then alternate.
+    bench.parse_ready_share = 0.0
+    for port, mac in enumerate(bench.macs):
+        frames = [Frame(payload(rng, rng.randint(60, 200))) for _ in range(6)]
+        schedule(frames, bench.cycle + 2 + port)
+        mac.frames.extend(frames)
+    while any(mac.busy() for mac in bench.macs):
+        await bench.step()
+        assert bench.cycle < 200000, "watchdog: stalled fill"
+    for _ in range(6):
+        await bench.step()
+    bench.csr_max_frame = 16383
+    bench.commit_request = True
+    bench.expected_markers += 1
+    for _ in range(4):
+        await bench.step()
+    bench.sequence = []
+    bench.parse_ready_share = 1.0
+    await bench.run(limit=2000)
+    assert bench.sequence[1] == "marker", f"order {bench.sequence[:4]}"
+    after = bench.sequence[2:12]
+    assert all(after[index] != after[index + 1] for index in range(len(after) - 1)), \
+        f"ports did not alternate: {after}"
+    bench.check_counts()
+    bench.parse_ready_share = 0.6
+    # Markers under traffic keep per-port order and come one per request.
+    frames = [Frame(payload(rng, rng.randint(60, 400))) for _ in range(40)]
+    schedule(frames, bench.cycle + 2)
+    bench.macs[1].frames.extend(frames)
+    for _ in range(5):
+        for _ in range(rng.randint(5, 40)):
+            await bench.step()
+        bench.csr_max_frame = 16383
+        bench.commit_request = True
+        bench.expected_markers += 1
+    await bench.run(limit=10000)
+    bench.check_counts()
+    await bench.check_buffer_empty()
+
+
+# =============================================================================
+# Runner
+# =============================================================================
+
+def test_nfm_rx():
+    sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "common"))
+    import nfm_runner
+
+    here = Path(__file__).resolve().parent
+    sources = nfm_runner.read_file_list("nfm_rx")
+    for source in nfm_runner.read_file_list("nfm_pbuf"):
+        if source not in sources:
+            sources.append(source)
+    sources += [
+        str(nfm_runner.RTL / "check" / "nfm_rx_checker.sv"),
+        str(nfm_runner.RTL / "check" / "nfm_pbuf_checker.sv"),
+        str(here / "nfm_rx_tb.sv"),
+    ]
+    nfm_runner.run(
+        toplevel="nfm_rx_tb",
+        test_module="test_nfm_rx",
+        sources=sources,
+        test_dir=here,
+    )

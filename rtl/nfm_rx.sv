@@ -1,0 +1,247 @@
+// =============================================================================
+// nfm_rx.sv : two-port ingress and descriptor merge
+// =============================================================================
+
+module nfm_rx
+  import nfm_pkg::*;
+  import nfm_pbuf_pkg::*;
+  import nfm_rx_pkg::*;
+(
+    input  logic                                      clk,
+    input  logic                                      rst_n,
+    input  logic                                      por_n,
+    input  logic        [     DATA_W-1:0]             mac0_rx_tdata,
+    input  logic        [     KEEP_W-1:0]             mac0_rx_tkeep,
+    input  logic                                      mac0_rx_tlast,
+    input  logic                                      mac0_rx_tuser,
+    input  logic                                      mac0_rx_tvalid,
+    output logic                                      rx_mac0_tready,
+    input  logic        [     DATA_W-1:0]             mac1_rx_tdata,
+    input  logic        [     KEEP_W-1:0]             mac1_rx_tkeep,
+    input  logic                                      mac1_rx_tlast,
+    input  logic                                      mac1_rx_tuser,
+    input  logic                                      mac1_rx_tvalid,
+    output logic                                      rx_mac1_tready,
+    input  logic        [     TIME_W-1:0]             ptp_time,
+    input  logic        [FRAME_LEN_W-1:0]             csr_rx_max_frame,
+    input  logic                                      csr_rx_commit_request,
+    output logic                                      rx_csr_commit_inserted,
+    output logic                                      rx_parse_valid,
+    input  logic                                      rx_parse_ready,
+    output desc_t                                     rx_parse_desc,
+    output logic        [   COUNTERS-1:0]             rx_csr_counter_inc,
+    output logic                                      rx_csr_ready,
+    input  logic                                      pbuf_ready,
+    output logic        [  NFM_PORTS-1:0]             rx_pbuf_cell_request,
+    output logic        [  NFM_PORTS-1:0]             rx_pbuf_cell_open,
+    input  logic        [  NFM_PORTS-1:0]             pbuf_rx_cell_valid,
+    input  logic        [  NFM_PORTS-1:0][CELL_W-1:0] pbuf_rx_cell,
+    output logic        [  NFM_PORTS-1:0]             rx_pbuf_write_valid,
+    output cell_write_t [  NFM_PORTS-1:0]             rx_pbuf_write,
+    output logic        [  NFM_PORTS-1:0]             rx_pbuf_link_valid,
+    output cell_link_t  [  NFM_PORTS-1:0]             rx_pbuf_link,
+    output logic        [  NFM_PORTS-1:0]             rx_pbuf_free_valid,
+    output cell_free_t  [  NFM_PORTS-1:0]             rx_pbuf_free
+);
+
+  // ===========================================================================
+  // Ports
+  // ===========================================================================
+
+  logic         [  NFM_PORTS-1:0][       DATA_W-1:0] mac_tdata;
+  logic         [  NFM_PORTS-1:0][       KEEP_W-1:0] mac_tkeep;
+  logic         [  NFM_PORTS-1:0]                    mac_tlast;
+  logic         [  NFM_PORTS-1:0]                    mac_tuser;
+  logic         [  NFM_PORTS-1:0]                    mac_tvalid;
+  logic         [  NFM_PORTS-1:0]                    mac_tready;
+  logic         [  NFM_PORTS-1:0]                    window_write_valid;
+  logic         [  NFM_PORTS-1:0][WINDOW_BEAT_W-1:0] window_write_beat;
+  logic         [  NFM_PORTS-1:0][       DATA_W-1:0] window_write_data;
+  logic         [  NFM_PORTS-1:0]                    commit_valid;
+  frame_meta_t  [  NFM_PORTS-1:0]                    commit_meta;
+  logic         [  NFM_PORTS-1:0]                    fifo_full;
+  logic         [  NFM_PORTS-1:0]                    head_valid;
+  logic         [  NFM_PORTS-1:0]                    head_pop;
+  frame_meta_t  [  NFM_PORTS-1:0]                    head_meta;
+  logic         [  NFM_PORTS-1:0][     WINDOW_W-1:0] head_window;
+  port_counts_t [  NFM_PORTS-1:0]                    port_counts;
+  logic         [FRAME_LEN_W-1:0]                    max_frame_q;
+
+  assign mac_tdata      = {mac1_rx_tdata, mac0_rx_tdata};
+  assign mac_tkeep      = {mac1_rx_tkeep, mac0_rx_tkeep};
+  assign mac_tlast      = {mac1_rx_tlast, mac0_rx_tlast};
+  assign mac_tuser      = {mac1_rx_tuser, mac0_rx_tuser};
+  assign mac_tvalid     = {mac1_rx_tvalid, mac0_rx_tvalid};
+  assign rx_mac0_tready = mac_tready[0];
+  assign rx_mac1_tready = mac_tready[1];
+  assign rx_csr_ready   = mac_tready[0];
+
+  for (genvar port = 0; port < NFM_PORTS; port++) begin : g_port
+    nfm_rx_port u_port (
+        .clk                 (clk),
+        .rst_n               (rst_n),
+        .por_n               (por_n),
+        .pbuf_ready          (pbuf_ready),
+        .mac_rx_tdata        (mac_tdata[port]),
+        .mac_rx_tkeep        (mac_tkeep[port]),
+        .mac_rx_tlast        (mac_tlast[port]),
+        .mac_rx_tuser        (mac_tuser[port]),
+        .mac_rx_tvalid       (mac_tvalid[port]),
+        .rx_mac_tready       (mac_tready[port]),
+        .ptp_time            (ptp_time),
+        .max_frame           (max_frame_q),
+        .rx_pbuf_cell_request(rx_pbuf_cell_request[port]),
+        .rx_pbuf_cell_open   (rx_pbuf_cell_open[port]),
+        .pbuf_rx_cell_valid  (pbuf_rx_cell_valid[port]),
+        .pbuf_rx_cell        (pbuf_rx_cell[port]),
+        .rx_pbuf_write_valid (rx_pbuf_write_valid[port]),
+        .rx_pbuf_write       (rx_pbuf_write[port]),
+        .rx_pbuf_link_valid  (rx_pbuf_link_valid[port]),
+        .rx_pbuf_link        (rx_pbuf_link[port]),
+        .rx_pbuf_free_valid  (rx_pbuf_free_valid[port]),
+        .rx_pbuf_free        (rx_pbuf_free[port]),
+        .window_write_valid  (window_write_valid[port]),
+        .window_write_beat   (window_write_beat[port]),
+        .window_write_data   (window_write_data[port]),
+        .commit_valid        (commit_valid[port]),
+        .commit_meta         (commit_meta[port]),
+        .fifo_full           (fifo_full[port]),
+        .port_counts         (port_counts[port])
+    );
+
+    nfm_rx_desc_fifo u_fifo (
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .window_write_valid(window_write_valid[port]),
+        .window_write_beat (window_write_beat[port]),
+        .window_write_data (window_write_data[port]),
+        .commit_valid      (commit_valid[port]),
+        .commit_meta       (commit_meta[port]),
+        .fifo_full         (fifo_full[port]),
+        .head_valid        (head_valid[port]),
+        .head_pop          (head_pop[port]),
+        .head_meta         (head_meta[port]),
+        .head_window       (head_window[port])
+    );
+  end
+
+  // ===========================================================================
+  // Counters
+  // ===========================================================================
+
+  always_comb begin
+    rx_csr_counter_inc = '0;
+    for (int port = 0; port < NFM_PORTS; port++) begin
+      rx_csr_counter_inc[CNT_RX_FRAMES+port]        = port_counts[port].rx_frames;
+      rx_csr_counter_inc[CNT_ERR_MAC+port]          = port_counts[port].err_mac;
+      rx_csr_counter_inc[CNT_ERR_RUNT+port]         = port_counts[port].err_runt;
+      rx_csr_counter_inc[CNT_ERR_OVERSIZE+port]     = port_counts[port].err_oversize;
+      rx_csr_counter_inc[CNT_ERR_KEEP+port]         = port_counts[port].err_keep;
+      rx_csr_counter_inc[CNT_ERR_RESET_CUT+port]    = port_counts[port].err_reset_cut;
+      rx_csr_counter_inc[CNT_OVERLOAD_NO_CELL+port] = port_counts[port].overload_no_cell;
+      rx_csr_counter_inc[CNT_OVERLOAD_FIFO+port]    = port_counts[port].overload_fifo;
+    end
+  end
+
+  // ===========================================================================
+  // Merge
+  // ===========================================================================
+
+  // A pending commit marker goes out ahead of any descriptor. Otherwise the
+  // ports alternate when both have a descriptor.
+  logic  commit_pending_q;
+  logic  last_port_q;
+  logic  parse_valid_q;
+  desc_t parse_desc_q;
+  logic  inserted_q;
+  logic  merge_load;
+  logic  marker_load;
+  logic  pick_valid;
+  logic  pick_port;
+  desc_t pick_desc;
+
+  assign merge_load  = !parse_valid_q || rx_parse_ready;
+  assign marker_load = merge_load && commit_pending_q;
+
+  always_comb begin
+    pick_valid = 1'b0;
+    pick_port  = 1'b0;
+    if (head_valid[0] && head_valid[1]) begin
+      pick_valid = 1'b1;
+      pick_port  = !last_port_q;
+    end else if (head_valid[0] || head_valid[1]) begin
+      pick_valid = 1'b1;
+      pick_port  = head_valid[1];
+    end
+  end
+
+  always_comb begin
+    head_pop = '0;
+    if (merge_load && !commit_pending_q && pick_valid) begin
+      head_pop[pick_port] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    pick_desc        = '0;
+    pick_desc.marker = commit_pending_q;
+    if (!commit_pending_q) begin
+      pick_desc.rx_port   = pick_port;
+      pick_desc.timestamp = head_meta[pick_port].timestamp;
+      pick_desc.frame_len = head_meta[pick_port].frame_len;
+      pick_desc.handle    = head_meta[pick_port].handle;
+      pick_desc.window    = head_window[pick_port];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      parse_valid_q <= 1'b0;
+    end else if (merge_load) begin
+      parse_valid_q <= commit_pending_q || pick_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (merge_load && (commit_pending_q || pick_valid)) begin
+      parse_desc_q <= pick_desc;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_port_q <= 1'b1;
+    end else if (|head_pop) begin
+      last_port_q <= pick_port;
+    end
+  end
+
+  // ===========================================================================
+  // Settings commit
+  // ===========================================================================
+
+  // The maximum frame length taken here applies to frames whose first beat
+  // arrives from the next cycle on.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit_pending_q <= 1'b0;
+      inserted_q       <= 1'b0;
+    end else begin
+      commit_pending_q <= (commit_pending_q && !marker_load) || csr_rx_commit_request;
+      inserted_q       <= marker_load;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      max_frame_q <= MAX_FRAME_RESET;
+    end else if (marker_load) begin
+      max_frame_q <= csr_rx_max_frame;
+    end
+  end
+
+  assign rx_parse_valid         = parse_valid_q;
+  assign rx_parse_desc          = parse_desc_q;
+  assign rx_csr_commit_inserted = inserted_q;
+
+endmodule
