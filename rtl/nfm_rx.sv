@@ -141,6 +141,7 @@ module nfm_rx
       rx_csr_counter_inc[CNT_OVERLOAD_NO_CELL+port] = port_counts[port].overload_no_cell;
       rx_csr_counter_inc[CNT_OVERLOAD_FIFO+port]    = port_counts[port].overload_fifo;
     end
+    rx_csr_counter_inc[CNT_COMMITS] = rx_csr_commit_inserted;
   end
 
   // ===========================================================================
