@@ -1,0 +1,342 @@
+# =============================================================================
+# nfm_cmd_models.py : command formats and rule table model for nfm_cmd tests
+# =============================================================================
+
+import random
+
+# =============================================================================
+# Packed struct layouts, most significant field first
+# =============================================================================
+
+
+class Packed:
+    """A packed struct: fields are (name, width) or (name, Packed) or (name, (Packed|width, count))."""
+
+    def __init__(self, fields):
+        self.fields = fields
+        self.width = sum(self._field_width(kind) for _, kind in fields)
+
+    @staticmethod
+    def _field_width(kind):
+        if isinstance(kind, tuple):
+            element, count = kind
+            return Packed._field_width(element) * count
+        if isinstance(kind, Packed):
+            return kind.width
+        return kind
+
+    def pack(self, values):
+        word = 0
+        for name, kind in self.fields:
+            width = self._field_width(kind)
+            value = values.get(name, 0)
+            if isinstance(kind, tuple):
+                element, count = kind
+                element_width = self._field_width(element)
+                packed = 0
+                for i in range(count):
+                    item = value[i] if value else 0
+                    if isinstance(element, Packed):
+                        item = element.pack(item) if isinstance(item, dict) else item
+                    packed |= (item & ((1 << element_width) - 1)) << (i * element_width)
+                value = packed
+            elif isinstance(kind, Packed) and isinstance(value, dict):
+                value = kind.pack(value)
+            word = (word << width) | (value & ((1 << width) - 1))
+        return word
+
+    def unpack(self, word):
+        values = {}
+        shift = self.width
+        for name, kind in self.fields:
+            width = self._field_width(kind)
+            shift -= width
+            value = (word >> shift) & ((1 << width) - 1)
+            if isinstance(kind, tuple):
+                element, count = kind
+                element_width = self._field_width(element)
+                items = []
+                for i in range(count):
+                    item = (value >> (i * element_width)) & ((1 << element_width) - 1)
+                    items.append(element.unpack(item) if isinstance(element, Packed) else item)
+                value = items
+            elif isinstance(kind, Packed):
+                value = kind.unpack(value)
+            values[name] = value
+        return values
+
+
+FLOW_KEY = Packed([("l3_type", 2), ("ip_proto", 8), ("src_addr", 128), ("dst_addr", 128),
+                   ("src_port", 16), ("dst_port", 16), ("rx_port", 1), ("vlan_id", 12)])
+ACTION = Packed([("kind", 3), ("channel", 4), ("trim_len", 14), ("instr", 2), ("record_index", 20)])
+EXACT_ENTRY = Packed([("valid", 1), ("key", FLOW_KEY.width), ("action", ACTION.width)])
+WILD_RULE = Packed([("valid", 1), ("value", FLOW_KEY.width), ("mask", FLOW_KEY.width),
+                    ("action", ACTION.width)])
+TABLE_OP = Packed([("kind", 3), ("cmd_slot", 2), ("way", 2), ("index", 14), ("stash_index", 3),
+                   ("wild_index", 6), ("entry", EXACT_ENTRY.width), ("rule", WILD_RULE.width)])
+TABLE_RESULT = Packed([("fence", 1), ("cmd_slot", 2), ("index", (14, 4)),
+                       ("way_entry", (EXACT_ENTRY.width, 4)), ("stash_hit", 1),
+                       ("stash_hit_index", 3), ("stash_free", 8)])
+RECORD_OP = Packed([("kind", 3), ("record_index", 20), ("instr", 2), ("channel", 4),
+                    ("frame_len", 14), ("timestamp", 64), ("tcp_flags", 8), ("cmd_slot", 2)])
+COMPLETION = Packed([("tag", 32), ("status", 8), ("info", 64)])
+CMD_RING = Packed([("base", 64), ("size_log2", 5), ("tail", 32), ("enable", 1)])
+
+TOP_READ, TOP_WRITE_SLOT, TOP_WRITE_STASH, TOP_WRITE_WILD, TOP_FENCE = range(5)
+ROP_EXPORT, ROP_EXPORT_RESET, ROP_INVALIDATE = 1, 2, 3
+
+OP_EXACT_ADD, OP_EXACT_DELETE, OP_EXACT_MODIFY = 0x01, 0x02, 0x03
+OP_WILD_ADD, OP_WILD_DELETE, OP_WILD_MODIFY = 0x04, 0x05, 0x06
+OP_RECORD_EXPORT, OP_RECORD_EXPORT_RESET, OP_RECORD_INVALIDATE = 0x10, 0x11, 0x12
+OP_CACHE_FLUSH, OP_FENCE = 0x20, 0x30
+
+DONE, EXISTS, NOT_FOUND, INSERT_FAIL, RING_FULL, BAD_ARG, BAD_OPCODE, UNSUPPORTED = range(8)
+
+WAYS = 4
+STASH = 8
+WILD_RULES = 64
+RECORDS = 1 << 20
+CNT_INSERT_FAIL = 55
+CNT_COMMANDS = 56
+
+RECORD_KIND = {OP_RECORD_EXPORT: ROP_EXPORT, OP_RECORD_EXPORT_RESET: ROP_EXPORT_RESET,
+               OP_RECORD_INVALIDATE: ROP_INVALIDATE}
+
+# =============================================================================
+# Commands as software writes them
+# =============================================================================
+
+
+def action_word(kind=3, channel=0, trim_len=0, instr=0, record_index=0):
+    return (kind | channel << 4 | trim_len << 8 | instr << 24 | record_index << 32)
+
+
+def action_fields(word):
+    return {"kind": word & 7, "channel": (word >> 4) & 0xF, "trim_len": (word >> 8) & 0x3FFF,
+            "instr": (word >> 24) & 3, "record_index": (word >> 32) & 0xFFFFF}
+
+
+class Command:
+    """One 64-byte ring entry and the fields the model needs."""
+
+    def __init__(self, opcode, tag, key=None, action=0, src_prefix=0, dst_prefix=0,
+                 field_enable=0, wild_index=0, first=0, count=0, raw_l3=None):
+        self.opcode = opcode
+        self.tag = tag
+        self.key = key or {}
+        self.action = action
+        self.src_prefix = src_prefix
+        self.dst_prefix = dst_prefix
+        self.field_enable = field_enable
+        self.wild_index = wild_index
+        self.first = first
+        self.count = count
+        self.raw_l3 = raw_l3
+
+    def to_bytes(self):
+        data = bytearray(64)
+        data[0] = self.opcode
+        data[4:8] = self.tag.to_bytes(4, "little")
+        if self.opcode in (OP_RECORD_EXPORT, OP_RECORD_EXPORT_RESET, OP_RECORD_INVALIDATE):
+            data[8:12] = self.first.to_bytes(4, "little")
+            data[12:16] = self.count.to_bytes(4, "little")
+            return bytes(data)
+        key = self.key
+        data[8:16] = self.action.to_bytes(8, "little")
+        data[16:32] = key.get("src_addr", 0).to_bytes(16, "big")
+        data[32:48] = key.get("dst_addr", 0).to_bytes(16, "big")
+        data[48:50] = key.get("src_port", 0).to_bytes(2, "little")
+        data[50:52] = key.get("dst_port", 0).to_bytes(2, "little")
+        data[52] = key.get("ip_proto", 0)
+        data[53] = key.get("l3_type", 0) if self.raw_l3 is None else self.raw_l3
+        vlan = key.get("vlan_id", 0) | key.get("rx_port", 0) << 12
+        data[54:56] = vlan.to_bytes(2, "little")
+        data[56] = self.src_prefix
+        data[57] = self.dst_prefix
+        data[58] = self.field_enable
+        data[59] = self.wild_index
+        return bytes(data)
+
+
+def key_int(key):
+    return FLOW_KEY.pack(key)
+
+
+def wild_mask(src_prefix, dst_prefix, enable):
+    full = (1 << 128) - 1
+    mask = {
+        "src_addr": full ^ (full >> src_prefix),
+        "dst_addr": full ^ (full >> dst_prefix),
+        "l3_type": 3 if enable & 1 else 0,
+        "ip_proto": 0xFF if enable & 2 else 0,
+        "src_port": 0xFFFF if enable & 4 else 0,
+        "dst_port": 0xFFFF if enable & 8 else 0,
+        "rx_port": 1 if enable & 16 else 0,
+        "vlan_id": 0xFFF if enable & 32 else 0,
+    }
+    return FLOW_KEY.pack(mask)
+
+# =============================================================================
+# Small fake hash so that keys collide often
+# =============================================================================
+
+
+class FakeHash:
+    def __init__(self, seed, choices):
+        self.seed = seed
+        self.choices = choices
+        self.cache = {}
+
+    def index(self, key, way):
+        entry = (key, way)
+        if entry not in self.cache:
+            rng = random.Random(hash((self.seed, key, way)) & 0xFFFFFFFF)
+            self.cache[entry] = rng.choice(self.choices)
+        return self.cache[entry]
+
+# =============================================================================
+# Rule table model from the specification
+# =============================================================================
+
+
+class RuleTableModel:
+    """Applies commands in ring order and gives each its completion and table writes."""
+
+    def __init__(self, fake_hash, depth_setting=8):
+        self.hash = fake_hash
+        # A depth setting of 0 reads as 1 and one past the maximum as the maximum
+        self.depth = min(max(depth_setting, 1), 8)
+        self.ways = {}
+        self.stash = [None] * STASH
+        self.wild = [None] * WILD_RULES
+        self.displacements = 0
+        self.longest_path = 0
+        self.walks = 0
+
+    def _find(self, key):
+        for way in range(WAYS):
+            slot = (way, self.hash.index(key, way))
+            entry = self.ways.get(slot)
+            if entry is not None and entry[0] == key:
+                return ("slot", slot)
+        for i, entry in enumerate(self.stash):
+            if entry is not None and entry[0] == key:
+                return ("stash", i)
+        return None
+
+    @staticmethod
+    def _entry_word(key, action):
+        if key is None:
+            return 0
+        return EXACT_ENTRY.pack({"valid": 1, "key": key, "action": ACTION.pack(action_fields(action))})
+
+    def _displace(self, key, action):
+        """Cuckoo path by up to four walks from the rule's own candidate set.
+
+        Walk n takes way (i + n) mod 4 of the rule's candidates first, where i is
+        the way 0 index; later steps take the first way from i mod 4 upwards
+        that is not on the path. A walk ends at a free slot (lowest way) or
+        after the depth setting's number of moved rules.
+        """
+        for walk in range(WAYS):
+            path = []
+            current = key
+            for step in range(self.depth + 1):
+                candidates = [(way, self.hash.index(current, way)) for way in range(WAYS)]
+                free = [slot for slot in candidates if slot not in self.ways]
+                if free:
+                    writes = []
+                    target = free[0]
+                    for slot, victim in reversed(path):
+                        writes.append((TOP_WRITE_SLOT, target, self._entry_word(*victim)))
+                        self.ways[target] = victim
+                        target = slot
+                    writes.append((TOP_WRITE_SLOT, target, self._entry_word(key, action)))
+                    self.ways[target] = (key, action)
+                    self.displacements += len(path)
+                    self.longest_path = max(self.longest_path, len(path))
+                    self.walks = max(self.walks, walk + 1)
+                    return DONE, target[0], writes
+                if step == self.depth:
+                    break
+                on_path = {slot for slot, _ in path}
+                start = (candidates[0][1] + (walk if step == 0 else 0)) % WAYS
+                order = [candidates[(start + j) % WAYS] for j in range(WAYS)]
+                choices = [slot for slot in order if slot not in on_path]
+                if not choices:
+                    break
+                victim = self.ways[choices[0]]
+                path.append((choices[0], victim))
+                current = victim[0]
+        return None
+
+    def apply(self, cmd):
+        """Return (status, info, writes); writes are (kind, address, word)."""
+        op = cmd.opcode
+        bad_key = cmd.raw_l3 is not None and cmd.raw_l3 > 2
+        bad_action = (cmd.action & 7) > 4
+        if op in (OP_EXACT_ADD, OP_EXACT_DELETE, OP_EXACT_MODIFY):
+            if bad_key or (op != OP_EXACT_DELETE and bad_action):
+                return BAD_ARG, 0, []
+            key = key_int(cmd.key)
+            found = self._find(key)
+            if op == OP_EXACT_ADD:
+                if found:
+                    return EXISTS, 0, []
+                for way in range(WAYS):
+                    slot = (way, self.hash.index(key, way))
+                    if slot not in self.ways:
+                        self.ways[slot] = (key, cmd.action)
+                        return DONE, way, [(TOP_WRITE_SLOT, slot, self._entry_word(key, cmd.action))]
+                placed = self._displace(key, cmd.action)
+                if placed:
+                    return placed
+                for i in range(STASH):
+                    if self.stash[i] is None:
+                        self.stash[i] = (key, cmd.action)
+                        return DONE, 4 + i, [(TOP_WRITE_STASH, i, self._entry_word(key, cmd.action))]
+                return INSERT_FAIL, 0, []
+            if not found:
+                return NOT_FOUND, 0, []
+            kind, where = found
+            new = (key, cmd.action) if op == OP_EXACT_MODIFY else None
+            word = self._entry_word(*new) if new else 0
+            if kind == "slot":
+                if new:
+                    self.ways[where] = new
+                else:
+                    del self.ways[where]
+                return DONE, 0, [(TOP_WRITE_SLOT, where, word)]
+            self.stash[where] = new
+            return DONE, 0, [(TOP_WRITE_STASH, where, word)]
+        if op in (OP_WILD_ADD, OP_WILD_DELETE, OP_WILD_MODIFY):
+            if cmd.wild_index >= WILD_RULES:
+                return BAD_ARG, 0, []
+            if op != OP_WILD_DELETE and bad_action:
+                return BAD_ARG, 0, []
+            if op == OP_WILD_ADD and (bad_key or cmd.src_prefix > 128 or cmd.dst_prefix > 128):
+                return BAD_ARG, 0, []
+            action = ACTION.pack(action_fields(cmd.action))
+            if op == OP_WILD_ADD:
+                mask = wild_mask(cmd.src_prefix, cmd.dst_prefix, cmd.field_enable)
+                value = key_int(cmd.key) & mask
+                self.wild[cmd.wild_index] = (value, mask)
+                rule = WILD_RULE.pack({"valid": 1, "value": value, "mask": mask, "action": action})
+                return DONE, 0, [(TOP_WRITE_WILD, cmd.wild_index, rule)]
+            current = self.wild[cmd.wild_index]
+            if current is None:
+                return NOT_FOUND, 0, []
+            if op == OP_WILD_DELETE:
+                self.wild[cmd.wild_index] = None
+                return DONE, 0, [(TOP_WRITE_WILD, cmd.wild_index, 0)]
+            rule = WILD_RULE.pack({"valid": 1, "value": current[0], "mask": current[1],
+                                   "action": action})
+            return DONE, 0, [(TOP_WRITE_WILD, cmd.wild_index, rule)]
+        if op in RECORD_KIND:
+            if (cmd.count == 0 or cmd.count > RECORDS or cmd.first >= RECORDS
+                    or cmd.first + cmd.count > RECORDS):
+                return BAD_ARG, 0, []
+            return None, None, []
+        if op in (OP_CACHE_FLUSH, OP_FENCE):
+            return DONE, 0, []
+        return BAD_OPCODE, 0, []

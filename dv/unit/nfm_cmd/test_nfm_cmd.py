@@ -1,0 +1,1051 @@
+# =============================================================================
+# test_nfm_cmd.py : command engine unit tests
+# =============================================================================
+
+import os
+import random
+import sys
+from pathlib import Path
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, RisingEdge
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+
+from nfm_cmd_models import (  # noqa: E402
+    action_fields,
+    ACTION, BAD_ARG, BAD_OPCODE, CMD_RING, CNT_COMMANDS, CNT_INSERT_FAIL, COMPLETION, DONE,
+    EXACT_ENTRY, EXISTS, INSERT_FAIL, NOT_FOUND, OP_CACHE_FLUSH, OP_EXACT_ADD, OP_EXACT_DELETE,
+    OP_EXACT_MODIFY, OP_FENCE, OP_RECORD_EXPORT, OP_RECORD_EXPORT_RESET, OP_RECORD_INVALIDATE,
+    OP_WILD_ADD, OP_WILD_DELETE, OP_WILD_MODIFY, RECORD_KIND, RECORD_OP, RING_FULL, ROP_INVALIDATE,
+    STASH, TABLE_OP, TABLE_RESULT, TOP_FENCE, TOP_READ, TOP_WRITE_SLOT, TOP_WRITE_STASH,
+    TOP_WRITE_WILD, WAYS, Command, FakeHash, RuleTableModel, action_word, key_int)
+
+CLOCK_NS = 2
+HOST_ID_CMD_READ = 17
+MEMORY_BYTES = 1 << 20
+
+
+def value_of(signal):
+    return int(signal.value)
+
+# =============================================================================
+# Testbench models of the neighbours
+# =============================================================================
+
+
+class ExactModel:
+    """nfm_exact's table-operation port: applies writes in stream order, answers reads late."""
+
+    def __init__(self, env):
+        self.env = env
+        self.rng = env.rng
+        self.ways = {}
+        self.stash = [0] * STASH
+        self.wild = [0] * 64
+        self.pending = []
+        self.move_from = None
+        self.moves = 0
+        self.reads = 0
+        self.writes = 0
+        self.ops = []
+        self.ready_chance = 1.0
+        self.delay = (1, 40)
+
+    def reset(self):
+        self.ways = {}
+        self.stash = [0] * STASH
+        self.wild = [0] * 64
+        self.pending = []
+        self.move_from = None
+
+    def _entry_key(self, word):
+        fields = EXACT_ENTRY.unpack(word)
+        return fields["key"] if fields["valid"] else None
+
+    def _result(self, op):
+        key = EXACT_ENTRY.unpack(op["entry"])["key"]
+        index = [self.env.hash.index(key, way) for way in range(WAYS)]
+        entries = [self.ways.get((way, index[way]), 0) for way in range(WAYS)]
+        stash_hit = 0
+        stash_hit_index = 0
+        stash_free = 0
+        for i, word in enumerate(self.stash):
+            if self._entry_key(word) == key:
+                stash_hit, stash_hit_index = 1, i
+            if not EXACT_ENTRY.unpack(word)["valid"]:
+                stash_free |= 1 << i
+        return TABLE_RESULT.pack({"fence": 0, "cmd_slot": op["cmd_slot"], "index": index,
+                                  "way_entry": entries, "stash_hit": stash_hit,
+                                  "stash_hit_index": stash_hit_index, "stash_free": stash_free})
+
+    def _check_slot_write(self, word, where):
+        """A move copies a rule before its old slot is overwritten, and no rule vanishes."""
+        new_key = self._entry_key(word)
+        old_key = self._entry_key(self.ways.get(where, 0))
+        if self.move_from is not None and where != self.move_from:
+            self.env.fail(f"copy to a new slot not followed by a write of its old slot {self.move_from}")
+        self.move_from = None
+        if new_key is not None:
+            copies = [slot for slot, other in self.ways.items()
+                      if slot != where and self._entry_key(other) == new_key]
+            if any(self._entry_key(other) == new_key for other in self.stash):
+                self.env.fail(f"key written at {where} is also in the stash")
+            if len(copies) > 1:
+                self.env.fail(f"key written at {where} already in {copies}")
+            if copies:
+                self.move_from = copies[0]
+                self.moves += 1
+        self.ways[where] = word
+        if old_key is not None and new_key is not None and old_key != new_key:
+            visible = any(self._entry_key(other) == old_key for other in self.ways.values())
+            if not visible:
+                self.env.fail(f"rule overwritten at {where} is in no other slot")
+
+    def _check_unique(self, word, where):
+        """A write never makes a second valid copy of a key."""
+        key = self._entry_key(word)
+        if key is None:
+            return
+        for slot, other in self.ways.items():
+            if slot != where and self._entry_key(other) == key:
+                self.env.fail(f"duplicate key written at {where}, already at {slot}")
+        for i, other in enumerate(self.stash):
+            if ("stash", i) != where and self._entry_key(other) == key:
+                self.env.fail(f"duplicate key written at {where}, already in stash {i}")
+
+    def accept(self, op):
+        self.ops.append(op["kind"])
+        cycle = self.env.cycle
+        if op["kind"] == TOP_READ:
+            if self.env.fence_open is not None:
+                self.env.fail("table read while a fence is open")
+            self.reads += 1
+            self.pending.append((cycle + self.rng.randint(*self.delay), self._result(op)))
+        elif op["kind"] == TOP_FENCE:
+            self.env.fence_op_seen(op)
+            result = TABLE_RESULT.pack({"fence": 1, "cmd_slot": op["cmd_slot"]})
+            self.pending.append((cycle + self.rng.randint(*self.delay), result))
+            self.env.rcache.schedule_fence(cycle + self.rng.randint(1, 60))
+        else:
+            self.writes += 1
+            if op["kind"] == TOP_WRITE_SLOT:
+                where = (op["way"], op["index"])
+                word = op["entry"]
+                self._check_slot_write(word, where)
+                self.env.expect_write((TOP_WRITE_SLOT, where, word))
+            elif op["kind"] == TOP_WRITE_STASH:
+                word = op["entry"]
+                if self.move_from is not None:
+                    self.env.fail("stash write in the middle of a move")
+                self._check_unique(word, ("stash", op["stash_index"]))
+                self.stash[op["stash_index"]] = word
+                self.env.expect_write((TOP_WRITE_STASH, op["stash_index"], word))
+            elif op["kind"] == TOP_WRITE_WILD:
+                self.wild[op["wild_index"]] = op["rule"]
+                self.env.expect_write((TOP_WRITE_WILD, op["wild_index"], op["rule"]))
+            else:
+                self.env.fail(f"unknown table operation {op['kind']}")
+
+    async def run(self):
+        dut = self.env.dut
+        dut.cmd_exact_op_ready.value = 0
+        dut.exact_cmd_result_valid.value = 0
+        dut.exact_cmd_result.value = 0
+        while True:
+            await RisingEdge(dut.clk)
+            if not self.env.in_reset:
+                if value_of(dut.cmd_exact_op_valid) and value_of(dut.cmd_exact_op_ready):
+                    self.accept(TABLE_OP.unpack(value_of(dut.cmd_exact_op)))
+            if self.env.in_reset:
+                dut.cmd_exact_op_ready.value = 0
+                dut.exact_cmd_result_valid.value = 0
+                continue
+            dut.cmd_exact_op_ready.value = int(self.rng.random() < self.ready_chance)
+            due = [item for item in self.pending if item[0] <= self.env.cycle]
+            if due:
+                item = self.rng.choice(due)
+                self.pending.remove(item)
+                dut.exact_cmd_result.value = item[1]
+                dut.exact_cmd_result_valid.value = 1
+                if item[1] >> (TABLE_RESULT.width - 1):
+                    self.env.fence_results += 1
+            else:
+                dut.exact_cmd_result_valid.value = 0
+
+
+class RcacheModel:
+    """Record path: takes record operations, reports each done late and in any order."""
+
+    def __init__(self, env):
+        self.env = env
+        self.rng = env.rng
+        self.reports = []
+        self.flush_at = []
+        self.fence_at = []
+        self.ready_chance = 1.0
+        self.delay = (1, 80)
+        self.flushes = 0
+
+    def reset(self):
+        self.reports = []
+        self.flush_at = []
+        self.fence_at = []
+
+    def schedule_fence(self, cycle):
+        self.fence_at.append(cycle)
+
+    async def run(self):
+        dut = self.env.dut
+        dut.cmd_rcache_op_ready.value = 0
+        dut.rcache_cmd_done_valid.value = 0
+        dut.rcache_cmd_done_slot.value = 0
+        dut.rcache_cmd_done_exported.value = 0
+        dut.rcache_cmd_done_ring_full.value = 0
+        dut.rcache_cmd_flush_done.value = 0
+        dut.rcache_cmd_fence_passed.value = 0
+        while True:
+            await RisingEdge(dut.clk)
+            cycle = self.env.cycle
+            if not self.env.in_reset:
+                if value_of(dut.cmd_rcache_op_valid) and value_of(dut.cmd_rcache_op_ready):
+                    op = RECORD_OP.unpack(value_of(dut.cmd_rcache_op))
+                    exported, ring_full = self.env.expect_record_op(op)
+                    self.reports.append((cycle + self.rng.randint(*self.delay), op["cmd_slot"],
+                                         exported, ring_full))
+                if value_of(dut.cmd_rcache_flush_request):
+                    self.env.flush_request_seen()
+                    self.flush_at.append(cycle + self.rng.randint(1, 100))
+            if self.env.in_reset:
+                dut.cmd_rcache_op_ready.value = 0
+                dut.rcache_cmd_done_valid.value = 0
+                dut.rcache_cmd_flush_done.value = 0
+                dut.rcache_cmd_fence_passed.value = 0
+                continue
+            dut.cmd_rcache_op_ready.value = int(self.rng.random() < self.ready_chance)
+            due = [item for item in self.reports if item[0] <= cycle]
+            if due:
+                item = self.rng.choice(due)
+                self.reports.remove(item)
+                dut.rcache_cmd_done_slot.value = item[1]
+                dut.rcache_cmd_done_exported.value = item[2]
+                dut.rcache_cmd_done_ring_full.value = item[3]
+                dut.rcache_cmd_done_valid.value = 1
+            else:
+                dut.rcache_cmd_done_valid.value = 0
+            flush = any(at <= cycle for at in self.flush_at)
+            self.flush_at = [at for at in self.flush_at if at > cycle] if flush else self.flush_at
+            dut.rcache_cmd_flush_done.value = int(flush)
+            if flush:
+                self.env.flush_done_sent()
+            fence = any(at <= cycle for at in self.fence_at)
+            self.fence_at = [at for at in self.fence_at if at > cycle] if fence else self.fence_at
+            dut.rcache_cmd_fence_passed.value = int(fence)
+            if fence:
+                self.env.fence_passed_sent()
+
+class ErrorHost:
+    """Host memory that answers chosen ring entries with SLVERR, for the error path."""
+
+    def __init__(self, env):
+        self.env = env
+        self.rng = env.rng
+        self.data = {}
+        self.errors = {}
+        self.bursts = []
+        self.error_beats = 0
+
+    def write(self, address, data, error=False):
+        for i in range(0, len(data), 64):
+            self.data[address + i] = data[i:i + 64]
+            self.errors[address + i] = error
+
+    async def run(self):
+        dut = self.env.dut
+        dut.m_host_arready.value = 0
+        dut.m_host_rvalid.value = 0
+        beat = None
+        while True:
+            await RisingEdge(dut.clk)
+            if self.env.in_reset:
+                self.bursts, beat = [], None
+                dut.m_host_arready.value = 0
+                dut.m_host_rvalid.value = 0
+                continue
+            if value_of(dut.m_host_arvalid) and value_of(dut.m_host_arready):
+                address = value_of(dut.m_host_araddr)
+                for i in range(value_of(dut.m_host_arlen) + 1):
+                    self.bursts.append((address + 64 * i, i == value_of(dut.m_host_arlen)))
+            if beat is not None and value_of(dut.m_host_rvalid) and value_of(dut.m_host_rready):
+                beat = None
+            dut.m_host_arready.value = int(self.rng.random() < 0.5)
+            if beat is None and self.bursts and self.rng.random() < 0.7:
+                beat = self.bursts.pop(0)
+                address, last = beat
+                error = self.errors.get(address, False)
+                self.error_beats += int(error)
+                dut.m_host_rdata.value = int.from_bytes(self.data.get(address, bytes(64)), "little")
+                dut.m_host_rresp.value = 2 if error else 0
+                dut.m_host_rlast.value = int(last)
+                dut.m_host_rid.value = HOST_ID_CMD_READ
+                dut.m_host_rvalid.value = 1
+            elif beat is None:
+                dut.m_host_rvalid.value = 0
+
+# =============================================================================
+# Environment: ring producer, expectations and checks
+# =============================================================================
+
+
+class Env:
+    def __init__(self, dut, seed, ring_base=0x10000, size_log2=6, index_choices=(5, 10239, 4100),
+                 depth=8):
+        self.dut = dut
+        self.depth = depth
+        self.rng = random.Random(seed)
+        self.hash = FakeHash(seed, list(index_choices))
+        self.ring_base = ring_base
+        self.size_log2 = size_log2
+        self.cycle = 0
+        self.in_reset = True
+        self.errors = []
+        self.exact = ExactModel(self)
+        self.rcache = RcacheModel(self)
+        self.completion_ready_chance = 1.0
+        self.host_pause = 0.0
+        self.memory = None
+        self.new_epoch()
+
+    def new_epoch(self):
+        """State that a reset of the block clears: the table, the ring and every expectation."""
+        self.model = RuleTableModel(self.hash, self.depth)
+        self.tail = 0
+        self.produced = 0
+        self.commands = []
+        self.expected = []
+        self.writes = []
+        self.record_ops = []
+        self.completed = 0
+        self.commands_pulses = 0
+        self.read_error_pulses = 0
+        self.replans = 0
+        self.fetch_cycles = []
+        self.completion_cycles = []
+        self.insert_fail_pulses = 0
+        self.insert_fails = 0
+        self.fence_open = None
+        self.fences_closed = set()
+        self.flush_requests = 0
+        self.flushes_completed = 0
+        self.flush_dones = 0
+        self.fence_passed = 0
+        self.fence_results = 0
+        self.exact.reset()
+        self.rcache.reset()
+
+    def fail(self, message):
+        self.errors.append(f"cycle {self.cycle}: {message}")
+        assert False, self.errors[-1]
+
+    # Expectations -------------------------------------------------------------
+
+    def add_commands(self, commands):
+        for cmd in commands:
+            index = len(self.commands)
+            self.commands.append(cmd)
+            moved_before = self.model.displacements
+            if getattr(cmd, "read_error", False):
+                status, info, writes = BAD_ARG, 0, []
+            else:
+                status, info, writes = self.model.apply(cmd)
+            cmd.displaced = self.model.displacements - moved_before
+            if status is None:
+                # Record range: the record path model decides each outcome now
+                flags = []
+                for _ in range(cmd.count):
+                    if RECORD_KIND[cmd.opcode] == ROP_INVALIDATE:
+                        flags.append((0, 0))
+                    else:
+                        full = self.rng.random() < cmd.ring_full_chance
+                        flags.append((0, 1) if full else (1, 0))
+                exported = sum(f[0] for f in flags)
+                status = RING_FULL if any(f[1] for f in flags) else DONE
+                info = exported
+                for i, f in enumerate(flags):
+                    self.record_ops.append((index, RECORD_KIND[cmd.opcode], cmd.first + i, f))
+            self.expected.append((cmd.tag, status, info, index))
+            for write in writes:
+                self.writes.append((index, write))
+
+    def expect_write(self, write):
+        if self.fence_open is not None:
+            self.fail("table write while a fence is open")
+        if not self.writes:
+            self.fail(f"unexpected table write {write[:2]}")
+        index, expected = self.writes.pop(0)
+        if expected != write:
+            self.fail(f"command {index}: table write {write[:2]} "
+                      f"(word {write[2]:#x}), expected {expected[:2]} (word {expected[2]:#x})")
+
+    def expect_record_op(self, op):
+        if self.fence_open is not None:
+            self.fail("record operation while a fence is open")
+        if not self.record_ops:
+            self.fail("unexpected record operation")
+        index, kind, record, flags = self.record_ops.pop(0)
+        if (op["kind"], op["record_index"]) != (kind, record):
+            self.fail(f"command {index}: record op {op['kind']} {op['record_index']}, "
+                      f"expected {kind} {record}")
+        for name in ("instr", "channel", "frame_len", "timestamp", "tcp_flags"):
+            if op[name] != 0:
+                self.fail(f"record op field {name} not zero")
+        return flags
+
+    def fence_op_seen(self, op):
+        # Every write of the commands before the fence is already in the stream
+        fence_index = self.next_fence_index()
+        if any(index < fence_index for index, _ in self.writes):
+            self.fail("fence entered the stream ahead of an earlier table write")
+        self.fence_open = fence_index
+        self.fence_results = 0
+        self.fence_passed = 0
+
+    def next_fence_index(self):
+        for tag, status, info, index in self.expected[self.completed:]:
+            if self.is_fence(index) and index not in self.fences_closed:
+                return index
+        self.fail("fence operation with no fence command pending")
+        return None
+
+    def flush_request_seen(self):
+        self.flush_requests += 1
+
+    def flush_done_sent(self):
+        self.flush_dones += 1
+
+    def fence_passed_sent(self):
+        self.fence_passed += 1
+
+    def is_fence(self, index):
+        cmd = self.commands[index]
+        return cmd.opcode == OP_FENCE and not getattr(cmd, "read_error", False)
+
+    def fence_completing(self):
+        """A fence completes once its marker has passed; later commands may start then."""
+        if self.completed >= len(self.expected):
+            return
+        index = self.expected[self.completed][3]
+        if not self.is_fence(index) or index in self.fences_closed:
+            return
+        if self.fence_open != index or self.fence_passed == 0 or self.fence_results == 0:
+            self.fail("fence completed before its marker passed")
+        self.fence_open = None
+        self.fences_closed.add(index)
+
+    def completion(self, word):
+        fields = COMPLETION.unpack(word)
+        if self.completed >= len(self.expected):
+            self.fail(f"completion with no command pending: {fields}")
+        tag, status, info, index = self.expected[self.completed]
+        cmd = self.commands[index]
+        got = (fields["tag"], fields["status"], fields["info"])
+        if got != (tag, status, info):
+            self.fail(f"command {index} opcode {cmd.opcode:#x}: completion {got}, "
+                      f"expected {(tag, status, info)}")
+        if cmd.opcode == OP_CACHE_FLUSH and not getattr(cmd, "read_error", False):
+            # The n-th flush completes only after the n-th flush done pulse
+            if self.flush_dones <= self.flushes_completed:
+                self.fail("flush completed before the flush finished")
+            self.flushes_completed += 1
+        if status == INSERT_FAIL:
+            self.insert_fails += 1
+        self.completed += 1
+
+    def pauses(self, chance):
+        rng = random.Random(self.rng.getrandbits(32))
+        while True:
+            yield rng.random() < chance
+
+    # Ring producer ------------------------------------------------------------
+
+    def ring_word(self, tail, enable=1):
+        return CMD_RING.pack({"base": self.ring_base, "size_log2": self.size_log2,
+                              "tail": tail, "enable": enable})
+
+    async def producer(self, burst=(1, 12), gap=(0, 30)):
+        size = 1 << self.size_log2
+        while True:
+            await ClockCycles(self.dut.clk, self.rng.randint(*gap) + 1)
+            if self.in_reset:
+                continue
+            head = value_of(self.dut.cmd_csr_head)
+            free = size - 1 - ((self.tail - head) % size)
+            count = min(free, self.rng.randint(*burst), len(self.commands) - self.produced)
+            for _ in range(count):
+                cmd = self.commands[self.produced]
+                if isinstance(self.memory, ErrorHost):
+                    self.memory.write(self.ring_base + 64 * self.tail, cmd.to_bytes(),
+                                      getattr(cmd, "read_error", False))
+                else:
+                    self.memory.write(self.ring_base + 64 * self.tail, cmd.to_bytes())
+                self.tail = (self.tail + 1) % size
+                self.produced += 1
+            if count:
+                self.dut.csr_cmd_ring.value = self.ring_word(self.tail)
+
+    async def completions(self):
+        dut = self.dut
+        dut.cmd_out_completion_ready.value = 0
+        while True:
+            await RisingEdge(dut.clk)
+            self.cycle += 1
+            if not self.in_reset:
+                if value_of(dut.cmd_out_completion_valid):
+                    self.fence_completing()
+                    if len(self.completion_cycles) == self.completed:
+                        self.completion_cycles.append(self.cycle)
+                if value_of(dut.cmd_out_completion_valid) and value_of(dut.cmd_out_completion_ready):
+                    self.completion(value_of(dut.cmd_out_completion))
+                self.read_error_pulses += value_of(dut.cmd_csr_read_error)
+                # Coverage only: how often a plan went stale and was made again
+                self.replans += value_of(dut.u_engine.commit_stale)
+                counters = value_of(dut.cmd_csr_counter_inc)
+                self.commands_pulses += (counters >> CNT_COMMANDS) & 1
+                self.insert_fail_pulses += (counters >> CNT_INSERT_FAIL) & 1
+                if counters & ~((1 << CNT_COMMANDS) | (1 << CNT_INSERT_FAIL)):
+                    self.fail("counter pulse outside COMMANDS and INSERT_FAIL")
+            ready = 0 if self.in_reset else int(self.rng.random() < self.completion_ready_chance)
+            dut.cmd_out_completion_ready.value = ready
+
+    async def ar_monitor(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            if self.in_reset:
+                if value_of(dut.m_host_arvalid):
+                    self.fail("arvalid in reset")
+                continue
+            if value_of(dut.m_host_rvalid) and value_of(dut.m_host_rready):
+                self.fetch_cycles.append(self.cycle)
+            if value_of(dut.m_host_arvalid) and value_of(dut.m_host_arready):
+                address = value_of(dut.m_host_araddr)
+                beats = value_of(dut.m_host_arlen) + 1
+                if value_of(dut.m_host_arid) != HOST_ID_CMD_READ:
+                    self.fail("wrong read ID")
+                if value_of(dut.m_host_arsize) != 6 or value_of(dut.m_host_arburst) != 1:
+                    self.fail("read burst is not INCR of 64-byte beats")
+                if beats > 16 or (address % 4096) + 64 * beats > 4096:
+                    self.fail(f"read burst of {beats} beats at {address:#x} breaks a limit")
+                end = self.ring_base + 64 * (1 << self.size_log2)
+                if address < self.ring_base or address + 64 * beats > end or address % 64:
+                    self.fail(f"read burst at {address:#x} outside the ring")
+
+    async def start(self, error_host=False):
+        from cocotbext.axi import AxiBus, AxiRamRead
+        dut = self.dut
+        dut.rst_n.value = 0
+        dut.csr_cmd_ring.value = self.ring_word(0, enable=0)
+        dut.csr_cmd_cuckoo_depth.value = self.depth
+        cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
+        if error_host:
+            self.memory = ErrorHost(self)
+            cocotb.start_soon(self.memory.run())
+        else:
+            bus = AxiBus.from_prefix(dut, "m_host")
+            self.memory = AxiRamRead(bus.read, dut.clk, dut.rst_n, reset_active_level=False,
+                                     size=MEMORY_BYTES)
+            if self.host_pause:
+                # Address and data stalls on the host read channels
+                self.memory.ar_channel.set_pause_generator(self.pauses(self.host_pause))
+                self.memory.r_channel.set_pause_generator(self.pauses(self.host_pause))
+        cocotb.start_soon(self.exact.run())
+        cocotb.start_soon(self.rcache.run())
+        cocotb.start_soon(self.completions())
+        cocotb.start_soon(self.ar_monitor())
+        await ClockCycles(dut.clk, 5)
+        await self.release_reset()
+
+    async def release_reset(self):
+        dut = self.dut
+        await RisingEdge(dut.clk)
+        dut.rst_n.value = 1
+        self.in_reset = False
+        # Enable and ring the doorbell in the first cycle after reset
+        dut.csr_cmd_ring.value = self.ring_word(self.tail)
+
+    async def reset_block(self, cycles=4):
+        dut = self.dut
+        await RisingEdge(dut.clk)
+        dut.rst_n.value = 0
+        self.in_reset = True
+        dut.csr_cmd_ring.value = self.ring_word(0, enable=0)
+        await ClockCycles(dut.clk, cycles)
+        self.new_epoch()
+        await self.release_reset()
+
+    async def wait_all(self, limit):
+        """Cycle watchdog: every expected completion must arrive within the limit."""
+        start = self.cycle
+        while self.completed < len(self.expected):
+            await RisingEdge(self.dut.clk)
+            if self.cycle - start > limit:
+                self.fail(f"watchdog: {self.completed} of {len(self.expected)} completions "
+                          f"after {limit} cycles")
+        await ClockCycles(self.dut.clk, 20)
+
+    def final_checks(self):
+        self.dut._log.info(
+            f"{self.completed} completions, {self.exact.reads} reads, {self.exact.writes} writes, "
+            f"{self.exact.moves} moves, {self.model.displacements} displaced, "
+            f"{self.insert_fails} insert failures, {self.replans} plans made again, "
+            f"cycle {self.cycle}")
+        assert not self.errors, self.errors
+        assert not self.writes, f"table writes never made: {self.writes[:3]}"
+        assert not self.record_ops, f"record operations never issued: {self.record_ops[:3]}"
+        assert self.commands_pulses == self.completed, \
+            f"COMMANDS pulses {self.commands_pulses}, completions {self.completed}"
+        assert self.insert_fail_pulses == self.insert_fails, \
+            f"INSERT_FAIL pulses {self.insert_fail_pulses}, failures {self.insert_fails}"
+        assert value_of(self.dut.cmd_csr_head) == self.tail, "head does not reach the tail"
+        assert self.exact.move_from is None, "a move was left half done"
+
+# =============================================================================
+# Stimulus
+# =============================================================================
+
+
+def random_key(rng):
+    return {"l3_type": rng.choice([1, 2]), "ip_proto": rng.choice([6, 17]),
+            "src_addr": rng.getrandbits(128), "dst_addr": rng.getrandbits(128),
+            "src_port": rng.getrandbits(16), "dst_port": rng.getrandbits(16),
+            "rx_port": rng.getrandbits(1), "vlan_id": rng.getrandbits(12)}
+
+
+def random_action(rng):
+    return action_word(kind=rng.randint(0, 4), channel=rng.getrandbits(4),
+                       trim_len=rng.getrandbits(14), instr=rng.getrandbits(2),
+                       record_index=rng.getrandbits(20))
+
+
+class Stimulus:
+    def __init__(self, rng, keys=12):
+        self.rng = rng
+        self.keys = [random_key(rng) for _ in range(keys)]
+        self.tag = 0x1000
+
+    def next_tag(self):
+        self.tag += 1
+        return self.tag
+
+    def exact(self, opcode, key=None):
+        key = key if key is not None else self.rng.choice(self.keys)
+        return Command(opcode, self.next_tag(), key=key, action=random_action(self.rng))
+
+    def wild(self, opcode, index=None):
+        rng = self.rng
+        return Command(opcode, self.next_tag(), key=random_key(rng), action=random_action(rng),
+                       src_prefix=rng.randint(0, 128), dst_prefix=rng.randint(0, 128),
+                       field_enable=rng.getrandbits(6),
+                       wild_index=index if index is not None else rng.randint(0, 7))
+
+    def record(self, opcode, first=None, count=None, ring_full_chance=0.0):
+        rng = self.rng
+        count = count if count is not None else rng.randint(1, 24)
+        first = first if first is not None else rng.randint(0, (1 << 20) - count)
+        cmd = Command(opcode, self.next_tag(), first=first, count=count)
+        cmd.ring_full_chance = ring_full_chance
+        return cmd
+
+    def random_command(self):
+        rng = self.rng
+        pick = rng.random()
+        if pick < 0.40:
+            return self.exact(OP_EXACT_ADD)
+        if pick < 0.62:
+            return self.exact(OP_EXACT_DELETE)
+        if pick < 0.74:
+            return self.exact(OP_EXACT_MODIFY)
+        if pick < 0.80:
+            return self.wild(rng.choice([OP_WILD_ADD, OP_WILD_DELETE, OP_WILD_MODIFY]))
+        if pick < 0.88:
+            return self.record(rng.choice([OP_RECORD_EXPORT, OP_RECORD_EXPORT_RESET,
+                                           OP_RECORD_INVALIDATE]),
+                               ring_full_chance=rng.choice([0.0, 0.2]))
+        if pick < 0.92:
+            return Command(OP_FENCE, self.next_tag())
+        if pick < 0.95:
+            return Command(OP_CACHE_FLUSH, self.next_tag())
+        if pick < 0.97:
+            return Command(rng.choice([0x00, 0x07, 0x13, 0x21, 0x31, 0xFF]), self.next_tag())
+        cmd = self.exact(OP_EXACT_ADD)
+        cmd.action = (cmd.action & ~7) | rng.randint(5, 7)
+        return cmd
+
+
+def fill_table(env, load, ways_entries):
+    """Fill the table through the model alone, as if earlier commands had, and return the keys."""
+    present = []
+    while len(present) < int(load * WAYS * ways_entries):
+        key = random_key(env.rng)
+        status, _, writes = env.model.apply(Command(OP_EXACT_ADD, 0, key=key, action=0))
+        if status == DONE:
+            present.append(key)
+        for kind, where, word in writes:
+            if kind == TOP_WRITE_SLOT:
+                env.exact.ways[where] = word
+            else:
+                env.exact.stash[where] = word
+    return present
+
+
+def stress(env, level):
+    """Backpressure and latency settings; level 0 is a quiet neighbourhood."""
+    env.exact.ready_chance = [1.0, 0.6, 0.3][level]
+    env.exact.delay = [(1, 4), (1, 40), (20, 90)][level]
+    env.rcache.ready_chance = [1.0, 0.5, 0.3][level]
+    env.rcache.delay = [(1, 4), (1, 80), (10, 200)][level]
+    env.completion_ready_chance = [1.0, 0.5, 0.2][level]
+    env.host_pause = [0.0, 0.3, 0.6][level]
+
+# =============================================================================
+# Tests
+# =============================================================================
+
+
+@cocotb.test()
+async def test_directed(dut):
+    """Each opcode once with an outcome worked out by hand."""
+    env = Env(dut, seed=1)
+    await env.start()
+    cocotb.start_soon(env.producer())
+    stim = Stimulus(env.rng)
+    key_a, key_b = stim.keys[0], stim.keys[1]
+    bad_l3 = stim.exact(OP_EXACT_ADD, key_a)
+    bad_l3.raw_l3 = 3
+    bad_action = stim.exact(OP_EXACT_MODIFY, key_a)
+    bad_action.action = action_word(kind=6)
+    commands = [
+        stim.exact(OP_EXACT_ADD, key_a),
+        stim.exact(OP_EXACT_ADD, key_a),
+        stim.exact(OP_EXACT_MODIFY, key_a),
+        stim.exact(OP_EXACT_MODIFY, key_b),
+        stim.exact(OP_EXACT_DELETE, key_b),
+        stim.exact(OP_EXACT_DELETE, key_a),
+        stim.exact(OP_EXACT_DELETE, key_a),
+        bad_l3,
+        bad_action,
+        stim.wild(OP_WILD_MODIFY, 3),
+        stim.wild(OP_WILD_ADD, 3),
+        stim.wild(OP_WILD_MODIFY, 3),
+        stim.wild(OP_WILD_DELETE, 3),
+        stim.wild(OP_WILD_DELETE, 3),
+        stim.wild(OP_WILD_ADD, 64),
+        stim.record(OP_RECORD_EXPORT, first=100, count=5),
+        stim.record(OP_RECORD_INVALIDATE, first=(1 << 20) - 1, count=1),
+        stim.record(OP_RECORD_EXPORT_RESET, first=(1 << 20) - 3, count=4),
+        stim.record(OP_RECORD_EXPORT, first=7, count=0),
+        Command(OP_CACHE_FLUSH, stim.next_tag()),
+        Command(OP_FENCE, stim.next_tag()),
+        Command(0x22, stim.next_tag()),
+    ]
+    env.add_commands(commands)
+    hand = [DONE, EXISTS, DONE, NOT_FOUND, NOT_FOUND, DONE, NOT_FOUND, BAD_ARG, BAD_ARG,
+            NOT_FOUND, DONE, DONE, DONE, NOT_FOUND, BAD_ARG, DONE, DONE, BAD_ARG, BAD_ARG,
+            DONE, DONE, BAD_OPCODE]
+    assert [e[1] for e in env.expected] == hand, "model disagrees with the worked outcomes"
+    assert env.expected[15][2] == 5 and env.expected[16][2] == 0
+    await env.wait_all(4000)
+    env.final_checks()
+
+
+async def random_run(dut, seed, count, level, keys=24, choices=(5, 10239)):
+    env = Env(dut, seed=seed, index_choices=choices)
+    stress(env, level)
+    await env.start()
+    cocotb.start_soon(env.producer())
+    stim = Stimulus(env.rng, keys=keys)
+    env.add_commands([stim.random_command() for _ in range(count)])
+    await env.wait_all(400 * count)
+    env.final_checks()
+    return env
+
+
+@cocotb.test()
+async def test_random_quiet(dut):
+    """Random commands on a crowded table with short latencies."""
+    env = await random_run(dut, seed=11, count=300, level=0)
+    assert env.insert_fails > 0, "stimulus never filled a candidate set and the stash"
+
+
+@cocotb.test()
+async def test_random_backpressure(dut):
+    """Random commands with long read latency and backpressure everywhere."""
+    count = 1500 if os.environ.get("NFM_LONG") else 250
+    env = await random_run(dut, seed=12, count=count, level=1)
+    assert env.replans > 0, "no stale read was ever planned again"
+
+
+@cocotb.test()
+async def test_overlap_stale(dut):
+    """Overlapped commands on one candidate set, so that younger reads go stale."""
+    env = Env(dut, seed=21, index_choices=(77,))
+    stress(env, 2)
+    env.completion_ready_chance = 1.0
+    await env.start()
+    cocotb.start_soon(env.producer(burst=(8, 16), gap=(0, 2)))
+    stim = Stimulus(env.rng, keys=6)
+    commands = []
+    for _ in range(30):
+        key = env.rng.choice(stim.keys)
+        commands += [stim.exact(OP_EXACT_ADD, key), stim.exact(OP_EXACT_ADD, key),
+                     stim.exact(OP_EXACT_DELETE, key), stim.exact(OP_EXACT_ADD, key),
+                     stim.exact(OP_EXACT_MODIFY, env.rng.choice(stim.keys)),
+                     stim.exact(OP_EXACT_ADD, env.rng.choice(stim.keys))]
+    env.add_commands(commands)
+    await env.wait_all(200 * len(commands))
+    env.final_checks()
+    assert env.replans > 0, "overlap never produced a stale read"
+
+
+@cocotb.test()
+async def test_stale_path(dut):
+    """An older delete on a younger add's path, and two paths to one free slot."""
+    env = Env(dut, seed=91)
+    stress(env, 2)
+    env.completion_ready_chance = 1.0
+    stim = Stimulus(env.rng, keys=0)
+    mapping = {}
+    fixed = env.hash.index
+    env.hash.index = lambda key, way: mapping.get((key, way)) or fixed(key, way)
+
+    def rule(indices):
+        key = random_key(env.rng)
+        for way, index in enumerate(indices):
+            mapping[(key_int(key), way)] = index
+        return key
+
+    def place(key, slot):
+        action = action_word(record_index=env.rng.getrandbits(20))
+        env.model.ways[slot] = (key_int(key), action)
+        env.exact.ways[slot] = EXACT_ENTRY.pack({"valid": 1, "key": key_int(key),
+                                                 "action": ACTION.pack(action_fields(action))})
+
+    await env.start()
+    cocotb.start_soon(env.producer(burst=(8, 8), gap=(0, 0)))
+    for round_index in range(16):
+        base = 1000 + 64 * round_index
+        # Delete on the path: the add of new_key would move victim 1 away
+        row = base + 1
+        new_key = rule([row] * WAYS)
+        victims = [rule([row if u == w else row + 1 for u in range(WAYS)]) for w in range(WAYS)]
+        for way, victim in enumerate(victims):
+            place(victim, (way, row))
+        # Two paths to one free slot: (0, free_row) is the only way out of both sets
+        free_row, first_row, second_row = base + 11, base + 21, base + 25
+        for way in (2, 3):
+            place(rule([base + 40 + way] * WAYS), (way, free_row))
+        first = rule([first_row] * WAYS)
+        second = rule([second_row] * WAYS)
+        for row_used in (first_row, second_row):
+            for way in range(WAYS):
+                place(rule([row_used if u == way else free_row for u in range(WAYS)]), (way, row_used))
+        commands = [stim.exact(OP_EXACT_DELETE, victims[1]), stim.exact(OP_EXACT_ADD, new_key),
+                    stim.exact(OP_EXACT_ADD, first), stim.exact(OP_EXACT_ADD, second)]
+        env.add_commands(commands)
+        statuses = [e[1:3] for e in env.expected[-4:]]
+        assert statuses[:3] == [(DONE, 0), (DONE, 1), (DONE, 1)], statuses
+        await env.wait_all(4000)
+    env.final_checks()
+    assert env.replans > 0, "no plan went stale"
+
+
+@cocotb.test()
+async def test_cuckoo(dut):
+    """Displacement paths at several depth settings on a crowded table."""
+    env = Env(dut, seed=61, index_choices=(3, 9, 10239, 8191))
+    await env.start()
+    cocotb.start_soon(env.producer())
+    stim = Stimulus(env.rng, keys=28)
+    displacements = 0
+    for depth, level in ((8, 1), (1, 0), (2, 2), (0, 0), (15, 1)):
+        # Each depth setting runs on an empty table after a reset of the block
+        env.depth = depth
+        dut.csr_cmd_cuckoo_depth.value = depth
+        stress(env, level)
+        await env.reset_block()
+        commands = [stim.exact(OP_EXACT_ADD) for _ in range(20)]
+        for _ in range(60):
+            commands.append(stim.exact(env.rng.choice([OP_EXACT_ADD, OP_EXACT_ADD,
+                                                       OP_EXACT_DELETE, OP_EXACT_MODIFY])))
+        env.add_commands(commands)
+        await env.wait_all(400 * len(commands))
+        env.final_checks()
+        assert env.model.displacements > 0, f"depth {depth}: no add needed a displacement"
+        displacements += env.model.displacements
+    assert env.exact.moves > 0 and displacements > 0
+
+
+@cocotb.test()
+async def test_update_rate(dut):
+    """Adds and deletes at 85 % load, table operations getting 48 % of lookup slots."""
+    ways_entries = 1024
+    env = Env(dut, seed=81, size_log2=8, index_choices=tuple(range(ways_entries)))
+    env.exact.ready_chance = 0.48
+    env.exact.delay = (8, 12)
+    await env.start()
+    stim = Stimulus(env.rng, keys=0)
+
+    present = fill_table(env, 0.85, ways_entries)
+
+    cocotb.start_soon(env.producer(burst=(64, 64), gap=(0, 0)))
+    start_cycle = env.cycle
+    adds = 0
+    for i in range(400):
+        if i % 2:
+            cmd = stim.exact(OP_EXACT_DELETE, present.pop(env.rng.randrange(len(present))))
+        else:
+            cmd = stim.exact(OP_EXACT_ADD, random_key(env.rng))
+            adds += 1
+        env.add_commands([cmd])
+        if cmd.opcode == OP_EXACT_ADD and env.expected[-1][1] == DONE:
+            present.append(cmd.key)
+    await env.wait_all(100000)
+    cycles = env.cycle - start_cycle - 20
+    rate = cycles / env.completed
+    dut._log.info(f"{rate:.1f} cycles per add or delete at 85 % load, "
+                  f"{env.insert_fails} of {adds} adds failed, "
+                  f"{env.exact.moves} rules moved, {env.exact.reads} reads")
+    env.final_checks()
+    assert rate <= 16.0, f"{rate:.1f} cycles per table update"
+    assert env.insert_fails < 0.01 * adds, f"{env.insert_fails} of {adds} adds failed"
+
+
+@cocotb.test()
+async def test_completion_latency(dut):
+    """Completion within 64 cycles of fetch plus 64 per displaced rule, at 85 % load."""
+    ways_entries = 1024
+    env = Env(dut, seed=85, size_log2=8, index_choices=tuple(range(ways_entries)))
+    env.exact.ready_chance = 0.48
+    env.exact.delay = (8, 12)
+    await env.start()
+    stim = Stimulus(env.rng, keys=0)
+    present = fill_table(env, 0.85, ways_entries)
+    for i in range(120):
+        if i % 2:
+            cmd = stim.exact(OP_EXACT_DELETE, present.pop(env.rng.randrange(len(present))))
+        else:
+            cmd = stim.exact(OP_EXACT_ADD, random_key(env.rng))
+        env.add_commands([cmd])
+        if cmd.opcode == OP_EXACT_ADD and env.expected[-1][1] == DONE:
+            present.append(cmd.key)
+    # One command every 32 cycles, so that the ring never queues behind itself
+    cocotb.start_soon(env.producer(burst=(1, 1), gap=(31, 31)))
+    await env.wait_all(40000)
+    env.final_checks()
+    late = []
+    for index, cmd in enumerate(env.commands):
+        latency = env.completion_cycles[index] - env.fetch_cycles[index]
+        if latency > 64 + 64 * cmd.displaced:
+            late.append((index, latency, cmd.displaced))
+    worst = max(env.completion_cycles[i] - env.fetch_cycles[i] - 64 * c.displaced
+                for i, c in enumerate(env.commands))
+    dut._log.info(f"{len(late)} of {len(env.commands)} completions late, worst {worst} cycles "
+                  f"past fetch less 64 per displaced rule")
+    assert not late, f"late completions (index, cycles, displaced): {late[:5]}"
+
+
+@cocotb.test()
+async def test_records(dut):
+    """Record ranges with done reports out of order and refused exports."""
+    env = Env(dut, seed=31)
+    stress(env, 1)
+    await env.start()
+    cocotb.start_soon(env.producer())
+    stim = Stimulus(env.rng)
+    commands = []
+    for _ in range(40):
+        opcode = env.rng.choice([OP_RECORD_EXPORT, OP_RECORD_EXPORT_RESET, OP_RECORD_INVALIDATE])
+        commands.append(stim.record(opcode, count=env.rng.randint(1, 40),
+                                    ring_full_chance=env.rng.choice([0.0, 0.05, 0.5])))
+        if env.rng.random() < 0.3:
+            commands.append(stim.exact(OP_EXACT_ADD))
+    commands.append(stim.record(OP_RECORD_EXPORT, first=(1 << 20) - 10, count=11))
+    commands.append(stim.record(OP_RECORD_EXPORT, first=1 << 20, count=1))
+    commands.append(stim.record(OP_RECORD_EXPORT, first=0, count=(1 << 20) + 1))
+    env.add_commands(commands)
+    assert any(e[1] == RING_FULL for e in env.expected)
+    await env.wait_all(20000)
+    env.final_checks()
+
+
+@cocotb.test()
+async def test_ring_wrap(dut):
+    """Small ring across a 4 KB boundary, wrapped many times."""
+    env = Env(dut, seed=41, ring_base=0x20F00, size_log2=4)
+    await env.start()
+    cocotb.start_soon(env.producer(burst=(1, 15), gap=(0, 5)))
+    stim = Stimulus(env.rng)
+    env.add_commands([stim.random_command() for _ in range(200)])
+    await env.wait_all(80000)
+    env.final_checks()
+
+
+@cocotb.test()
+async def test_read_error(dut):
+    """Ring entries read with an error response complete with bad argument."""
+    env = Env(dut, seed=71, size_log2=5)
+    stress(env, 1)
+    await env.start(error_host=True)
+    cocotb.start_soon(env.producer())
+    stim = Stimulus(env.rng)
+    commands = []
+    for _ in range(150):
+        cmd = stim.random_command()
+        cmd.read_error = env.rng.random() < 0.15
+        commands.append(cmd)
+    env.add_commands(commands)
+    await env.wait_all(60000)
+    env.final_checks()
+    errors = sum(1 for c in commands if c.read_error)
+    assert env.memory.error_beats == errors and env.read_error_pulses == errors, \
+        f"{env.read_error_pulses} error pulses for {errors} error beats"
+
+
+@cocotb.test()
+async def test_reset_midstream(dut):
+    """Reset with commands in flight, then a new ring from the first cycle."""
+    env = Env(dut, seed=51)
+    stress(env, 1)
+    await env.start()
+    cocotb.start_soon(env.producer())
+    stim = Stimulus(env.rng)
+    env.add_commands([stim.random_command() for _ in range(120)])
+    while env.completed < 30:
+        await RisingEdge(dut.clk)
+        assert env.cycle < 40000, "watchdog before reset"
+    await ClockCycles(dut.clk, env.rng.randint(0, 20))
+    assert env.completed < len(env.expected), "reset came after the traffic"
+    await env.reset_block()
+    env.add_commands([stim.random_command() for _ in range(120)])
+    await env.wait_all(60000)
+    env.final_checks()
+
+# =============================================================================
+# pytest entry
+# =============================================================================
+
+
+if "COCOTB_TEST_MODULES" not in os.environ:
+    def test_nfm_cmd():
+        sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "common"))
+        import nfm_runner
+
+        sources = nfm_runner.read_file_list("nfm_cmd")
+        sources.append(str(nfm_runner.RTL / "check" / "nfm_cmd_checker.sv"))
+        nfm_runner.run(
+            toplevel="nfm_cmd",
+            test_module="test_nfm_cmd",
+            sources=sources,
+            test_dir=Path(__file__).resolve().parent,
+        )

@@ -1,0 +1,190 @@
+// =============================================================================
+// nfm_cmd_checker.sv : command engine assertions
+// =============================================================================
+
+// The checker samples rst_n for disable iff while the design uses it as an
+// asynchronous reset, which is intended.
+/* verilator lint_off SYNCASYNCNET */
+module nfm_cmd_checker
+  import nfm_pkg::*;
+  import nfm_cmd_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic                 m_host_arvalid,
+    input logic                 m_host_arready,
+    input logic [   ADDR_W-1:0] m_host_araddr,
+    input logic [          7:0] m_host_arlen,
+    input logic                 m_host_rvalid,
+    input logic                 m_host_rready,
+    input logic [HOST_ID_W-1:0] m_host_rid,
+
+    input logic                       cmd_exact_op_valid,
+    input logic                       cmd_exact_op_ready,
+    input table_op_t                  cmd_exact_op,
+    input logic                       exact_cmd_result_valid,
+    input logic                       exact_cmd_result_fence,
+    input logic      [CMD_SLOT_W-1:0] exact_cmd_result_slot,
+
+    input logic                        cmd_rcache_op_valid,
+    input logic                        cmd_rcache_op_ready,
+    input record_op_t                  cmd_rcache_op,
+    input logic                        rcache_cmd_done_valid,
+    input logic       [CMD_SLOT_W-1:0] rcache_cmd_done_slot,
+    input logic                        cmd_rcache_flush_request,
+
+    input logic        cmd_out_completion_valid,
+    input logic        cmd_out_completion_ready,
+    input completion_t cmd_out_completion,
+
+    input logic [CMD_OVERLAP-1:0]                     slot_search,
+    input logic [CMD_OVERLAP-1:0][   SET_COUNT_W-1:0] set_count,
+    input logic [CMD_OVERLAP-1:0]                     slot_valid,
+    input logic [CMD_OVERLAP-1:0]                     slot_read_pending,
+    input logic [CMD_OVERLAP-1:0]                     slot_need_read,
+    input logic [CMD_OVERLAP-1:0]                     slot_have_result,
+    input logic [CMD_OVERLAP-1:0][RECORD_COUNT_W-1:0] slot_remaining,
+    input logic [   CMD_FIFO_W:0]                     fifo_space,
+    input logic [   CMD_FIFO_W:0]                     fifo_outstanding,
+    input logic [   CMD_FIFO_W:0]                     fifo_stored,
+    input logic                                       fifo_read_pending,
+    input logic                                       fifo_out_valid
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // ===========================================================================
+  // Handshakes hold until taken
+  // ===========================================================================
+
+  a_ar_stable :
+  assert property (m_host_arvalid && !m_host_arready |=> m_host_arvalid && $stable(
+      m_host_araddr
+  ) && $stable(
+      m_host_arlen
+  ));
+
+  a_op_stable :
+  assert property (cmd_exact_op_valid && !cmd_exact_op_ready |=> cmd_exact_op_valid && $stable(
+      cmd_exact_op
+  ));
+
+  a_record_stable :
+  assert property (cmd_rcache_op_valid && !cmd_rcache_op_ready |=> cmd_rcache_op_valid && $stable(
+      cmd_rcache_op
+  ));
+
+  a_completion_stable :
+  assert property (cmd_out_completion_valid && !cmd_out_completion_ready
+                   |=> cmd_out_completion_valid && $stable(
+      cmd_out_completion
+  ));
+
+  // ===========================================================================
+  // Read bursts
+  // ===========================================================================
+
+  a_burst_length :
+  assert property (m_host_arvalid |-> m_host_arlen < 8'(MAX_BURST_BEATS));
+
+  a_burst_in_page :
+  assert property (m_host_arvalid |-> 13'(m_host_araddr[11:0]) + 13'({m_host_arlen, 6'b0}) < 13'd4096);
+
+  a_read_id :
+  assert property (m_host_rvalid |-> m_host_rid == HOST_ID_CMD_READ);
+
+  a_read_taken :
+  assert property (m_host_rvalid |-> m_host_rready);
+
+  // Every FIFO place is free, requested, stored, being read or in the output
+  a_fifo_places :
+  assert property (32'(fifo_space) + 32'(fifo_outstanding) + 32'(fifo_stored)
+                   + 32'(fifo_read_pending) + 32'(fifo_out_valid) == CMD_FIFO_DEPTH);
+
+  // ===========================================================================
+  // Slots
+  // ===========================================================================
+
+  a_result_expected :
+  assert property (exact_cmd_result_valid && !exact_cmd_result_fence
+                   |-> slot_read_pending[exact_cmd_result_slot]);
+
+  a_done_expected :
+  assert property (rcache_cmd_done_valid |-> slot_valid[rcache_cmd_done_slot]
+                   && slot_remaining[rcache_cmd_done_slot] != '0);
+
+  a_one_read :
+  assert property ((slot_read_pending & (slot_need_read | slot_have_result)) == '0);
+
+  a_reads_in_valid_slots :
+  assert property (((slot_read_pending | slot_need_read | slot_have_result | slot_search)
+                    & ~slot_valid) == '0);
+
+  // Four walks of at most the maximum depth fit in the stored read sets
+  for (genvar s = 0; s < CMD_OVERLAP; s++) begin : g_slot
+    a_set_count :
+    assert property (set_count[s] <= SET_COUNT_W'(SEARCH_SETS));
+  end
+
+  a_search_has_no_plan :
+  assert property ((slot_search & slot_have_result) == '0);
+
+  a_op_kind :
+  assert property (cmd_exact_op_valid |-> cmd_exact_op.kind <= TOP_FENCE);
+
+  a_record_kind :
+  assert property (cmd_rcache_op_valid |-> cmd_rcache_op.kind inside {ROP_EXPORT, ROP_EXPORT_RESET,
+                                                                       ROP_INVALIDATE});
+
+  a_flush_pulse :
+  assert property (cmd_rcache_flush_request |=> !cmd_rcache_flush_request);
+
+  a_completion_status :
+  assert property (cmd_out_completion_valid |-> cmd_out_completion.status <= STATUS_UNSUPPORTED);
+
+  a_record_slot :
+  assert property (cmd_rcache_op_valid |-> slot_valid[cmd_rcache_op.cmd_slot]);
+
+endmodule
+
+bind nfm_cmd nfm_cmd_checker u_nfm_cmd_checker (
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .m_host_arvalid          (m_host_arvalid),
+    .m_host_arready          (m_host_arready),
+    .m_host_araddr           (m_host_araddr),
+    .m_host_arlen            (m_host_arlen),
+    .m_host_rvalid           (m_host_rvalid),
+    .m_host_rready           (m_host_rready),
+    .m_host_rid              (m_host_rid),
+    .cmd_exact_op_valid      (cmd_exact_op_valid),
+    .cmd_exact_op_ready      (cmd_exact_op_ready),
+    .cmd_exact_op            (cmd_exact_op),
+    .exact_cmd_result_valid  (exact_cmd_result_valid),
+    .exact_cmd_result_fence  (exact_cmd_result.fence),
+    .exact_cmd_result_slot   (exact_cmd_result.cmd_slot),
+    .cmd_rcache_op_valid     (cmd_rcache_op_valid),
+    .cmd_rcache_op_ready     (cmd_rcache_op_ready),
+    .cmd_rcache_op           (cmd_rcache_op),
+    .rcache_cmd_done_valid   (rcache_cmd_done_valid),
+    .rcache_cmd_done_slot    (rcache_cmd_done_slot),
+    .cmd_rcache_flush_request(cmd_rcache_flush_request),
+    .cmd_out_completion_valid(cmd_out_completion_valid),
+    .cmd_out_completion_ready(cmd_out_completion_ready),
+    .cmd_out_completion      (cmd_out_completion),
+    .slot_search             (u_engine.slot_search_q),
+    .set_count               (u_engine.path_set_count),
+    .slot_valid              (u_engine.slot_valid_q),
+    .slot_read_pending       (u_engine.slot_read_pending_q),
+    .slot_need_read          (u_engine.slot_need_read_q),
+    .slot_have_result        (u_engine.slot_have_result_q),
+    .slot_remaining          (u_engine.slot_remaining_q),
+    .fifo_space              (u_fetch.space_q),
+    .fifo_outstanding        (u_fetch.outstanding_q),
+    .fifo_stored             (u_fetch.stored_q),
+    .fifo_read_pending       (u_fetch.read_pending_q),
+    .fifo_out_valid          (u_fetch.out_valid_q)
+);

@@ -1,0 +1,12 @@
+// nfm_cmd file list
+nfm_pkg.sv
+nfm_cmd_pkg.sv
+nfm_ram_1rw.sv
+nfm_ram_1r1w.sv
+nfm_cmd_fetch.sv
+nfm_cmd_decode.sv
+nfm_cmd_write_log.sv
+nfm_cmd_path.sv
+nfm_cmd_commit.sv
+nfm_cmd_engine.sv
+nfm_cmd.sv

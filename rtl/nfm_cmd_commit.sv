@@ -1,0 +1,512 @@
+// =============================================================================
+// nfm_cmd_commit.sv : in-order commit of table and record commands
+// =============================================================================
+
+module nfm_cmd_commit
+  import nfm_pkg::*;
+  import nfm_cmd_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Command at the commit pointer
+    output logic         [    CMD_SLOT_W-1:0] commit_pointer,
+    input  logic                              commit_active,
+    // The tag is only needed at completion
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  cmd_decoded_t                      commit_cmd,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  slot_read_t                        commit_read,
+    input  logic                              commit_have_result,
+    input  logic         [ WRITE_COUNT_W-1:0] commit_writes,
+    input  set_index_t   [   SEARCH_SETS-1:0] commit_sets,
+    input  logic         [   SET_COUNT_W-1:0] commit_set_count,
+    input  logic                              commit_path_found,
+    output logic                              commit_stale,
+    output logic                              commit_finish,
+    output cmd_status_e                       commit_status,
+    output logic         [RECORD_COUNT_W-1:0] commit_info,
+    output logic                              commit_issued,
+
+    // Table operations, through the engine's output register
+    output logic      commit_op_pending,
+    output table_op_t commit_op,
+    input  logic      commit_op_taken,
+    output logic      commit_write_load,
+
+    // Moves of the path found for the command
+    output logic                             path_move_next,
+    input  logic         [  EXACT_WAY_W-1:0] path_move_way,
+    input  logic         [EXACT_INDEX_W-1:0] path_move_index,
+    input  logic                             path_move_new_rule,
+    input  exact_entry_t                     path_move_entry,
+    input  logic                             path_move_last,
+
+    input logic result_fence,
+
+    output logic       cmd_rcache_op_valid,
+    input  logic       cmd_rcache_op_ready,
+    output record_op_t cmd_rcache_op,
+
+    output logic cmd_rcache_flush_request,
+    input  logic rcache_cmd_flush_done,
+    input  logic rcache_cmd_fence_passed
+);
+
+  // ===========================================================================
+  // State
+  // ===========================================================================
+
+  typedef enum logic [3:0] {
+    COMMIT_IDLE,
+    COMMIT_PLAN,
+    COMMIT_MOVE,
+    COMMIT_WILD,
+    COMMIT_WRITE,
+    COMMIT_RECORD,
+    COMMIT_FLUSH,
+    COMMIT_FENCE,
+    COMMIT_FENCE_WAIT
+  } commit_state_e;
+
+  localparam int unsigned INFO_STASH_BASE = EXACT_WAYS;
+
+  commit_state_e                      commit_state_q;
+  logic          [    CMD_SLOT_W-1:0] commit_pointer_q;
+  logic                               stale_q;
+  logic                               op_pending_q;
+  table_op_t                          op_q;
+  cmd_status_e                        op_status_q;
+  logic          [RECORD_COUNT_W-1:0] op_info_q;
+  logic                               fence_result_seen_q;
+  logic                               fence_passed_seen_q;
+  logic                               flush_request_q;
+  logic                               record_valid_q;
+  record_op_t                         record_op_q;
+  logic          [RECORD_COUNT_W-1:0] record_left_q;
+  logic          [    WILD_RULES-1:0] wild_valid_q;
+
+  // ===========================================================================
+  // Candidate read decisions
+  // ===========================================================================
+
+  logic                               commit_found;
+  logic          [   EXACT_WAY_W-1:0] match_way;
+  logic                               free_found;
+  logic          [   EXACT_WAY_W-1:0] free_way;
+  logic                               stash_found;
+  logic          [       STASH_W-1:0] free_stash;
+  exact_entry_t                       new_entry;
+
+  // Lowest matching way, lowest free way, lowest free stash entry
+  always_comb begin
+    commit_found = 1'b0;
+    match_way    = '0;
+    free_found   = 1'b0;
+    free_way     = '0;
+    for (int w = EXACT_WAYS - 1; w >= 0; w--) begin
+      if (commit_read.way_match[w]) begin
+        commit_found = 1'b1;
+        match_way    = EXACT_WAY_W'(w);
+      end
+      if (!commit_read.way_valid[w]) begin
+        free_found = 1'b1;
+        free_way   = EXACT_WAY_W'(w);
+      end
+    end
+    stash_found = 1'b0;
+    free_stash  = '0;
+    for (int i = STASH_ENTRIES - 1; i >= 0; i--) begin
+      if (commit_read.stash_free[i]) begin
+        stash_found = 1'b1;
+        free_stash  = STASH_W'(i);
+      end
+    end
+  end
+
+  assign new_entry.valid  = 1'b1;
+  assign new_entry.key    = commit_cmd.key;
+  assign new_entry.action = commit_cmd.action;
+
+  // Stale read check against the writes made since the read
+  logic       check_hit;
+  write_log_t log_entry;
+
+  nfm_cmd_write_log u_write_log (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .log_write_valid(commit_write_load),
+      .log_write_entry(log_entry),
+      .check_sets     (commit_sets),
+      .check_set_count(commit_set_count),
+      .check_writes   (commit_writes),
+      .check_hit      (check_hit)
+  );
+
+  always_comb begin
+    log_entry             = '0;
+    log_entry.slot_write  = op_q.kind == TOP_WRITE_SLOT;
+    log_entry.stash_write = op_q.kind == TOP_WRITE_STASH;
+    log_entry.way         = op_q.way;
+    log_entry.index       = op_q.index;
+  end
+
+  assign commit_write_load = commit_op_taken && (op_q.kind inside {TOP_WRITE_SLOT, TOP_WRITE_STASH});
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stale_q <= 1'b0;
+    end else if (commit_state_q == COMMIT_IDLE) begin
+      stale_q <= check_hit;
+    end
+  end
+
+  assign path_move_next = commit_state_q == COMMIT_MOVE && commit_op_taken && !path_move_last;
+
+  // ===========================================================================
+  // Wildcard shadow
+  // ===========================================================================
+
+  logic        [ADDR_BITS-1:0] src_mask;
+  logic        [ADDR_BITS-1:0] dst_mask;
+  flow_key_t                   wild_mask;
+  wild_match_t                 wild_shadow_read;
+  wild_match_t                 wild_shadow_write;
+  logic                        wild_kind;
+  logic                        wild_valid;
+
+  assign src_mask = ~({ADDR_BITS{1'b1}} >> commit_cmd.src_prefix);
+  assign dst_mask = ~({ADDR_BITS{1'b1}} >> commit_cmd.dst_prefix);
+
+  always_comb begin
+    wild_mask          = '0;
+    wild_mask.src_addr = src_mask;
+    wild_mask.dst_addr = dst_mask;
+    wild_mask.l3_type  = l3_type_e'({2{commit_cmd.field_enable[WILD_EN_L3_TYPE]}});
+    wild_mask.ip_proto = {8{commit_cmd.field_enable[WILD_EN_PROTO]}};
+    wild_mask.src_port = {16{commit_cmd.field_enable[WILD_EN_SRC_PORT]}};
+    wild_mask.dst_port = {16{commit_cmd.field_enable[WILD_EN_DST_PORT]}};
+    wild_mask.rx_port  = commit_cmd.field_enable[WILD_EN_RX_PORT];
+    wild_mask.vlan_id  = {12{commit_cmd.field_enable[WILD_EN_VLAN]}};
+  end
+
+  assign wild_shadow_write.value = commit_cmd.key & wild_mask;
+  assign wild_shadow_write.mask = wild_mask;
+  assign wild_kind = commit_cmd.kind inside {KIND_WILD_ADD, KIND_WILD_DELETE, KIND_WILD_MODIFY};
+  assign wild_valid = wild_valid_q[commit_cmd.wild_index];
+
+  // The table result carries no wildcard rules, so a copy of every rule's
+  // value and mask is kept here for modify.
+  nfm_ram_1rw #(
+      .WIDTH(WILD_MATCH_W),
+      .DEPTH(WILD_RULES)
+  ) u_wild_shadow (
+      .clk(clk),
+      .enable      ((commit_state_q == COMMIT_IDLE && commit_active && wild_kind)
+                    || (commit_state_q == COMMIT_WILD && commit_cmd.kind == KIND_WILD_ADD)),
+      .write_enable(commit_state_q == COMMIT_WILD),
+      .address(commit_cmd.wild_index),
+      .write_data(wild_shadow_write),
+      .read_data(wild_shadow_read)
+  );
+
+  // ===========================================================================
+  // Plan
+  // ===========================================================================
+
+  logic                               op_load;
+  table_op_t                          op_next;
+  cmd_status_e                        op_status_next;
+  logic          [RECORD_COUNT_W-1:0] op_info_next;
+  logic                               finish;
+  cmd_status_e                        finish_status;
+  logic                               record_start;
+  logic                               record_fire;
+  logic                               record_last;
+  logic                               flush_start;
+  commit_state_e                      state_next;
+
+  // One decision per cycle: finish, load an operation, or move on
+  always_comb begin
+    state_next          = commit_state_q;
+    finish              = 1'b0;
+    finish_status       = STATUS_DONE;
+    op_load             = 1'b0;
+    op_status_next      = STATUS_DONE;
+    op_info_next        = '0;
+    record_start        = 1'b0;
+    flush_start         = 1'b0;
+    op_next             = '0;
+    op_next.cmd_slot    = commit_pointer_q;
+    op_next.way         = match_way;
+    op_next.index       = commit_read.index[match_way];
+    op_next.stash_index = commit_read.stash_hit_index;
+    op_next.wild_index  = commit_cmd.wild_index;
+
+    unique case (commit_state_q)
+      COMMIT_IDLE: begin
+        if (commit_active) begin
+          unique case (commit_cmd.kind)
+            KIND_EXACT_ADD, KIND_EXACT_DELETE, KIND_EXACT_MODIFY: begin
+              if (commit_have_result) begin
+                state_next = COMMIT_PLAN;
+              end
+            end
+            KIND_WILD_ADD, KIND_WILD_DELETE, KIND_WILD_MODIFY: begin
+              state_next = COMMIT_WILD;
+            end
+            KIND_RECORD: begin
+              record_start = 1'b1;
+              state_next   = COMMIT_RECORD;
+            end
+            KIND_FLUSH: begin
+              flush_start = 1'b1;
+              state_next  = COMMIT_FLUSH;
+            end
+            KIND_FENCE: begin
+              op_load      = 1'b1;
+              op_next.kind = TOP_FENCE;
+              state_next   = COMMIT_FENCE;
+            end
+            default: begin
+              finish        = 1'b1;
+              finish_status = commit_cmd.status;
+            end
+          endcase
+        end
+      end
+
+      COMMIT_PLAN: begin
+        state_next = COMMIT_IDLE;
+        if (!stale_q) begin
+          op_next.entry = new_entry;
+          if (commit_cmd.kind == KIND_EXACT_ADD) begin
+            if (commit_found || commit_read.stash_hit) begin
+              finish        = 1'b1;
+              finish_status = STATUS_EXISTS;
+            end else if (free_found) begin
+              op_load       = 1'b1;
+              op_next.kind  = TOP_WRITE_SLOT;
+              op_next.way   = free_way;
+              op_next.index = commit_read.index[free_way];
+              op_info_next  = RECORD_COUNT_W'(free_way);
+              state_next    = COMMIT_WRITE;
+            end else if (commit_path_found) begin
+              state_next = COMMIT_MOVE;
+            end else if (stash_found) begin
+              op_load             = 1'b1;
+              op_next.kind        = TOP_WRITE_STASH;
+              op_next.stash_index = free_stash;
+              op_info_next        = RECORD_COUNT_W'(INFO_STASH_BASE) + RECORD_COUNT_W'(free_stash);
+              state_next          = COMMIT_WRITE;
+            end else begin
+              finish        = 1'b1;
+              finish_status = STATUS_INSERT_FAIL;
+            end
+          end else if (commit_found || commit_read.stash_hit) begin
+            op_load      = 1'b1;
+            op_next.kind = commit_found ? TOP_WRITE_SLOT : TOP_WRITE_STASH;
+            if (commit_cmd.kind == KIND_EXACT_DELETE) begin
+              op_next.entry = '0;
+            end
+            state_next = COMMIT_WRITE;
+          end else begin
+            finish        = 1'b1;
+            finish_status = STATUS_NOT_FOUND;
+          end
+        end
+      end
+
+      COMMIT_MOVE: begin
+        op_next.kind  = TOP_WRITE_SLOT;
+        op_next.way   = path_move_way;
+        op_next.index = path_move_index;
+        op_next.entry = path_move_new_rule ? new_entry : path_move_entry;
+        op_info_next  = RECORD_COUNT_W'(path_move_way);
+        op_load       = !op_pending_q;
+        if (commit_op_taken && path_move_last) begin
+          finish     = 1'b1;
+          state_next = COMMIT_IDLE;
+        end
+      end
+
+      COMMIT_WILD: begin
+        op_next.kind        = TOP_WRITE_WILD;
+        op_next.rule.valid  = commit_cmd.kind != KIND_WILD_DELETE;
+        op_next.rule.action = commit_cmd.kind != KIND_WILD_DELETE ? commit_cmd.action : '0;
+        state_next          = COMMIT_IDLE;
+        if (commit_cmd.kind == KIND_WILD_ADD) begin
+          op_next.rule.value = wild_shadow_write.value;
+          op_next.rule.mask  = wild_shadow_write.mask;
+          op_load            = 1'b1;
+          state_next         = COMMIT_WRITE;
+        end else if (wild_valid) begin
+          if (commit_cmd.kind == KIND_WILD_MODIFY) begin
+            op_next.rule.value = wild_shadow_read.value;
+            op_next.rule.mask  = wild_shadow_read.mask;
+          end
+          op_load    = 1'b1;
+          state_next = COMMIT_WRITE;
+        end else begin
+          finish        = 1'b1;
+          finish_status = STATUS_NOT_FOUND;
+        end
+      end
+
+      COMMIT_WRITE: begin
+        if (commit_op_taken) begin
+          finish        = 1'b1;
+          finish_status = op_status_q;
+          state_next    = COMMIT_IDLE;
+        end
+      end
+
+      COMMIT_RECORD: begin
+        if (record_last) begin
+          state_next = COMMIT_IDLE;
+        end
+      end
+
+      COMMIT_FLUSH: begin
+        if (rcache_cmd_flush_done) begin
+          finish     = 1'b1;
+          state_next = COMMIT_IDLE;
+        end
+      end
+
+      COMMIT_FENCE: begin
+        if (commit_op_taken) begin
+          state_next = COMMIT_FENCE_WAIT;
+        end
+      end
+
+      COMMIT_FENCE_WAIT: begin
+        if (fence_result_seen_q && fence_passed_seen_q) begin
+          finish     = 1'b1;
+          state_next = COMMIT_IDLE;
+        end
+      end
+
+      default: begin
+        state_next = COMMIT_IDLE;
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit_state_q <= COMMIT_IDLE;
+    end else begin
+      commit_state_q <= state_next;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit_pointer_q <= '0;
+    end else if (finish || record_last) begin
+      commit_pointer_q <= commit_pointer_q + 1'b1;
+    end
+  end
+
+  // Operation held for the output register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_pending_q <= 1'b0;
+    end else if (op_load) begin
+      op_pending_q <= 1'b1;
+    end else if (commit_op_taken) begin
+      op_pending_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (op_load) begin
+      op_q        <= op_next;
+      op_status_q <= op_status_next;
+      op_info_q   <= op_info_next;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wild_valid_q <= '0;
+    end else if (commit_state_q == COMMIT_WILD && op_load) begin
+      wild_valid_q[commit_cmd.wild_index] <= commit_cmd.kind != KIND_WILD_DELETE;
+    end
+  end
+
+  // ===========================================================================
+  // Record range, flush and fence
+  // ===========================================================================
+
+  assign record_fire = cmd_rcache_op_valid && cmd_rcache_op_ready;
+  assign record_last = record_fire && (record_left_q == RECORD_COUNT_W'(1));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      record_valid_q <= 1'b0;
+    end else if (record_start) begin
+      record_valid_q <= 1'b1;
+    end else if (record_last) begin
+      record_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (record_start) begin
+      record_op_q              <= '0;
+      record_op_q.kind         <= commit_cmd.record_kind;
+      record_op_q.record_index <= commit_cmd.first_record;
+      record_op_q.cmd_slot     <= commit_pointer_q;
+      record_left_q            <= commit_cmd.record_count;
+    end else if (record_fire) begin
+      record_op_q.record_index <= record_op_q.record_index + 1'b1;
+      record_left_q            <= record_left_q - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_request_q <= 1'b0;
+    end else begin
+      flush_request_q <= flush_start;
+    end
+  end
+
+  // Only one fence is ever in flight, so plain flags suffice
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fence_result_seen_q <= 1'b0;
+      fence_passed_seen_q <= 1'b0;
+    end else if (commit_state_q == COMMIT_FENCE) begin
+      fence_result_seen_q <= 1'b0;
+      fence_passed_seen_q <= 1'b0;
+    end else begin
+      if (result_fence) begin
+        fence_result_seen_q <= 1'b1;
+      end
+      if (rcache_cmd_fence_passed) begin
+        fence_passed_seen_q <= 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Outputs
+  // ===========================================================================
+
+  assign commit_pointer = commit_pointer_q;
+  assign commit_stale = commit_state_q == COMMIT_PLAN && stale_q;
+  assign commit_finish = finish;
+  assign commit_status = finish_status;
+  assign commit_info              = (commit_state_q == COMMIT_WRITE || commit_state_q == COMMIT_MOVE)
+      ? op_info_q : '0;
+  assign commit_issued = finish || record_last;
+  assign commit_op_pending = op_pending_q;
+  assign commit_op = op_q;
+  assign cmd_rcache_op_valid = record_valid_q;
+  assign cmd_rcache_op = record_op_q;
+  assign cmd_rcache_flush_request = flush_request_q;
+
+endmodule

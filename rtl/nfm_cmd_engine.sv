@@ -1,0 +1,487 @@
+// =============================================================================
+// nfm_cmd_engine.sv : command slots, table reads and in-order commit
+// =============================================================================
+
+module nfm_cmd_engine
+  import nfm_pkg::*;
+  import nfm_cmd_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic [3:0] csr_cmd_cuckoo_depth,
+
+    input  logic         decode_engine_valid,
+    output logic         decode_engine_ready,
+    input  cmd_decoded_t decode_engine_cmd,
+
+    output logic      cmd_exact_op_valid,
+    input  logic      cmd_exact_op_ready,
+    output table_op_t cmd_exact_op,
+
+    input logic          exact_cmd_result_valid,
+    input table_result_t exact_cmd_result,
+
+    output logic       cmd_rcache_op_valid,
+    input  logic       cmd_rcache_op_ready,
+    output record_op_t cmd_rcache_op,
+
+    input logic                  rcache_cmd_done_valid,
+    input logic [CMD_SLOT_W-1:0] rcache_cmd_done_slot,
+    input logic                  rcache_cmd_done_exported,
+    input logic                  rcache_cmd_done_ring_full,
+
+    output logic cmd_rcache_flush_request,
+    input  logic rcache_cmd_flush_done,
+    input  logic rcache_cmd_fence_passed,
+
+    output logic        cmd_out_completion_valid,
+    input  logic        cmd_out_completion_ready,
+    output completion_t cmd_out_completion,
+
+    output logic [COUNTERS-1:0] cmd_csr_counter_inc
+);
+
+  // ===========================================================================
+  // Types and state
+  // ===========================================================================
+
+  localparam int unsigned SLOTS = CMD_OVERLAP;
+
+  logic          [         SLOTS-1:0]                     slot_valid_q;
+  cmd_decoded_t  [         SLOTS-1:0]                     slot_cmd_q;
+  logic          [         SLOTS-1:0]                     slot_need_read_q;
+  logic          [         SLOTS-1:0]                     slot_read_pending_q;
+  logic          [         SLOTS-1:0]                     slot_have_result_q;
+  logic          [         SLOTS-1:0]                     slot_search_q;
+  slot_read_t    [         SLOTS-1:0]                     slot_read_q;
+  logic          [         SLOTS-1:0][ WRITE_COUNT_W-1:0] slot_writes_q;
+  logic          [         SLOTS-1:0]                     slot_issued_q;
+  logic          [         SLOTS-1:0]                     slot_final_q;
+  cmd_status_e   [         SLOTS-1:0]                     slot_status_q;
+  logic          [         SLOTS-1:0][RECORD_COUNT_W-1:0] slot_info_q;
+  logic          [         SLOTS-1:0][RECORD_COUNT_W-1:0] slot_remaining_q;
+  logic          [         SLOTS-1:0][RECORD_COUNT_W-1:0] slot_exported_q;
+  logic          [         SLOTS-1:0]                     slot_ring_full_q;
+
+  logic          [    CMD_SLOT_W-1:0]                     alloc_pointer_q;
+  logic          [    CMD_SLOT_W-1:0]                     commit_pointer;
+  logic          [    CMD_SLOT_W-1:0]                     retire_pointer_q;
+
+  logic                                                   op_valid_q;
+  table_op_t                                              op_q;
+  logic                                                   result_valid_q;
+  table_result_t                                          result_q;
+  logic                                                   completion_valid_q;
+  completion_t                                            completion_q;
+
+  // Commit interface
+  cmd_decoded_t                                           commit_cmd;
+  slot_read_t                                             commit_read;
+  logic                                                   commit_active;
+  logic                                                   commit_stale;
+  logic                                                   commit_finish;
+  cmd_status_e                                            commit_status;
+  logic          [RECORD_COUNT_W-1:0]                     commit_info;
+  logic                                                   commit_issued;
+  logic                                                   commit_op_pending;
+  table_op_t                                              commit_op;
+  logic                                                   write_load;
+
+  // Paths, one per slot
+  logic          [         SLOTS-1:0]                     path_result;
+  logic          [         SLOTS-1:0]                     path_result_candidate;
+  logic          [         SLOTS-1:0]                     path_result_search;
+  logic          [         SLOTS-1:0]                     path_step_continue;
+  logic          [         SLOTS-1:0]                     path_found;
+  flow_key_t     [         SLOTS-1:0]                     path_victim_key;
+  set_index_t    [         SLOTS-1:0][   SEARCH_SETS-1:0] path_set_index;
+  logic          [         SLOTS-1:0][   SET_COUNT_W-1:0] path_set_count;
+  logic          [         SLOTS-1:0]                     path_move_next;
+  logic          [         SLOTS-1:0][   EXACT_WAY_W-1:0] path_move_way;
+  logic          [         SLOTS-1:0][ EXACT_INDEX_W-1:0] path_move_index;
+  logic          [         SLOTS-1:0]                     path_move_new_rule;
+  exact_entry_t  [         SLOTS-1:0]                     path_move_entry;
+  logic          [         SLOTS-1:0]                     path_move_last;
+  logic                                                   commit_move_next;
+  logic          [        PATH_W-1:0]                     depth_limit;
+
+  assign commit_cmd    = slot_cmd_q[commit_pointer];
+  assign commit_read   = slot_read_q[commit_pointer];
+  assign commit_active = slot_valid_q[commit_pointer] && !slot_issued_q[commit_pointer];
+
+  // ===========================================================================
+  // Dispatch
+  // ===========================================================================
+
+  logic fence_held;
+  logic dispatch_fire;
+
+  // Nothing after a fence enters until the fence has completed
+  always_comb begin
+    fence_held = 1'b0;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (slot_valid_q[s] && slot_cmd_q[s].kind == KIND_FENCE) begin
+        fence_held = 1'b1;
+      end
+    end
+  end
+
+  assign decode_engine_ready = !slot_valid_q[alloc_pointer_q] && !fence_held;
+  assign dispatch_fire       = decode_engine_valid && decode_engine_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_pointer_q <= '0;
+    end else if (dispatch_fire) begin
+      alloc_pointer_q <= alloc_pointer_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < SLOTS; s++) begin
+      if (dispatch_fire && alloc_pointer_q == CMD_SLOT_W'(s)) begin
+        slot_cmd_q[s] <= decode_engine_cmd;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Table operation output
+  // ===========================================================================
+
+  logic                       op_load;
+  logic                       commit_op_taken;
+  logic                       read_request;
+  logic      [CMD_SLOT_W-1:0] read_slot;
+  logic                       read_load;
+  table_op_t                  read_op;
+
+  // Oldest slot first among those waiting to read
+  always_comb begin
+    read_request = 1'b0;
+    read_slot    = retire_pointer_q;
+    for (int k = SLOTS - 1; k >= 0; k--) begin
+      if (slot_need_read_q[retire_pointer_q+CMD_SLOT_W'(k)]) begin
+        read_request = 1'b1;
+        read_slot    = retire_pointer_q + CMD_SLOT_W'(k);
+      end
+    end
+  end
+
+  always_comb begin
+    read_op = '0;
+    read_op.kind = TOP_READ;
+    read_op.cmd_slot = read_slot;
+    read_op.entry.key = slot_search_q[read_slot] ? path_victim_key[read_slot]
+        : slot_cmd_q[read_slot].key;
+  end
+
+  assign op_load         = !op_valid_q || cmd_exact_op_ready;
+  assign commit_op_taken = op_load && commit_op_pending;
+  assign read_load       = op_load && !commit_op_pending && read_request;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_valid_q <= 1'b0;
+    end else if (op_load) begin
+      op_valid_q <= commit_op_pending || read_request;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (commit_op_taken) begin
+      op_q <= commit_op;
+    end else if (read_load) begin
+      op_q <= read_op;
+    end
+  end
+
+  assign cmd_exact_op_valid = op_valid_q;
+  assign cmd_exact_op       = op_q;
+
+  // ===========================================================================
+  // Read results
+  // ===========================================================================
+
+  slot_read_t                  result_read;
+  logic       [CMD_SLOT_W-1:0] result_slot;
+  logic                        result_store;
+  flow_key_t                   result_key;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      result_valid_q <= 1'b0;
+    end else begin
+      result_valid_q <= exact_cmd_result_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (exact_cmd_result_valid) begin
+      result_q <= exact_cmd_result;
+    end
+  end
+
+  assign result_slot  = result_q.cmd_slot;
+  assign result_store = result_valid_q && !result_q.fence && slot_read_pending_q[result_slot];
+  assign result_key   = slot_cmd_q[result_slot].key;
+
+  always_comb begin
+    result_read                 = '0;
+    result_read.index           = result_q.index;
+    result_read.stash_hit       = result_q.stash_hit;
+    result_read.stash_hit_index = result_q.stash_hit_index;
+    result_read.stash_free      = result_q.stash_free;
+    for (int w = 0; w < EXACT_WAYS; w++) begin
+      result_read.way_valid[w] = result_q.way_entry[w].valid;
+      result_read.way_match[w] = result_q.way_entry[w].valid
+          && (result_q.way_entry[w].key == result_key);
+    end
+  end
+
+  // ===========================================================================
+  // Cuckoo paths
+  // ===========================================================================
+
+  logic result_needs_path;
+
+  // Depth 0 reads as 1 and anything past the maximum as the maximum
+  always_comb begin
+    depth_limit = PATH_W'(csr_cmd_cuckoo_depth);
+    if (csr_cmd_cuckoo_depth == '0) begin
+      depth_limit = PATH_W'(1);
+    end else if (csr_cmd_cuckoo_depth > 4'(CUCKOO_DEPTH_MAX)) begin
+      depth_limit = PATH_W'(CUCKOO_DEPTH_MAX);
+    end
+  end
+
+  // An add whose candidates are all taken searches for a path before commit
+  assign result_needs_path = slot_cmd_q[result_slot].kind == KIND_EXACT_ADD
+      && (result_read.way_match == '0) && !result_read.stash_hit
+      && (result_read.way_valid == '1);
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_path
+    assign path_result[s]           = result_store && result_slot == CMD_SLOT_W'(s);
+    assign path_result_search[s]    = path_result[s] && slot_search_q[s];
+    assign path_result_candidate[s] = path_result[s] && !slot_search_q[s] && result_needs_path;
+    assign path_move_next[s]        = commit_move_next && commit_pointer == CMD_SLOT_W'(s);
+
+    nfm_cmd_path u_path (
+        .clk                  (clk),
+        .rst_n                (rst_n),
+        .path_depth_limit     (depth_limit),
+        .path_result          (path_result[s]),
+        .path_result_candidate(path_result_candidate[s]),
+        .path_result_search   (path_result_search[s]),
+        .path_result_index    (result_q.index),
+        .path_result_entry    (result_q.way_entry),
+        .path_step_continue   (path_step_continue[s]),
+        .path_found           (path_found[s]),
+        .path_victim_key      (path_victim_key[s]),
+        .path_set_index       (path_set_index[s]),
+        .path_set_count       (path_set_count[s]),
+        .path_move_next       (path_move_next[s]),
+        .path_move_way        (path_move_way[s]),
+        .path_move_index      (path_move_index[s]),
+        .path_move_new_rule   (path_move_new_rule[s]),
+        .path_move_entry      (path_move_entry[s]),
+        .path_move_last       (path_move_last[s])
+    );
+  end
+
+  // ===========================================================================
+  // Commit
+  // ===========================================================================
+
+  nfm_cmd_commit u_commit (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .commit_pointer          (commit_pointer),
+      .commit_active           (commit_active),
+      .commit_cmd              (commit_cmd),
+      .commit_read             (commit_read),
+      .commit_have_result      (slot_have_result_q[commit_pointer]),
+      .commit_writes           (slot_writes_q[commit_pointer]),
+      .commit_sets             (path_set_index[commit_pointer]),
+      .commit_set_count        (path_set_count[commit_pointer]),
+      .commit_path_found       (path_found[commit_pointer]),
+      .commit_stale            (commit_stale),
+      .commit_finish           (commit_finish),
+      .commit_status           (commit_status),
+      .commit_info             (commit_info),
+      .commit_issued           (commit_issued),
+      .commit_op_pending       (commit_op_pending),
+      .commit_op               (commit_op),
+      .commit_op_taken         (commit_op_taken),
+      .commit_write_load       (write_load),
+      .path_move_next          (commit_move_next),
+      .path_move_way           (path_move_way[commit_pointer]),
+      .path_move_index         (path_move_index[commit_pointer]),
+      .path_move_new_rule      (path_move_new_rule[commit_pointer]),
+      .path_move_entry         (path_move_entry[commit_pointer]),
+      .path_move_last          (path_move_last[commit_pointer]),
+      .result_fence            (result_valid_q && result_q.fence),
+      .cmd_rcache_op_valid     (cmd_rcache_op_valid),
+      .cmd_rcache_op_ready     (cmd_rcache_op_ready),
+      .cmd_rcache_op           (cmd_rcache_op),
+      .cmd_rcache_flush_request(cmd_rcache_flush_request),
+      .rcache_cmd_flush_done   (rcache_cmd_flush_done),
+      .rcache_cmd_fence_passed (rcache_cmd_fence_passed)
+  );
+
+  // ===========================================================================
+  // Slot state
+  // ===========================================================================
+
+  logic retire_ready;
+  logic retire_load;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_valid_q        <= '0;
+      slot_need_read_q    <= '0;
+      slot_read_pending_q <= '0;
+      slot_have_result_q  <= '0;
+      slot_search_q       <= '0;
+      slot_writes_q       <= '0;
+      slot_issued_q       <= '0;
+      slot_final_q        <= '0;
+    end else begin
+      for (int s = 0; s < SLOTS; s++) begin
+        if (dispatch_fire && alloc_pointer_q == CMD_SLOT_W'(s)) begin
+          slot_valid_q[s] <= 1'b1;
+          slot_need_read_q[s] <= decode_engine_cmd.kind inside {KIND_EXACT_ADD, KIND_EXACT_DELETE,
+                                                                 KIND_EXACT_MODIFY};
+          slot_read_pending_q[s] <= 1'b0;
+          slot_have_result_q[s] <= 1'b0;
+          slot_search_q[s] <= 1'b0;
+          slot_issued_q[s] <= 1'b0;
+          slot_final_q[s] <= 1'b0;
+        end else begin
+          if (retire_load && retire_pointer_q == CMD_SLOT_W'(s)) begin
+            slot_valid_q[s]       <= 1'b0;
+            slot_have_result_q[s] <= 1'b0;
+          end
+
+          if (read_load && read_slot == CMD_SLOT_W'(s)) begin
+            slot_need_read_q[s]    <= 1'b0;
+            slot_read_pending_q[s] <= 1'b1;
+          end else if (commit_stale && commit_pointer == CMD_SLOT_W'(s)) begin
+            slot_need_read_q[s]   <= 1'b1;
+            slot_have_result_q[s] <= 1'b0;
+            slot_search_q[s]      <= 1'b0;
+          end else if (path_result[s]) begin
+            // A path step that extends the path reads the new victim next
+            slot_read_pending_q[s] <= 1'b0;
+            slot_need_read_q[s]    <= path_step_continue[s];
+            slot_search_q[s]       <= path_step_continue[s];
+            slot_have_result_q[s]  <= !path_step_continue[s];
+          end
+
+          if (commit_issued && commit_pointer == CMD_SLOT_W'(s)) begin
+            slot_issued_q[s] <= 1'b1;
+            slot_final_q[s]  <= commit_finish;
+          end
+        end
+
+        // Writes made since the candidate read, saturating past the log depth
+        if (read_load && read_slot == CMD_SLOT_W'(s) && !slot_search_q[s]) begin
+          slot_writes_q[s] <= '0;
+        end else if (write_load && slot_writes_q[s] <= WRITE_COUNT_W'(WRITE_LOG_DEPTH)) begin
+          slot_writes_q[s] <= slot_writes_q[s] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < SLOTS; s++) begin
+      if (path_result[s] && !slot_search_q[s]) begin
+        slot_read_q[s] <= result_read;
+      end
+      if (commit_finish && commit_pointer == CMD_SLOT_W'(s)) begin
+        slot_status_q[s] <= commit_status;
+        slot_info_q[s]   <= commit_info;
+      end
+    end
+  end
+
+  // Record done reports, one per issued operation
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_remaining_q <= '0;
+      slot_exported_q  <= '0;
+      slot_ring_full_q <= '0;
+    end else begin
+      for (int s = 0; s < SLOTS; s++) begin
+        if (dispatch_fire && alloc_pointer_q == CMD_SLOT_W'(s)) begin
+          slot_remaining_q[s] <= decode_engine_cmd.record_count;
+          slot_exported_q[s]  <= '0;
+          slot_ring_full_q[s] <= 1'b0;
+        end else if (rcache_cmd_done_valid && rcache_cmd_done_slot == CMD_SLOT_W'(s)) begin
+          slot_remaining_q[s] <= slot_remaining_q[s] - 1'b1;
+          slot_exported_q[s]  <= slot_exported_q[s] + RECORD_COUNT_W'(rcache_cmd_done_exported);
+          slot_ring_full_q[s] <= slot_ring_full_q[s] || rcache_cmd_done_ring_full;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Completions in ring order
+  // ===========================================================================
+
+  logic completion_fire;
+  logic retire_record;
+
+  assign retire_record = slot_cmd_q[retire_pointer_q].kind == KIND_RECORD
+      && !slot_final_q[retire_pointer_q];
+  assign retire_ready = slot_valid_q[retire_pointer_q] && (slot_final_q[retire_pointer_q]
+      || (retire_record && slot_issued_q[retire_pointer_q]
+          && slot_remaining_q[retire_pointer_q] == '0));
+  assign retire_load = retire_ready && (!completion_valid_q || cmd_out_completion_ready);
+  assign completion_fire = cmd_out_completion_valid && cmd_out_completion_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retire_pointer_q <= '0;
+    end else if (retire_load) begin
+      retire_pointer_q <= retire_pointer_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      completion_valid_q <= 1'b0;
+    end else if (retire_load) begin
+      completion_valid_q <= 1'b1;
+    end else if (completion_fire) begin
+      completion_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (retire_load) begin
+      completion_q.tag <= slot_cmd_q[retire_pointer_q].tag;
+      if (retire_record) begin
+        completion_q.status <= slot_ring_full_q[retire_pointer_q] ? STATUS_RING_FULL : STATUS_DONE;
+        completion_q.info   <= 64'(slot_exported_q[retire_pointer_q]);
+      end else begin
+        completion_q.status <= slot_status_q[retire_pointer_q];
+        completion_q.info   <= 64'(slot_info_q[retire_pointer_q]);
+      end
+    end
+  end
+
+  assign cmd_out_completion_valid = completion_valid_q;
+  assign cmd_out_completion       = completion_q;
+
+  always_comb begin
+    cmd_csr_counter_inc = '0;
+    cmd_csr_counter_inc[CNT_COMMANDS] = completion_fire;
+    cmd_csr_counter_inc[CNT_INSERT_FAIL] = completion_fire
+        && (completion_q.status == STATUS_INSERT_FAIL);
+  end
+
+endmodule
