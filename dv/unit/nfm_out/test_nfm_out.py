@@ -1,0 +1,941 @@
+# =============================================================================
+# test_nfm_out.py : ring writer tests against the ring model
+# =============================================================================
+
+import logging
+import os
+import random
+import sys
+from pathlib import Path
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import RisingEdge
+from cocotbext.axi import AxiRamWrite, AxiWriteBus
+from cocotbext.axi.memory import Memory
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+from nfm_out_model import (  # noqa: E402
+    ACT_HEADER, ACT_TRIM, ACT_WHOLE, BEAT_BYTES, CHANNELS, CNT_DELIVERED, CNT_HOST_ERROR,
+    CNT_RING_FULL, COMPLETION_RING, EXPORT_UNITS, RINGS, UNIT_BYTES, RingModel, completion_entry,
+    delivery_entry, delivery_payload_bytes, export_entry, pack,
+)
+
+LONG = os.environ.get("NFM_LONG", "0") == "1"
+CLOCK_NS = 2
+CELLS = 2048
+ENTRY_DEPTH = 32
+RING_CONFIG_W = 64 + 5 + 32 + 1
+PORTS_OPEN_CYCLES = 4
+MEMORY_BYTES = 1 << 23
+RING_REGION = 0x40000
+RING_ORIGIN = 0x100000
+
+
+class ErrorRam(AxiRamWrite):
+    """Host memory that answers SLVERR for writes inside one window."""
+
+    error_window = None
+
+    async def _write(self, address, data):
+        if self.error_window and self.error_window[0] <= address < self.error_window[1]:
+            raise ValueError("write into error window")
+        await super()._write(address, data)
+
+
+def pause_pattern(rng, busy):
+    while True:
+        yield rng.random() < busy
+
+
+class ReorderHost:
+    """Host memory that returns B responses out of order across IDs, in order per ID."""
+
+    def __init__(self, dut, rng, backpressure, latency):
+        self.dut = dut
+        self.rng = rng
+        self.backpressure = backpressure
+        self.latency = latency
+        self.memory = Memory(size=MEMORY_BYTES)
+        self.bursts = []
+        self.beats = []
+        self.responses = []
+        self.last_due = {}
+        self.presented = None
+        self.reordered = 0
+
+    def read(self, address, length):
+        return self.memory.read(address, length)
+
+    def write(self, address, data):
+        self.memory.write(address, data)
+
+    def observe(self, cycle):
+        dut = self.dut
+        if int(dut.m_host_awvalid.value) and int(dut.m_host_awready.value):
+            self.bursts.append((int(dut.m_host_awid.value), int(dut.m_host_awaddr.value),
+                                int(dut.m_host_awlen.value) + 1))
+        if int(dut.m_host_wvalid.value) and int(dut.m_host_wready.value):
+            self.beats.append((int(dut.m_host_wdata.value), int(dut.m_host_wstrb.value),
+                               int(dut.m_host_wlast.value)))
+        while self.bursts and len(self.beats) >= self.bursts[0][2]:
+            awid, address, count = self.bursts.pop(0)
+            for beat in range(count):
+                data, strobe, last = self.beats.pop(0)
+                assert last == int(beat == count - 1), "wlast does not match awlen"
+                raw = data.to_bytes(BEAT_BYTES, "little")
+                for lane in range(BEAT_BYTES):
+                    if (strobe >> lane) & 1:
+                        self.memory.write(address + beat * BEAT_BYTES + lane, raw[lane:lane + 1])
+            due = max(cycle + self.rng.randint(1, self.latency), self.last_due.get(awid, 0) + 1)
+            self.last_due[awid] = due
+            self.responses.append((due, awid))
+        if self.presented is not None and int(dut.m_host_bready.value):
+            self.responses.remove(self.presented)
+            self.presented = None
+
+    def drive(self, cycle):
+        dut = self.dut
+        dut.m_host_awready.value = int(self.rng.random() >= self.backpressure)
+        dut.m_host_wready.value = int(self.rng.random() >= self.backpressure)
+        if self.presented is None:
+            heads = {}
+            for response in self.responses:
+                heads.setdefault(response[1], response)
+            ready = [response for response in heads.values() if response[0] <= cycle]
+            if ready:
+                self.presented = self.rng.choice(ready)
+                if self.presented != self.responses[0]:
+                    self.reordered += 1
+        dut.m_host_bvalid.value = int(self.presented is not None)
+        dut.m_host_bid.value = self.presented[1] if self.presented else 0
+        dut.m_host_bresp.value = 0
+
+
+class Env:
+    """Drivers, host memory, packet buffer model and ring checks."""
+
+    def __init__(self, dut, seed, ring_sizes, backpressure=0.0, b_delay=0.0, frame_gap=0.0,
+                 reorder_latency=0):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.ring_sizes = ring_sizes
+        self.backpressure = backpressure
+        self.frame_gap = frame_gap
+        self.cycle = 0
+        self.host = None
+        if reorder_latency:
+            self.host = ReorderHost(dut, random.Random(seed + 4), backpressure, reorder_latency)
+            self.ram = self.host
+            self.reset_model()
+            return
+        self.ram = ErrorRam(AxiWriteBus.from_prefix(dut, "m_host"), dut.clk, dut.rst_n,
+                            reset_active_level=False, size=MEMORY_BYTES)
+        self.ram.log.setLevel(logging.ERROR)
+        if backpressure:
+            self.ram.aw_channel.set_pause_generator(pause_pattern(random.Random(seed + 1), backpressure))
+            self.ram.w_channel.set_pause_generator(pause_pattern(random.Random(seed + 2), backpressure))
+        if b_delay:
+            self.ram.b_channel.set_pause_generator(pause_pattern(random.Random(seed + 3), b_delay))
+        self.reset_model()
+
+    # -------------------------------------------------------------------------
+    # Model state
+    # -------------------------------------------------------------------------
+
+    def reset_model(self):
+        self.rings = []
+        for index in range(RINGS):
+            base = RING_ORIGIN + index * RING_REGION + 0x3000
+            ring = RingModel(index, base, self.ring_sizes[index])
+            ring.image = bytearray(self.rng.getrandbits(8) | 1 for _ in range(ring.size))
+            self.ram.write(base, bytes(ring.image))
+            self.rings.append(ring)
+        self.pending_heads = {}
+        self.drain_delay = [(0, 20)] * RINGS
+        self.frames = {}
+        self.owner = {}
+        self.next_id = 0
+        self.free_handles = list(range(CELLS))
+        self.rng.shuffle(self.free_handles)
+        self.handle_fate = {}
+        self.read_queue = []
+        self.read_beats = []
+        self.data_valid = False
+        self.deliveries = []
+        self.delivery_valid = False
+        self.decision = None
+        self.exports = []
+        self.completions = []
+        self.completion_valid = False
+        self.completion_sent = []
+        self.completion_latency = []
+        self.claim_channel = None
+        self.claim_rate = 0.0
+        self.counters = [0] * 64
+        self.expected_counters = [0] * 64
+        self.accepted = 0
+        self.grants_missed = 0
+        self.b_errors = 0
+        self.write_beats = 0
+        self.completion_stalls = 0
+        self.bursts = 0
+        self.tails = [0] * RINGS
+
+    # -------------------------------------------------------------------------
+    # Ring settings
+    # -------------------------------------------------------------------------
+
+    def drive_config(self):
+        value = 0
+        for ring in self.rings:
+            field = pack([(ring.base, 64), (ring.size_log2, 5), (ring.head, 32), (int(ring.enable), 1)])
+            value |= field << (RING_CONFIG_W * ring.index)
+        self.dut.csr_ring_config.value = value
+
+    def enable_rings(self, rings):
+        for index in rings:
+            self.rings[index].enable = True
+        self.drive_config()
+
+    # -------------------------------------------------------------------------
+    # Stimulus
+    # -------------------------------------------------------------------------
+
+    def new_delivery(self, channel, kind=None, frame_len=None, trim=None):
+        if not self.free_handles:
+            return None
+        handle = self.free_handles.pop()
+        if kind is None:
+            kind = self.rng.choice([ACT_WHOLE, ACT_WHOLE, ACT_TRIM, ACT_HEADER])
+        if frame_len is None:
+            frame_len = self.rng.choice([60, 61, 64, 65, 100, 128, 129, 200, 255, 256, 300,
+                                         self.rng.randint(60, 1518)])
+        if trim is None:
+            trim = self.rng.choice([0, 1, 16, 47, 48, 64, 65, 96, 128, 5000, self.rng.randint(0, 1600)])
+        frame = bytes(self.rng.getrandbits(8) for _ in range(frame_len))
+        self.frames[handle] = frame
+        self.next_id += 1
+        self.owner[handle] = self.next_id
+        return {"id": self.next_id,
+            "kind": kind, "channel": channel, "trim": trim, "handle": handle,
+            "frame_len": frame_len, "rx_port": self.rng.getrandbits(1),
+            "timestamp": self.rng.getrandbits(64), "match": self.rng.randint(0, 2),
+            "phdr": self.rng.getrandbits(384),
+        }
+
+    def offer(self, delivery):
+        if delivery is not None:
+            self.deliveries.append(delivery)
+
+    def offer_completion(self):
+        self.completions.append({"tag": self.rng.getrandbits(32), "status": self.rng.randint(0, 7),
+                                 "info": self.rng.getrandbits(64)})
+
+    def drive_delivery(self):
+        dut = self.dut
+        if not self.delivery_valid and self.deliveries and self.rng.random() >= self.frame_gap:
+            delivery = self.deliveries[0]
+            dut.exact_out_delivery.value = pack([
+                (delivery["kind"], 3), (delivery["channel"], 4), (delivery["trim"], 14),
+                (delivery["handle"], 11), (delivery["frame_len"], 14), (delivery["rx_port"], 1),
+                (delivery["timestamp"], 64), (delivery["match"], 2), (delivery["phdr"], 384)])
+            self.delivery_valid = True
+        dut.exact_out_delivery_valid.value = int(self.delivery_valid)
+
+    def drive_completion(self):
+        dut = self.dut
+        if not self.completion_valid and self.completions:
+            completion = self.completions[0]
+            dut.cmd_out_completion.value = pack([(completion["tag"], 32), (completion["status"], 8),
+                                                 (completion["info"], 64)])
+            self.completion_valid = True
+        dut.cmd_out_completion_valid.value = int(self.completion_valid)
+
+    def drive_claim_and_export(self):
+        dut = self.dut
+        self.claim_channel = None
+        if self.claim_rate and self.rng.random() < self.claim_rate:
+            self.claim_channel = self.rng.randrange(CHANNELS)
+        dut.exec_out_claim_valid.value = int(self.claim_channel is not None)
+        dut.exec_out_claim_channel.value = self.claim_channel or 0
+        self.export_now = None
+        due = [export for export in self.exports if export["due"] <= self.cycle]
+        if due:
+            self.export_now = due[0]
+            self.exports.remove(due[0])
+            export = self.export_now
+            dut.exec_out_export.value = pack([(export["record"], 20), (export["channel"], 4),
+                                              (export["reason"], 8), (export["timestamp"], 64),
+                                              (export["image"], 512)])
+        dut.exec_out_export_valid.value = int(self.export_now is not None)
+
+    # -------------------------------------------------------------------------
+    # Packet buffer read port model
+    # -------------------------------------------------------------------------
+
+    def drive_pbuf(self):
+        dut = self.dut
+        # Long stalls now and then, so that the read and free queues fill
+        stalled = self.backpressure and self.cycle % 300 < 40
+        dut.out_pbuf_read_ready.value = int(not stalled and self.rng.random() >= self.backpressure)
+        dut.out_pbuf_free_ready.value = int(not stalled and self.rng.random() >= self.backpressure)
+        if not self.data_valid and self.read_beats and self.read_beats[0][0] <= self.cycle:
+            if self.rng.random() >= self.backpressure:
+                _, data, keep, last = self.read_beats[0]
+                dut.pbuf_out_data_data.value = data
+                dut.pbuf_out_data_keep.value = keep
+                dut.pbuf_out_data_last.value = last
+                self.data_valid = True
+        dut.pbuf_out_data_valid.value = int(self.data_valid)
+
+    def queue_read(self, handle, count):
+        frame = self.frames.get(handle)
+        assert frame is not None, f"read of unknown handle {handle}"
+        owner = self.owner[handle]
+        assert owner not in self.handle_fate, f"handle {handle} used twice"
+        self.handle_fate[owner] = ("read", count)
+        start = max(self.cycle + 3, self.read_beats[-1][0] if self.read_beats else 0)
+        beats = (count + BEAT_BYTES - 1) // BEAT_BYTES
+        for beat in range(beats):
+            chunk = frame[beat * BEAT_BYTES:min(count, (beat + 1) * BEAT_BYTES)]
+            junk = bytes(self.rng.getrandbits(8) for _ in range(BEAT_BYTES - len(chunk)))
+            data = int.from_bytes(chunk + junk, "little")
+            keep = (1 << len(chunk)) - 1
+            self.read_beats.append((start, data, keep, int(beat == beats - 1)))
+        self.read_queue.append(handle)
+
+    def release_handle(self, handle):
+        del self.frames[handle]
+        del self.owner[handle]
+        self.free_handles.insert(0, handle)
+
+    # -------------------------------------------------------------------------
+    # Ring checks
+    # -------------------------------------------------------------------------
+
+    def read_ring(self, ring, start, length):
+        offset = start * UNIT_BYTES
+        first = min(length, ring.size - offset)
+        data = self.ram.read(ring.base + offset, first)
+        if first < length:
+            data += self.ram.read(ring.base, length - first)
+        return data
+
+    def tail_moved(self, ring, new_tail):
+        walk = ring.tail
+        moved = ring.distance(ring.tail, new_tail)
+        covered = 0
+        while covered < moved:
+            assert ring.expected, f"ring {ring.index}: tail {new_tail} passes every accepted entry"
+            start, data = ring.expected.pop(0)
+            assert start == walk, f"ring {ring.index}: entry at {start}, walk at {walk}"
+            written = self.read_ring(ring, start, len(data))
+            assert written == data, (f"ring {ring.index}: entry at unit {start} differs\n"
+                                     f" got  {written.hex()}\n want {data.hex()}")
+            if ring.index == COMPLETION_RING:
+                accepted = self.completion_sent.pop(0)
+                self.completion_latency.append(self.cycle - accepted)
+            covered += len(data) // UNIT_BYTES
+            walk = (walk + len(data) // UNIT_BYTES) % ring.units
+        assert covered == moved, f"ring {ring.index}: tail {new_tail} inside an entry"
+        ring.tail = new_tail
+        low, high = self.drain_delay[ring.index]
+        self.pending_heads[ring.index] = (self.cycle + self.rng.randint(low, high), new_tail)
+
+    def drive_heads(self):
+        changed = False
+        for index, (due, value) in list(self.pending_heads.items()):
+            if due <= self.cycle:
+                self.rings[index].set_head(self.cycle, value)
+                del self.pending_heads[index]
+                changed = True
+        if changed:
+            self.drive_config()
+
+    # -------------------------------------------------------------------------
+    # One cycle of monitoring, model update and driving
+    # -------------------------------------------------------------------------
+
+    def observe(self):
+        dut = self.dut
+        cycle = self.cycle - 1
+        if self.host is not None:
+            self.host.observe(cycle)
+
+        # Delivery port accepted last cycle is decided in this one
+        decided = self.decision
+        self.decision = None
+        if decided is not None:
+            self.decide(decided, cycle)
+
+        # Claims
+        claim_valid = int(dut.exec_out_claim_valid.value)
+        if claim_valid:
+            self.check_claim(int(dut.exec_out_claim_channel.value), int(dut.out_exec_claim_grant.value),
+                             cycle, decided)
+        else:
+            assert int(dut.out_exec_claim_grant.value) == 0, "grant without claim"
+
+        # Completions
+        if self.completion_valid and not int(dut.cmd_out_completion_ready.value):
+            ring = self.rings[COMPLETION_RING]
+            if ring.enable and ring.free_units(cycle) < 1:
+                self.completion_stalls += 1
+        if self.completion_valid and int(dut.cmd_out_completion_ready.value):
+            ring = self.rings[COMPLETION_RING]
+            assert ring.enable and ring.free_units(cycle) >= 1, "completion accepted into a full ring"
+            ring.reserve += 1
+            completion = self.completions.pop(0)
+            ring.place(completion_entry(completion))
+            self.completion_sent.append(cycle)
+            self.completion_valid = False
+
+        # Exports arriving last cycle take their place in this one
+        if int(dut.exec_out_export_valid.value):
+            assert int(dut.exact_out_delivery_ready.value) == 0, "delivery accepted beside an export"
+            export = self.last_export
+            ring = self.rings[export["channel"]]
+            ring.credits -= 1
+            ring.place(export_entry(export))
+
+        # Delivery port
+        if self.delivery_valid and int(dut.exact_out_delivery_ready.value):
+            self.decision = self.deliveries.pop(0)
+            self.delivery_valid = False
+            self.accepted += 1
+
+        # Packet buffer ports
+        if int(dut.out_pbuf_read_valid.value) and int(dut.out_pbuf_read_ready.value):
+            handle = int(dut.out_pbuf_read_handle.value)
+            self.queue_read(handle, int(dut.out_pbuf_read_byte_count.value))
+        if self.data_valid and int(dut.pbuf_out_data_ready.value):
+            _, _, _, last = self.read_beats.pop(0)
+            self.data_valid = False
+            if last:
+                self.release_handle(self.read_queue.pop(0))
+        if int(dut.out_pbuf_free_valid.value) and int(dut.out_pbuf_free_ready.value):
+            handle = int(dut.out_pbuf_free_handle.value)
+            assert handle in self.frames, f"free of unknown handle {handle}"
+            owner = self.owner[handle]
+            assert owner not in self.handle_fate, f"handle {handle} used twice"
+            self.handle_fate[owner] = ("free", 0)
+            self.release_handle(handle)
+
+        # Host bus rules
+        if int(dut.m_host_awvalid.value) and int(dut.m_host_awready.value):
+            self.check_burst(int(dut.m_host_awid.value), int(dut.m_host_awaddr.value),
+                             int(dut.m_host_awlen.value), int(dut.m_host_awsize.value),
+                             int(dut.m_host_awburst.value))
+        if int(dut.m_host_wvalid.value) and int(dut.m_host_wready.value):
+            self.write_beats += 1
+        if int(dut.m_host_bvalid.value) and int(dut.m_host_bready.value) and int(dut.m_host_bresp.value):
+            self.b_errors += 1
+
+        # Counters, tails and interrupts
+        increments = int(dut.out_csr_counter_inc.value)
+        while increments:
+            low = increments & -increments
+            self.counters[low.bit_length() - 1] += 1
+            increments ^= low
+        tails = int(dut.out_csr_ring_tail.value)
+        irq = int(dut.out_csr_ring_irq.value)
+        for ring in self.rings:
+            tail = (tails >> (32 * ring.index)) & 0xFFFFFFFF
+            moved = tail != self.tails[ring.index]
+            pulse = bool((irq >> ring.index) & 1)
+            if moved and not pulse and not ring.enable:
+                # A disabled ring with nothing in flight follows its head
+                assert not ring.expected and not ring.credits, f"ring {ring.index}: reloaded while busy"
+                assert tail == ring.head_at(cycle - 3), f"ring {ring.index}: reloaded to {tail}"
+                self.tails[ring.index] = ring.tail = ring.alloc = ring.reserve = tail
+                continue
+            assert pulse == moved, f"ring {ring.index}: interrupt and tail move disagree"
+            if moved:
+                self.tails[ring.index] = tail
+                self.tail_moved(ring, tail)
+
+    def decide(self, delivery, cycle):
+        ring = self.rings[delivery["channel"]]
+        count = delivery_payload_bytes(delivery)
+        entry = delivery_entry(delivery, self.frames[delivery["handle"]])
+        units = len(entry) // UNIT_BYTES
+        if ring.enable and ring.free_units(cycle) >= units:
+            ring.reserve += units
+            ring.place(entry)
+            self.expected_counters[CNT_DELIVERED + ring.index] += 1
+            reads = delivery["kind"] != ACT_HEADER and count > 0
+            self.expect_fate(delivery["id"], ("read", count) if reads else ("free", 0))
+        else:
+            self.expected_counters[CNT_RING_FULL + ring.index] += 1
+            self.expect_fate(delivery["id"], ("free", 0))
+
+    def expect_fate(self, owner, fate):
+        self.fates_expected[owner] = fate
+
+    def check_claim(self, channel, granted, cycle, decided):
+        ring = self.rings[channel]
+        if cycle < self.ports_open:
+            assert not granted, "grant before the ports open"
+            return
+        space = ring.enable and ring.free_units(cycle) >= EXPORT_UNITS
+        blocked = decided is not None and decided["channel"] == channel
+        if granted:
+            assert space and not blocked, f"channel {channel}: grant without space"
+            ring.reserve += EXPORT_UNITS
+            ring.credits += 1
+            self.exports.append({
+                "due": self.cycle + self.rng.randint(1, 40), "channel": channel,
+                "record": self.rng.getrandbits(20), "reason": self.rng.randint(0, 3),
+                "timestamp": self.rng.getrandbits(64), "image": self.rng.getrandbits(512)})
+        elif space and not blocked:
+            queued = sum(len(r.expected) + r.credits for r in self.rings[:CHANNELS])
+            if queued + 3 < ENTRY_DEPTH:
+                self.grants_missed += 1
+                self.dut._log.info("missed grant cycle %d ch %d free %d queued %d dbg %s", cycle, channel,
+                                   ring.free_units(cycle), queued, self.debug())
+
+    def check_burst(self, awid, address, length, size, burst):
+        self.bursts += 1
+        assert size == 6 and burst == 1, "burst size or type"
+        assert length < 16, "burst over 16 beats"
+        assert address % BEAT_BYTES == 0, "unaligned burst"
+        assert (address & 0xFFF) + (length + 1) * BEAT_BYTES <= 0x1000, "burst crosses 4 KB"
+        ring = self.rings[awid]
+        assert ring.base <= address and address + (length + 1) * BEAT_BYTES <= ring.base + ring.size, \
+            f"burst of ring {awid} outside it"
+
+    async def run(self, cycles, offer=None, watchdog=None):
+        """Run for a number of cycles, calling offer(env) before driving each one."""
+        end = self.cycle + cycles
+        while self.cycle < end:
+            await RisingEdge(self.dut.clk)
+            self.cycle += 1
+            self.observe()
+            if offer is not None:
+                offer(self)
+            self.drive_cycle()
+
+    def drive_cycle(self):
+        if self.host is not None:
+            self.host.drive(self.cycle)
+        self.drive_heads()
+        self.drive_delivery()
+        self.drive_completion()
+        self.drive_claim_and_export()
+        self.last_export = self.export_now
+        self.drive_pbuf()
+
+    async def drain(self, limit):
+        """Stop offering and wait until every accepted entry is committed."""
+        start = self.cycle
+        self.claim_rate = 0.0
+        while True:
+            busy = (self.deliveries or self.delivery_valid or self.decision or self.exports
+                    or self.completions or self.completion_valid
+                    or any(ring.expected or ring.credits for ring in self.rings))
+            if not busy:
+                break
+            assert self.cycle - start < limit, "watchdog: entries not committed: " + self.state()
+            await self.run(1)
+        await self.run(20)
+
+    def state(self):
+        rings = [(r.index, r.tail, r.alloc, len(r.expected), r.credits, r.expected[0][0] if r.expected else None)
+                 for r in self.rings if r.expected or r.credits]
+        return (f"deliveries {len(self.deliveries)} valid {self.delivery_valid} exports {len(self.exports)} "
+                f"completions {len(self.completions)} reads {len(self.read_queue)} beats {len(self.read_beats)} "
+                f"rings (index, tail, alloc, entries, credits, first) {rings} " + self.debug())
+
+    def debug(self):
+        d = self.dut
+        names = ["u_burst.outstanding_q", "u_burst.released_q", "u_burst.write_count", "u_burst.burst_count",
+                 "m_host_awvalid", "m_host_wvalid", "m_host_awready", "m_host_wready", "m_host_bvalid",
+                 "u_burst.response_seq_q", "u_burst.issue_seq_q", "u_burst.checkpoint_count_q",
+                 "u_writer.fill_q", "u_writer.written_q", "pending_q", "slots_q", "u_burst.tail_q",
+                 "free_q", "unit_mask_q", "u_writer.pos_q"]
+        out = [f"counters {[(i, c) for i, c in enumerate(self.counters) if c]}"]
+
+        for name in names:
+            handle = d
+            for part in name.split("."):
+                handle = getattr(handle, part)
+            out.append(f"{name}={int(handle.value):x}")
+        return " ".join(out)
+
+    async def quiesce(self):
+        """Disable every ring and check that each one follows a new head, so nothing is held."""
+        for ring in self.rings:
+            ring.enable = False
+        self.drive_config()
+        await self.run(5)
+        for ring in self.rings:
+            ring.set_head(self.cycle, self.rng.randrange(ring.units))
+        self.pending_heads = {}
+        self.drive_config()
+        await self.run(10)
+        for ring in self.rings:
+            assert self.tails[ring.index] == ring.head, f"ring {ring.index}: still holds entries or credits"
+
+    def check_final(self):
+        for index in range(64):
+            if index in (CNT_HOST_ERROR,):
+                continue
+            assert self.counters[index] == self.expected_counters[index], \
+                f"counter {index}: {self.counters[index]} != {self.expected_counters[index]}"
+        assert self.counters[CNT_HOST_ERROR] == self.b_errors, "host error count"
+        assert self.handle_fate == self.fates_expected, "frame reads and frees"
+        for ring in self.rings:
+            image = self.ram.read(ring.base, ring.size)
+            assert image == bytes(ring.image), f"ring {ring.index}: memory differs from the model"
+        assert self.grants_missed == 0, f"{self.grants_missed} claims refused with space"
+
+
+# =============================================================================
+# Setup
+# =============================================================================
+
+async def start(dut, seed, ring_sizes=None, backpressure=0.0, b_delay=0.0, frame_gap=0.0,
+                reorder_latency=0):
+    cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
+    for name in ("exact_out_delivery_valid", "exec_out_claim_valid", "exec_out_export_valid",
+                 "cmd_out_completion_valid", "pbuf_out_data_valid", "out_pbuf_read_ready",
+                 "out_pbuf_free_ready", "exact_out_delivery", "exec_out_claim_channel",
+                 "exec_out_export", "cmd_out_completion", "pbuf_out_data_data", "pbuf_out_data_keep",
+                 "pbuf_out_data_last", "csr_ring_config"):
+        getattr(dut, name).value = 0
+    dut.rst_n.value = 0
+    env = Env(dut, seed, ring_sizes or [14] * RINGS, backpressure, b_delay, frame_gap, reorder_latency)
+    if reorder_latency:
+        dut.m_host_awready.value = 0
+        dut.m_host_wready.value = 0
+        dut.m_host_bvalid.value = 0
+    env.fates_expected = {}
+    env.last_export = None
+    env.drive_config()
+    for _ in range(5):
+        await RisingEdge(dut.clk)
+    check_idle_in_reset(dut)
+    dut.rst_n.value = 1
+    env.ports_open = env.cycle + PORTS_OPEN_CYCLES
+    return env
+
+
+def check_idle_in_reset(dut):
+    for name in ("m_host_awvalid", "m_host_wvalid", "m_host_bready", "exact_out_delivery_ready",
+                 "cmd_out_completion_ready", "out_exec_claim_grant", "out_pbuf_read_valid",
+                 "out_pbuf_free_valid", "pbuf_out_data_ready"):
+        assert int(getattr(dut, name).value) == 0, f"{name} active in reset"
+
+
+def offer_random(channels, rate, completion_rate=0.0):
+    def offer(env):
+        if env.rng.random() < rate and len(env.deliveries) < 4:
+            env.offer(env.new_delivery(env.rng.choice(channels)))
+        if env.rng.random() < completion_rate and len(env.completions) < 4:
+            env.offer_completion()
+    return offer
+
+
+def offer_paced(channels, rate, frame_len, completion_every=0):
+    """Deliveries at a fixed rate per cycle, queued when the port holds them back."""
+    state = {"credit": 0.0, "next": 0}
+
+    def offer(env):
+        state["credit"] += rate
+        if state["credit"] >= 1.0:
+            state["credit"] -= 1.0
+            channel = channels[state["next"] % len(channels)]
+            state["next"] += 1
+            env.offer(env.new_delivery(channel, kind=ACT_WHOLE, frame_len=frame_len))
+        if completion_every and env.cycle % completion_every == 0:
+            env.offer_completion()
+    return offer
+
+
+# =============================================================================
+# Tests
+# =============================================================================
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def test_entry_types(dut):
+    """Every entry type on several rings under random backpressure."""
+    env = await start(dut, 1, backpressure=0.3, b_delay=0.5, frame_gap=0.3)
+    env.enable_rings(list(range(CHANNELS - 1)) + [COMPLETION_RING])
+    env.claim_rate = 0.05
+    cycles = 6000 if LONG else 2500
+    await env.run(cycles, offer_random(list(range(CHANNELS)), 0.4, 0.05))
+    await env.drain(20000)
+    env.check_final()
+    await env.quiesce()
+    kinds = {d for d in env.fates_expected.values()}
+    assert ("free", 0) in kinds and any(k == "read" for k, _ in kinds)
+    assert env.expected_counters[CNT_RING_FULL + CHANNELS - 1] > 0, "disabled ring took no drop"
+    dut._log.info("accepted %d deliveries, %d completions", env.accepted, len(env.completion_latency))
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def test_ring_fill_and_wrap(dut):
+    """Small rings fill, drop, wrap and drain as software advances the head."""
+    env = await start(dut, 2, ring_sizes=[12] * RINGS, backpressure=0.2, b_delay=0.3)
+    env.enable_rings([0, 1, 2, 3, COMPLETION_RING])
+    env.drain_delay = [(100, 600)] * RINGS
+    env.claim_rate = 0.02
+    cycles = 8000 if LONG else 3000
+    await env.run(cycles, offer_random([0, 1, 2, 3], 0.5, 0.2))
+    await env.drain(40000)
+    env.check_final()
+    await env.quiesce()
+    drops = sum(env.expected_counters[CNT_RING_FULL + c] for c in range(4))
+    wraps = [ring.placed_units // ring.units for ring in env.rings[:4]]
+    splits = [ring.split_entries for ring in env.rings[:4]]
+    dut._log.info("drops %d, delivered %d, wraps %s, entries split at the ring end %s", drops,
+                  sum(env.expected_counters[CNT_DELIVERED + c] for c in range(4)), wraps, splits)
+    assert drops > 0, "rings never filled"
+    assert min(wraps) >= 2 and min(splits) >= 1, "rings did not wrap"
+    assert env.completion_stalls > 0, "completion ring never filled"
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def test_claims_race_deliveries(dut):
+    """Export claims on the channels that deliveries are filling."""
+    env = await start(dut, 3, ring_sizes=[12] * RINGS, backpressure=0.1, b_delay=0.2)
+    env.enable_rings([0, 1, 2, COMPLETION_RING])
+    env.drain_delay = [(50, 400)] * RINGS
+    env.claim_rate = 0.3
+
+    def offer(env):
+        if env.rng.random() < 0.5 and len(env.deliveries) < 4:
+            env.offer(env.new_delivery(env.rng.choice([0, 1, 2]), kind=ACT_HEADER))
+    cycles = 6000 if LONG else 2500
+    await env.run(cycles, offer)
+    await env.drain(40000)
+    env.check_final()
+    await env.quiesce()
+    assert sum(env.expected_counters[CNT_RING_FULL + c] for c in range(3)) > 0, "no ring filled"
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def test_completion_latency(dut):
+    """Completions between full-rate deliveries, with their latency in cycles."""
+    env = await start(dut, 4, ring_sizes=[16] * RINGS)
+    env.enable_rings(list(range(RINGS)))
+    env.drain_delay = [(0, 10)] * RINGS
+    cycles = 12000 if LONG else 3000
+    offer = offer_paced(list(range(CHANNELS)), 0.52, 60, completion_every=37)
+
+    def mixed(env):
+        offer(env)
+        if env.cycle % 101 == 0:
+            env.offer(env.new_delivery(5, kind=ACT_WHOLE, frame_len=1500))
+    await env.run(cycles, mixed)
+    await env.drain(20000)
+    env.check_final()
+    await env.quiesce()
+    worst = max(env.completion_latency)
+    mean = sum(env.completion_latency) / len(env.completion_latency)
+    dut._log.info("completion latency: %d completions, mean %.1f, worst %d cycles",
+                  len(env.completion_latency), mean, worst)
+    assert worst <= 64, f"completion took {worst} cycles"
+
+
+async def rate_test(dut, seed, frame_len, rate, beat_budget):
+    env = await start(dut, seed, ring_sizes=[16] * RINGS)
+    env.enable_rings(list(range(RINGS)))
+    env.drain_delay = [(0, 10)] * RINGS
+    cycles = 20000 if LONG else 4000
+    offer = offer_paced(list(range(CHANNELS)), rate, frame_len)
+    await env.run(200, offer)
+    first_cycle, first_accepted = env.cycle, env.accepted
+    first_beats, first_bursts = env.write_beats, env.bursts
+    await env.run(cycles, offer)
+    achieved = (env.accepted - first_accepted) / (env.cycle - first_cycle)
+    beat_rate = (env.write_beats - first_beats) / (env.cycle - first_cycle)
+    burst_length = (env.write_beats - first_beats) / max(1, env.bursts - first_bursts)
+    backlog = len(env.deliveries)
+    await env.drain(20000)
+    env.check_final()
+    await env.quiesce()
+    drops = sum(env.expected_counters[CNT_RING_FULL + c] for c in range(CHANNELS))
+    dut._log.info("%d-byte frames: offered %.4f, accepted %.4f per cycle, backlog %d, drops %d, "
+                  "host beats %.3f per cycle, %.2f beats per burst",
+                  frame_len, rate, achieved, backlog, drops, beat_rate, burst_length)
+    assert drops == 0
+    assert backlog <= 8 and achieved >= rate - 0.005, f"rate {achieved:.4f} below {rate}"
+    assert beat_rate <= beat_budget, f"host beats {beat_rate:.3f} per cycle, entries not merged"
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def test_rate_60_byte(dut):
+    """Whole delivery of 60-byte frames at 0.52 per cycle over 16 rings."""
+    await rate_test(dut, 5, 60, 0.5176, 0.66)
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def test_rate_65_byte(dut):
+    """Whole delivery of 65-byte frames at line rate for 69-byte wire frames."""
+    await rate_test(dut, 6, 65, 0.4885, 0.745)
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def test_jumbo_frames(dut):
+    """Frames up to 16383 bytes split into 16-beat bursts, with completions between them."""
+    env = await start(dut, 11, ring_sizes=[16] * RINGS, backpressure=0.1, b_delay=0.2)
+    env.enable_rings([0, 1, 2, COMPLETION_RING])
+    env.drain_delay = [(0, 50)] * RINGS
+
+    def offer(env):
+        if env.rng.random() < 0.02 and len(env.deliveries) < 2:
+            length = env.rng.choice([9000, 16383, 4096, 4097, env.rng.randint(1519, 16383)])
+            env.offer(env.new_delivery(env.rng.choice([0, 1]), kind=ACT_WHOLE, frame_len=length))
+        if env.rng.random() < 0.01 and len(env.deliveries) < 2:
+            env.offer(env.new_delivery(2, kind=ACT_TRIM, frame_len=16383, trim=env.rng.randint(1, 16383)))
+        if env.rng.random() < 0.02 and len(env.completions) < 2:
+            env.offer_completion()
+    await env.run(5000 if LONG else 2000, offer)
+    await env.drain(40000)
+    env.check_final()
+    await env.quiesce()
+    worst = max(env.completion_latency)
+    dut._log.info("jumbo: %d deliveries, %d bursts, completion latency worst %d cycles",
+                  env.accepted, env.bursts, worst)
+    assert env.accepted >= 20 and worst <= 64
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def test_ring_disable_and_move(dut):
+    """A ring disabled under traffic drops, drains, follows its new head and restarts there."""
+    env = await start(dut, 9, ring_sizes=[13] * RINGS, backpressure=0.2, b_delay=0.3)
+    env.enable_rings([0, 1, COMPLETION_RING])
+    env.claim_rate = 0.05
+    offer = offer_random([0, 1], 0.5)
+    for restart in range(3):
+        await env.run(600, offer)
+        ring = env.rings[1]
+        ring.enable = False
+        env.drive_config()
+        dropped = env.expected_counters[CNT_RING_FULL + 1]
+        await env.run(400, offer)
+        assert env.expected_counters[CNT_RING_FULL + 1] > dropped, "disabled ring took no drop"
+        assert not ring.expected and not ring.credits, "disabled ring did not drain"
+        new_head = env.rng.randrange(ring.units)
+        ring.set_head(env.cycle, new_head)
+        env.pending_heads.pop(1, None)
+        env.drive_config()
+        await env.run(10, offer)
+        assert env.tails[1] == new_head, "tail of the disabled ring does not follow its head"
+        env.enable_rings([1])
+    await env.run(600, offer)
+    await env.drain(20000)
+    env.check_final()
+    await env.quiesce()
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def test_responses_out_of_order(dut):
+    """B responses reordered across rings with long random latency."""
+    env = await start(dut, 10, ring_sizes=[12] * RINGS, backpressure=0.2, reorder_latency=150)
+    env.enable_rings(list(range(RINGS)))
+    env.drain_delay = [(0, 100)] * RINGS
+    env.claim_rate = 0.05
+    cycles = 8000 if LONG else 3000
+    await env.run(cycles, offer_random(list(range(CHANNELS)), 0.5, 0.05))
+    await env.drain(20000)
+    env.check_final()
+    await env.quiesce()
+    dut._log.info("responses out of order: %d", env.host.reordered)
+    assert env.host.reordered > 100
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def test_reset_mid_traffic(dut):
+    """Reset during traffic, then a delivery in the first cycle after reset."""
+    env = await start(dut, 7, backpressure=0.2, b_delay=0.3)
+    env.enable_rings([0, 1, 2, COMPLETION_RING])
+    env.claim_rate = 0.05
+    await env.run(700, offer_random([0, 1, 2], 0.5, 0.05))
+    dut.rst_n.value = 0
+    for ring in env.rings:
+        ring.enable = False
+        ring.head = 0
+    env.drive_config()
+    for name in ("exact_out_delivery_valid", "exec_out_claim_valid", "exec_out_export_valid",
+                 "cmd_out_completion_valid", "pbuf_out_data_valid"):
+        getattr(dut, name).value = 0
+    for _ in range(4):
+        await RisingEdge(dut.clk)
+        check_idle_in_reset(dut)
+    env.reset_model()
+    env.fates_expected = {}
+    env.last_export = None
+    env.drive_config()
+    await RisingEdge(dut.clk)
+    env.enable_rings([0, 1, 2, COMPLETION_RING])
+    env.offer(env.new_delivery(1, kind=ACT_WHOLE, frame_len=100))
+    env.drive_delivery()
+    dut.rst_n.value = 1
+    env.ports_open = env.cycle + PORTS_OPEN_CYCLES
+    env.claim_rate = 0.05
+    await env.run(1500, offer_random([0, 1, 2], 0.5, 0.05))
+    await env.drain(20000)
+    env.check_final()
+    await env.quiesce()
+    assert env.expected_counters[CNT_DELIVERED + 1] > 0
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def test_host_write_errors(dut):
+    """Error responses are counted and the ring still advances."""
+    env = await start(dut, 8, b_delay=0.2)
+    env.enable_rings([0, 1, COMPLETION_RING])
+    ring = env.rings[1]
+    env.ram.error_window = (ring.base, ring.base + ring.size)
+    await env.run(1500, offer_random([0], 0.3))
+    env.ram.error_window = None
+    await env.drain(20000)
+    assert env.b_errors == 0
+    env.ram.error_window = (ring.base, ring.base + ring.size)
+    saved = bytes(ring.image)
+
+    def offer(env):
+        if env.rng.random() < 0.2 and len(env.deliveries) < 2:
+            env.offer(env.new_delivery(1, kind=ACT_HEADER))
+    # Writes to the error window are lost, so software sees the old bytes
+    env.tail_moved = lambda ring_model, tail, env=env: skip_check(env, ring_model, tail)
+    await env.run(600, offer)
+    await env.drain(20000)
+    ring.image = bytearray(saved)
+    env.ram.error_window = None
+    env.check_final()
+    await env.quiesce()
+    assert env.b_errors > 0 and env.counters[CNT_HOST_ERROR] == env.b_errors
+
+
+def skip_check(env, ring, tail):
+    moved = ring.distance(ring.tail, tail)
+    covered = 0
+    while covered < moved:
+        _, data = ring.expected.pop(0)
+        covered += len(data) // UNIT_BYTES
+    assert covered == moved, "tail inside an entry"
+    ring.tail = tail
+    env.pending_heads[ring.index] = (env.cycle + 5, tail)
+
+
+# =============================================================================
+# Runner
+# =============================================================================
+
+if "COCOTB_TEST_MODULES" not in os.environ:
+    def test_nfm_out():
+        sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "common"))
+        import nfm_runner
+
+        sources = nfm_runner.read_file_list("nfm_out")
+        sources.append(str(nfm_runner.RTL / "check" / "nfm_out_checker.sv"))
+        nfm_runner.run(
+            toplevel="nfm_out",
+            test_module="test_nfm_out",
+            sources=sources,
+            test_dir=Path(__file__).resolve().parent,
+        )

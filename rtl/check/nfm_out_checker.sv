@@ -1,0 +1,229 @@
+// =============================================================================
+// nfm_out_checker.sv : handshake and queue assertions of nfm_out
+// =============================================================================
+
+module nfm_out_checker
+  import nfm_pkg::*;
+  import nfm_out_pkg::*;
+(
+    input logic                                           clk,
+    input logic                                           rst_n,
+    input logic                                           exact_out_delivery_valid,
+    input logic                                           exact_out_delivery_ready,
+    input delivery_t                                      exact_out_delivery,
+    input logic                                           out_pbuf_read_valid,
+    input logic                                           out_pbuf_read_ready,
+    input logic      [       CELL_W-1:0]                  out_pbuf_read_handle,
+    input logic      [  FRAME_LEN_W-1:0]                  out_pbuf_read_byte_count,
+    input logic                                           pbuf_out_data_valid,
+    input logic                                           pbuf_out_data_ready,
+    input logic                                           pbuf_out_data_last,
+    input logic                                           out_pbuf_free_valid,
+    input logic                                           out_pbuf_free_ready,
+    input logic      [       CELL_W-1:0]                  out_pbuf_free_handle,
+    input logic                                           exec_out_claim_valid,
+    input logic                                           out_exec_claim_grant,
+    input logic                                           exec_out_export_valid,
+    input logic                                           cmd_out_completion_valid,
+    input logic                                           cmd_out_completion_ready,
+    input logic      [    HOST_ID_W-1:0]                  m_host_awid,
+    input logic      [       ADDR_W-1:0]                  m_host_awaddr,
+    input logic      [              7:0]                  m_host_awlen,
+    input logic                                           m_host_awvalid,
+    input logic                                           m_host_awready,
+    input logic                                           m_host_wlast,
+    input logic                                           m_host_wvalid,
+    input logic                                           m_host_wready,
+    input logic                                           m_host_bvalid,
+    input logic                                           m_host_bready,
+    input logic      [    HOST_ID_W-1:0]                  m_host_bid,
+    input logic                                           d1_deliver,
+    input logic                                           export_push_q,
+    input logic      [  ENTRY_COUNT_W:0]                  slots_q,
+    input logic      [ENTRY_COUNT_W-1:0]                  entry_count,
+    input logic                                           entry_pop,
+    input logic                                           writer_last_chunk,
+    input logic      [OUTSTANDING_W-1:0]                  outstanding,
+    input logic      [        RINGS-1:0][ENTRY_COUNT_W:0] credits,
+    input logic      [    CHANNEL_W-1:0]                  export_channel,
+    input logic      [        RINGS-1:0]                  ring_reload,
+    input logic      [        RINGS-1:0]                  ring_enable,
+    input logic                                           port_enable,
+    input logic      [              4:0][            7:0] queue_count,
+    input logic      [              4:0]                  queue_push,
+    input logic      [              4:0]                  queue_pop
+);
+
+  localparam logic [4:0][7:0] QUEUE_DEPTH = {
+    8'(WRITE_DEPTH), 8'(BURST_DEPTH), 8'(COMP_DEPTH), 8'(SIDE_DEPTH), 8'(SIDE_DEPTH)
+  };
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  // Assertions are disabled by the reset that clears the flops asynchronously
+  /* verilator lint_off SYNCASYNCNET */
+  default disable iff (!rst_n);
+  /* verilator lint_on SYNCASYNCNET */
+
+  // ===========================================================================
+  // Input handshakes
+  // ===========================================================================
+
+  delivery_stable :
+  assume property (exact_out_delivery_valid && !exact_out_delivery_ready |=>
+                   exact_out_delivery_valid && $stable(
+      exact_out_delivery
+  ));
+  completion_stable :
+  assume property (cmd_out_completion_valid && !cmd_out_completion_ready |=>
+                   cmd_out_completion_valid);
+  pbuf_data_stable :
+  assume property (pbuf_out_data_valid && !pbuf_out_data_ready |=> pbuf_out_data_valid);
+
+  // ===========================================================================
+  // Output handshakes
+  // ===========================================================================
+
+  read_stable :
+  assert property (out_pbuf_read_valid && !out_pbuf_read_ready |=> out_pbuf_read_valid && $stable(
+      out_pbuf_read_handle
+  ) && $stable(
+      out_pbuf_read_byte_count
+  ));
+  read_nonzero :
+  assert property (out_pbuf_read_valid |-> out_pbuf_read_byte_count != '0);
+  free_stable :
+  assert property (out_pbuf_free_valid && !out_pbuf_free_ready |=> out_pbuf_free_valid && $stable(
+      out_pbuf_free_handle
+  ));
+  aw_stable :
+  assert property (m_host_awvalid && !m_host_awready |=> m_host_awvalid && $stable(
+      m_host_awaddr
+  ) && $stable(
+      m_host_awlen
+  ) && $stable(
+      m_host_awid
+  ));
+  w_stable :
+  assert property (m_host_wvalid && !m_host_wready |=> m_host_wvalid && $stable(m_host_wlast));
+  aw_rules :
+  assert property (m_host_awvalid |-> (m_host_awlen < 8'(MAX_BURST_BEATS))
+                   && (m_host_awaddr[5:0] == '0)
+                   && ({1'b0, m_host_awaddr[11:0]} + {m_host_awlen, 6'b0} < 14'h1000)
+                   && (m_host_awid < HOST_ID_W'(RINGS)));
+  b_known_id :
+  assert property (m_host_bvalid && m_host_bready |-> m_host_bid < HOST_ID_W'(RINGS));
+  outstanding_limit :
+  assert property (outstanding <= OUTSTANDING_W'(OUTSTANDING_MAX));
+
+  // ===========================================================================
+  // Claims, exports and the entry queue
+  // ===========================================================================
+
+  grant_needs_claim :
+  assert property (out_exec_claim_grant |-> exec_out_claim_valid);
+  export_owns_queue :
+  assert property (exec_out_export_valid |-> !exact_out_delivery_ready);
+  export_has_credit :
+  assert property (export_push_q |-> credits[export_channel] != '0);
+  one_queue_push :
+  assert property (!(d1_deliver && export_push_q));
+  entry_queue_room :
+  assert property ((d1_deliver || export_push_q) |-> (entry_count < ENTRY_COUNT_W'(ENTRY_DEPTH))
+                   || entry_pop);
+  slots_bounded :
+  assert property (slots_q <= (ENTRY_COUNT_W + 1)'(ENTRY_DEPTH));
+  delivery_kinds :
+  assert property (exact_out_delivery_valid |->
+                   exact_out_delivery.kind inside {ACT_WHOLE, ACT_TRIM, ACT_HEADER});
+  reload_only_disabled :
+  assert property ((ring_reload & ring_enable & {RINGS{port_enable}}) == '0);
+
+  // ===========================================================================
+  // Queues: read, free, completion, burst and write data
+  // ===========================================================================
+
+  for (genvar q = 0; q < 5; q++) begin : g_queue
+    queue_no_overflow :
+    assert property (queue_push[q] |-> (queue_count[q] < QUEUE_DEPTH[q]) || queue_pop[q]);
+    queue_no_underflow :
+    assert property (queue_pop[q] |-> queue_count[q] != '0);
+  end
+
+  // ===========================================================================
+  // Frame data
+  // ===========================================================================
+
+  frame_last_agrees :
+  assert property (pbuf_out_data_valid && pbuf_out_data_ready |->
+                   pbuf_out_data_last == writer_last_chunk);
+
+endmodule
+
+bind nfm_out nfm_out_checker u_nfm_out_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .exact_out_delivery_valid(exact_out_delivery_valid),
+    .exact_out_delivery_ready(exact_out_delivery_ready),
+    .exact_out_delivery(exact_out_delivery),
+    .out_pbuf_read_valid(out_pbuf_read_valid),
+    .out_pbuf_read_ready(out_pbuf_read_ready),
+    .out_pbuf_read_handle(out_pbuf_read_handle),
+    .out_pbuf_read_byte_count(out_pbuf_read_byte_count),
+    .pbuf_out_data_valid(pbuf_out_data_valid),
+    .pbuf_out_data_ready(pbuf_out_data_ready),
+    .pbuf_out_data_last(pbuf_out_data_last),
+    .out_pbuf_free_valid(out_pbuf_free_valid),
+    .out_pbuf_free_ready(out_pbuf_free_ready),
+    .out_pbuf_free_handle(out_pbuf_free_handle),
+    .exec_out_claim_valid(exec_out_claim_valid),
+    .out_exec_claim_grant(out_exec_claim_grant),
+    .exec_out_export_valid(exec_out_export_valid),
+    .cmd_out_completion_valid(cmd_out_completion_valid),
+    .cmd_out_completion_ready(cmd_out_completion_ready),
+    .m_host_awid(m_host_awid),
+    .m_host_awaddr(m_host_awaddr),
+    .m_host_awlen(m_host_awlen),
+    .m_host_awvalid(m_host_awvalid),
+    .m_host_awready(m_host_awready),
+    .m_host_wlast(m_host_wlast),
+    .m_host_wvalid(m_host_wvalid),
+    .m_host_wready(m_host_wready),
+    .m_host_bvalid(m_host_bvalid),
+    .m_host_bready(m_host_bready),
+    .m_host_bid(m_host_bid),
+    .d1_deliver(d1_deliver),
+    .export_push_q(export_push_q),
+    .slots_q(slots_q),
+    .entry_count(u_entry_queue.count_q),
+    .entry_pop(entry_pop),
+    .writer_last_chunk(u_writer.last_chunk),
+    .outstanding(u_burst.outstanding_q),
+    .credits(credits_q),
+    .export_channel(export_q.channel),
+    .ring_reload(ring_reload),
+    .ring_enable(ring_enable),
+    .port_enable(port_enable_q),
+    .queue_count({
+      8'(u_burst.u_write_queue.count_q),
+      8'(u_burst.u_burst_queue.count_q),
+      8'(u_completion_queue.count_q),
+      8'(u_free_queue.count_q),
+      8'(u_read_queue.count_q)
+    }),
+    .queue_push({
+      u_burst.u_write_queue.push_valid,
+      u_burst.u_burst_queue.push_valid,
+      u_completion_queue.push_valid,
+      u_free_queue.push_valid,
+      u_read_queue.push_valid
+    }),
+    .queue_pop({
+      u_burst.u_write_queue.pop,
+      u_burst.u_burst_queue.pop,
+      u_completion_queue.pop,
+      u_free_queue.pop,
+      u_read_queue.pop
+    })
+);

@@ -1,0 +1,606 @@
+// =============================================================================
+// nfm_out.sv : delivery, export and completion rings on host AXI
+// =============================================================================
+
+module nfm_out
+  import nfm_pkg::*;
+  import nfm_out_pkg::*;
+(
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    // Deliveries from dispatch
+    input  logic                                  exact_out_delivery_valid,
+    output logic                                  exact_out_delivery_ready,
+    input  delivery_t                             exact_out_delivery,
+    // Frame reads and frees
+    output logic                                  out_pbuf_read_valid,
+    input  logic                                  out_pbuf_read_ready,
+    output logic          [     CELL_W-1:0]       out_pbuf_read_handle,
+    output logic          [FRAME_LEN_W-1:0]       out_pbuf_read_byte_count,
+    input  logic                                  pbuf_out_data_valid,
+    output logic                                  pbuf_out_data_ready,
+    input  logic          [     DATA_W-1:0]       pbuf_out_data_data,
+    input  logic          [     KEEP_W-1:0]       pbuf_out_data_keep,
+    // The frame length ends the read, and the checker compares it with last
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                                  pbuf_out_data_last,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                                  out_pbuf_free_valid,
+    input  logic                                  out_pbuf_free_ready,
+    output logic          [     CELL_W-1:0]       out_pbuf_free_handle,
+    // Export credits and entries
+    input  logic                                  exec_out_claim_valid,
+    input  logic          [  CHANNEL_W-1:0]       exec_out_claim_channel,
+    output logic                                  out_exec_claim_grant,
+    input  logic                                  exec_out_export_valid,
+    input  export_entry_t                         exec_out_export,
+    // Command completions
+    input  logic                                  cmd_out_completion_valid,
+    output logic                                  cmd_out_completion_ready,
+    input  completion_t                           cmd_out_completion,
+    // Registers
+    input  ring_config_t  [      RINGS-1:0]       csr_ring_config,
+    output logic          [      RINGS-1:0][31:0] out_csr_ring_tail,
+    output logic          [      RINGS-1:0]       out_csr_ring_irq,
+    output logic          [   COUNTERS-1:0]       out_csr_counter_inc,
+    output logic                                  out_csr_host_write_error,
+    // Host AXI write channels
+    output logic          [  HOST_ID_W-1:0]       m_host_awid,
+    output logic          [     ADDR_W-1:0]       m_host_awaddr,
+    output logic          [            7:0]       m_host_awlen,
+    output logic          [            2:0]       m_host_awsize,
+    output logic          [            1:0]       m_host_awburst,
+    output logic                                  m_host_awvalid,
+    input  logic                                  m_host_awready,
+    output logic          [     DATA_W-1:0]       m_host_wdata,
+    output logic          [     KEEP_W-1:0]       m_host_wstrb,
+    output logic                                  m_host_wlast,
+    output logic                                  m_host_wvalid,
+    input  logic                                  m_host_wready,
+    input  logic          [  HOST_ID_W-1:0]       m_host_bid,
+    input  logic          [            1:0]       m_host_bresp,
+    input  logic                                  m_host_bvalid,
+    output logic                                  m_host_bready
+);
+
+  localparam int unsigned ENTRY_UNITS_W = FRAME_LEN_W - 3;
+  localparam int unsigned SLOT_W = ENTRY_COUNT_W + 1;
+  localparam int unsigned PENDING_W = ENTRY_COUNT_W + 1;
+  localparam int unsigned CREDIT_W = ENTRY_COUNT_W + 1;
+
+  // ===========================================================================
+  // Port enable after reset
+  // ===========================================================================
+
+  // Ports open once the head pipeline holds the register value, so that every
+  // ring starts empty at its head even when it is enabled out of reset.
+  localparam int unsigned STARTUP_CYCLES = 4;
+  localparam int unsigned STARTUP_W = $clog2(STARTUP_CYCLES + 1);
+
+  logic [STARTUP_W-1:0] startup_q;
+  logic                 port_enable_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      startup_q     <= '0;
+      port_enable_q <= 1'b0;
+    end else begin
+      if (!port_enable_q) begin
+        startup_q <= startup_q + STARTUP_W'(1);
+      end
+      port_enable_q <= port_enable_q || (startup_q == STARTUP_W'(STARTUP_CYCLES - 1));
+    end
+  end
+
+  // ===========================================================================
+  // Ring settings and head tracking
+  // ===========================================================================
+
+  logic [RINGS-1:0]             ring_enable;
+  logic [RINGS-1:0][ADDR_W-1:0] ring_base;
+  logic [RINGS-1:0][UNIT_W-1:0] unit_mask_q;
+  logic [RINGS-1:0][UNIT_W-1:0] head_q;
+  logic [RINGS-1:0][UNIT_W-1:0] head_prev_q;
+  logic [RINGS-1:0][UNIT_W-1:0] head_delta_q;
+
+  always_comb begin
+    for (int r = 0; r < RINGS; r++) begin
+      ring_enable[r] = csr_ring_config[r].enable;
+      ring_base[r]   = csr_ring_config[r].base;
+    end
+  end
+
+  // Head moves reach the free space three cycles after the register write
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unit_mask_q  <= '0;
+      head_q       <= '0;
+      head_prev_q  <= '0;
+      head_delta_q <= '0;
+    end else begin
+      for (int r = 0; r < RINGS; r++) begin
+        unit_mask_q[r]  <= unit_mask(csr_ring_config[r].size_log2);
+        head_q[r]       <= UNIT_W'(csr_ring_config[r].head) & unit_mask_q[r];
+        head_prev_q[r]  <= head_q[r];
+        head_delta_q[r] <= (head_q[r] - head_prev_q[r]) & unit_mask_q[r];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Delivery input stage
+  // ===========================================================================
+
+  logic                     delivery_fire;
+  logic [  FRAME_LEN_W-1:0] delivery_bytes;
+  logic [ENTRY_UNITS_W-1:0] delivery_units;
+  logic                     delivery_room;
+  logic [       SLOT_W-1:0] slots_q;
+  logic [ SIDE_COUNT_W-1:0] read_count;
+  logic [ SIDE_COUNT_W-1:0] free_count;
+
+  always_comb begin
+    unique case (exact_out_delivery.kind)
+      ACT_TRIM:
+      delivery_bytes = (exact_out_delivery.trim_len < exact_out_delivery.frame_len)
+                                 ? exact_out_delivery.trim_len : exact_out_delivery.frame_len;
+      ACT_HEADER: delivery_bytes = FRAME_LEN_W'(PHDR_BYTES);
+      default: delivery_bytes = exact_out_delivery.frame_len;
+    endcase
+  end
+
+  assign delivery_units = ENTRY_UNITS_W'(1)
+                        + ENTRY_UNITS_W'((15'(delivery_bytes) + 15'(ENTRY_UNIT_BYTES - 1)) >> 4);
+
+  // Exports own the entry queue write port in the cycle after they arrive
+  assign delivery_room = port_enable_q && !exec_out_export_valid
+                      && (slots_q >= SLOT_W'(2))
+                      && (read_count <= SIDE_COUNT_W'(SIDE_DEPTH - 2))
+                      && (free_count <= SIDE_COUNT_W'(SIDE_DEPTH - 2));
+  assign exact_out_delivery_ready = delivery_room;
+  assign delivery_fire = exact_out_delivery_valid && delivery_room;
+
+  logic                          d1_valid_q;
+  decision_t                     d1_delivery_q;
+  logic      [ENTRY_UNITS_W-1:0] d1_units_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      d1_valid_q <= 1'b0;
+    end else begin
+      d1_valid_q <= delivery_fire;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (delivery_fire) begin
+      d1_delivery_q.kind          <= exact_out_delivery.kind;
+      d1_delivery_q.channel       <= exact_out_delivery.channel;
+      d1_delivery_q.handle        <= exact_out_delivery.handle;
+      d1_delivery_q.frame_len     <= exact_out_delivery.frame_len;
+      d1_delivery_q.payload_bytes <= delivery_bytes;
+      d1_delivery_q.rx_port       <= exact_out_delivery.rx_port;
+      d1_delivery_q.timestamp     <= exact_out_delivery.timestamp;
+      d1_delivery_q.match_source  <= exact_out_delivery.match_source;
+      d1_delivery_q.header        <= exact_out_delivery.header;
+      d1_units_q                  <= delivery_units;
+    end
+  end
+
+  // ===========================================================================
+  // Ring space and export credits
+  // ===========================================================================
+
+  logic          [       RINGS-1:0][   UNIT_W-1:0] free_q;
+  logic          [       RINGS-1:0]                space_ok_q;
+  logic          [       RINGS-1:0][   UNIT_W-1:0] alloc_q;
+  logic          [       RINGS-1:0][ CREDIT_W-1:0] credits_q;
+  logic          [       RINGS-1:0][PENDING_W-1:0] pending_q;
+  logic          [       RINGS-1:0]                ring_reload;
+  logic          [       RINGS-1:0][   UNIT_W-1:0] ring_tail;
+  logic          [       RINGS-1:0]                ring_tail_advance;
+  logic          [      RING_W-1:0]                d1_ring;
+  logic          [      RING_W-1:0]                claim_ring;
+  logic          [      RING_W-1:0]                export_ring;
+  logic                                            d1_fits;
+  logic                                            d1_deliver;
+  logic                                            d1_drop;
+  logic                                            grant;
+  logic                                            completion_fire;
+  logic                                            export_push_q;
+  export_entry_t                                   export_q;
+  logic                                            entry_pop;
+  entry_t                                          entry_head;
+  logic          [COMP_COUNT_W-1:0]                completion_count;
+
+  assign d1_ring = RING_W'(d1_delivery_q.channel);
+  assign d1_fits = ring_enable[d1_ring] && (free_q[d1_ring] >= UNIT_W'(d1_units_q));
+  assign d1_deliver = d1_valid_q && d1_fits;
+  assign d1_drop = d1_valid_q && !d1_fits;
+
+  // A claim loses to a delivery of the same channel in the decision stage
+  assign claim_ring = RING_W'(exec_out_claim_channel);
+  assign grant = exec_out_claim_valid && port_enable_q
+              && space_ok_q[claim_ring] && ring_enable[claim_ring]
+              && (slots_q >= SLOT_W'(1))
+              && !(d1_valid_q && (d1_delivery_q.channel == exec_out_claim_channel));
+  assign out_exec_claim_grant = grant;
+
+  logic [RINGS-1:0][   UNIT_W-1:0] free_next;
+  logic [RINGS-1:0]                space_ok_next;
+  logic [RINGS-1:0][   UNIT_W-1:0] alloc_next;
+  logic [RINGS-1:0][ CREDIT_W-1:0] credits_next;
+  logic [RINGS-1:0][PENDING_W-1:0] pending_next;
+
+  // Each candidate is one three-operand sum of flops, chosen by the late decision
+  always_comb begin
+    for (int r = 0; r < RINGS; r++) begin
+      logic [UNIT_W-1:0] grown;
+      logic [UNIT_W-1:0] after_delivery;
+      logic [UNIT_W-1:0] after_grant;
+      logic [UNIT_W-1:0] after_completion;
+      logic [UNIT_W-1:0] needed;
+      grown            = free_q[r] + head_delta_q[r];
+      after_delivery   = free_q[r] + head_delta_q[r] - UNIT_W'(d1_units_q);
+      after_grant      = free_q[r] + head_delta_q[r] - UNIT_W'(EXPORT_UNITS);
+      after_completion = free_q[r] + head_delta_q[r] - UNIT_W'(1);
+      needed           = (r == COMPLETION_RING) ? UNIT_W'(1) : UNIT_W'(EXPORT_UNITS);
+      if (ring_reload[r]) begin
+        free_next[r]     = unit_mask_q[r];
+        space_ok_next[r] = 1'b0;
+      end else if (d1_deliver && (d1_ring == RING_W'(r))) begin
+        free_next[r]     = after_delivery;
+        space_ok_next[r] = (after_delivery >= needed);
+      end else if (grant && (claim_ring == RING_W'(r))) begin
+        free_next[r]     = after_grant;
+        space_ok_next[r] = (after_grant >= needed);
+      end else if (completion_fire && (r == COMPLETION_RING)) begin
+        free_next[r]     = after_completion;
+        space_ok_next[r] = (after_completion >= needed);
+      end else begin
+        free_next[r]     = grown;
+        space_ok_next[r] = (grown >= needed);
+      end
+    end
+  end
+
+  // Allocation pointer, credits held and entries queued per ring
+  always_comb begin
+    for (int r = 0; r < RINGS; r++) begin
+      logic push_here;
+      logic granted_here;
+      logic exported_here;
+      logic pop_here;
+      granted_here = grant && (claim_ring == RING_W'(r));
+      exported_here = export_push_q && (export_ring == RING_W'(r));
+      push_here = (d1_deliver && (d1_ring == RING_W'(r))) || exported_here;
+      pop_here = entry_pop && (entry_head.ring == RING_W'(r));
+
+      alloc_next[r] = alloc_q[r];
+      if (ring_reload[r]) begin
+        alloc_next[r] = head_prev_q[r];
+      end else if (d1_deliver && (d1_ring == RING_W'(r))) begin
+        alloc_next[r] = (alloc_q[r] + UNIT_W'(d1_units_q)) & unit_mask_q[r];
+      end else if (exported_here) begin
+        alloc_next[r] = (alloc_q[r] + UNIT_W'(EXPORT_UNITS)) & unit_mask_q[r];
+      end else if (completion_fire && (r == COMPLETION_RING)) begin
+        alloc_next[r] = (alloc_q[r] + UNIT_W'(1)) & unit_mask_q[r];
+      end
+
+      credits_next[r] = credits_q[r];
+      if (granted_here && !exported_here) begin
+        credits_next[r] = credits_q[r] + CREDIT_W'(1);
+      end else if (exported_here && !granted_here) begin
+        credits_next[r] = credits_q[r] - CREDIT_W'(1);
+      end
+
+      pending_next[r] = pending_q[r];
+      if (push_here && !pop_here) begin
+        pending_next[r] = pending_q[r] + PENDING_W'(1);
+      end else if (pop_here && !push_here) begin
+        pending_next[r] = pending_q[r] - PENDING_W'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_q     <= '0;
+      space_ok_q <= '0;
+      alloc_q    <= '0;
+      credits_q  <= '0;
+      pending_q  <= '0;
+    end else begin
+      free_q     <= free_next;
+      space_ok_q <= space_ok_next;
+      alloc_q    <= alloc_next;
+      credits_q  <= credits_next;
+      pending_q  <= pending_next;
+    end
+  end
+
+  // A disabled ring with nothing in flight follows its head, so it is empty when enabled
+  always_comb begin
+    for (int r = 0; r < RINGS; r++) begin
+      ring_reload[r] = (!ring_enable[r] || !port_enable_q) && (ring_tail[r] == alloc_q[r])
+                    && (credits_q[r] == '0) && (pending_q[r] == '0);
+    end
+    if (completion_count != '0) begin
+      ring_reload[COMPLETION_RING] = 1'b0;
+    end
+  end
+
+  // Entry queue slots, a claim holds one until its export arrives
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slots_q <= SLOT_W'(ENTRY_DEPTH);
+    end else begin
+      slots_q <= slots_q - SLOT_W'(delivery_fire) - SLOT_W'(grant) + SLOT_W'(entry_pop)
+               + SLOT_W'(d1_drop);
+    end
+  end
+
+  // ===========================================================================
+  // Entry queue
+  // ===========================================================================
+
+  entry_t entry_push;
+  entry_t delivery_entry;
+  entry_t export_entry;
+  logic   entry_head_valid;
+
+  always_comb begin
+    delivery_entry = '0;
+    delivery_entry.ring = d1_ring;
+    delivery_entry.from_pbuf         = (d1_delivery_q.kind != ACT_HEADER)
+                                    && (d1_delivery_q.payload_bytes != '0);
+    delivery_entry.payload_bytes = d1_delivery_q.payload_bytes;
+    delivery_entry.header.flags = {5'b0, d1_delivery_q.match_source, d1_delivery_q.rx_port};
+    delivery_entry.header.length = 16'(d1_delivery_q.payload_bytes);
+    delivery_entry.header.info = 32'(d1_delivery_q.frame_len);
+    delivery_entry.header.timestamp = d1_delivery_q.timestamp;
+    unique case (d1_delivery_q.kind)
+      ACT_TRIM:   delivery_entry.header.entry_type = ENTRY_TRIMMED;
+      ACT_HEADER: delivery_entry.header.entry_type = ENTRY_HEADER;
+      default:    delivery_entry.header.entry_type = ENTRY_WHOLE;
+    endcase
+    if (d1_delivery_q.kind == ACT_HEADER) begin
+      delivery_entry.payload = DATA_W'(d1_delivery_q.header);
+    end
+  end
+
+  always_comb begin
+    export_entry                   = '0;
+    export_entry.ring              = export_ring;
+    export_entry.payload_bytes     = FRAME_LEN_W'(RECORD_BYTES);
+    export_entry.header.entry_type = ENTRY_EXPORT;
+    export_entry.header.flags      = export_q.reason;
+    export_entry.header.length     = 16'(RECORD_BYTES);
+    export_entry.header.info       = 32'(export_q.record_index);
+    export_entry.header.timestamp  = export_q.timestamp;
+    export_entry.payload           = export_q.image;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      export_push_q <= 1'b0;
+    end else begin
+      export_push_q <= exec_out_export_valid && port_enable_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (exec_out_export_valid) begin
+      export_q <= exec_out_export;
+    end
+  end
+
+  assign export_ring = RING_W'(export_q.channel);
+  assign entry_push  = export_push_q ? export_entry : delivery_entry;
+
+  nfm_out_fifo #(
+      .WIDTH($bits(entry_t)),
+      .DEPTH(ENTRY_DEPTH)
+  ) u_entry_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(d1_deliver || export_push_q),
+      .push_data (entry_push),
+      .pop       (entry_pop),
+      .head_valid(entry_head_valid),
+      .head_data (entry_head),
+      // Queue room is kept by the slot count, which also covers held credits
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count     ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // ===========================================================================
+  // Frame reads and frees
+  // ===========================================================================
+
+  frame_read_t read_push;
+  frame_read_t read_head;
+  logic        read_head_valid;
+  logic        free_push;
+  logic        free_head_valid;
+
+  assign read_push.handle     = d1_delivery_q.handle;
+  assign read_push.byte_count = d1_delivery_q.payload_bytes;
+  assign free_push            = d1_drop || (d1_deliver && !delivery_entry.from_pbuf);
+
+  nfm_out_regfifo #(
+      .WIDTH($bits(frame_read_t)),
+      .DEPTH(SIDE_DEPTH)
+  ) u_read_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(d1_deliver && delivery_entry.from_pbuf),
+      .push_data (read_push),
+      .pop       (out_pbuf_read_valid && out_pbuf_read_ready),
+      .head_valid(read_head_valid),
+      .head_data (read_head),
+      .count     (read_count)
+  );
+
+  assign out_pbuf_read_valid      = read_head_valid;
+  assign out_pbuf_read_handle     = read_head.handle;
+  assign out_pbuf_read_byte_count = read_head.byte_count;
+
+  nfm_out_regfifo #(
+      .WIDTH(CELL_W),
+      .DEPTH(SIDE_DEPTH)
+  ) u_free_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(free_push),
+      .push_data (d1_delivery_q.handle),
+      .pop       (out_pbuf_free_valid && out_pbuf_free_ready),
+      .head_valid(free_head_valid),
+      .head_data (out_pbuf_free_handle),
+      .count     (free_count)
+  );
+
+  assign out_pbuf_free_valid = free_head_valid;
+
+  // ===========================================================================
+  // Completions
+  // ===========================================================================
+
+  entry_hdr_t completion_header;
+  entry_hdr_t completion_head;
+  logic       completion_head_valid;
+  logic       completion_pop;
+
+  assign cmd_out_completion_ready = port_enable_q && ring_enable[COMPLETION_RING]
+                                 && space_ok_q[COMPLETION_RING]
+                                 && (completion_count < COMP_COUNT_W'(COMP_DEPTH));
+  assign completion_fire = cmd_out_completion_valid && cmd_out_completion_ready;
+
+  always_comb begin
+    completion_header            = '0;
+    completion_header.entry_type = ENTRY_COMPLETION;
+    completion_header.flags      = cmd_out_completion.status;
+    completion_header.info       = cmd_out_completion.tag;
+    completion_header.timestamp  = cmd_out_completion.info;
+  end
+
+  nfm_out_regfifo #(
+      .WIDTH($bits(entry_hdr_t)),
+      .DEPTH(COMP_DEPTH)
+  ) u_completion_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(completion_fire),
+      .push_data (completion_header),
+      .pop       (completion_pop),
+      .head_valid(completion_head_valid),
+      .head_data (completion_head),
+      .count     (completion_count)
+  );
+
+  // ===========================================================================
+  // Packer and host writes
+  // ===========================================================================
+
+  logic       [RINGS-1:0] ring_pending;
+  logic                   beat_room;
+  logic                   beat_valid;
+  ring_beat_t             beat;
+  logic                   host_error;
+
+  always_comb begin
+    for (int r = 0; r < RINGS; r++) begin
+      ring_pending[r] = (pending_q[r] != '0);
+    end
+  end
+
+  nfm_out_writer u_writer (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .entry_valid        (entry_head_valid),
+      .entry              (entry_head),
+      .entry_pop          (entry_pop),
+      .completion_valid   (completion_head_valid),
+      .completion_more    (completion_count > COMP_COUNT_W'(1)),
+      .completion_header  (completion_head),
+      .completion_pop     (completion_pop),
+      .pbuf_out_data_valid(pbuf_out_data_valid),
+      .pbuf_out_data_ready(pbuf_out_data_ready),
+      .pbuf_out_data_data (pbuf_out_data_data),
+      .pbuf_out_data_keep (pbuf_out_data_keep),
+      .ring_unit_mask     (unit_mask_q),
+      .ring_pending       (ring_pending),
+      .ring_reload        (ring_reload),
+      .ring_reload_pos    (head_prev_q),
+      .beat_room          (beat_room),
+      .beat_valid         (beat_valid),
+      .beat               (beat)
+  );
+
+  nfm_out_burst u_burst (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .port_enable      (port_enable_q),
+      .beat_valid       (beat_valid),
+      .beat             (beat),
+      .beat_room        (beat_room),
+      .ring_base        (ring_base),
+      .ring_unit_mask   (unit_mask_q),
+      .ring_reload      (ring_reload),
+      .ring_reload_pos  (head_prev_q),
+      .ring_tail        (ring_tail),
+      .ring_tail_advance(ring_tail_advance),
+      .host_error       (host_error),
+      .m_host_awid      (m_host_awid),
+      .m_host_awaddr    (m_host_awaddr),
+      .m_host_awlen     (m_host_awlen),
+      .m_host_awsize    (m_host_awsize),
+      .m_host_awburst   (m_host_awburst),
+      .m_host_awvalid   (m_host_awvalid),
+      .m_host_awready   (m_host_awready),
+      .m_host_wdata     (m_host_wdata),
+      .m_host_wstrb     (m_host_wstrb),
+      .m_host_wlast     (m_host_wlast),
+      .m_host_wvalid    (m_host_wvalid),
+      .m_host_wready    (m_host_wready),
+      .m_host_bid       (m_host_bid),
+      .m_host_bresp     (m_host_bresp),
+      .m_host_bvalid    (m_host_bvalid),
+      .m_host_bready    (m_host_bready)
+  );
+
+  // ===========================================================================
+  // Register outputs and counters
+  // ===========================================================================
+
+  logic [COUNTERS-1:0] counter_inc_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      counter_inc_q <= '0;
+    end else begin
+      counter_inc_q <= '0;
+      if (d1_deliver) begin
+        counter_inc_q[CNT_DELIVERED+int'(d1_delivery_q.channel)] <= 1'b1;
+      end
+      if (d1_drop) begin
+        counter_inc_q[CNT_RING_FULL+int'(d1_delivery_q.channel)] <= 1'b1;
+      end
+      if (host_error) begin
+        counter_inc_q[CNT_HOST_ERROR] <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int r = 0; r < RINGS; r++) begin
+      out_csr_ring_tail[r] = 32'(ring_tail[r]);
+    end
+  end
+
+  assign out_csr_ring_irq         = ring_tail_advance;
+  assign out_csr_counter_inc      = counter_inc_q;
+  assign out_csr_host_write_error = host_error;
+
+endmodule
