@@ -43,10 +43,12 @@ lint:
 # -----------------------------------------------------------------------------
 
 format:
-	verible-verilog-format $(VERIBLE_FLAGS) --verify $(RTL_FILES)
+	@set -e; for file in $(RTL_FILES); do \
+	  verible-verilog-format $(VERIBLE_FLAGS) --verify $$file || { echo "format: $$file"; exit 1; }; \
+	done
 
 format-fix:
-	verible-verilog-format $(VERIBLE_FLAGS) --inplace $(RTL_FILES)
+	@for file in $(RTL_FILES); do verible-verilog-format $(VERIBLE_FLAGS) --inplace $$file; done
 
 # -----------------------------------------------------------------------------
 # Elaboration: Yosys reads the whole design and checks its netlist
@@ -54,7 +56,7 @@ format-fix:
 
 elab:
 	mkdir -p $(BUILD)/elab
-	yosys -q -l $(BUILD)/elab/yosys.log -p "read_slang -F rtl/$(TOP).f --top $(TOP)" -s syn/elab.ys
+	yosys -q -l $(BUILD)/elab/yosys.log -p "read_slang -F rtl/$(TOP).f --top $(TOP); script syn/elab.ys"
 
 # -----------------------------------------------------------------------------
 # Tests: cocotb on Verilator, every unit and the top level

@@ -361,13 +361,13 @@ module nfm_csr
   logic              irq_status_clear;
   logic              err_status_clear;
 
-  assign err_pulse[ERR_DRAM_READ] = rcache_csr_dram_read_error;
+  assign err_pulse[ERR_DRAM_READ]  = rcache_csr_dram_read_error;
   assign err_pulse[ERR_DRAM_WRITE] = rcache_csr_dram_write_error;
   assign err_pulse[ERR_HOST_WRITE] = out_csr_host_write_error;
-  assign err_pulse[ERR_HOST_READ] = cmd_csr_read_error;
+  assign err_pulse[ERR_HOST_READ]  = cmd_csr_read_error;
 
-  assign irq_status_clear = write_control && write_control_offset == REG_IRQ_STATUS[4:0];
-  assign err_status_clear = write_control && write_control_offset == REG_ERR_STATUS[4:0];
+  assign irq_status_clear          = write_control && write_control_offset == REG_IRQ_STATUS[4:0];
+  assign err_status_clear          = write_control && write_control_offset == REG_ERR_STATUS[4:0];
 
   // A status bit set in the cycle of its clear stays set, so no event is lost.
   always_ff @(posedge clk or negedge rst_n) begin

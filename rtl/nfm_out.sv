@@ -271,10 +271,10 @@ module nfm_out
       logic granted_here;
       logic exported_here;
       logic pop_here;
-      granted_here = grant && (claim_ring == RING_W'(r));
+      granted_here  = grant && (claim_ring == RING_W'(r));
       exported_here = export_push_q && (export_ring == RING_W'(r));
-      push_here = (d1_deliver && (d1_ring == RING_W'(r))) || exported_here;
-      pop_here = entry_pop && (entry_head.ring == RING_W'(r));
+      push_here     = (d1_deliver && (d1_ring == RING_W'(r))) || exported_here;
+      pop_here      = entry_pop && (entry_head.ring == RING_W'(r));
 
       alloc_next[r] = alloc_q[r];
       if (ring_reload[r]) begin

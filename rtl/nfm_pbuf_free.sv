@@ -137,16 +137,16 @@ module nfm_pbuf_free
     end else begin
       if (other_request[source_first]) begin
         other_grant[source_first] = walk_load;
-        load_valid = 1'b1;
-        load_handle = source_handle[source_first];
+        load_valid                = 1'b1;
+        load_handle               = source_handle[source_first];
       end else if (other_request[source_second]) begin
         other_grant[source_second] = walk_load;
-        load_valid = 1'b1;
-        load_handle = source_handle[source_second];
+        load_valid                 = 1'b1;
+        load_handle                = source_handle[source_second];
       end else if (other_request[source_third]) begin
         other_grant[source_third] = walk_load;
-        load_valid = 1'b1;
-        load_handle = source_handle[source_third];
+        load_valid                = 1'b1;
+        load_handle               = source_handle[source_third];
       end
     end
   end
@@ -236,8 +236,8 @@ module nfm_pbuf_free
 
   // At most one push per bank and cycle. The ports go first and take turns
   // when their drops meet on one bank, and the walker gets what is left.
-  logic single_turn_q;
-  logic single_clash;
+  logic                             single_turn_q;
+  logic                             single_clash;
 
   logic [NFM_PORTS-1:0][BANK_W-1:0] single_bank;
 
