@@ -47,7 +47,7 @@ OPERATORS = [
 ]
 
 CONTROL_WORDS = re.compile(r"\b(if|case)\b|valid|ready|state|enable|full|empty|grant|stall|busy|pending")
-SKIP = re.compile(r"^\s*(//|`|logic\b|localparam\b|parameter\b|input\b|output\b|import\b|typedef\b|module\b)")
+SKIP = re.compile(r"^\s*(//|`|logic\b|localparam\b|parameter\b|input\b|output\b|import\b|typedef\b|module\b|for\b)")
 
 
 def read_table():
