@@ -20,7 +20,7 @@ module nfm_cmd_commit
     input  logic                              commit_have_result,
     input  logic         [ WRITE_COUNT_W-1:0] commit_writes,
     input  set_index_t   [   SEARCH_SETS-1:0] commit_sets,
-    input  logic         [   SET_COUNT_W-1:0] commit_set_count,
+    input  logic         [   SEARCH_SETS-1:0] commit_set_valid,
     input  logic                              commit_path_found,
     output logic                              commit_stale,
     output logic                              commit_finish,
@@ -138,7 +138,7 @@ module nfm_cmd_commit
       .log_write_valid(commit_write_load),
       .log_write_entry(log_entry),
       .check_sets     (commit_sets),
-      .check_set_count(commit_set_count),
+      .check_set_valid(commit_set_valid),
       .check_writes   (commit_writes),
       .check_hit      (check_hit)
   );

@@ -51,9 +51,11 @@ module nfm_cmd_engine
   logic          [         SLOTS-1:0]                     slot_valid_q;
   cmd_decoded_t  [         SLOTS-1:0]                     slot_cmd_q;
   logic          [         SLOTS-1:0]                     slot_need_read_q;
+  // Read pending flags, read by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
   logic          [         SLOTS-1:0]                     slot_read_pending_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic          [         SLOTS-1:0]                     slot_have_result_q;
-  logic          [         SLOTS-1:0]                     slot_search_q;
   slot_read_t    [         SLOTS-1:0]                     slot_read_q;
   logic          [         SLOTS-1:0][ WRITE_COUNT_W-1:0] slot_writes_q;
   logic          [         SLOTS-1:0]                     slot_issued_q;
@@ -70,8 +72,8 @@ module nfm_cmd_engine
 
   logic                                                   op_valid_q;
   table_op_t                                              op_q;
-  logic                                                   result_valid_q;
-  table_result_t                                          result_q;
+  logic                                                   result_valid;
+  table_result_t                                          result;
   logic                                                   completion_valid_q;
   completion_t                                            completion_q;
 
@@ -88,15 +90,34 @@ module nfm_cmd_engine
   table_op_t                                              commit_op;
   logic                                                   write_load;
 
+  // Read tags, one per table read in flight
+  logic          [     READ_TAGS-1:0]                     tag_busy_q;
+  logic          [     READ_TAGS-1:0][    CMD_SLOT_W-1:0] tag_slot_q;
+  logic          [     READ_TAGS-1:0][        WALK_W-1:0] tag_walk_q;
+  logic          [     READ_TAGS-1:0]                     tag_candidate_q;
+  logic          [     READ_TAGS-1:0]                     tag_drop_q;
+
   // Paths, one per slot
+  logic          [         SLOTS-1:0]                     path_candidate;
+  logic          [         SLOTS-1:0]                     path_start;
+  logic          [         SLOTS-1:0]                     path_issue;
   logic          [         SLOTS-1:0]                     path_result;
-  logic          [         SLOTS-1:0]                     path_result_candidate;
-  logic          [         SLOTS-1:0]                     path_result_search;
-  logic          [         SLOTS-1:0]                     path_step_continue;
+  logic          [         SLOTS-1:0][  CUCKOO_WALKS-1:0] path_read_need;
+  flow_key_t     [         SLOTS-1:0][  CUCKOO_WALKS-1:0] path_victim_key;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic          [         SLOTS-1:0][  CUCKOO_WALKS-1:0] path_read_pending;
+  logic          [         SLOTS-1:0]                     path_searching;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic          [         SLOTS-1:0]                     path_done;
+  logic          [         SLOTS-1:0]                     path_node_write;
+  logic          [         SLOTS-1:0][   EXACT_WAY_W-1:0] path_node_way;
+  logic          [         SLOTS-1:0][        NODE_W-1:0] path_node_write_index;
+  logic          [         SLOTS-1:0][        WALK_W-1:0] path_node_walk;
+  logic          [         SLOTS-1:0][        NODE_W-1:0] path_node_read_index;
+  exact_entry_t                                           node_read_entry;
   logic          [         SLOTS-1:0]                     path_found;
-  flow_key_t     [         SLOTS-1:0]                     path_victim_key;
   set_index_t    [         SLOTS-1:0][   SEARCH_SETS-1:0] path_set_index;
-  logic          [         SLOTS-1:0][   SET_COUNT_W-1:0] path_set_count;
+  logic          [         SLOTS-1:0][   SEARCH_SETS-1:0] path_set_valid;
   logic          [         SLOTS-1:0]                     path_move_next;
   logic          [         SLOTS-1:0][   EXACT_WAY_W-1:0] path_move_way;
   logic          [         SLOTS-1:0][ EXACT_INDEX_W-1:0] path_move_index;
@@ -150,21 +171,57 @@ module nfm_cmd_engine
   // Table operation output
   // ===========================================================================
 
-  logic                       op_load;
-  logic                       commit_op_taken;
-  logic                       read_request;
-  logic      [CMD_SLOT_W-1:0] read_slot;
-  logic                       read_load;
-  table_op_t                  read_op;
+  logic                                   op_load;
+  logic                                   commit_op_taken;
+  logic                                   read_request;
+  logic      [CMD_SLOT_W-1:0]             read_slot;
+  logic                                   read_candidate;
+  logic      [    WALK_W-1:0]             read_walk;
+  logic                                   tag_free;
+  logic      [CMD_SLOT_W-1:0]             tag_next;
+  logic                                   read_load;
+  table_op_t                              read_op;
+  logic      [     SLOTS-1:0]             slot_walk_want;
+  logic      [     SLOTS-1:0][WALK_W-1:0] slot_read_walk;
 
-  // Oldest slot first among those waiting to read
+  // Lowest walk of each slot that needs a read
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      slot_walk_want[s] = path_read_need[s] != '0;
+      slot_read_walk[s] = '0;
+      for (int n = CUCKOO_WALKS - 1; n >= 0; n--) begin
+        if (path_read_need[s][n]) begin
+          slot_read_walk[s] = WALK_W'(n);
+        end
+      end
+    end
+  end
+
+  // Oldest slot first among those waiting to read. A slot has either its
+  // candidate read or walk reads to make, never both.
   always_comb begin
     read_request = 1'b0;
     read_slot    = retire_pointer_q;
     for (int k = SLOTS - 1; k >= 0; k--) begin
-      if (slot_need_read_q[retire_pointer_q+CMD_SLOT_W'(k)]) begin
+      if (slot_need_read_q[retire_pointer_q+CMD_SLOT_W'(k)]
+          || slot_walk_want[retire_pointer_q+CMD_SLOT_W'(k)]) begin
         read_request = 1'b1;
         read_slot    = retire_pointer_q + CMD_SLOT_W'(k);
+      end
+    end
+  end
+
+  assign read_candidate = slot_need_read_q[read_slot];
+  assign read_walk      = slot_read_walk[read_slot];
+
+  // Lowest free read tag
+  always_comb begin
+    tag_free = 1'b0;
+    tag_next = '0;
+    for (int t = READ_TAGS - 1; t >= 0; t--) begin
+      if (!tag_busy_q[t]) begin
+        tag_free = 1'b1;
+        tag_next = CMD_SLOT_W'(t);
       end
     end
   end
@@ -172,20 +229,20 @@ module nfm_cmd_engine
   always_comb begin
     read_op = '0;
     read_op.kind = TOP_READ;
-    read_op.cmd_slot = read_slot;
-    read_op.entry.key = slot_search_q[read_slot] ? path_victim_key[read_slot]
-        : slot_cmd_q[read_slot].key;
+    read_op.cmd_slot = tag_next;
+    read_op.entry.key = read_candidate ? slot_cmd_q[read_slot].key
+        : path_victim_key[read_slot][read_walk];
   end
 
   assign op_load         = !op_valid_q || cmd_exact_op_ready;
   assign commit_op_taken = op_load && commit_op_pending;
-  assign read_load       = op_load && !commit_op_pending && read_request;
+  assign read_load       = op_load && !commit_op_pending && read_request && tag_free;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       op_valid_q <= 1'b0;
     end else if (op_load) begin
-      op_valid_q <= commit_op_pending || read_request;
+      op_valid_q <= commit_op_pending || (read_request && tag_free);
     end
   end
 
@@ -205,38 +262,67 @@ module nfm_cmd_engine
   // ===========================================================================
 
   slot_read_t                  result_read;
+  logic       [CMD_SLOT_W-1:0] result_tag;
   logic       [CMD_SLOT_W-1:0] result_slot;
+  logic       [    WALK_W-1:0] result_walk;
+  logic                        result_read_valid;
   logic                        result_store;
+  logic                        result_step;
   flow_key_t                   result_key;
 
+  // Results are taken straight from the flops of the last lookup stage, which
+  // saves a cycle on every step of a cuckoo walk.
+  assign result_valid = exact_cmd_result_valid;
+  assign result = exact_cmd_result;
+
+  assign result_tag = result.cmd_slot;
+  assign result_slot = tag_slot_q[result_tag];
+  assign result_walk = tag_walk_q[result_tag];
+  assign result_read_valid = result_valid && !result.fence && tag_busy_q[result_tag];
+  assign result_store = result_read_valid && tag_candidate_q[result_tag];
+  assign result_step = result_read_valid && !tag_candidate_q[result_tag] && !tag_drop_q[result_tag];
+  assign result_key = slot_cmd_q[result_slot].key;
+
+  // A walk read still in flight when its search ends is dropped on return
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      result_valid_q <= 1'b0;
+      tag_busy_q <= '0;
+      tag_drop_q <= '0;
     end else begin
-      result_valid_q <= exact_cmd_result_valid;
+      for (int t = 0; t < READ_TAGS; t++) begin
+        if (read_load && tag_next == CMD_SLOT_W'(t)) begin
+          tag_busy_q[t] <= 1'b1;
+          tag_drop_q[t] <= 1'b0;
+        end else if (result_read_valid && result_tag == CMD_SLOT_W'(t)) begin
+          tag_busy_q[t] <= 1'b0;
+          tag_drop_q[t] <= 1'b0;
+        end else if (tag_busy_q[t] && !tag_candidate_q[t] && path_done[tag_slot_q[t]]) begin
+          tag_drop_q[t] <= 1'b1;
+        end
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (exact_cmd_result_valid) begin
-      result_q <= exact_cmd_result;
+    for (int t = 0; t < READ_TAGS; t++) begin
+      if (read_load && tag_next == CMD_SLOT_W'(t)) begin
+        tag_slot_q[t]      <= read_slot;
+        tag_walk_q[t]      <= read_walk;
+        tag_candidate_q[t] <= read_candidate;
+      end
     end
   end
 
-  assign result_slot  = result_q.cmd_slot;
-  assign result_store = result_valid_q && !result_q.fence && slot_read_pending_q[result_slot];
-  assign result_key   = slot_cmd_q[result_slot].key;
-
   always_comb begin
     result_read                 = '0;
-    result_read.index           = result_q.index;
-    result_read.stash_hit       = result_q.stash_hit;
-    result_read.stash_hit_index = result_q.stash_hit_index;
-    result_read.stash_free      = result_q.stash_free;
+    result_read.index           = result.index;
+    result_read.stash_hit       = result.stash_hit;
+    result_read.stash_hit_index = result.stash_hit_index;
+    result_read.stash_free      = result.stash_free;
     for (int w = 0; w < EXACT_WAYS; w++) begin
-      result_read.way_valid[w] = result_q.way_entry[w].valid;
-      result_read.way_match[w] = result_q.way_entry[w].valid
-          && (result_q.way_entry[w].key == result_key);
+      result_read.way_valid[w] = result.way_entry[w].valid;
+      result_read.way_match[w] = result.way_entry[w].valid
+          && (result.way_entry[w].key == result_key);
     end
   end
 
@@ -262,25 +348,38 @@ module nfm_cmd_engine
       && (result_read.way_valid == '1);
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_path
-    assign path_result[s]           = result_store && result_slot == CMD_SLOT_W'(s);
-    assign path_result_search[s]    = path_result[s] && slot_search_q[s];
-    assign path_result_candidate[s] = path_result[s] && !slot_search_q[s] && result_needs_path;
-    assign path_move_next[s]        = commit_move_next && commit_pointer == CMD_SLOT_W'(s);
+    assign path_candidate[s] = result_store && result_slot == CMD_SLOT_W'(s);
+    assign path_start[s]     = path_candidate[s] && result_needs_path;
+    assign path_issue[s]     = read_load && !read_candidate && read_slot == CMD_SLOT_W'(s);
+    assign path_result[s]    = result_step && result_slot == CMD_SLOT_W'(s);
+    assign path_move_next[s] = commit_move_next && commit_pointer == CMD_SLOT_W'(s);
 
     nfm_cmd_path u_path (
         .clk                  (clk),
         .rst_n                (rst_n),
         .path_depth_limit     (depth_limit),
+        .path_candidate       (path_candidate[s]),
+        .path_start           (path_start[s]),
+        .path_issue           (path_issue[s]),
+        .path_issue_walk      (read_walk),
         .path_result          (path_result[s]),
-        .path_result_candidate(path_result_candidate[s]),
-        .path_result_search   (path_result_search[s]),
-        .path_result_index    (result_q.index),
-        .path_result_entry    (result_q.way_entry),
-        .path_step_continue   (path_step_continue[s]),
-        .path_found           (path_found[s]),
+        .path_result_walk     (result_walk),
+        .path_result_index    (result.index),
+        .path_result_entry    (result.way_entry),
+        .path_read_need       (path_read_need[s]),
+        .path_read_pending    (path_read_pending[s]),
         .path_victim_key      (path_victim_key[s]),
+        .path_node_write      (path_node_write[s]),
+        .path_node_way        (path_node_way[s]),
+        .path_node_write_index(path_node_write_index[s]),
+        .path_node_walk       (path_node_walk[s]),
+        .path_node_read_index (path_node_read_index[s]),
+        .path_node_entry      (node_read_entry),
+        .path_searching       (path_searching[s]),
+        .path_done            (path_done[s]),
+        .path_found           (path_found[s]),
         .path_set_index       (path_set_index[s]),
-        .path_set_count       (path_set_count[s]),
+        .path_set_valid       (path_set_valid[s]),
         .path_move_next       (path_move_next[s]),
         .path_move_way        (path_move_way[s]),
         .path_move_index      (path_move_index[s]),
@@ -289,6 +388,25 @@ module nfm_cmd_engine
         .path_move_last       (path_move_last[s])
     );
   end
+
+  // Rules met by the walks, past the first node of each. Results arrive one
+  // per cycle and only the committing slot reads, so one RAM serves all slots.
+  localparam int unsigned NODE_WORDS = SLOTS * CUCKOO_WALKS * CUCKOO_DEPTH_MAX;
+
+  nfm_ram_1r1w #(
+      .WIDTH(EXACT_ENTRY_W),
+      .DEPTH(NODE_WORDS)
+  ) u_nodes (
+      .clk(clk),
+      .write_enable(path_node_write[result_slot]),
+      .write_address({result_slot, result_walk, path_node_write_index[result_slot]}),
+      .write_data(result.way_entry[path_node_way[result_slot]]),
+      .read_enable(1'b1),
+      .read_address({
+        commit_pointer, path_node_walk[commit_pointer], path_node_read_index[commit_pointer]
+      }),
+      .read_data(node_read_entry)
+  );
 
   // ===========================================================================
   // Commit
@@ -304,7 +422,7 @@ module nfm_cmd_engine
       .commit_have_result      (slot_have_result_q[commit_pointer]),
       .commit_writes           (slot_writes_q[commit_pointer]),
       .commit_sets             (path_set_index[commit_pointer]),
-      .commit_set_count        (path_set_count[commit_pointer]),
+      .commit_set_valid        (path_set_valid[commit_pointer]),
       .commit_path_found       (path_found[commit_pointer]),
       .commit_stale            (commit_stale),
       .commit_finish           (commit_finish),
@@ -321,7 +439,7 @@ module nfm_cmd_engine
       .path_move_new_rule      (path_move_new_rule[commit_pointer]),
       .path_move_entry         (path_move_entry[commit_pointer]),
       .path_move_last          (path_move_last[commit_pointer]),
-      .result_fence            (result_valid_q && result_q.fence),
+      .result_fence            (result_valid && result.fence),
       .cmd_rcache_op_valid     (cmd_rcache_op_valid),
       .cmd_rcache_op_ready     (cmd_rcache_op_ready),
       .cmd_rcache_op           (cmd_rcache_op),
@@ -343,7 +461,6 @@ module nfm_cmd_engine
       slot_need_read_q    <= '0;
       slot_read_pending_q <= '0;
       slot_have_result_q  <= '0;
-      slot_search_q       <= '0;
       slot_writes_q       <= '0;
       slot_issued_q       <= '0;
       slot_final_q        <= '0;
@@ -355,7 +472,6 @@ module nfm_cmd_engine
                                                                  KIND_EXACT_MODIFY};
           slot_read_pending_q[s] <= 1'b0;
           slot_have_result_q[s] <= 1'b0;
-          slot_search_q[s] <= 1'b0;
           slot_issued_q[s] <= 1'b0;
           slot_final_q[s] <= 1'b0;
         end else begin
@@ -364,19 +480,17 @@ module nfm_cmd_engine
             slot_have_result_q[s] <= 1'b0;
           end
 
-          if (read_load && read_slot == CMD_SLOT_W'(s)) begin
+          if (read_load && read_candidate && read_slot == CMD_SLOT_W'(s)) begin
             slot_need_read_q[s]    <= 1'b0;
             slot_read_pending_q[s] <= 1'b1;
           end else if (commit_stale && commit_pointer == CMD_SLOT_W'(s)) begin
             slot_need_read_q[s]   <= 1'b1;
             slot_have_result_q[s] <= 1'b0;
-            slot_search_q[s]      <= 1'b0;
-          end else if (path_result[s]) begin
-            // A path step that extends the path reads the new victim next
+          end else if (path_candidate[s]) begin
             slot_read_pending_q[s] <= 1'b0;
-            slot_need_read_q[s]    <= path_step_continue[s];
-            slot_search_q[s]       <= path_step_continue[s];
-            slot_have_result_q[s]  <= !path_step_continue[s];
+            slot_have_result_q[s]  <= !path_start[s];
+          end else if (path_done[s]) begin
+            slot_have_result_q[s] <= 1'b1;
           end
 
           if (commit_issued && commit_pointer == CMD_SLOT_W'(s)) begin
@@ -386,7 +500,7 @@ module nfm_cmd_engine
         end
 
         // Writes made since the candidate read, saturating past the log depth
-        if (read_load && read_slot == CMD_SLOT_W'(s) && !slot_search_q[s]) begin
+        if (read_load && read_candidate && read_slot == CMD_SLOT_W'(s)) begin
           slot_writes_q[s] <= '0;
         end else if (write_load && slot_writes_q[s] <= WRITE_COUNT_W'(WRITE_LOG_DEPTH)) begin
           slot_writes_q[s] <= slot_writes_q[s] + 1'b1;
@@ -397,7 +511,7 @@ module nfm_cmd_engine
 
   always_ff @(posedge clk) begin
     for (int s = 0; s < SLOTS; s++) begin
-      if (path_result[s] && !slot_search_q[s]) begin
+      if (path_candidate[s]) begin
         slot_read_q[s] <= result_read;
       end
       if (commit_finish && commit_pointer == CMD_SLOT_W'(s)) begin

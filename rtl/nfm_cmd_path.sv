@@ -1,5 +1,5 @@
 // =============================================================================
-// nfm_cmd_path.sv : one slot's cuckoo path and read sets
+// nfm_cmd_path.sv : one slot's four cuckoo walks and read sets
 // =============================================================================
 
 module nfm_cmd_path
@@ -11,21 +11,35 @@ module nfm_cmd_path
 
     input logic [PATH_W-1:0] path_depth_limit,
 
-    // Read results for this slot: the candidate read starts a new plan
-    input  logic                                             path_result,
-    input  logic                                             path_result_candidate,
-    input  logic                                             path_result_search,
-    input  logic         [EXACT_WAYS-1:0][EXACT_INDEX_W-1:0] path_result_index,
-    input  exact_entry_t [EXACT_WAYS-1:0]                    path_result_entry,
-    output logic                                             path_step_continue,
-    output logic                                             path_found,
-    output flow_key_t                                        path_victim_key,
+    // Candidate read of the rule itself, and whether it starts a search
+    input logic path_candidate,
+    input logic path_start,
+
+    // Walk reads of this slot
+    input  logic                                               path_issue,
+    input  logic         [      WALK_W-1:0]                    path_issue_walk,
+    input  logic                                               path_result,
+    input  logic         [      WALK_W-1:0]                    path_result_walk,
+    input  logic         [  EXACT_WAYS-1:0][EXACT_INDEX_W-1:0] path_result_index,
+    input  exact_entry_t [  EXACT_WAYS-1:0]                    path_result_entry,
+    output logic         [CUCKOO_WALKS-1:0]                    path_read_need,
+    output logic         [CUCKOO_WALKS-1:0]                    path_read_pending,
+    output flow_key_t    [CUCKOO_WALKS-1:0]                    path_victim_key,
+    output logic                                               path_node_write,
+    output logic         [ EXACT_WAY_W-1:0]                    path_node_way,
+    output logic         [      NODE_W-1:0]                    path_node_write_index,
+    output logic                                               path_searching,
+    output logic                                               path_done,
+    output logic                                               path_found,
 
     // Every candidate set read for the plan, for the stale-read check
     output set_index_t [SEARCH_SETS-1:0] path_set_index,
-    output logic       [SET_COUNT_W-1:0] path_set_count,
+    output logic       [SEARCH_SETS-1:0] path_set_valid,
 
-    // Moves, free end first
+    // Moves, free end first. Nodes past the first are read from the node RAM.
+    output logic         [       WALK_W-1:0] path_node_walk,
+    output logic         [       NODE_W-1:0] path_node_read_index,
+    input  exact_entry_t                     path_node_entry,
     input  logic                             path_move_next,
     output logic         [  EXACT_WAY_W-1:0] path_move_way,
     output logic         [EXACT_INDEX_W-1:0] path_move_index,
@@ -34,65 +48,64 @@ module nfm_cmd_path
     output logic                             path_move_last
 );
 
-  localparam int unsigned NODE_W = $clog2(CUCKOO_DEPTH_MAX);
-  localparam int unsigned WALK_W = EXACT_WAY_W;
-  localparam logic [WALK_W-1:0] LAST_WALK = WALK_W'(CUCKOO_WALKS - 1);
-
   typedef struct packed {
     logic [EXACT_WAY_W-1:0]   way;
     logic [EXACT_INDEX_W-1:0] index;
   } slot_address_t;
 
-  slot_address_t [CUCKOO_DEPTH_MAX-1:0] node_address_q;
-  exact_entry_t  [CUCKOO_DEPTH_MAX-1:0] node_entry_q;
-  exact_entry_t  [      EXACT_WAYS-1:0] first_entry_q;
-  logic          [     EXACT_WAY_W-1:0] first_start_q;
-  logic          [          PATH_W-1:0] path_length_q;
-  logic          [          WALK_W-1:0] walk_q;
-  logic                                 found_q;
-  flow_key_t                            victim_key_q;
-  set_index_t    [     SEARCH_SETS-1:0] set_index_q;
-  logic          [     SET_COUNT_W-1:0] set_count_q;
-  slot_address_t                        move_address_q;
-  logic          [          PATH_W-1:0] move_left_q;
-
   // ===========================================================================
-  // Search step over one candidate set
+  // State
   // ===========================================================================
 
-  logic          [      EXACT_WAYS-1:0] on_path;
-  logic                                 free_found;
-  logic          [     EXACT_WAY_W-1:0] free_way;
-  logic                                 victim_found;
-  logic          [     EXACT_WAY_W-1:0] victim_way;
-  logic          [     EXACT_WAY_W-1:0] victim_start;
-  logic                                 step;
-  logic          [          PATH_W-1:0] path_length;
-  logic                                 extend;
-  logic                                 restart;
-  logic          [     EXACT_WAY_W-1:0] restart_way;
+  slot_address_t [CUCKOO_WALKS-1:0][CUCKOO_DEPTH_MAX-1:0] node_address_q;
+  exact_entry_t  [CUCKOO_WALKS-1:0]                       first_entry_q;
+  flow_key_t     [CUCKOO_WALKS-1:0]                       victim_key_q;
+  slot_address_t [CUCKOO_WALKS-1:0]                       free_address_q;
+  logic          [CUCKOO_WALKS-1:0][          PATH_W-1:0] length_q;
+  logic          [CUCKOO_WALKS-1:0]                       need_q;
+  logic          [CUCKOO_WALKS-1:0]                       pending_q;
+  logic          [CUCKOO_WALKS-1:0]                       ended_q;
+  logic          [CUCKOO_WALKS-1:0]                       free_q;
+  logic                                                   searching_q;
+  logic                                                   found_q;
+  logic          [      WALK_W-1:0]                       chosen_q;
+  set_index_t    [ SEARCH_SETS-1:0]                       set_index_q;
+  logic          [ SEARCH_SETS-1:0]                       set_valid_q;
+  slot_address_t                                          move_address_q;
+  logic          [      PATH_W-1:0]                       move_left_q;
 
-  // The candidate read of the rule itself starts walk 0 with an empty path
-  assign step        = path_result_candidate || path_result_search;
-  assign path_length = path_result_search ? path_length_q : '0;
+  // ===========================================================================
+  // Step of one walk over one candidate set
+  // ===========================================================================
 
-  // A slot already on the path is never taken again
+  logic          [  EXACT_WAYS-1:0]                       on_path;
+  logic                                                   free_found;
+  logic          [ EXACT_WAY_W-1:0]                       free_way;
+  logic                                                   victim_found;
+  logic          [ EXACT_WAY_W-1:0]                       victim_way;
+  logic          [      PATH_W-1:0]                       result_length;
+  logic                                                   result_extend;
+  logic          [ SET_INDEX_W-1:0]                       result_set;
+
+  assign result_length = length_q[path_result_walk];
+
+  // A slot already on the walk's own path is never taken again
   always_comb begin
     for (int w = 0; w < EXACT_WAYS; w++) begin
       on_path[w] = 1'b0;
       for (int k = 0; k < CUCKOO_DEPTH_MAX; k++) begin
-        if (PATH_W'(k) < path_length && node_address_q[k].way == EXACT_WAY_W'(w)
-            && node_address_q[k].index == path_result_index[w]) begin
+        if (PATH_W'(k) < result_length
+            && node_address_q[path_result_walk][k].way == EXACT_WAY_W'(w)
+            && node_address_q[path_result_walk][k].index == path_result_index[w]) begin
           on_path[w] = 1'b1;
         end
       end
     end
   end
 
-  // Lowest free way. The victim search starts at the way given by the low
-  // bits of the way 0 index, so that walks do not all leave through way 0.
-  assign victim_start = path_result_index[0][EXACT_WAY_W-1:0];
-
+  // Lowest free way, else the lowest way off the path. Rules are placed in
+  // the lowest free way, so the high ways hold most free slots, and a victim
+  // from a low way has them among its own slots.
   always_comb begin
     free_found   = 1'b0;
     free_way     = '0;
@@ -104,55 +117,127 @@ module nfm_cmd_path
         free_way   = EXACT_WAY_W'(w);
       end
     end
-    for (int j = EXACT_WAYS - 1; j >= 0; j--) begin
-      if (path_result_entry[victim_start+EXACT_WAY_W'(j)].valid
-          && !on_path[victim_start+EXACT_WAY_W'(j)]) begin
+    for (int w = EXACT_WAYS - 1; w >= 0; w--) begin
+      if (path_result_entry[w].valid && !on_path[w]) begin
         victim_found = 1'b1;
-        victim_way   = victim_start + EXACT_WAY_W'(j);
+        victim_way   = EXACT_WAY_W'(w);
       end
     end
   end
 
-  // A walk that ends without a free slot starts the next one from the
-  // rule's own candidate set, kept from the first read, so walk n leaves
-  // through way (start + n) and every first victim is tried once.
-  assign extend = step && !free_found && victim_found && (path_length < path_depth_limit);
-  assign restart = path_result_search && !free_found && !extend && (walk_q != LAST_WALK);
-  assign restart_way = first_start_q + walk_q + 1'b1;
-  assign path_step_continue = extend || restart;
+  assign result_extend = !free_found && victim_found && (result_length < path_depth_limit);
+
+  // Set 0 is the candidate set, then one set per walk and level
+  assign result_set = SET_INDEX_W'(1) + SET_INDEX_W'(path_result_walk)
+      + SET_INDEX_W'(CUCKOO_WALKS) * SET_INDEX_W'(result_length - 1'b1);
+
+  // ===========================================================================
+  // Decision
+  // ===========================================================================
+
+  // Each walk runs ahead on its own. The shortest path wins and ties go to the
+  // lowest walk, so a walk that found a free slot at level L is chosen once
+  // every lower walk is past level L and every higher walk past level L-1.
+  logic                    best_found;
+  logic [      WALK_W-1:0] best_walk;
+  logic [      PATH_W-1:0] best_length;
+  logic [CUCKOO_WALKS-1:0] walk_settled;
+  logic                    decide;
+
+  always_comb begin
+    best_found  = 1'b0;
+    best_walk   = '0;
+    best_length = '0;
+    for (int n = 0; n < CUCKOO_WALKS; n++) begin
+      if (free_q[n] && (!best_found || length_q[n] < best_length)) begin
+        best_found  = 1'b1;
+        best_walk   = WALK_W'(n);
+        best_length = length_q[n];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int n = 0; n < CUCKOO_WALKS; n++) begin
+      if (WALK_W'(n) < best_walk) begin
+        walk_settled[n] = (ended_q[n] && !free_q[n]) || (length_q[n] > best_length);
+      end else if (WALK_W'(n) > best_walk) begin
+        walk_settled[n] = ended_q[n] || (length_q[n] >= best_length);
+      end else begin
+        walk_settled[n] = 1'b1;
+      end
+    end
+  end
+
+  assign decide = searching_q && (best_found ? (walk_settled == '1) : (ended_q == '1));
+
+  // ===========================================================================
+  // Walk state
+  // ===========================================================================
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      path_length_q <= '0;
-      walk_q        <= '0;
-      found_q       <= 1'b0;
-    end else if (path_result) begin
-      path_length_q <= restart ? PATH_W'(1) : extend ? path_length + 1'b1 : path_length;
-      walk_q        <= !path_result_search ? '0 : restart ? walk_q + 1'b1 : walk_q;
-      found_q       <= step && free_found;
+      searching_q <= 1'b0;
+      found_q     <= 1'b0;
+      chosen_q    <= '0;
+      length_q    <= '0;
+      need_q      <= '0;
+      pending_q   <= '0;
+      ended_q     <= '0;
+      free_q      <= '0;
+    end else if (path_start) begin
+      searching_q <= 1'b1;
+      found_q     <= 1'b0;
+      length_q    <= {CUCKOO_WALKS{PATH_W'(1)}};
+      need_q      <= '1;
+      pending_q   <= '0;
+      ended_q     <= '0;
+      free_q      <= '0;
+    end else if (path_candidate) begin
+      found_q <= 1'b0;
+    end else if (decide) begin
+      // Reads still in flight are dropped by the engine
+      searching_q <= 1'b0;
+      found_q     <= best_found;
+      chosen_q    <= best_walk;
+      need_q      <= '0;
+      pending_q   <= '0;
+    end else begin
+      for (int n = 0; n < CUCKOO_WALKS; n++) begin
+        if (path_issue && path_issue_walk == WALK_W'(n)) begin
+          need_q[n]    <= 1'b0;
+          pending_q[n] <= 1'b1;
+        end
+        if (path_result && path_result_walk == WALK_W'(n)) begin
+          pending_q[n] <= 1'b0;
+          need_q[n]    <= result_extend;
+          ended_q[n]   <= !result_extend;
+          free_q[n]    <= free_found;
+          length_q[n]  <= result_extend ? result_length + 1'b1 : result_length;
+        end
+      end
     end
   end
 
+  // Walk n leaves the rule's candidate set through way n
   always_ff @(posedge clk) begin
-    for (int k = 0; k < CUCKOO_DEPTH_MAX; k++) begin
-      if (restart && k == 0) begin
-        node_address_q[k].way   <= restart_way;
-        node_address_q[k].index <= set_index_q[0][restart_way];
-        node_entry_q[k]         <= first_entry_q[restart_way];
-      end else if (extend && path_length == PATH_W'(k)) begin
-        node_address_q[k].way   <= victim_way;
-        node_address_q[k].index <= path_result_index[victim_way];
-        node_entry_q[k]         <= path_result_entry[victim_way];
+    for (int n = 0; n < CUCKOO_WALKS; n++) begin
+      if (path_start) begin
+        node_address_q[n][0].way   <= EXACT_WAY_W'(n);
+        node_address_q[n][0].index <= path_result_index[n];
+        first_entry_q[n]           <= path_result_entry[n];
+        victim_key_q[n]            <= path_result_entry[n].key;
+      end else if (path_result && path_result_walk == WALK_W'(n)) begin
+        free_address_q[n].way   <= free_way;
+        free_address_q[n].index <= path_result_index[free_way];
+        victim_key_q[n]         <= path_result_entry[victim_way].key;
+        for (int k = 1; k < CUCKOO_DEPTH_MAX; k++) begin
+          if (result_length == PATH_W'(k)) begin
+            node_address_q[n][k].way   <= victim_way;
+            node_address_q[n][k].index <= path_result_index[victim_way];
+          end
+        end
       end
-    end
-    if (restart) begin
-      victim_key_q <= first_entry_q[restart_way].key;
-    end else if (extend) begin
-      victim_key_q <= path_result_entry[victim_way].key;
-    end
-    if (path_result_candidate) begin
-      first_entry_q <= path_result_entry;
-      first_start_q <= victim_start;
     end
   end
 
@@ -162,17 +247,17 @@ module nfm_cmd_path
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      set_count_q <= '0;
-    end else if (path_result && !path_result_search) begin
-      set_count_q <= SET_COUNT_W'(1);
-    end else if (path_result_search) begin
-      set_count_q <= set_count_q + 1'b1;
+      set_valid_q <= '0;
+    end else if (path_candidate) begin
+      set_valid_q <= SEARCH_SETS'(1);
+    end else if (path_result) begin
+      set_valid_q[result_set] <= 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
     for (int k = 0; k < SEARCH_SETS; k++) begin
-      if (path_result && (path_result_search ? set_count_q == SET_COUNT_W'(k) : k == 0)) begin
+      if (path_candidate ? k == 0 : path_result && result_set == SET_INDEX_W'(k)) begin
         set_index_q[k] <= path_result_index;
       end
     end
@@ -185,36 +270,55 @@ module nfm_cmd_path
   // Write k carries the rule of node k-1 into the slot freed for it, so every
   // rule sits in its new slot before its old slot is overwritten.
   logic [NODE_W-1:0] move_source;
+  logic [NODE_W-1:0] move_source_next;
+  logic              move_start;
+
+  assign move_start       = decide && best_found;
+  assign move_source      = NODE_W'(move_left_q - 1'b1);
+  assign move_source_next = path_move_next ? move_source - 1'b1 : move_source;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       move_left_q <= '0;
-    end else if (path_result_search && free_found) begin
-      move_left_q <= path_length;
+    end else if (move_start) begin
+      move_left_q <= best_length;
     end else if (path_move_next && move_left_q != '0) begin
       move_left_q <= move_left_q - 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (path_result_search && free_found) begin
-      move_address_q.way   <= free_way;
-      move_address_q.index <= path_result_index[free_way];
+    if (move_start) begin
+      move_address_q <= free_address_q[best_walk];
     end else if (path_move_next && move_left_q != '0) begin
-      move_address_q <= node_address_q[NODE_W'(move_left_q-1'b1)];
+      move_address_q <= node_address_q[chosen_q][move_source];
     end
   end
 
-  assign move_source        = NODE_W'(move_left_q - 1'b1);
+  // ===========================================================================
+  // Outputs
+  // ===========================================================================
 
-  assign path_found         = found_q;
-  assign path_victim_key    = victim_key_q;
-  assign path_set_index     = set_index_q;
-  assign path_set_count     = set_count_q;
-  assign path_move_way      = move_address_q.way;
-  assign path_move_index    = move_address_q.index;
-  assign path_move_new_rule = move_left_q == '0;
-  assign path_move_entry    = node_entry_q[move_source];
-  assign path_move_last     = move_left_q == '0;
+  // A walk settled for the decision needs no further reads
+  assign path_read_need        = decide ? '0 : best_found ? need_q & ~walk_settled : need_q;
+  assign path_read_pending     = pending_q;
+  assign path_victim_key       = victim_key_q;
+  assign path_searching        = searching_q;
+  assign path_done             = decide;
+  assign path_found            = found_q;
+  assign path_set_index        = set_index_q;
+  assign path_set_valid        = set_valid_q;
+  assign path_move_way         = move_address_q.way;
+  assign path_move_index       = move_address_q.index;
+  assign path_move_new_rule    = move_left_q == '0;
+  assign path_move_entry       = (move_source == '0) ? first_entry_q[chosen_q] : path_node_entry;
+
+  // The node RAM is read one cycle ahead of the move that needs the entry
+  assign path_node_write       = path_result && (result_length < PATH_W'(CUCKOO_DEPTH_MAX));
+  assign path_node_way         = victim_way;
+  assign path_node_write_index = NODE_W'(result_length);
+  assign path_node_walk        = chosen_q;
+  assign path_node_read_index  = move_source_next;
+  assign path_move_last        = move_left_q == '0;
 
 endmodule

@@ -23,8 +23,11 @@ package nfm_cmd_pkg;
   localparam int unsigned ADDR_BITS = 128;
   localparam int unsigned PATH_W = $clog2(CUCKOO_DEPTH_MAX + 1);
   localparam int unsigned CUCKOO_WALKS = EXACT_WAYS;
+  localparam int unsigned WALK_W = $clog2(CUCKOO_WALKS);
   localparam int unsigned SEARCH_SETS = 1 + CUCKOO_WALKS * CUCKOO_DEPTH_MAX;
-  localparam int unsigned SET_COUNT_W = $clog2(SEARCH_SETS + 1);
+  localparam int unsigned SET_INDEX_W = $clog2(SEARCH_SETS);
+  localparam int unsigned READ_TAGS = CMD_OVERLAP;
+  localparam int unsigned NODE_W = $clog2(CUCKOO_DEPTH_MAX);
 
   // ===========================================================================
   // Command byte offsets

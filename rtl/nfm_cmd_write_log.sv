@@ -13,7 +13,7 @@ module nfm_cmd_write_log
     input write_log_t log_write_entry,
 
     input  set_index_t [  SEARCH_SETS-1:0] check_sets,
-    input  logic       [  SET_COUNT_W-1:0] check_set_count,
+    input  logic       [  SEARCH_SETS-1:0] check_set_valid,
     input  logic       [WRITE_COUNT_W-1:0] check_writes,
     output logic                           check_hit
 );
@@ -37,7 +37,7 @@ module nfm_cmd_write_log
     for (int e = 0; e < WRITE_LOG_DEPTH; e++) begin
       entry_hit[e] = log_q[e].stash_write;
       for (int k = 0; k < SEARCH_SETS; k++) begin
-        if (SET_COUNT_W'(k) < check_set_count && log_q[e].slot_write
+        if (check_set_valid[k] && log_q[e].slot_write
             && log_q[e].index == check_sets[k][log_q[e].way]) begin
           entry_hit[e] = 1'b1;
         end

@@ -39,7 +39,10 @@ module nfm_cmd_checker
     input completion_t cmd_out_completion,
 
     input logic [CMD_OVERLAP-1:0]                     slot_search,
-    input logic [CMD_OVERLAP-1:0][   SET_COUNT_W-1:0] set_count,
+    input logic [CMD_OVERLAP-1:0][  CUCKOO_WALKS-1:0] walk_need,
+    input logic [CMD_OVERLAP-1:0][  CUCKOO_WALKS-1:0] walk_pending,
+    input logic [  READ_TAGS-1:0]                     tag_busy,
+    input logic [  READ_TAGS-1:0]                     tag_drop,
     input logic [CMD_OVERLAP-1:0]                     slot_valid,
     input logic [CMD_OVERLAP-1:0]                     slot_read_pending,
     input logic [CMD_OVERLAP-1:0]                     slot_need_read,
@@ -110,7 +113,22 @@ module nfm_cmd_checker
 
   a_result_expected :
   assert property (exact_cmd_result_valid && !exact_cmd_result_fence
-                   |-> slot_read_pending[exact_cmd_result_slot]);
+                   |-> tag_busy[exact_cmd_result_slot]);
+
+  // Every busy tag belongs to exactly one outstanding or dropped read
+  a_tags_match_reads :
+  assert property ($countones(
+      tag_busy
+  ) == $countones(
+      slot_read_pending
+  ) + $countones(
+      walk_pending
+  ) + $countones(
+      tag_drop
+  ));
+
+  a_drop_busy :
+  assert property ((tag_drop & ~tag_busy) == '0);
 
   a_done_expected :
   assert property (rcache_cmd_done_valid |-> slot_valid[rcache_cmd_done_slot]
@@ -123,10 +141,16 @@ module nfm_cmd_checker
   assert property (((slot_read_pending | slot_need_read | slot_have_result | slot_search)
                     & ~slot_valid) == '0);
 
-  // Four walks of at most the maximum depth fit in the stored read sets
+  // A walk has at most one read, and only while its slot searches
   for (genvar s = 0; s < CMD_OVERLAP; s++) begin : g_slot
-    a_set_count :
-    assert property (set_count[s] <= SET_COUNT_W'(SEARCH_SETS));
+    a_walk_one_read :
+    assert property ((walk_need[s] & walk_pending[s]) == '0);
+
+    a_walk_in_search :
+    assert property (!slot_search[s] |-> (walk_need[s] | walk_pending[s]) == '0);
+
+    a_search_after_candidate :
+    assert property (slot_search[s] |-> !slot_read_pending[s] && !slot_need_read[s]);
   end
 
   a_search_has_no_plan :
@@ -175,8 +199,11 @@ bind nfm_cmd nfm_cmd_checker u_nfm_cmd_checker (
     .cmd_out_completion_valid(cmd_out_completion_valid),
     .cmd_out_completion_ready(cmd_out_completion_ready),
     .cmd_out_completion      (cmd_out_completion),
-    .slot_search             (u_engine.slot_search_q),
-    .set_count               (u_engine.path_set_count),
+    .slot_search             (u_engine.path_searching),
+    .walk_need               (u_engine.path_read_need),
+    .walk_pending            (u_engine.path_read_pending),
+    .tag_busy                (u_engine.tag_busy_q),
+    .tag_drop                (u_engine.tag_drop_q),
     .slot_valid              (u_engine.slot_valid_q),
     .slot_read_pending       (u_engine.slot_read_pending_q),
     .slot_need_read          (u_engine.slot_need_read_q),

@@ -231,20 +231,33 @@ class RuleTableModel:
         return EXACT_ENTRY.pack({"valid": 1, "key": key, "action": ACTION.pack(action_fields(action))})
 
     def _displace(self, key, action):
-        """Cuckoo path by up to four walks from the rule's own candidate set.
+        """Cuckoo path by four walks from the rule's own candidate set, run level by level.
 
-        Walk n takes way (i + n) mod 4 of the rule's candidates first, where i is
-        the way 0 index; later steps take the first way from i mod 4 upwards
-        that is not on the path. A walk ends at a free slot (lowest way) or
-        after the depth setting's number of moved rules.
+        Walk n leaves through way n of the rule's candidates. Each later step of
+        a walk takes the lowest way of the moved rule's candidates that is not on
+        that walk's path. After each level the shortest path wins, ties going to
+        the lowest walk, and the free slot is the lowest free way of the set. No
+        walk moves more rules than the depth setting.
         """
-        for walk in range(WAYS):
-            path = []
-            current = key
-            for step in range(self.depth + 1):
-                candidates = [(way, self.hash.index(current, way)) for way in range(WAYS)]
+        walks = []
+        for way in range(WAYS):
+            slot = (way, self.hash.index(key, way))
+            walks.append([(slot, self.ways[slot])])
+        length = 1
+        while True:
+            reads = []
+            for path in walks:
+                if path is None:
+                    reads.append(None)
+                    continue
+                current = path[-1][1][0]
+                reads.append([(way, self.hash.index(current, way)) for way in range(WAYS)])
+            for n, candidates in enumerate(reads):
+                if candidates is None:
+                    continue
                 free = [slot for slot in candidates if slot not in self.ways]
                 if free:
+                    path = walks[n]
                     writes = []
                     target = free[0]
                     for slot, victim in reversed(path):
@@ -255,20 +268,19 @@ class RuleTableModel:
                     self.ways[target] = (key, action)
                     self.displacements += len(path)
                     self.longest_path = max(self.longest_path, len(path))
-                    self.walks = max(self.walks, walk + 1)
+                    self.walks = max(self.walks, n + 1)
                     return DONE, target[0], writes
-                if step == self.depth:
-                    break
-                on_path = {slot for slot, _ in path}
-                start = (candidates[0][1] + (walk if step == 0 else 0)) % WAYS
-                order = [candidates[(start + j) % WAYS] for j in range(WAYS)]
-                choices = [slot for slot in order if slot not in on_path]
-                if not choices:
-                    break
-                victim = self.ways[choices[0]]
-                path.append((choices[0], victim))
-                current = victim[0]
-        return None
+            if length == self.depth:
+                return None
+            for n, candidates in enumerate(reads):
+                if candidates is None:
+                    continue
+                on_path = {slot for slot, _ in walks[n]}
+                choices = [slot for slot in candidates if slot not in on_path]
+                walks[n] = walks[n] + [(choices[0], self.ways[choices[0]])] if choices else None
+            if all(path is None for path in walks):
+                return None
+            length += 1
 
     def apply(self, cmd):
         """Return (status, info, writes); writes are (kind, address, word)."""

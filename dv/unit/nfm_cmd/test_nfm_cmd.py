@@ -841,7 +841,8 @@ async def test_stale_path(dut):
         victims = [rule([row if u == w else row + 1 for u in range(WAYS)]) for w in range(WAYS)]
         for way, victim in enumerate(victims):
             place(victim, (way, row))
-        # Two paths to one free slot: (0, free_row) is the only way out of both sets
+        # Two paths to one free slot: (1, free_row) is the only way out for the
+        # way 0 rule of both sets
         free_row, first_row, second_row = base + 11, base + 21, base + 25
         for way in (2, 3):
             place(rule([base + 40 + way] * WAYS), (way, free_row))
@@ -854,7 +855,7 @@ async def test_stale_path(dut):
                     stim.exact(OP_EXACT_ADD, first), stim.exact(OP_EXACT_ADD, second)]
         env.add_commands(commands)
         statuses = [e[1:3] for e in env.expected[-4:]]
-        assert statuses[:3] == [(DONE, 0), (DONE, 1), (DONE, 1)], statuses
+        assert statuses[:3] == [(DONE, 0), (DONE, 1), (DONE, 0)], statuses
         await env.wait_all(4000)
     env.final_checks()
     assert env.replans > 0, "no plan went stale"
@@ -866,7 +867,10 @@ async def test_cuckoo(dut):
     env = Env(dut, seed=61, index_choices=(3, 9, 10239, 8191))
     await env.start()
     cocotb.start_soon(env.producer())
-    stim = Stimulus(env.rng, keys=28)
+    # Commands come from their own stream, so that the design's timing does not
+    # change which rounds need a displacement
+    stim_rng = random.Random(62)
+    stim = Stimulus(stim_rng, keys=28)
     displacements = 0
     for depth, level in ((8, 1), (1, 0), (2, 2), (0, 0), (15, 1)):
         # Each depth setting runs on an empty table after a reset of the block
@@ -876,8 +880,8 @@ async def test_cuckoo(dut):
         await env.reset_block()
         commands = [stim.exact(OP_EXACT_ADD) for _ in range(20)]
         for _ in range(60):
-            commands.append(stim.exact(env.rng.choice([OP_EXACT_ADD, OP_EXACT_ADD,
-                                                       OP_EXACT_DELETE, OP_EXACT_MODIFY])))
+            commands.append(stim.exact(stim_rng.choice([OP_EXACT_ADD, OP_EXACT_ADD,
+                                                        OP_EXACT_DELETE, OP_EXACT_MODIFY])))
         env.add_commands(commands)
         await env.wait_all(400 * len(commands))
         env.final_checks()
