@@ -136,7 +136,7 @@ def run_one(row):
     except subprocess.TimeoutExpired:
         return row["id"], "timeout"
     (work / "pytest.log").write_text(result.stdout + result.stderr)
-    if "NFM BUILD FAILED" in result.stdout + result.stderr:
+    if "AssertionError: NFM BUILD FAILED" in result.stdout + result.stderr:
         return row["id"], "build-error"
     return row["id"], "killed" if result.returncode != 0 else "survived"
 
