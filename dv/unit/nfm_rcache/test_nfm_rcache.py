@@ -1,0 +1,624 @@
+# =============================================================================
+# test_nfm_rcache.py : record cache and record execution tests
+# =============================================================================
+
+import os
+import random
+import sys
+from pathlib import Path
+
+import cocotb
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+
+from rcache_env import DRAM_LATENCY, Env, CheckFailure, make_op  # noqa: E402
+from rcache_model import (  # noqa: E402
+    ROP_EXPORT,
+    ROP_EXPORT_RESET,
+    ROP_FENCE,
+    ROP_INVALIDATE,
+    ROP_TIMEOUT,
+    ROP_UPDATE,
+)
+
+REPO = Path(__file__).resolve().parents[3]
+LONG = os.environ.get("NFM_LONG", "0") == "1"
+SEED = 20261230
+SETS = 1024
+RATE = 0.5176
+
+
+# =============================================================================
+# Stimulus
+# =============================================================================
+
+class Flows:
+    """Per-record rule (instruction and channel) and a packet clock."""
+
+    def __init__(self, rng):
+        self.rng = rng
+        self.rules = {}
+        self.stamp = 5_000
+
+    def rule(self, index):
+        if index not in self.rules:
+            self.rules[index] = (self.rng.randrange(4), self.rng.randrange(16))
+        return self.rules[index]
+
+    def update(self, index):
+        instr, channel = self.rule(index)
+        self.stamp += self.rng.choice((0, 1, 7, 300, 5_000_000_000))
+        stamp = self.stamp if self.rng.random() > 0.05 else self.stamp - 400
+        return make_op(ROP_UPDATE, index, instr, channel, self.rng.randint(60, 9000), stamp,
+                       self.rng.randrange(256))
+
+
+async def offer_packets(env, ops, rate=1.0):
+    """Offer packet updates at a rate, each waiting for the one before."""
+    credit = 0.0
+    pending = list(ops)
+    while pending:
+        credit += rate
+        while credit >= 1.0 and pending:
+            env.packets.append(pending.pop(0))
+            credit -= 1.0
+        await env.step()
+
+
+def one_set(set_index, count, first=0):
+    return [set_index + SETS * (first + k) for k in range(count)]
+
+
+async def finish(env):
+    await env.flush()
+    env.check_records()
+    env.check_exports()
+    env.check_counters()
+    if env.fences != env.fences_expected:
+        raise CheckFailure(f"fences passed {env.fences}, expected {env.fences_expected}")
+
+
+# =============================================================================
+# Hits, misses, write-backs and commands
+# =============================================================================
+
+@cocotb.test()
+async def test_hits_misses_evictions(dut):
+    env = Env(dut, SEED + 1)
+    await env.start(40_000)
+    rng = env.rng
+    flows = Flows(rng)
+    env.dram.ar_ready_rate = 0.7
+    env.dram.aw_ready_rate = 0.6
+    env.dram.w_ready_rate = 0.6
+    records = one_set(5, 12) + one_set(6, 10) + [rng.randrange(1 << 20) for _ in range(30)]
+    ops = [flows.update(rng.choice(records)) for _ in range(700)]
+    ops.insert(300, make_op(ROP_FENCE, 0))
+    await offer_packets(env, ops, rate=0.6)
+
+    # Record commands on cached and uncached records
+    for index in rng.sample(records, 20):
+        kind = rng.choice((ROP_EXPORT, ROP_EXPORT_RESET, ROP_INVALIDATE))
+        env.commands.append(make_op(kind, index, slot=rng.randrange(4)))
+    await offer_packets(env, [flows.update(rng.choice(records)) for _ in range(200)], rate=0.5)
+    await finish(env)
+    if env.counters.get(60, 0) == 0 or env.counters.get(61, 0) == 0:
+        raise CheckFailure(f"traffic missed hits or misses: {env.counters}")
+
+
+@cocotb.test()
+async def test_invalidate_without_fetch(dut):
+    env = Env(dut, SEED + 2)
+    await env.start(20_000)
+    rng = env.rng
+    flows = Flows(rng)
+    records = [rng.randrange(1 << 20) for _ in range(40)]
+    for index in records:
+        env.commands.append(make_op(ROP_INVALIDATE, index, slot=1))
+    await env.settle(50)
+    if env.dram.reads_issued:
+        raise CheckFailure(f"invalidate read DRAM {env.dram.reads_issued} times")
+    await offer_packets(env, [flows.update(rng.choice(records)) for _ in range(300)], rate=0.8)
+    await finish(env)
+    if env.dram.reads_issued:
+        raise CheckFailure("update after invalidate read DRAM")
+
+
+# =============================================================================
+# Chains, forwarding and held operations
+# =============================================================================
+
+@cocotb.test()
+async def test_back_to_back_one_record(dut):
+    env = Env(dut, SEED + 3)
+    await env.start(40_000)
+    rng = env.rng
+    flows = Flows(rng)
+    hot = [rng.randrange(1 << 20) for _ in range(3)]
+    cold = [rng.randrange(1 << 20) for _ in range(400)]
+    ops = []
+    for k in range(1500):
+        if k % 3 == 2:
+            ops.append(flows.update(cold[k // 3 % len(cold)]))
+        else:
+            ops.append(flows.update(hot[0] if rng.random() < 0.8 else rng.choice(hot)))
+        if rng.random() < 0.01:
+            flows.rules[hot[0]] = (rng.randrange(4), rng.randrange(16))
+
+    # Commands and checks reach the arbiter through its age limit
+    for k in range(40):
+        kind = (ROP_EXPORT, ROP_EXPORT_RESET)[k % 2]
+        env.commands.append(make_op(kind, rng.choice(hot), slot=k % 4))
+        env.checks.append(make_op(ROP_TIMEOUT, rng.choice(hot + cold)))
+    await offer_packets(env, ops, rate=1.0)
+    await finish(env)
+    if len(env.model.exports.get(hot[0], [])) < 5:
+        raise CheckFailure("too few exports of the hot record")
+
+
+@cocotb.test()
+async def test_held_hit_stale_data(dut):
+    """Hits on a hot line are held behind a replay while its older update writes."""
+    env = Env(dut, SEED + 16)
+    await env.start(40_000)
+    rng = env.rng
+    flows = Flows(rng)
+    hot = rng.randrange(1 << 20)
+    await offer_packets(env, [flows.update(hot)], rate=1.0)
+    await env.settle(150)
+    snooped = 0
+    for offset in range(100, 130, 3):
+        cold = rng.randrange(1 << 20)
+        ops = [flows.update(cold) for _ in range(30)]
+        await offer_packets(env, ops, rate=1.0)
+        await env.run(offset - 30)
+        for _ in range(40):
+            env.packets.append(flows.update(hot))
+            await env.step()
+            held = int(dut.u_data.t3_valid_q.value) and not int(dut.u_data.t3_advance.value)
+            snooped += int(held and int(dut.u_data.t3_snoop.value))
+        await env.settle(150)
+    dut._log.info(f"held hits replaced by a newer write in {snooped} cycles")
+    if not snooped:
+        raise CheckFailure("no held hit met a write of its line")
+    await finish(env)
+
+
+@cocotb.test()
+async def test_victim_read_behind_replay(dut):
+    """A held hit blocked by a long replay delays the read of a dirty victim
+    until its own fill has returned, and the fill waits for the victim read."""
+    env = Env(dut, SEED + 19)
+    await env.start(40_000)
+    rng = env.rng
+    flows = Flows(rng)
+    hot = 1023
+    dirty_sets = range(512, 516)
+    await offer_packets(env, [flows.update(s + SETS * k) for s in dirty_sets for k in range(8)]
+                        + [flows.update(hot)], rate=1.0)
+    await env.settle(150)
+    held = 0
+    for round_index in range(2):
+        chained = [s + SETS * (3 * round_index + 1) for s in range(64)]
+        # One dirty victim, so that the clean misses behind it still pass the tag stage
+        evicting = [dirty_sets[round_index] + SETS * 8]
+        ops = [flows.update(index) for index in chained]
+        ops += [flows.update(index) for index in chained]
+        later = [s + SETS * (3 * round_index + 1) for s in range(700, 730)]
+        ops += [flows.update(hot)] + [flows.update(index) for index in evicting * 8]
+        ops += [flows.update(index) for index in later + later]
+        ops += [flows.update(index) for index in chained]
+        env.packets.extend(ops)
+        while not env.idle():
+            await env.step()
+            if int(dut.u_track.current_valid_q.value):
+                current = int(dut.u_track.current_q.value)
+                waiting = int(dut.u_track.victim_pending_q.value) >> current & 1
+                started = int(dut.u_track.started_q.value) >> current & 1
+                held += int(waiting and not started)
+        await env.settle(300)
+    dut._log.info(f"replay waited for a victim read in {held} cycles")
+    if not held:
+        raise CheckFailure("no fill waited for its victim read")
+    await finish(env)
+
+
+@cocotb.test()
+async def test_export_reset_races_chain(dut):
+    env = Env(dut, SEED + 4)
+    await env.start(40_000)
+    rng = env.rng
+    flows = Flows(rng)
+    records = [rng.randrange(1 << 20) for _ in range(12)]
+    for round_index in range(60):
+        index = rng.choice(records)
+        for _ in range(rng.randint(1, 4)):
+            env.packets.append(flows.update(index))
+        await env.run(rng.randint(4, 8))
+
+        # The command lands between updates of the record, in its chain on a miss
+        kind = ROP_EXPORT_RESET if round_index % 3 else rng.choice((ROP_EXPORT, ROP_INVALIDATE))
+        env.commands.append(make_op(kind, index, slot=round_index % 4))
+        await env.step()
+        for _ in range(rng.randint(1, 4)):
+            env.packets.append(flows.update(index))
+        if rng.random() < 0.3:
+            env.packets.append(flows.update(rng.randrange(1 << 20)))
+        await env.run(rng.randint(0, 30))
+    await finish(env)
+    exported = sum(len(v) for v in env.model.exports.values())
+    if exported < 20:
+        raise CheckFailure(f"only {exported} exports happened")
+
+
+@cocotb.test()
+async def test_chain_end_race(dut):
+    """Updates keep arriving while the replay catches up with the chain."""
+    env = Env(dut, SEED + 13)
+    await env.start(60_000)
+    rng = env.rng
+    flows = Flows(rng)
+    for rate in (0.3, 0.5, 0.6, 0.45, 0.7, 1.0):
+        hot = rng.randrange(1 << 20)
+        ops = [flows.update(hot if rng.random() < 0.9 else rng.randrange(1 << 20))
+               for _ in range(int(400 * rate))]
+        await offer_packets(env, ops, rate=rate)
+    await finish(env)
+
+
+@cocotb.test()
+async def test_counter_edges(dut):
+    """Records from DRAM with counters at their carry and saturation points."""
+    rng = random.Random(SEED + 14)
+    presets = {}
+
+    def preset(index):
+        if index in presets:
+            return presets[index]
+        return rng.randbytes(64)
+
+    edge_values = (0xFFFF_FFFF, 0xFFFF_FFFE, 0x1_0000_0000, 0x1_FFFF_FFFF, 0x1_0000_0002, 0, 3)
+    records = []
+    for k in range(64):
+        index = 4096 + 17 * k
+        instr = k % 4
+        rec = bytearray(64)
+        rec[0], rec[1] = instr + 1, k % 16
+        put = lambda off, size, value: rec.__setitem__(  # noqa: E731
+            slice(off, off + size), (value % (1 << 8 * size)).to_bytes(size, "little"))
+        put(8, 8, rng.choice((0, 1, 0xFFFF_FFFF_0000_0000)))
+        put(16, 8, rng.choice((0x1_0000_0000, 0xFFFF_FFFF, 50_000, 1 << 40)))
+        if instr == 3:
+            put(2, 2, rng.choice((0, 1, 9, 10, 11, 0xFFFE, 0xFFFF)))
+        else:
+            put(24, 8, rng.choice(edge_values))
+        put(32, 8, rng.choice(edge_values))
+        for counter in range(8):
+            if instr == 2:
+                put(32 + 4 * counter, 4, rng.choice((0xFFFF_FFFF, 0xFFFF_FFFE, 7)))
+        presets[index] = bytes(rec)
+        records.append((index, instr, k % 16))
+
+    env = Env(dut, SEED + 14, initial=preset)
+    await env.start(30_000)
+    ops = []
+    stamp = 0xFFFF_FF00
+    for _ in range(4):
+        for index, instr, channel in records:
+            stamp += rng.choice((1, 0x1_0000_0000, 255))
+            ops.append(make_op(ROP_UPDATE, index, instr, channel, rng.choice((60, 16383)),
+                               stamp, rng.randrange(256)))
+        rng.shuffle(ops)
+    await offer_packets(env, ops, rate=1.0)
+    await finish(env)
+
+
+# =============================================================================
+# Full sets and all trackers busy
+# =============================================================================
+
+@cocotb.test()
+async def test_full_set(dut):
+    env = Env(dut, SEED + 5)
+    await env.start(40_000)
+    rng = env.rng
+    flows = Flows(rng)
+    records = one_set(77, 14)
+    ops = []
+    for _ in range(10):
+        order = list(records)
+        rng.shuffle(order)
+        ops += [flows.update(index) for index in order]
+    ops += [flows.update(rng.randrange(1 << 20)) for _ in range(50)]
+    await offer_packets(env, ops, rate=1.0)
+    await finish(env)
+
+
+@cocotb.test()
+async def test_all_trackers_busy(dut):
+    env = Env(dut, SEED + 6)
+    await env.start(40_000)
+    rng = env.rng
+    flows = Flows(rng)
+    records = [s + SETS * rng.randrange(1024) for s in rng.sample(range(SETS), 200)]
+    ops = [flows.update(index) for index in records]
+    ops += [flows.update(rng.choice(records)) for _ in range(400)]
+    await offer_packets(env, ops, rate=1.0)
+    await finish(env)
+    if env.dram.max_outstanding_reads != 64:
+        raise CheckFailure(f"at most {env.dram.max_outstanding_reads} reads outstanding")
+
+
+@cocotb.test()
+async def test_writeback_buffer_full(dut):
+    """Slow write responses fill the write-back buffer while misses evict."""
+    env = Env(dut, SEED + 15)
+    await env.start(60_000)
+    rng = env.rng
+    flows = Flows(rng)
+    env.dram.b_latency = (300, 700)
+    records = [r for k in range(12) for r in range(300 + SETS * k, 364 + SETS * k)]
+    ops = [flows.update(index) for index in records + records]
+    full_cycles = 0
+    pending = list(ops)
+    while pending or not env.idle():
+        if pending and len(env.packets) < 4:
+            env.packets.append(pending.pop(0))
+        await env.step()
+        full_cycles += int(not int(dut.wb_tag_free_valid.value))
+    dut._log.info(f"write-back buffer full for {full_cycles} cycles")
+    if not full_cycles:
+        raise CheckFailure("write-back buffer never filled")
+    await finish(env)
+
+
+# =============================================================================
+# Flush
+# =============================================================================
+
+@cocotb.test()
+async def test_flush_pending_fills(dut):
+    env = Env(dut, SEED + 7)
+    await env.start(60_000)
+    rng = env.rng
+    flows = Flows(rng)
+    records = [rng.randrange(1 << 20) for _ in range(300)]
+    await offer_packets(env, [flows.update(rng.choice(records)) for _ in range(500)], rate=1.0)
+    await env.flush()
+    env.check_records()
+    await offer_packets(env, [flows.update(rng.choice(records)) for _ in range(200)], rate=1.0)
+    done = env.flush_done
+    env.flush_request = True
+    await env.step()
+
+    # A second request while the first runs is held and then carried out
+    env.flush_request = True
+    await offer_packets(env, [flows.update(rng.choice(records)) for _ in range(600)], rate=0.5)
+    while env.flush_done < done + 2:
+        await env.step()
+    await finish(env)
+
+
+@cocotb.test()
+async def test_flush_point_exact(dut):
+    """Updates accepted before the flush point reach DRAM by its completion,
+    both those still waiting for fills and those whose lines are evicted
+    while the walk runs."""
+    env = Env(dut, SEED + 17)
+    await env.start(60_000)
+    rng = env.rng
+    flows = Flows(rng)
+    env.dram.b_latency = (300, 500)
+
+    async def flush_with(before, after, delay):
+        await env.wait_idle()
+        done = env.flush_done
+        env.flush_request = True
+        await env.step()
+        snapshot = {index: bytes(env.model.record(index)) for index in before}
+        busy = int(dut.track_tag_valid.value) != 0
+        await env.run(delay)
+        for op in after:
+            env.commands.append(op)
+        while env.flush_done == done:
+            await env.step()
+        for index in before:
+            if env.dram.read(index) != snapshot[index]:
+                raise CheckFailure(f"record {index} not flushed")
+        return busy
+
+    # Misses outstanding at the flush point, in the first sets of the walk
+    first = [s + SETS * k for s in range(16) for k in range(2)]
+    await offer_packets(env, [flows.update(index) for index in first], rate=1.0)
+    if not await flush_with(first, [], 0):
+        raise CheckFailure("no miss outstanding at the flush point")
+
+    # Dirty lines of the last sets evicted just before the walk reaches them,
+    # by exports that leave their own lines clean
+    last = [s + SETS * k for s in range(SETS - 16, SETS) for k in range(8)]
+    await offer_packets(env, [flows.update(index) for index in last], rate=1.0)
+    await env.settle(150)
+    evicting = [make_op(ROP_EXPORT, s + SETS * k, slot=1)
+                for s in range(SETS - 16, SETS) for k in range(8, 16)]
+    await flush_with(last, evicting, 960)
+    await finish(env)
+
+
+@cocotb.test()
+async def test_miss_during_writeback(dut):
+    """A record evicted with a slow write response is missed again at once."""
+    env = Env(dut, SEED + 18)
+    await env.start(40_000)
+    rng = env.rng
+    flows = Flows(rng)
+    env.dram.b_latency = (200, 300)
+    for round_index in range(6):
+        set_index = rng.randrange(SETS)
+        victim = set_index + SETS * 100
+        others = one_set(set_index, 8, first=200 + 10 * round_index)
+        await offer_packets(env, [flows.update(victim)], rate=1.0)
+        await env.settle(150)
+        await offer_packets(env, [flows.update(index) for index in others], rate=1.0)
+        await env.settle(130)
+        await offer_packets(env, [flows.update(victim) for _ in range(3)], rate=1.0)
+        await env.settle(400)
+    await finish(env)
+
+
+# =============================================================================
+# Export credits and timeouts
+# =============================================================================
+
+@cocotb.test()
+async def test_credit_refusal(dut):
+    env = Env(dut, SEED + 8)
+    await env.start(40_000)
+    rng = env.rng
+    flows = Flows(rng)
+    records = [rng.randrange(1 << 20) for _ in range(60)]
+    for index in records:
+        flows.rules[index] = (rng.randrange(4), rng.choice((3, 4)))
+    await offer_packets(env, [flows.update(rng.choice(records)) for _ in range(400)], rate=0.7)
+    await env.settle()
+    env.refuse = {3}
+    for index in records:
+        env.commands.append(make_op(rng.choice((ROP_EXPORT, ROP_EXPORT_RESET)), index,
+                                    slot=rng.randrange(4)))
+    await env.settle()
+    env.refuse = set()
+    for index in records:
+        env.commands.append(make_op(ROP_EXPORT_RESET, index, slot=2))
+    await finish(env)
+
+
+@cocotb.test()
+async def test_timeouts(dut):
+    env = Env(dut, SEED + 9)
+    await env.start(60_000)
+    rng = env.rng
+    flows = Flows(rng)
+    records = [rng.randrange(1 << 20) for _ in range(80)]
+    for index in records:
+        flows.rules[index] = (rng.randrange(4), rng.choice((1, 2)))
+    ops = []
+    for index in records:
+        flows.stamp = 1_000_000 + rng.randrange(0, 200_000, 1000)
+        ops += [flows.update(index) for _ in range(rng.randint(1, 3))]
+    await offer_packets(env, ops, rate=0.7)
+    await env.settle()
+
+    # A ring fills during the burst, then software drains it
+    env.ptp = 1_500_000
+    env.inactive = 400_000
+    env.active = 20_000
+    env.refuse = {2}
+    for index in records:
+        env.checks.append(make_op(ROP_TIMEOUT, index))
+    await env.settle()
+    env.refuse = set()
+    env.ptp = 1_900_000
+    for index in records:
+        env.checks.append(make_op(ROP_TIMEOUT, index))
+    await env.settle()
+    env.inactive = 0
+    env.active = 0
+    for index in records:
+        env.checks.append(make_op(ROP_TIMEOUT, index))
+    await finish(env)
+    if not env.model.retries:
+        raise CheckFailure("no timeout check was refused")
+
+
+# =============================================================================
+# Rate
+# =============================================================================
+
+@cocotb.test()
+async def test_sweep_full_rate(dut):
+    env = Env(dut, SEED + 10, initial=lambda index: bytes(64))
+    count = 40_000 if LONG else 12_000
+    await env.start(int(count / RATE) + 60_000)
+    rng = env.rng
+    flows = Flows(rng)
+    ops = [flows.update(index) for index in range(count)]
+    env.watch_trackers = True
+    start = env.cycle
+    await offer_packets(env, ops, rate=RATE)
+    cycles = env.cycle - start
+    dut._log.info(f"sweep of {count} records in {cycles} cycles: FIFO occupancy at most "
+                  f"{env.fifo_max}, backpressure {env.backpressure} cycles, "
+                  f"{env.dram.max_outstanding_reads} reads outstanding at most, "
+                  f"tracker lifetime at most {env.tracker_life_max} cycles")
+    if env.backpressure:
+        raise CheckFailure(f"record FIFO pushed back for {env.backpressure} cycles")
+    if env.tracker_life_max > DRAM_LATENCY + 8:
+        raise CheckFailure(f"tracker lived {env.tracker_life_max} cycles")
+    await finish(env)
+
+
+# =============================================================================
+# Errors and reset
+# =============================================================================
+
+@cocotb.test()
+async def test_dram_errors(dut):
+    # The base makes most record addresses carry into bit 32
+    env = Env(dut, SEED + 11, base=0x3_FFF0_0000)
+    await env.start(20_000)
+    rng = env.rng
+    flows = Flows(rng)
+    records = [rng.randrange(1 << 20) for _ in range(40)]
+    env.dram.read_error = set(records[:5])
+    env.dram.write_error = set(records)
+    await offer_packets(env, [flows.update(index) for index in records], rate=0.5)
+    await finish(env)
+    if env.read_errors != 5 or env.write_errors != len(records):
+        raise CheckFailure(f"errors read {env.read_errors} write {env.write_errors}")
+    if env.counters.get(57, 0) != env.read_errors + env.write_errors:
+        raise CheckFailure("DRAM error counter")
+
+
+@cocotb.test()
+async def test_reset_mid_traffic(dut):
+    env = Env(dut, SEED + 12)
+    await env.start(40_000)
+    rng = env.rng
+    flows = Flows(rng)
+    records = [rng.randrange(1 << 20) for _ in range(100)]
+    await offer_packets(env, [flows.update(rng.choice(records)) for _ in range(300)], rate=0.9)
+    await env.flush()
+    env.check_records()
+    for _ in range(3):
+        for _ in range(200):
+            env.packets.append(flows.update(rng.choice(records)))
+        await env.run(rng.randint(50, 250))
+        await env.reset(3)
+        if int(dut.m_dram_arvalid.value) or int(dut.m_dram_awvalid.value):
+            raise CheckFailure("DRAM request in the first cycle after reset")
+        env.packets.append(flows.update(rng.choice(records)))
+        await offer_packets(env, [flows.update(rng.choice(records)) for _ in range(200)],
+                            rate=0.8)
+        await env.flush()
+        env.check_records()
+    await finish(env)
+
+
+# =============================================================================
+# pytest entry point
+# =============================================================================
+
+if "COCOTB_TEST_MODULES" not in os.environ:
+    sys.path.insert(0, str(REPO / "dv" / "common"))
+
+    def test_nfm_rcache():
+        import nfm_runner
+
+        sources = nfm_runner.read_file_list("nfm_rcache")
+        sources.append(str(nfm_runner.RTL / "check" / "nfm_rcache_checker.sv"))
+        sources.append(str(nfm_runner.RTL / "check" / "nfm_exec_checker.sv"))
+        nfm_runner.run(
+            toplevel="nfm_rcache",
+            test_module="test_nfm_rcache",
+            sources=sources,
+            test_dir=Path(__file__).resolve().parent,
+        )

@@ -1,0 +1,370 @@
+// =============================================================================
+// nfm_rcache_checker.sv : record cache assertions
+// =============================================================================
+
+module nfm_rcache_checker
+  import nfm_pkg::*;
+  import nfm_rcache_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Ports
+    input logic                            exact_rcache_op_ready,
+    input logic                            cmd_rcache_op_ready,
+    input logic                            export_rcache_op_ready,
+    input logic                            cmd_rcache_op_valid,
+    input record_op_kind_e                 cmd_rcache_op_kind,
+    input logic                            rcache_cmd_flush_done,
+    input logic                            rcache_csr_flush_busy,
+    input logic                            m_dram_arvalid,
+    input logic                            m_dram_arready,
+    input logic            [DRAM_ID_W-1:0] m_dram_arid,
+    input logic            [   ADDR_W-1:0] m_dram_araddr,
+    input logic                            m_dram_awvalid,
+    input logic                            m_dram_awready,
+    input logic            [DRAM_ID_W-1:0] m_dram_awid,
+    input logic            [   ADDR_W-1:0] m_dram_awaddr,
+    input logic                            m_dram_wvalid,
+    input logic                            m_dram_wready,
+    input logic            [   DATA_W-1:0] m_dram_wdata,
+    input logic                            m_dram_rvalid,
+    input logic                            m_dram_rlast,
+
+    // Record FIFO
+    input logic [$clog2(RECORD_FIFO_DEPTH+1)-1:0] fifo_count,
+
+    // Trackers and chains
+    input logic [     TRACKERS-1:0]                    track_tag_valid,
+    input logic [     TRACKERS-1:0][     RECORD_W-1:0] track_tag_record,
+    input logic [     TRACKERS-1:0][       LINE_W-1:0] track_tag_line,
+    input logic [     TRACKERS-1:0][CHAIN_COUNT_W-1:0] track_tag_count,
+    input logic                                        tag_track_alloc_valid,
+    input logic                                        tag_track_join_valid,
+    input logic [    TRACKER_W-1:0]                    tag_track_join_id,
+    input logic                                        track_tag_free_valid,
+    input logic                                        dram_track_fill_valid,
+    input logic [    TRACKER_W-1:0]                    dram_track_fill_id,
+    input logic                                        chain_pop,
+    input logic [      CHAIN_W-1:0]                    chain_pop_entry,
+    input logic [    TRACKER_W-1:0]                    chain_pop_tracker,
+    input logic [      CHAIN_W-1:0]                    chain_write_entry,
+    input logic [    TRACKER_W-1:0]                    alloc_id,
+    input logic [CHAIN_ENTRIES-1:0]                    chain_free,
+
+    // Write-back buffer
+    input logic [WB_SLOTS-1:0]               wb_tag_valid,
+    input logic [WB_SLOTS-1:0][RECORD_W-1:0] wb_tag_record,
+
+    // Arbiter and tag stage
+    input logic export_rcache_op_valid,
+    input logic tag_arb_ready,
+    input logic t1_valid,
+    input logic t1_follow,
+    input logic t1_hit,
+
+    // Data stage
+    input logic                    exec_write_valid,
+    input logic       [LINE_W-1:0] exec_write_line,
+    input logic                    skid_valid,
+    input data_item_t              skid_item,
+    input logic                    t2_valid,
+    input data_item_t              t2_item,
+    input logic                    t3_valid,
+    input logic                    t3_advance,
+    input data_item_t              t3_item
+);
+
+  localparam int unsigned SEQUENCE_W = 16;
+
+  // ===========================================================================
+  // Closed in reset
+  // ===========================================================================
+
+  // Checked from the edge after reset is sampled, because the state before
+  // the first reset edge is random in simulation.
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n |=>
+      !exact_rcache_op_ready && !cmd_rcache_op_ready && !export_rcache_op_ready
+      && !m_dram_arvalid && !m_dram_awvalid && !m_dram_wvalid)
+  else $error("record path open in reset");
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // ===========================================================================
+  // Handshakes
+  // ===========================================================================
+
+  assert property (m_dram_arvalid && !m_dram_arready |=> m_dram_arvalid && $stable(
+      m_dram_arid
+  ) && $stable(
+      m_dram_araddr
+  ))
+  else $error("DRAM read address withdrawn or changed");
+
+  assert property (m_dram_awvalid && !m_dram_awready |=> m_dram_awvalid && $stable(
+      m_dram_awid
+  ) && $stable(
+      m_dram_awaddr
+  ))
+  else $error("DRAM write address withdrawn or changed");
+
+  assert property (m_dram_wvalid && !m_dram_wready |=> m_dram_wvalid && $stable(m_dram_wdata))
+  else $error("DRAM write data withdrawn or changed");
+
+  assert property (m_dram_rvalid |-> m_dram_rlast)
+  else $error("DRAM read burst longer than one beat");
+
+  assert property (cmd_rcache_op_valid |-> cmd_rcache_op_kind inside {ROP_EXPORT,
+      ROP_EXPORT_RESET, ROP_INVALIDATE})
+  else $error("command operation of another kind");
+
+  assert property (rcache_cmd_flush_done |-> rcache_csr_flush_busy)
+  else $error("flush done while idle");
+
+  assert property (32'(fifo_count) <= RECORD_FIFO_DEPTH)
+  else $error("record FIFO over its depth");
+
+  // Age limit: a waiting command or check is taken within the limit
+  logic [7:0] cmd_wait_q;
+  logic [7:0] scan_wait_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_wait_q  <= '0;
+      scan_wait_q <= '0;
+    end else begin
+      if (!cmd_rcache_op_valid || cmd_rcache_op_ready) begin
+        cmd_wait_q <= '0;
+      end else if (tag_arb_ready) begin
+        cmd_wait_q <= cmd_wait_q + 1'b1;
+      end
+      if (!export_rcache_op_valid || export_rcache_op_ready) begin
+        scan_wait_q <= '0;
+      end else if (tag_arb_ready) begin
+        scan_wait_q <= scan_wait_q + 1'b1;
+      end
+    end
+  end
+
+  assert property (cmd_wait_q <= 8'(AGE_LIMIT + 1))
+  else $error("command operation waited past the age limit");
+
+  assert property (scan_wait_q <= 8'(2 * AGE_LIMIT + 2))
+  else $error("timeout check waited past the age limit");
+
+  // An operation that follows a chain finds the line allocated for it
+  assert property (t1_valid && t1_follow |-> t1_hit)
+  else $error("operation followed a chain without a tag hit");
+
+  // A line evicted by a miss is read out before its fill writes it
+  assert property (exec_write_valid && skid_valid && skid_item.victim_of_miss |->
+      exec_write_line != skid_item.line)
+  else $error("line written before its victim was read");
+
+  assert property (exec_write_valid && t2_valid && t2_item.victim_of_miss |->
+      exec_write_line != t2_item.line)
+  else $error("line written before its victim was read");
+
+  // A held operation keeps its operation and line address
+  assert property (t3_valid && !t3_advance |=> t3_valid && $stable(t3_item))
+  else $error("held operation changed");
+
+  // ===========================================================================
+  // Trackers
+  // ===========================================================================
+
+  logic                       duplicate_record;
+  logic                       duplicate_line;
+  logic        [TRACKERS-1:0] filled_q;
+  logic                       read_meets_write;
+  logic                       duplicate_write;
+  int unsigned                chain_total;
+  int unsigned                chain_free_total;
+
+  always_comb begin
+    duplicate_record = 1'b0;
+    duplicate_line   = 1'b0;
+    for (int a = 0; a < TRACKERS; a++) begin
+      for (int b = a + 1; b < TRACKERS; b++) begin
+        if (track_tag_valid[a] && track_tag_valid[b]) begin
+          duplicate_record |= track_tag_record[a] == track_tag_record[b];
+          duplicate_line |= track_tag_line[a] == track_tag_line[b];
+        end
+      end
+    end
+  end
+
+  assert property (!duplicate_record)
+  else $error("two trackers hold one record");
+
+  assert property (!duplicate_line)
+  else $error("two trackers hold one line");
+
+  assert property (tag_track_alloc_valid |-> track_tag_free_valid && !track_tag_valid[alloc_id])
+  else $error("tracker allocated while busy");
+
+  assert property (tag_track_join_valid |-> track_tag_valid[tag_track_join_id])
+  else $error("operation joined a free tracker");
+
+  assert property (dram_track_fill_valid |-> track_tag_valid[dram_track_fill_id]
+                   && !filled_q[dram_track_fill_id])
+  else $error("fill for a tracker that is free or filled");
+
+  // ===========================================================================
+  // One DRAM transaction per record
+  // ===========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      filled_q <= '0;
+    end else begin
+      if (dram_track_fill_valid) begin
+        filled_q[dram_track_fill_id] <= 1'b1;
+      end
+      if (tag_track_alloc_valid) begin
+        filled_q[alloc_id] <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    read_meets_write = 1'b0;
+    duplicate_write  = 1'b0;
+    for (int s = 0; s < WB_SLOTS; s++) begin
+      for (int t = 0; t < TRACKERS; t++) begin
+        if (wb_tag_valid[s] && track_tag_valid[t] && !filled_q[t]) begin
+          read_meets_write |= wb_tag_record[s] == track_tag_record[t];
+        end
+      end
+      for (int u = s + 1; u < WB_SLOTS; u++) begin
+        if (wb_tag_valid[s] && wb_tag_valid[u]) begin
+          duplicate_write |= wb_tag_record[s] == wb_tag_record[u];
+        end
+      end
+    end
+  end
+
+  assert property (!read_meets_write)
+  else $error("fill read and write-back outstanding for one record");
+
+  assert property (!duplicate_write)
+  else $error("two write-backs outstanding for one record");
+
+  // ===========================================================================
+  // Chains
+  // ===========================================================================
+
+  // Every entry is free or counted in the chain of one tracker
+  always_comb begin
+    chain_total      = 0;
+    chain_free_total = 0;
+    for (int t = 0; t < TRACKERS; t++) begin
+      if (track_tag_valid[t]) begin
+        chain_total += int'(track_tag_count[t]);
+      end
+    end
+    for (int e = 0; e < CHAIN_ENTRIES; e++) begin
+      chain_free_total += int'(chain_free[e]);
+    end
+  end
+
+  assert property (chain_total + chain_free_total == CHAIN_ENTRIES)
+  else $error("chain entries lost or counted twice");
+
+  // Each entry leaves its chain in the order it joined
+  logic [     TRACKERS-1:0][SEQUENCE_W-1:0] joined_q;
+  logic [     TRACKERS-1:0][SEQUENCE_W-1:0] left_q;
+  logic [CHAIN_ENTRIES-1:0][SEQUENCE_W-1:0] entry_sequence_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      joined_q <= '0;
+      left_q   <= '0;
+    end else begin
+      if (tag_track_alloc_valid) begin
+        joined_q[alloc_id] <= SEQUENCE_W'(1);
+        left_q[alloc_id]   <= '0;
+      end
+      if (tag_track_join_valid) begin
+        joined_q[tag_track_join_id] <= joined_q[tag_track_join_id] + 1'b1;
+      end
+      if (chain_pop) begin
+        left_q[chain_pop_tracker] <= left_q[chain_pop_tracker] + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (tag_track_alloc_valid) begin
+      entry_sequence_q[chain_write_entry] <= '0;
+    end
+    if (tag_track_join_valid) begin
+      entry_sequence_q[chain_write_entry] <= joined_q[tag_track_join_id];
+    end
+  end
+
+  assert property (chain_pop |-> entry_sequence_q[chain_pop_entry] == left_q[chain_pop_tracker])
+  else $error("chain replayed out of order");
+
+endmodule
+
+bind nfm_rcache nfm_rcache_checker checker_i (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .exact_rcache_op_ready (exact_rcache_op_ready),
+    .cmd_rcache_op_ready   (cmd_rcache_op_ready),
+    .export_rcache_op_ready(export_rcache_op_ready),
+    .cmd_rcache_op_valid   (cmd_rcache_op_valid),
+    .cmd_rcache_op_kind    (cmd_rcache_op.kind),
+    .rcache_cmd_flush_done (rcache_cmd_flush_done),
+    .rcache_csr_flush_busy (rcache_csr_flush_busy),
+    .m_dram_arvalid        (m_dram_arvalid),
+    .m_dram_arready        (m_dram_arready),
+    .m_dram_arid           (m_dram_arid),
+    .m_dram_araddr         (m_dram_araddr),
+    .m_dram_awvalid        (m_dram_awvalid),
+    .m_dram_awready        (m_dram_awready),
+    .m_dram_awid           (m_dram_awid),
+    .m_dram_awaddr         (m_dram_awaddr),
+    .m_dram_wvalid         (m_dram_wvalid),
+    .m_dram_wready         (m_dram_wready),
+    .m_dram_wdata          (m_dram_wdata),
+    .m_dram_rvalid         (m_dram_rvalid),
+    .m_dram_rlast          (m_dram_rlast),
+    .fifo_count            (fifo_count),
+    .track_tag_valid       (track_tag_valid),
+    .track_tag_record      (track_tag_record),
+    .track_tag_line        (track_tag_line),
+    .track_tag_count       (track_tag_count),
+    .tag_track_alloc_valid (tag_track_alloc_valid),
+    .tag_track_join_valid  (tag_track_join_valid),
+    .tag_track_join_id     (tag_track_join_id),
+    .track_tag_free_valid  (track_tag_free_valid),
+    .dram_track_fill_valid (dram_track_fill_valid),
+    .dram_track_fill_id    (dram_track_fill_id),
+    .chain_pop             (u_track.pop),
+    .chain_pop_entry       (u_track.pop_entry),
+    .chain_pop_tracker     (u_track.current_q),
+    .chain_write_entry     (u_track.chain_slot),
+    .alloc_id              (u_track.free_id),
+    .chain_free            (u_track.chain_free_q),
+    .wb_tag_valid          (wb_tag_valid),
+    .wb_tag_record         (wb_tag_record),
+    .export_rcache_op_valid(export_rcache_op_valid),
+    .tag_arb_ready         (tag_arb_ready),
+    .t1_valid              (u_tag.t1_valid_q),
+    .t1_follow             (u_tag.follow),
+    .t1_hit                (u_tag.hit),
+    .exec_write_valid      (exec_write_valid),
+    .exec_write_line       (exec_write_line),
+    .skid_valid            (u_data.skid_valid_q),
+    .skid_item             (u_data.skid_item_q),
+    .t2_valid              (u_data.t2_valid_q),
+    .t2_item               (u_data.t2_item_q),
+    .t3_valid              (u_data.t3_valid_q),
+    .t3_advance            (u_data.t3_advance),
+    .t3_item               (u_data.t3_item_q)
+);

@@ -1,0 +1,421 @@
+// =============================================================================
+// nfm_exec.sv : record instruction pipeline with forwarding and export
+// =============================================================================
+
+module nfm_exec
+  import nfm_pkg::*;
+  import nfm_rcache_pkg::*;
+  import nfm_exec_pkg::*;
+(
+    input logic              clk,
+    input logic              rst_n,
+    input logic [TIME_W-1:0] ptp_time,
+    input logic [TIME_W-1:0] csr_exec_inactive_timeout,
+    input logic [TIME_W-1:0] csr_exec_active_timeout,
+
+    // Replay port (fills and their chains)
+    input  logic                  track_exec_valid,
+    input  exec_op_t              track_exec_op,
+    input  logic                  track_exec_first,
+    input  logic     [DATA_W-1:0] track_exec_data,
+    output logic                  exec_track_ready,
+
+    // Operations from the data stage
+    input  logic                  data_exec_valid,
+    input  exec_op_t              data_exec_op,
+    input  logic     [DATA_W-1:0] data_exec_data,
+    output logic                  exec_data_ready,
+
+    // Line write
+    output logic              exec_write_valid,
+    output logic [LINE_W-1:0] exec_write_line,
+    output logic              exec_write_dirty,
+    output logic              exec_write_epoch,
+    output logic [DATA_W-1:0] exec_write_data,
+
+    // Lines between selection and write
+    output logic [EXEC_STAGES-1:0]             exec_tag_flight_valid,
+    output logic [EXEC_STAGES-1:0][LINE_W-1:0] exec_tag_flight_line,
+
+    // Export credit and entry
+    output logic                          exec_out_claim_valid,
+    output logic          [CHANNEL_W-1:0] exec_out_claim_channel,
+    input  logic                          out_exec_claim_grant,
+    output logic                          exec_out_export_valid,
+    output export_entry_t                 exec_out_export,
+
+    // Command operation done
+    output logic                  exec_cmd_done_valid,
+    output logic [CMD_SLOT_W-1:0] exec_cmd_done_slot,
+    output logic                  exec_cmd_done_exported,
+    output logic                  exec_cmd_done_ring_full,
+
+    // Events
+    output logic exec_export_sent,
+    output logic exec_export_retry
+);
+
+  typedef struct packed {
+    rcache_op_t        op;
+    logic [LINE_W-1:0] line;
+    logic [TIME_W-1:0] now;
+  } stage_t;
+
+  function automatic logic may_reset(input record_op_kind_e kind);
+    return (kind == ROP_EXPORT_RESET) || (kind == ROP_TIMEOUT);
+  endfunction
+
+  // ===========================================================================
+  // Stage registers
+  // ===========================================================================
+
+  logic                        e0_valid_q;
+  exec_op_t                    e0_q;
+  // Whether the line came with the operation, read by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                        e0_own_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic           [DATA_W-1:0] e0_data_q;
+
+  logic                        e1_valid_q;
+  stage_t                      e1_q;
+  logic           [DATA_W-1:0] e1_data_q;
+  logic           [       2:0] e1_near_q;
+
+  logic                        e2_valid_q;
+  stage_t                      e2_q;
+  logic           [DATA_W-1:0] e2_data_q;
+  low_flags_t                  e2_flags_q;
+  logic                        e2_near_q;
+
+  logic                        e3_valid_q;
+  stage_t                      e3_q;
+  logic           [DATA_W-1:0] e3_data_q;
+  timeout_flags_t              e3_timeout_q;
+
+  logic                        e4_valid_q;
+  exec_op_t                    e4_q;
+  logic           [DATA_W-1:0] e4_data_q;
+  logic                        e4_dirty_q;
+
+  // ===========================================================================
+  // Input selection
+  // ===========================================================================
+
+  // An export-and-reset or a timeout check decides its line only in E3, so a
+  // later operation on the line waits until it has passed E1.
+  logic           [LINE_W-1:0] e0_reset_line;
+  logic                        e0_reset;
+  logic           [LINE_W-1:0] e1_reset_line;
+  logic                        e1_reset;
+
+  assign e0_reset      = e0_valid_q && may_reset(e0_q.op.op.kind);
+  assign e0_reset_line = e0_q.line;
+  assign e1_reset      = e1_valid_q && may_reset(e1_q.op.op.kind);
+  assign e1_reset_line = e1_q.line;
+
+  function automatic logic hazard(input logic [LINE_W-1:0] line, input logic e0_hold,
+                                  input logic [LINE_W-1:0] e0_line, input logic e1_hold,
+                                  input logic [LINE_W-1:0] e1_line);
+    return (e0_hold && (e0_line == line)) || (e1_hold && (e1_line == line));
+  endfunction
+
+  logic replay_take;
+  logic held_take;
+
+  assign replay_take = track_exec_valid && !hazard(
+      track_exec_op.line, e0_reset, e0_reset_line, e1_reset, e1_reset_line
+  );
+  assign held_take = data_exec_valid && !track_exec_valid && !hazard(
+      data_exec_op.line, e0_reset, e0_reset_line, e1_reset, e1_reset_line
+  );
+  assign exec_track_ready = replay_take;
+  assign exec_data_ready = held_take;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      e0_valid_q <= 1'b0;
+      e1_valid_q <= 1'b0;
+      e2_valid_q <= 1'b0;
+      e3_valid_q <= 1'b0;
+      e4_valid_q <= 1'b0;
+    end else begin
+      e0_valid_q <= replay_take || held_take;
+      e1_valid_q <= e0_valid_q;
+      e2_valid_q <= e1_valid_q;
+      e3_valid_q <= e2_valid_q;
+      e4_valid_q <= e3_valid_q;
+    end
+  end
+
+  // ===========================================================================
+  // E0: forwarding select and write snoop
+  // ===========================================================================
+
+  always_ff @(posedge clk) begin
+    if (replay_take) begin
+      e0_q      <= track_exec_op;
+      e0_own_q  <= track_exec_first;
+      e0_data_q <= track_exec_data;
+    end else if (held_take) begin
+      e0_q      <= data_exec_op;
+      e0_own_q  <= 1'b1;
+      e0_data_q <= data_exec_data;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (e0_valid_q) begin
+      e1_q.op <= e0_q.op;
+      e1_q.line <= e0_q.line;
+      e1_q.now <= ptp_time;
+      e1_near_q <= {
+        e3_valid_q && (e3_q.line == e0_q.line),
+        e2_valid_q && (e2_q.line == e0_q.line),
+        e1_valid_q && (e1_q.line == e0_q.line)
+      };
+      e1_data_q <= (e4_valid_q && (e4_q.line == e0_q.line)) ? e4_data_q : e0_data_q;
+    end
+  end
+
+  // ===========================================================================
+  // E1: low halves
+  // ===========================================================================
+
+  logic       [DATA_W-1:0] e1_source;
+  logic       [DATA_W-1:0] e1_line;
+  low_flags_t              e1_flags;
+
+  // The nearest older operation on the line holds the newest copy
+  always_comb begin
+    if (e1_near_q[0]) begin
+      e1_source = e2_data_q;
+    end else if (e1_near_q[1]) begin
+      e1_source = e3_data_q;
+    end else if (e1_near_q[2]) begin
+      e1_source = e4_data_q;
+    end else begin
+      e1_source = e1_data_q;
+    end
+  end
+
+  nfm_exec_low u_low (
+      .op    (e1_q.op.op),
+      .source(e1_source),
+      .line  (e1_line),
+      .flags (e1_flags)
+  );
+
+  always_ff @(posedge clk) begin
+    if (e1_valid_q) begin
+      e2_q       <= e1_q;
+      e2_data_q  <= e1_line;
+      e2_flags_q <= e1_flags;
+      e2_near_q  <= e1_near_q[0];
+    end
+  end
+
+  // ===========================================================================
+  // E2: high halves and timeout compares
+  // ===========================================================================
+
+  // Threshold now - timeout, in two halves, for the op that is in E2 now
+  logic [  HALF_W:0] inactive_low_q;
+  logic [  HALF_W:0] active_low_q;
+  logic [HALF_W-1:0] time_high_q;
+  logic [HALF_W-1:0] inactive_high_q;
+  logic [HALF_W-1:0] active_high_q;
+  logic              inactive_zero_q;
+  logic              active_zero_q;
+  logic [HALF_W-1:0] inactive_limit_low_q;
+  logic [  HALF_W:0] inactive_limit_high_q;
+  logic [HALF_W-1:0] active_limit_low_q;
+  logic [  HALF_W:0] active_limit_high_q;
+  logic              inactive_enabled_q;
+  logic              active_enabled_q;
+
+  always_ff @(posedge clk) begin
+    inactive_low_q <= {1'b0, ptp_time[HALF_W-1:0]} - {1'b0, csr_exec_inactive_timeout[HALF_W-1:0]};
+    active_low_q <= {1'b0, ptp_time[HALF_W-1:0]} - {1'b0, csr_exec_active_timeout[HALF_W-1:0]};
+    time_high_q <= ptp_time[TIME_W-1:HALF_W];
+    inactive_high_q <= csr_exec_inactive_timeout[TIME_W-1:HALF_W];
+    active_high_q <= csr_exec_active_timeout[TIME_W-1:HALF_W];
+    inactive_zero_q <= csr_exec_inactive_timeout == '0;
+    active_zero_q <= csr_exec_active_timeout == '0;
+
+    inactive_limit_low_q <= inactive_low_q[HALF_W-1:0];
+    active_limit_low_q <= active_low_q[HALF_W-1:0];
+    inactive_limit_high_q <= {1'b0, time_high_q} - {1'b0, inactive_high_q}
+                           - (HALF_W + 1)'(inactive_low_q[HALF_W]);
+    active_limit_high_q   <= {1'b0, time_high_q} - {1'b0, active_high_q}
+                           - (HALF_W + 1)'(active_low_q[HALF_W]);
+    inactive_enabled_q <= !inactive_zero_q;
+    active_enabled_q <= !active_zero_q;
+  end
+
+  logic           [DATA_W-1:0] e2_source;
+  logic           [DATA_W-1:0] e2_line;
+  timeout_flags_t              e2_timeout;
+  logic           [TIME_W-1:0] e2_last;
+  logic           [TIME_W-1:0] e2_first;
+
+  assign e2_source = e2_near_q ? e3_data_q : e2_data_q;
+
+  nfm_exec_high u_high (
+      .op    (e2_q.op.op),
+      .flags (e2_flags_q),
+      .own   (e2_data_q),
+      .source(e2_source),
+      .line  (e2_line)
+  );
+
+  // now - time > timeout is time < now - timeout, with no underflow of now - timeout
+  assign e2_last  = e2_data_q[8*BYTE_LAST_TIME+:TIME_W];
+  assign e2_first = e2_source[8*BYTE_FIRST_TIME+:TIME_W];
+
+  always_comb begin
+    e2_timeout.inactive_enabled    = inactive_enabled_q && !inactive_limit_high_q[HALF_W];
+    e2_timeout.inactive_less_low   = e2_last[HALF_W-1:0] < inactive_limit_low_q;
+    e2_timeout.inactive_less_high  = e2_last[TIME_W-1:HALF_W] < inactive_limit_high_q[HALF_W-1:0];
+    e2_timeout.inactive_equal_high = e2_last[TIME_W-1:HALF_W] == inactive_limit_high_q[HALF_W-1:0];
+    e2_timeout.active_enabled      = active_enabled_q && !active_limit_high_q[HALF_W];
+    e2_timeout.active_less_low     = e2_first[HALF_W-1:0] < active_limit_low_q;
+    e2_timeout.active_less_high    = e2_first[TIME_W-1:HALF_W] < active_limit_high_q[HALF_W-1:0];
+    e2_timeout.active_equal_high   = e2_first[TIME_W-1:HALF_W] == active_limit_high_q[HALF_W-1:0];
+  end
+
+  always_ff @(posedge clk) begin
+    if (e2_valid_q) begin
+      e3_q         <= e2_q;
+      e3_data_q    <= e2_line;
+      e3_timeout_q <= e2_timeout;
+    end
+  end
+
+  // ===========================================================================
+  // E3: timeout decision, export credit and result
+  // ===========================================================================
+
+  record_op_kind_e              e3_kind;
+  logic                         e3_empty;
+  logic                         e3_inactive;
+  logic                         e3_active;
+  logic                         e3_need_export;
+  logic                         e3_exported;
+  logic            [DATA_W-1:0] e3_reset_line;
+  logic            [DATA_W-1:0] e3_result;
+  export_reason_e               e3_reason;
+  logic                         e3_dirty;
+
+  assign e3_kind = e3_q.op.op.kind;
+  assign e3_empty = record_empty(e3_data_q[8*BYTE_CODE+:8]);
+  assign e3_inactive = e3_timeout_q.inactive_enabled && (e3_timeout_q.inactive_less_high
+      || (e3_timeout_q.inactive_equal_high && e3_timeout_q.inactive_less_low));
+  assign e3_active = e3_timeout_q.active_enabled && (e3_timeout_q.active_less_high
+      || (e3_timeout_q.active_equal_high && e3_timeout_q.active_less_low));
+
+  always_comb begin
+    unique case (e3_kind)
+      ROP_EXPORT, ROP_EXPORT_RESET: e3_need_export = !e3_empty;
+      ROP_TIMEOUT:                  e3_need_export = !e3_empty && (e3_inactive || e3_active);
+      default:                      e3_need_export = 1'b0;
+    endcase
+  end
+
+  assign exec_out_claim_valid   = e3_valid_q && e3_need_export;
+  assign exec_out_claim_channel = e3_data_q[8*BYTE_CHANNEL+:CHANNEL_W];
+  assign e3_exported            = exec_out_claim_valid && out_exec_claim_grant;
+
+  always_comb begin
+    e3_reset_line                  = '0;
+    e3_reset_line[8*BYTE_CODE+:16] = e3_data_q[8*BYTE_CODE+:16];
+  end
+
+  always_comb begin
+    e3_result = e3_data_q;
+    e3_reason = EXPORT_COMMAND;
+    unique case (e3_kind)
+      ROP_EXPORT_RESET: begin
+        e3_reason = EXPORT_COMMAND_RESET;
+        if (e3_exported) begin
+          e3_result = e3_reset_line;
+        end
+      end
+      ROP_TIMEOUT: begin
+        e3_reason = e3_inactive ? EXPORT_INACTIVE : EXPORT_ACTIVE;
+        if (e3_exported) begin
+          e3_result = e3_inactive ? '0 : e3_reset_line;
+        end
+      end
+      default: ;
+    endcase
+  end
+
+  assign e3_dirty = (e3_kind == ROP_UPDATE) || (e3_kind == ROP_INVALIDATE)
+      || (e3_exported && (e3_kind != ROP_EXPORT));
+
+  // ===========================================================================
+  // E4: line write, export entry and done
+  // ===========================================================================
+
+  logic          export_valid_q;
+  export_entry_t export_q;
+  logic          done_valid_q;
+  logic          done_exported_q;
+  logic          done_ring_full_q;
+  logic          retry_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      export_valid_q   <= 1'b0;
+      done_valid_q     <= 1'b0;
+      done_exported_q  <= 1'b0;
+      done_ring_full_q <= 1'b0;
+      retry_q          <= 1'b0;
+    end else begin
+      export_valid_q <= e3_valid_q && e3_exported;
+      done_valid_q     <= e3_valid_q && ((e3_kind == ROP_EXPORT) || (e3_kind == ROP_EXPORT_RESET)
+                                         || (e3_kind == ROP_INVALIDATE));
+      done_exported_q <= e3_exported;
+      done_ring_full_q <= e3_valid_q && e3_need_export && !out_exec_claim_grant;
+      retry_q <= e3_valid_q && (e3_kind == ROP_TIMEOUT) && e3_need_export && !out_exec_claim_grant;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (e3_valid_q) begin
+      e4_q.op    <= e3_q.op;
+      e4_q.line  <= e3_q.line;
+      e4_data_q  <= e3_result;
+      e4_dirty_q <= e3_dirty;
+    end
+    if (e3_valid_q && e3_exported) begin
+      export_q.record_index <= e3_q.op.op.record_index;
+      export_q.channel      <= e3_data_q[8*BYTE_CHANNEL+:CHANNEL_W];
+      export_q.reason       <= e3_reason;
+      export_q.timestamp    <= e3_q.now;
+      export_q.image        <= e3_data_q;
+    end
+  end
+
+  assign exec_write_valid        = e4_valid_q;
+  assign exec_write_line         = e4_q.line;
+  assign exec_write_dirty        = e4_dirty_q;
+  assign exec_write_epoch        = e4_q.op.epoch;
+  assign exec_write_data         = e4_data_q;
+
+  assign exec_out_export_valid   = export_valid_q;
+  assign exec_out_export         = export_q;
+
+  assign exec_cmd_done_valid     = done_valid_q;
+  assign exec_cmd_done_slot      = e4_q.op.op.cmd_slot;
+  assign exec_cmd_done_exported  = done_exported_q;
+  assign exec_cmd_done_ring_full = done_ring_full_q;
+
+  assign exec_export_sent        = export_valid_q;
+  assign exec_export_retry       = retry_q;
+
+  assign exec_tag_flight_valid   = {e4_valid_q, e3_valid_q, e2_valid_q, e1_valid_q, e0_valid_q};
+  assign exec_tag_flight_line    = {e4_q.line, e3_q.line, e2_q.line, e1_q.line, e0_q.line};
+
+endmodule

@@ -1,0 +1,74 @@
+// =============================================================================
+// nfm_rcache_pkg.sv : record cache local types
+// =============================================================================
+
+package nfm_rcache_pkg;
+
+  import nfm_pkg::*;
+
+  // ===========================================================================
+  // Sizes
+  // ===========================================================================
+
+  // The execution build alone uses part of these constants
+  /* verilator lint_off UNUSEDPARAM */
+  localparam int unsigned LINE_W = CACHE_SET_W + CACHE_WAY_W;
+  localparam int unsigned CHAIN_ENTRIES = 128;
+  localparam int unsigned CHAIN_W = $clog2(CHAIN_ENTRIES);
+  localparam int unsigned CHAIN_COUNT_W = CHAIN_W + 1;
+  localparam int unsigned WB_SLOTS = 64;
+  localparam int unsigned WB_SLOT_W = $clog2(WB_SLOTS);
+  localparam int unsigned PLRU_W = CACHE_WAYS - 1;
+  localparam int unsigned AGE_LIMIT = 32;
+  localparam int unsigned AGE_W = $clog2(AGE_LIMIT) + 1;
+  localparam int unsigned EXEC_STAGES = 5;
+  localparam int unsigned DATA_FLIGHT = 3;
+  localparam int unsigned FLIGHT_W = 10;
+
+  localparam logic [DRAM_ID_W-1:0] WRITE_ID_BASE = DRAM_ID_W'(TRACKERS);
+
+  /* verilator lint_on UNUSEDPARAM */
+
+  // ===========================================================================
+  // Operations inside the record path
+  // ===========================================================================
+
+  // A flush step carries the set to walk in record_index bits 9:0
+  typedef struct packed {
+    record_op_t op;
+    logic       flush_step;
+    logic       epoch;
+  } rcache_op_t;
+
+  /* verilator lint_off UNUSEDPARAM */
+  localparam int unsigned RCACHE_OP_W = $bits(rcache_op_t);
+  /* verilator lint_on UNUSEDPARAM */
+
+  typedef struct packed {
+    logic [PLRU_W-1:0]                      plru;
+    logic [CACHE_WAYS-1:0][CACHE_TAG_W-1:0] tag;
+  } tag_word_t;
+
+  /* verilator lint_off UNUSEDPARAM */
+  localparam int unsigned TAG_WORD_W = $bits(tag_word_t);
+  /* verilator lint_on UNUSEDPARAM */
+
+  // Tag stage to data stage
+  typedef struct packed {
+    logic                 has_op;
+    logic                 no_fetch;
+    logic                 has_victim;
+    logic                 victim_of_miss;
+    logic [TRACKER_W-1:0] tracker;
+    logic [WB_SLOT_W-1:0] wb_slot;
+    logic [LINE_W-1:0]    line;
+    rcache_op_t           op;
+  } data_item_t;
+
+  // Operation offered to nfm_exec
+  typedef struct packed {
+    rcache_op_t        op;
+    logic [LINE_W-1:0] line;
+  } exec_op_t;
+
+endpackage

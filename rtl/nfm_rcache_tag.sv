@@ -1,0 +1,539 @@
+// =============================================================================
+// nfm_rcache_tag.sv : tag read, hit and miss decision, victim choice
+// =============================================================================
+
+module nfm_rcache_tag
+  import nfm_pkg::*;
+  import nfm_rcache_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // From the arbiter
+    input  logic       arb_tag_valid,
+    input  rcache_op_t arb_tag_op,
+    output logic       tag_arb_ready,
+
+    // Miss trackers
+    input  logic       [ TRACKERS-1:0]                    track_tag_valid,
+    input  logic       [ TRACKERS-1:0][     RECORD_W-1:0] track_tag_record,
+    input  logic       [ TRACKERS-1:0][       LINE_W-1:0] track_tag_line,
+    input  logic       [ TRACKERS-1:0][CHAIN_COUNT_W-1:0] track_tag_count,
+    input  logic                                          track_tag_current_valid,
+    input  logic       [TRACKER_W-1:0]                    track_tag_current_id,
+    input  logic                                          track_tag_free_valid,
+    input  logic       [TRACKER_W-1:0]                    track_tag_free_id,
+    input  logic                                          track_tag_chain_free,
+    output logic                                          tag_track_alloc_valid,
+    output logic                                          tag_track_alloc_victim,
+    output logic                                          tag_track_join_valid,
+    output logic       [TRACKER_W-1:0]                    tag_track_join_id,
+    output logic       [   LINE_W-1:0]                    tag_track_line,
+    output rcache_op_t                                    tag_track_op,
+
+    // Write-back buffer
+    input  logic [ WB_SLOTS-1:0]               wb_tag_valid,
+    input  logic [ WB_SLOTS-1:0][RECORD_W-1:0] wb_tag_record,
+    input  logic [ WB_SLOTS-1:0]               wb_tag_keep,
+    input  logic [ WB_SLOTS-1:0][  LINE_W-1:0] wb_tag_line,
+    input  logic                               wb_tag_free_valid,
+    input  logic [WB_SLOT_W-1:0]               wb_tag_free_slot,
+    output logic                               tag_wb_alloc_valid,
+    output logic [ RECORD_W-1:0]               tag_wb_record,
+    output logic [   LINE_W-1:0]               tag_wb_line,
+    output logic                               tag_wb_keep,
+
+    // Lines held between tag check and data write
+    input logic [DATA_FLIGHT-1:0]             data_tag_flight_valid,
+    input logic [DATA_FLIGHT-1:0][LINE_W-1:0] data_tag_flight_line,
+    input logic [EXEC_STAGES-1:0]             exec_tag_flight_valid,
+    input logic [EXEC_STAGES-1:0][LINE_W-1:0] exec_tag_flight_line,
+
+    // Toward the data stage
+    output logic       tag_data_valid,
+    output data_item_t tag_data_item,
+    input  logic       data_tag_ready,
+
+    // Dirty marking from nfm_exec
+    input logic              exec_write_valid,
+    input logic [LINE_W-1:0] exec_write_line,
+    input logic              exec_write_dirty,
+
+    // Events
+    output logic tag_hit,
+    output logic tag_miss,
+    output logic tag_flush_step_done
+);
+
+  // ===========================================================================
+  // Pseudo-LRU
+  // ===========================================================================
+
+  // Each node bit points at the half that holds the next victim (1 = upper)
+  function automatic logic [CACHE_WAY_W-1:0] plru_victim(input logic [PLRU_W-1:0] plru,
+                                                         input logic [CACHE_WAYS-1:0] avail);
+    logic       upper;
+    logic [3:0] half;
+    logic       node;
+    logic       quarter;
+    logic [1:0] pair;
+    logic       leaf;
+    logic       odd;
+    upper   = plru[0] ? (|avail[7:4]) : !(|avail[3:0]);
+    half    = upper ? avail[7:4] : avail[3:0];
+    node    = upper ? plru[2] : plru[1];
+    quarter = node ? (|half[3:2]) : !(|half[1:0]);
+    pair    = quarter ? half[3:2] : half[1:0];
+    leaf    = plru[3+{upper, quarter}];
+    odd     = leaf ? pair[1] : !pair[0];
+    return {upper, quarter, odd};
+  endfunction
+
+  function automatic logic [PLRU_W-1:0] plru_touch(input logic [PLRU_W-1:0] plru,
+                                                   input logic [CACHE_WAY_W-1:0] way);
+    logic [PLRU_W-1:0] next;
+    next    = plru;
+    next[0] = !way[2];
+    if (way[2]) begin
+      next[2] = !way[1];
+    end else begin
+      next[1] = !way[1];
+    end
+    next[3+way[2:1]] = !way[0];
+    return next;
+  endfunction
+
+  // ===========================================================================
+  // Line state
+  // ===========================================================================
+
+  logic       [CACHE_SETS-1:0][CACHE_WAYS-1:0] valid_q;
+  logic       [CACHE_SETS-1:0][CACHE_WAYS-1:0] dirty_q;
+  logic                                        open_q;
+
+  // ===========================================================================
+  // T0: tag read
+  // ===========================================================================
+
+  logic                                        t0_valid_q;
+  rcache_op_t                                  t0_op_q;
+  logic                                        t0_advance;
+  logic                                        t0_load;
+  logic                                        skid_valid_q;
+  rcache_op_t                                  skid_op_q;
+  logic                                        t1_valid_q;
+  logic                                        t1_advance;
+  tag_word_t                                   tag_read_word;
+  logic                                        tag_write;
+  tag_word_t                                   tag_write_word;
+  logic                                        arb_take;
+
+  // The skid register keeps the arbiter ready a flop, so the tag decision
+  // does not reach back into the arbiter and the record FIFO.
+  assign t0_advance    = t0_valid_q && (!t1_valid_q || t1_advance);
+  assign t0_load       = !t0_valid_q || t0_advance;
+  assign tag_arb_ready = open_q && !skid_valid_q;
+  assign arb_take      = tag_arb_ready && arb_tag_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      t0_valid_q   <= 1'b0;
+      skid_valid_q <= 1'b0;
+      open_q       <= 1'b0;
+    end else begin
+      open_q <= 1'b1;
+      if (t0_load) begin
+        t0_valid_q   <= skid_valid_q || arb_take;
+        skid_valid_q <= skid_valid_q && arb_take;
+      end else if (arb_take) begin
+        skid_valid_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (t0_load) begin
+      t0_op_q <= skid_valid_q ? skid_op_q : arb_tag_op;
+    end
+    if (arb_take && !(t0_load && !skid_valid_q)) begin
+      skid_op_q <= arb_tag_op;
+    end
+  end
+
+  // ===========================================================================
+  // T1: decision
+  // ===========================================================================
+
+  rcache_op_t                     t1_op_q;
+  logic                           t1_first_q;
+  tag_word_t                      t1_word_q;
+  logic       [   CACHE_WAYS-1:0] t1_done_mask_q;
+  logic                           prev_write_q;
+  logic       [  CACHE_SET_W-1:0] prev_set_q;
+  tag_word_t                      prev_word_q;
+
+  logic       [  CACHE_SET_W-1:0] set;
+  logic       [  CACHE_TAG_W-1:0] tag_value;
+  tag_word_t                      word;
+  logic       [   CACHE_WAYS-1:0] set_valid;
+  logic       [   CACHE_WAYS-1:0] set_dirty;
+  logic       [   CACHE_WAYS-1:0] hit_vector;
+  logic                           hit;
+  logic       [  CACHE_WAY_W-1:0] hit_way;
+  logic                           tracker_match;
+  logic       [    TRACKER_W-1:0] tracker_id;
+  logic       [CHAIN_COUNT_W-1:0] tracker_count;
+  logic                           follow;
+  logic                           chain_join;
+  logic                           wb_match;
+  logic       [   CACHE_WAYS-1:0] held;
+  logic       [   CACHE_WAYS-1:0] keep_mask;
+  logic       [   CACHE_WAYS-1:0] avail;
+  logic       [   CACHE_WAYS-1:0] invalid_avail;
+  logic                           victim_any;
+  logic       [  CACHE_WAY_W-1:0] victim_way;
+  logic                           victim_dirty;
+  logic       [   CACHE_WAYS-1:0] flush_candidates;
+  logic       [   CACHE_WAYS-1:0] flush_ready;
+  logic       [  CACHE_WAY_W-1:0] flush_way;
+  logic       [   CACHE_WAYS-1:0] flush_way_mask;
+
+  assign set       = t1_op_q.op.record_index[CACHE_SET_W-1:0];
+  assign tag_value = t1_op_q.op.record_index[RECORD_W-1:CACHE_SET_W];
+
+  // The op ahead wrote this set in the cycle of the read, which the RAM misses
+  always_comb begin
+    if (t1_first_q) begin
+      word = (prev_write_q && (prev_set_q == set)) ? prev_word_q : tag_read_word;
+    end else begin
+      word = t1_word_q;
+    end
+  end
+
+  assign set_valid = valid_q[set];
+  assign set_dirty = dirty_q[set];
+
+  // Tag compare
+  always_comb begin
+    hit_vector = '0;
+    hit_way    = '0;
+    for (int w = CACHE_WAYS - 1; w >= 0; w--) begin
+      hit_vector[w] = set_valid[w] && (word.tag[w] == tag_value);
+      if (hit_vector[w]) begin
+        hit_way = CACHE_WAY_W'(w);
+      end
+    end
+  end
+  assign hit = |hit_vector;
+
+  // Tracker and write-back matches come from T0 and lose entries freed since
+  logic [ TRACKERS-1:0] t1_tracker_vector_q;
+  logic [TRACKER_W-1:0] t1_tracker_id_q;
+  logic [ WB_SLOTS-1:0] t1_wb_vector_q;
+
+  assign tracker_match = |(t1_tracker_vector_q & track_tag_valid);
+  assign tracker_id = t1_tracker_id_q;
+  assign tracker_count = track_tag_count[tracker_id];
+
+  // An op meeting the end of a chain follows it as a hit instead of joining
+  assign follow = tracker_match && ((tracker_count == '0) || (track_tag_current_valid
+      && (track_tag_current_id == tracker_id) && (tracker_count == CHAIN_COUNT_W'(1))));
+  assign chain_join = tracker_match && !follow;
+
+  assign wb_match = |(t1_wb_vector_q & wb_tag_valid);
+
+  // Ways that cannot be victims
+  always_comb begin
+    held      = '0;
+    keep_mask = '0;
+    for (int t = 0; t < TRACKERS; t++) begin
+      if (track_tag_valid[t] && (track_tag_line[t][LINE_W-1:CACHE_WAY_W] == set)) begin
+        held[track_tag_line[t][CACHE_WAY_W-1:0]] = 1'b1;
+      end
+    end
+    for (int s = 0; s < WB_SLOTS; s++) begin
+      if (wb_tag_valid[s] && wb_tag_keep[s] && (wb_tag_line[s][LINE_W-1:CACHE_WAY_W] == set)) begin
+        keep_mask[wb_tag_line[s][CACHE_WAY_W-1:0]] = 1'b1;
+      end
+    end
+    for (int i = 0; i < DATA_FLIGHT; i++) begin
+      if (data_tag_flight_valid[i] && (data_tag_flight_line[i][LINE_W-1:CACHE_WAY_W] == set)) begin
+        held[data_tag_flight_line[i][CACHE_WAY_W-1:0]] = 1'b1;
+      end
+    end
+    for (int i = 0; i < EXEC_STAGES; i++) begin
+      if (exec_tag_flight_valid[i] && (exec_tag_flight_line[i][LINE_W-1:CACHE_WAY_W] == set)) begin
+        held[exec_tag_flight_line[i][CACHE_WAY_W-1:0]] = 1'b1;
+      end
+    end
+  end
+
+  assign avail         = ~(held | keep_mask);
+  assign invalid_avail = avail & ~set_valid;
+  assign victim_any    = |avail;
+
+  // Invalid ways go first, then pseudo-LRU among the free ways
+  always_comb begin
+    victim_way = plru_victim(word.plru, avail);
+    for (int w = CACHE_WAYS - 1; w >= 0; w--) begin
+      if (invalid_avail[w]) begin
+        victim_way = CACHE_WAY_W'(w);
+      end
+    end
+  end
+  assign victim_dirty     = set_valid[victim_way] && set_dirty[victim_way];
+
+  // Flush step: each dirty way once, lines still in flight to DRAM wait
+  assign flush_candidates = set_valid & set_dirty & ~t1_done_mask_q;
+  assign flush_ready      = flush_candidates & ~keep_mask;
+
+  always_comb begin
+    flush_way = '0;
+    for (int w = CACHE_WAYS - 1; w >= 0; w--) begin
+      if (flush_ready[w]) begin
+        flush_way = CACHE_WAY_W'(w);
+      end
+    end
+  end
+  assign flush_way_mask = CACHE_WAYS'(1) << flush_way;
+
+  // ===========================================================================
+  // T1 actions
+  // ===========================================================================
+
+  typedef enum logic [2:0] {
+    ACTION_WAIT       = 3'd0,
+    ACTION_HIT        = 3'd1,
+    ACTION_JOIN       = 3'd2,
+    ACTION_MISS       = 3'd3,
+    ACTION_FLUSH_LINE = 3'd4,
+    ACTION_FLUSH_DONE = 3'd5
+  } action_e;
+
+  action_e action;
+  logic    miss_no_fetch;
+  logic    flush_more;
+
+  assign miss_no_fetch = t1_op_q.op.kind == ROP_INVALIDATE;
+  assign flush_more    = |(flush_candidates & ~flush_way_mask);
+
+  always_comb begin
+    action = ACTION_WAIT;
+    if (t1_valid_q) begin
+      if (t1_op_q.flush_step) begin
+        if (|flush_ready) begin
+          if (wb_tag_free_valid && data_tag_ready) begin
+            action = ACTION_FLUSH_LINE;
+          end
+        end else if (!(|flush_candidates)) begin
+          action = ACTION_FLUSH_DONE;
+        end
+      end else if (follow || (hit && !tracker_match)) begin
+        if (data_tag_ready) begin
+          action = ACTION_HIT;
+        end
+      end else if (chain_join) begin
+        if (track_tag_chain_free) begin
+          action = ACTION_JOIN;
+        end
+      end else if (!wb_match && victim_any
+                   && (!victim_dirty || (wb_tag_free_valid && data_tag_ready))
+                   && (miss_no_fetch ? data_tag_ready
+                                     : (track_tag_free_valid && track_tag_chain_free))) begin
+        action = ACTION_MISS;
+      end
+    end
+  end
+
+  assign t1_advance = (action == ACTION_HIT) || (action == ACTION_JOIN) || (action == ACTION_MISS)
+      || (action == ACTION_FLUSH_DONE) || ((action == ACTION_FLUSH_LINE) && !flush_more);
+
+  // Tag word update
+  always_comb begin
+    tag_write      = 1'b0;
+    tag_write_word = word;
+    if (action == ACTION_HIT) begin
+      tag_write           = 1'b1;
+      tag_write_word.plru = plru_touch(word.plru, hit_way);
+    end else if (action == ACTION_MISS) begin
+      tag_write                      = 1'b1;
+      tag_write_word.plru            = plru_touch(word.plru, victim_way);
+      tag_write_word.tag[victim_way] = tag_value;
+    end
+  end
+
+  // Outputs toward trackers, write-back buffer and data stage
+  assign tag_track_alloc_valid = (action == ACTION_MISS) && !miss_no_fetch;
+  assign tag_track_alloc_victim = victim_dirty;
+  assign tag_track_join_valid = action == ACTION_JOIN;
+  assign tag_track_join_id = tracker_id;
+  assign tag_track_line = {set, victim_way};
+  assign tag_track_op = t1_op_q;
+
+  assign tag_wb_alloc_valid = ((action == ACTION_MISS) && victim_dirty)
+      || (action == ACTION_FLUSH_LINE);
+  assign tag_wb_keep = action == ACTION_FLUSH_LINE;
+  assign tag_wb_record = (action == ACTION_FLUSH_LINE) ? {word.tag[flush_way], set}
+                                                       : {word.tag[victim_way], set};
+  assign tag_wb_line = (action == ACTION_FLUSH_LINE) ? {set, flush_way} : {set, victim_way};
+
+  always_comb begin
+    tag_data_valid        = 1'b0;
+    tag_data_item         = '0;
+    tag_data_item.op      = t1_op_q;
+    tag_data_item.wb_slot = wb_tag_free_slot;
+    tag_data_item.line    = {set, victim_way};
+    unique case (action)
+      ACTION_HIT: begin
+        tag_data_valid       = 1'b1;
+        tag_data_item.has_op = 1'b1;
+        tag_data_item.line   = {set, hit_way};
+      end
+      ACTION_MISS: begin
+        tag_data_valid               = miss_no_fetch || victim_dirty;
+        tag_data_item.has_op         = miss_no_fetch;
+        tag_data_item.no_fetch       = miss_no_fetch;
+        tag_data_item.has_victim     = victim_dirty;
+        tag_data_item.victim_of_miss = victim_dirty && !miss_no_fetch;
+        tag_data_item.tracker        = track_tag_free_id;
+      end
+      ACTION_FLUSH_LINE: begin
+        tag_data_valid           = 1'b1;
+        tag_data_item.has_victim = 1'b1;
+        tag_data_item.line       = {set, flush_way};
+      end
+      default: ;
+    endcase
+  end
+
+  assign tag_hit             = action == ACTION_HIT;
+  assign tag_miss            = (action == ACTION_JOIN) || (action == ACTION_MISS);
+  assign tag_flush_step_done = t1_valid_q && t1_op_q.flush_step && t1_advance;
+
+  // ===========================================================================
+  // T0 record match
+  // ===========================================================================
+
+  // The op in T1 may allocate a tracker or a write-back slot in the cycle of
+  // this compare, so its allocation is added when the records agree.
+  logic [  TRACKERS-1:0] t0_tracker_vector;
+  logic [ TRACKER_W-1:0] t0_tracker_id;
+  logic [  WB_SLOTS-1:0] t0_wb_vector;
+  logic                  t0_same_record;
+  logic [CACHE_WAYS-1:0] t0_way_record;
+
+  assign t0_same_record = t0_op_q.op.record_index == t1_op_q.op.record_index;
+
+  always_comb begin
+    for (int w = 0; w < CACHE_WAYS; w++) begin
+      t0_way_record[w] = {word.tag[w], set} == t0_op_q.op.record_index;
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < TRACKERS; t++) begin
+      t0_tracker_vector[t] = track_tag_valid[t] && (track_tag_record[t] == t0_op_q.op.record_index);
+    end
+    if (tag_track_alloc_valid && t0_same_record) begin
+      t0_tracker_vector[track_tag_free_id] = 1'b1;
+    end
+    t0_tracker_id = '0;
+    for (int t = TRACKERS - 1; t >= 0; t--) begin
+      if (t0_tracker_vector[t]) begin
+        t0_tracker_id = TRACKER_W'(t);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < WB_SLOTS; s++) begin
+      t0_wb_vector[s] = wb_tag_valid[s] && (wb_tag_record[s] == t0_op_q.op.record_index);
+    end
+    if (tag_wb_alloc_valid && t0_way_record[tag_wb_line[CACHE_WAY_W-1:0]]) begin
+      t0_wb_vector[wb_tag_free_slot] = 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // T1 registers
+  // ===========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      t1_valid_q     <= 1'b0;
+      t1_first_q     <= 1'b0;
+      t1_done_mask_q <= '0;
+      prev_write_q   <= 1'b0;
+    end else begin
+      prev_write_q <= tag_write;
+      if (!t1_valid_q || t1_advance) begin
+        t1_valid_q     <= t0_valid_q;
+        t1_first_q     <= t0_valid_q;
+        t1_done_mask_q <= '0;
+      end else begin
+        t1_first_q <= 1'b0;
+        if (action == ACTION_FLUSH_LINE) begin
+          t1_done_mask_q <= t1_done_mask_q | flush_way_mask;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (t0_advance) begin
+      t1_op_q             <= t0_op_q;
+      t1_tracker_vector_q <= t0_tracker_vector;
+      t1_tracker_id_q     <= t0_tracker_id;
+      t1_wb_vector_q      <= t0_wb_vector;
+    end
+    if (t1_valid_q) begin
+      t1_word_q <= word;
+    end
+    if (tag_write) begin
+      prev_set_q  <= set;
+      prev_word_q <= tag_write_word;
+    end
+  end
+
+  // ===========================================================================
+  // Valid and dirty bits
+  // ===========================================================================
+
+  // A clear from the tag stage wins over a set from nfm_exec in one cycle,
+  // because the write-back read issued next cycle returns the new data.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+      dirty_q <= '0;
+    end else begin
+      if (exec_write_valid && exec_write_dirty) begin
+        dirty_q[exec_write_line[LINE_W-1:CACHE_WAY_W]][exec_write_line[CACHE_WAY_W-1:0]] <= 1'b1;
+      end
+      if (action == ACTION_MISS) begin
+        valid_q[set][victim_way] <= 1'b1;
+        dirty_q[set][victim_way] <= 1'b0;
+      end
+      if (action == ACTION_FLUSH_LINE) begin
+        dirty_q[set][flush_way] <= 1'b0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Tag RAM
+  // ===========================================================================
+
+  nfm_ram_1r1w #(
+      .WIDTH(TAG_WORD_W),
+      .DEPTH(CACHE_SETS)
+  ) u_tag_ram (
+      .clk          (clk),
+      .write_enable (tag_write),
+      .write_address(set),
+      .write_data   (tag_write_word),
+      .read_enable  (t0_advance),
+      .read_address (t0_op_q.op.record_index[CACHE_SET_W-1:0]),
+      .read_data    (tag_read_word)
+  );
+
+endmodule

@@ -1,0 +1,335 @@
+// =============================================================================
+// nfm_rcache_track.sv : miss trackers, wait chains, fills and replay
+// =============================================================================
+
+module nfm_rcache_track
+  import nfm_pkg::*;
+  import nfm_rcache_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Tag stage
+    output logic       [ TRACKERS-1:0]                    track_tag_valid,
+    output logic       [ TRACKERS-1:0][     RECORD_W-1:0] track_tag_record,
+    output logic       [ TRACKERS-1:0][       LINE_W-1:0] track_tag_line,
+    output logic       [ TRACKERS-1:0][CHAIN_COUNT_W-1:0] track_tag_count,
+    output logic                                          track_tag_current_valid,
+    output logic       [TRACKER_W-1:0]                    track_tag_current_id,
+    output logic                                          track_tag_free_valid,
+    output logic       [TRACKER_W-1:0]                    track_tag_free_id,
+    output logic                                          track_tag_chain_free,
+    input  logic                                          tag_track_alloc_valid,
+    input  logic                                          tag_track_alloc_victim,
+    input  logic                                          tag_track_join_valid,
+    input  logic       [TRACKER_W-1:0]                    tag_track_join_id,
+    input  logic       [   LINE_W-1:0]                    tag_track_line,
+    input  rcache_op_t                                    tag_track_op,
+
+    // DRAM reads
+    output logic                 track_dram_read_valid,
+    output logic [TRACKER_W-1:0] track_dram_read_id,
+    output logic [ RECORD_W-1:0] track_dram_read_record,
+    input  logic                 dram_track_read_ready,
+    input  logic                 dram_track_fill_valid,
+    input  logic [TRACKER_W-1:0] dram_track_fill_id,
+    input  logic [   DATA_W-1:0] dram_track_fill_data,
+
+    // Victim read of a miss done
+
+    input logic data_track_victim_done,
+
+    input logic [TRACKER_W-1:0] data_track_victim_id,
+
+
+    // Replay port into nfm_exec
+    output logic                  track_exec_valid,
+    output exec_op_t              track_exec_op,
+    output logic                  track_exec_first,
+    output logic     [DATA_W-1:0] track_exec_data,
+    input  logic                  exec_track_ready,
+
+    // The chain being replayed, which a following hit may not pass
+    output logic              track_data_block_valid,
+    output logic [LINE_W-1:0] track_data_block_line
+);
+
+  // ===========================================================================
+  // Tracker table
+  // ===========================================================================
+
+  logic [ TRACKERS-1:0]                    valid_q;
+  logic [ TRACKERS-1:0][     RECORD_W-1:0] record_q;
+  logic [ TRACKERS-1:0][       LINE_W-1:0] line_q;
+  logic [ TRACKERS-1:0][CHAIN_COUNT_W-1:0] count_q;
+  logic [ TRACKERS-1:0][      CHAIN_W-1:0] head_q;
+  logic [ TRACKERS-1:0][      CHAIN_W-1:0] tail_q;
+  logic [ TRACKERS-1:0]                    started_q;
+  logic [ TRACKERS-1:0]                    victim_pending_q;
+
+  logic [TRACKER_W-1:0]                    free_id;
+  logic                                    free_valid;
+
+  always_comb begin
+    free_valid = 1'b0;
+    free_id    = '0;
+    for (int t = TRACKERS - 1; t >= 0; t--) begin
+      if (!valid_q[t]) begin
+        free_valid = 1'b1;
+        free_id    = TRACKER_W'(t);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Chain buffer
+  // ===========================================================================
+
+  logic [CHAIN_ENTRIES-1:0]              chain_free_q;
+  logic [CHAIN_ENTRIES-1:0][CHAIN_W-1:0] next_q;
+  logic [      CHAIN_W-1:0]              chain_slot;
+  logic                                  chain_slot_valid;
+  logic                                  chain_write;
+
+  always_comb begin
+    chain_slot_valid = 1'b0;
+    chain_slot       = '0;
+    for (int e = CHAIN_ENTRIES - 1; e >= 0; e--) begin
+      if (chain_free_q[e]) begin
+        chain_slot_valid = 1'b1;
+        chain_slot       = CHAIN_W'(e);
+      end
+    end
+  end
+
+  assign chain_write = tag_track_alloc_valid || tag_track_join_valid;
+
+  // ===========================================================================
+  // Replay selection (R0)
+  // ===========================================================================
+
+  logic                 current_valid_q;
+  logic [TRACKER_W-1:0] current_q;
+  logic                 ready_pop_valid;
+  logic [TRACKER_W-1:0] ready_pop_id;
+  logic                 ready_pop;
+  logic                 r1_valid_q;
+  logic                 r1_first_q;
+  logic                 r1_last_q;
+  logic [TRACKER_W-1:0] r1_tracker_q;
+  logic [   LINE_W-1:0] r1_line_q;
+  logic                 r1_take;
+  logic                 pop;
+  logic                 pop_last;
+  logic [  CHAIN_W-1:0] pop_entry;
+
+  assign r1_take = r1_valid_q && exec_track_ready;
+  // The fill may not overwrite its way before the dirty victim has been read
+  // out, which a long run of replays ahead of the data stage could delay.
+  assign pop = current_valid_q && (count_q[current_q] != '0) && (!r1_valid_q || r1_take)
+      && (started_q[current_q] || !victim_pending_q[current_q]);
+  assign pop_last = pop && (count_q[current_q] == CHAIN_COUNT_W'(1));
+  assign pop_entry = head_q[current_q];
+  assign ready_pop = ready_pop_valid && (!current_valid_q || pop_last);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      current_valid_q <= 1'b0;
+      current_q       <= '0;
+    end else begin
+      if (ready_pop) begin
+        current_valid_q <= 1'b1;
+        current_q       <= ready_pop_id;
+      end else if (pop_last) begin
+        current_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Tracker and chain updates
+  // ===========================================================================
+
+  logic [TRACKERS-1:0] count_up;
+  logic [TRACKERS-1:0] count_down;
+
+  always_comb begin
+    for (int t = 0; t < TRACKERS; t++) begin
+      count_up[t]   = tag_track_join_valid && (tag_track_join_id == TRACKER_W'(t));
+      count_down[t] = pop && (current_q == TRACKER_W'(t));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q          <= '0;
+      count_q          <= '0;
+      started_q        <= '0;
+      victim_pending_q <= '0;
+      chain_free_q     <= '1;
+    end else begin
+      if (pop) begin
+        chain_free_q[pop_entry] <= 1'b1;
+        started_q[current_q]    <= 1'b1;
+      end
+      if (chain_write) begin
+        chain_free_q[chain_slot] <= 1'b0;
+      end
+      if (r1_take && r1_last_q) begin
+        valid_q[r1_tracker_q] <= 1'b0;
+      end
+      if (data_track_victim_done) begin
+        victim_pending_q[data_track_victim_id] <= 1'b0;
+      end
+      if (tag_track_alloc_valid) begin
+        valid_q[free_id]          <= 1'b1;
+        victim_pending_q[free_id] <= tag_track_alloc_victim;
+        count_q[free_id]          <= CHAIN_COUNT_W'(1);
+        started_q[free_id]        <= 1'b0;
+      end
+      for (int t = 0; t < TRACKERS; t++) begin
+        if (count_up[t] && !count_down[t]) begin
+          count_q[t] <= count_q[t] + 1'b1;
+        end else if (count_down[t] && !count_up[t]) begin
+          count_q[t] <= count_q[t] - 1'b1;
+        end
+      end
+    end
+  end
+
+  // A pop never meets a join on its last entry, because the tag stage lets
+  // an operation follow rather than join a chain down to one entry.
+  always_ff @(posedge clk) begin
+    if (tag_track_alloc_valid) begin
+      record_q[free_id] <= tag_track_op.op.record_index;
+      line_q[free_id]   <= tag_track_line;
+      head_q[free_id]   <= chain_slot;
+      tail_q[free_id]   <= chain_slot;
+    end
+    if (tag_track_join_valid) begin
+      next_q[tail_q[tag_track_join_id]] <= chain_slot;
+      tail_q[tag_track_join_id]         <= chain_slot;
+    end
+    if (pop) begin
+      head_q[current_q] <= next_q[pop_entry];
+    end
+  end
+
+  nfm_ram_1r1w #(
+      .WIDTH(RCACHE_OP_W),
+      .DEPTH(CHAIN_ENTRIES)
+  ) u_chain_ram (
+      .clk          (clk),
+      .write_enable (chain_write),
+      .write_address(chain_slot),
+      .write_data   (tag_track_op),
+      .read_enable  (pop),
+      .read_address (pop_entry),
+      .read_data    (track_exec_op.op)
+  );
+
+  // ===========================================================================
+  // DRAM reads and fills
+  // ===========================================================================
+
+  logic [TRACKER_W-1:0] read_fifo_id;
+
+  // One entry per tracker or slot, so these FIFOs never fill
+  /* verilator lint_off PINCONNECTEMPTY */
+  nfm_rcache_fifo #(
+      .WIDTH(TRACKER_W),
+      .DEPTH(TRACKERS)
+  ) u_read_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(tag_track_alloc_valid),
+      .push_data (free_id),
+      .push_ready(),
+      .pop_valid (track_dram_read_valid),
+      .pop_data  (read_fifo_id),
+      .pop_ready (dram_track_read_ready),
+      .count     ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign track_dram_read_id     = read_fifo_id;
+  assign track_dram_read_record = record_q[read_fifo_id];
+
+  // One entry per tracker or slot, so these FIFOs never fill
+  /* verilator lint_off PINCONNECTEMPTY */
+  nfm_rcache_fifo #(
+      .WIDTH(TRACKER_W),
+      .DEPTH(TRACKERS)
+  ) u_ready_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(dram_track_fill_valid),
+      .push_data (dram_track_fill_id),
+      .push_ready(),
+      .pop_valid (ready_pop_valid),
+      .pop_data  (ready_pop_id),
+      .pop_ready (ready_pop),
+      .count     ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  nfm_ram_1r1w #(
+      .WIDTH(DATA_W),
+      .DEPTH(TRACKERS)
+  ) u_fill_ram (
+      .clk          (clk),
+      .write_enable (dram_track_fill_valid),
+      .write_address(dram_track_fill_id),
+      .write_data   (dram_track_fill_data),
+      .read_enable  (pop && !started_q[current_q]),
+      .read_address (current_q),
+      .read_data    (track_exec_data)
+  );
+
+  // ===========================================================================
+  // Replay register (R1)
+  // ===========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r1_valid_q <= 1'b0;
+    end else begin
+      if (pop) begin
+        r1_valid_q <= 1'b1;
+      end else if (r1_take) begin
+        r1_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pop) begin
+      r1_first_q   <= !started_q[current_q];
+      r1_last_q    <= pop_last;
+      r1_tracker_q <= current_q;
+      r1_line_q    <= line_q[current_q];
+    end
+  end
+
+  assign track_exec_valid        = r1_valid_q;
+  assign track_exec_first        = r1_first_q;
+  assign track_exec_op.line      = r1_line_q;
+
+  assign track_data_block_valid  = current_valid_q && (count_q[current_q] != '0);
+  assign track_data_block_line   = line_q[current_q];
+
+  // ===========================================================================
+  // Tag stage view
+  // ===========================================================================
+
+  assign track_tag_valid         = valid_q;
+  assign track_tag_record        = record_q;
+  assign track_tag_line          = line_q;
+  assign track_tag_count         = count_q;
+  assign track_tag_current_valid = current_valid_q;
+  assign track_tag_current_id    = current_q;
+  assign track_tag_free_valid    = free_valid;
+  assign track_tag_free_id       = free_id;
+  assign track_tag_chain_free    = chain_slot_valid;
+
+endmodule
