@@ -1,0 +1,242 @@
+..
+   ============================================================================
+   design_review.rst : faults found in the plan and their fixes
+   ============================================================================
+
+############################################
+Nectarine-FMU Design Review
+############################################
+
+
+1 Findings
+==========
+
+The architecture was reviewed before design work by reviewers who had only the
+customer's requirements and the plan. Each finding is a fault shown by a
+concrete failing case. The first twelve rows come from that review. The last
+six are faults found afterwards by reading the plan. The plan was fixed for
+each of them, and the fixes are part of the interface specification and the
+microarchitecture.
+
+Severity is critical for lost, duplicated or corrupted data and for a hang,
+major for a missed target, an unbuildable fix or a wrong count, and minor for a
+wrong figure. The last column names the test or run that covers the finding. A
+finding whose test does not exist yet reads "not yet run".
+
+The findings are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 8 30 30 20
+
+   * - Name
+     - Severity
+     - Failing case
+     - Fix
+     - Test or run
+   * - replay-slot
+     - critical
+     - All packets miss at 0.5176 packets per cycle. An update needs one
+       arbiter grant for its tag check and a second for its replay after the
+       fill, 1.035 grants per cycle in all. The backlog grows by about 350
+       descriptors per port in 20,000 cycles, and commands, timeout checks
+       and flush steps are never granted.
+     - Fills and their chains enter ``nfm_exec`` through a replay port that
+       bypasses the arbiter. The arbiter carries first passes only.
+     - not yet run
+   * - full-set-deadlock
+     - critical
+     - Eight records of one set miss and hold trackers on all eight ways. A
+       ninth record of that set stalls the arbiter, and the fills that would
+       free a way queue behind it. The record path stops.
+     - A miss with no free tracker, no free way or no write-back space waits
+       at the tag stage. Fills, replays and write-backs do not pass that
+       stage and keep draining.
+     - not yet run
+   * - stale-cuckoo-path
+     - critical
+     - Two commands overlap. The younger reads its displacement path, then
+       the older deletes or moves a rule on that path outside the younger's
+       candidate slots. The younger writes its stale path, which restores a
+       deleted rule or overwrites a live one.
+     - Each command keeps the addresses it read (candidates, path slots,
+       duplicate-check slots, stash entry). At commit they are compared with
+       the writes of older commands since the read, and a match makes the
+       command read and plan again.
+     - not yet run
+   * - data-bank-conflict
+     - critical
+     - After reset all sets have the same replacement state, so a sweep over
+       sets evicts the same way in each set. With single-port data banked
+       by way, all victim reads and fill writes lands in one bank at 1.035
+       accesses per cycle. Hot flows that sit in one way do the same with
+       hits.
+     - The record cache data is one 1R1W memory. The tag stage reads at most
+       one line per cycle and ``nfm_exec`` writes at most one.
+     - not yet run
+   * - export-credit
+     - major
+     - A timeout check hits a record that is only in DRAM, so its export
+       channel is unknown when the check is issued. The ring fills during the
+       export burst, and ``nfm_exec`` must either stall on ``nfm_out`` or drop
+       an export whose record has already been reset.
+     - ``nfm_out`` keeps export credits per ring, and ``nfm_exec`` claims one
+       once the channel is known. Without a credit the record is left
+       unchanged. A timeout check is counted and retried on the next pass,
+       and a command completes with ring full.
+     - not yet run
+   * - reset-mid-frame
+     - major
+     - ``rst_n`` is asserted in the middle of a 24-beat frame. After the
+       release the remaining beats are taken as a new frame and classified
+       from payload bytes.
+     - A port that was in the middle of a frame at reset discards beats up to
+       the next ``tlast`` and counts one reset-cut error. ``tready`` is low
+       only in reset and a bounded initialization.
+     - not yet run
+   * - table-op-starvation
+     - major
+     - 200 rule deletes arrive under full traffic. With table operations
+       first at the lookup arbiter they hold most slots for about 400 cycles,
+       about 200 descriptors back up and the receive queues overflow.
+     - Packets come first at the lookup arbiter. A table operation takes an
+       idle cycle, or the next slot once it has waited 32 cycles.
+     - not yet run
+   * - host-write-rate
+     - major
+     - Whole delivery of 64-byte wire frames on both ports. A 16-byte header
+       and a 60-byte frame take two 64-byte beats, so the host port needs
+       1.035 beats per cycle against 1.
+     - Entries are packed on 16-byte boundaries, and consecutive entries of
+       a ring share beats through a per-ring assembly register. The load
+       drops to 0.647 beats per cycle, 0.733 for the worst frame size.
+     - not yet run
+   * - pbuf-read-conflict
+     - major
+     - Whole delivery of 69-byte wire frames (two beats each). The reader
+       moves to a new cell every two beats, in banks chosen earlier by
+       writers that cannot wait, and stalls in about 10 % of cycles.
+     - The buffer banks are 1R1W. The two writers avoid only each other, and
+       the reader never conflicts with them.
+     - not yet run
+   * - completion-latency
+     - major
+     - A fence under full traffic waits for a packet that missed in the
+       cache, more than 115 cycles. A completion waits behind a whole
+       9,000-byte delivery of more than 140 beats. Both miss the 64-cycle
+       target.
+     - A fence completes once earlier commands are done and its marker has
+       passed the record arbiter. Deliveries are written in bursts of at most
+       16 beats, and completions go between bursts.
+     - not yet run
+   * - tracker-slack
+     - major
+     - The all-miss and rule-update targets run together. Trackers are 63.7
+       of 64 busy, and a burst of table writes that holds the lookup stream
+       leaves freed trackers idle, so the backlog grows by about 150 packets
+       in 20,000 cycles.
+     - Packets come first at the lookup arbiter, and a FIFO of at least 16
+       record updates sits between dispatch and the record arbiter.
+     - not yet run
+   * - worst-frame-figure
+     - minor
+     - The plan took 65-byte wire frames as the worst case for beats, but
+       they are 61 bytes without FCS and fit in one beat.
+     - The worst case is 69-byte wire frames, 0.4885 beats per cycle per
+       port and 0.977 for both.
+     - not yet run
+   * - held-hit-stale-data
+     - critical
+     - A hit reads its line and is then held in front of ``nfm_exec`` while a
+       chain replay takes the port. Forwarding compares only with the
+       operation directly ahead, so the held hit misses the result of an
+       earlier operation on its line and writes back stale data.
+     - While it is held, the operation watches the write port of
+       ``nfm_exec`` and replaces its line data with any newer result for the
+       same line.
+     - not yet run
+   * - cuckoo-path-revisit
+     - critical
+     - A displacement path passes through one slot twice. The writes from
+       the free end then delete one rule and leave another in two slots.
+     - The path search rejects a slot that is already on the path.
+     - not yet run
+   * - flush-pending-fill
+     - major
+     - An update waits for a DRAM fill when a flush starts. The flush walk
+       passes its set before the fill returns and skips the line, and a
+       reset after the flush completes loses the update.
+     - At the flush point the flush notes the busy trackers and the
+       operations in flight, and walks only after they have written their
+       lines. Completion waits for the B responses of its write-backs.
+     - not yet run
+   * - exact-table-capacity
+     - major
+     - Four ways of 8,192 slots cannot hold 32,768 rules. There are only
+       32,768 slots, and in each way about e^-4 of them are the slot of no
+       key at all, so adds fail before the required count is reached.
+     - Four ways of 10,240 slots, with 32,768 rules an 80 % load. The index
+       is (h x 5) >> 3 of a 14-bit hash.
+     - not yet run
+   * - parse-window-depth
+     - major
+     - A frame with Ethernet, two VLAN tags, four MPLS labels, IPv6 and four
+       short extension headers puts TCP at bytes 110 to 130, beyond the
+       128-byte window, so a supported header stack cannot be parsed.
+     - The window is 256 bytes, the first buffer cell. A header that ends
+       beyond byte 256 is flagged as truncated, and the specification states
+       the limit.
+     - not yet run
+   * - reset-frame-state
+     - major
+     - With a single reset no flop can remember across it that a port was in
+       the middle of a frame, so the reset-mid-frame fix cannot be built.
+     - A power-on reset input ``por_n`` clears the per-port in-frame flags,
+       which ``rst_n`` leaves alone.
+     - not yet run
+
+
+2 Changes to the Architecture
+=============================
+
+The fixes changed the plan in the ways listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Area
+     - Change
+   * - Record path
+     - A replay port from the fill side straight into ``nfm_exec``. Misses
+       that cannot allocate wait at the tag stage. The data array is one 1R1W
+       memory. Held operations snoop the write port of ``nfm_exec``. A flush
+       drains the trackers and operations in flight at its flush point before
+       it walks.
+   * - Record FIFO
+     - At least 16 record updates between dispatch and the record arbiter.
+   * - Exports
+     - Per-ring export credits, claimed by ``nfm_exec`` once the channel is
+       known, with retry on the next scan pass.
+   * - Lookup arbiter
+     - Packets first, table operations in idle cycles or after 32 cycles of
+       waiting.
+   * - Exact table
+     - 4 x 10,240 slots instead of 4 x 8,192, with the index (h x 5) >> 3.
+   * - Cuckoo search
+     - Re-plan when anything read has been written by an older command, and
+       rejection of slots already on the path.
+   * - Parser
+     - A 256-byte window (one buffer cell) instead of 128 bytes, with the
+       truncation limit stated.
+   * - Packet buffer
+     - 1R1W banks, with writers avoiding only each other.
+   * - Host rings
+     - Entries packed on 16-byte boundaries with a per-ring assembly
+       register, and bursts of at most 16 beats with completions between
+       them.
+   * - Fence
+     - Completion once the marker has passed the record arbiter.
+   * - Reset
+     - A second reset input ``por_n`` for the in-frame flags, and discard of a
+       cut frame's tail.

@@ -1,0 +1,750 @@
+..
+   ============================================================================
+   microarchitecture.rst : units, pipelines, RAMs and budgets
+   ============================================================================
+
+############################################
+Nectarine-FMU Microarchitecture
+############################################
+
+
+1 Structure
+===========
+
+Nectarine-FMU is one clock domain at 575 MHz (1.739 ns). Frames are written
+into the packet buffer as they arrive, and a descriptor with the first 256
+bytes of each frame runs the processing pipeline. The pipeline is in order from
+the merge in ``nfm_rx`` to the action dispatch in ``nfm_exact``. There it
+splits into the record path (``nfm_rcache``, ``nfm_exec``, DRAM) and the
+delivery path (``nfm_out``, ``nfm_pbuf`` reads, host writes). The merged order
+fixed by the merge is the order in which table changes, settings commits and
+fences take effect.
+
+The units are listed below. Each is a module tree under ``nfm_top``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 50 36
+
+   * - Unit
+     - Function
+     - Storage
+   * - ``nfm_rx``
+     - Per port: time stamp, frame checks, cell writes, window capture,
+       descriptor queue. Then the round-robin merge and commit markers.
+     - Two descriptor queues (RAM).
+   * - ``nfm_parse``
+     - Header walk at one packet per cycle, flow key, parsed-header record.
+     - Flops.
+   * - ``nfm_pbuf``
+     - 512 KB cell buffer with two write ports and one read port, trimming on
+       read, cell free.
+     - Eight 1R1W banks, links and free lists.
+   * - ``nfm_wild``
+     - 64 ternary rules, in lockstep with ``nfm_exact``.
+     - Flops.
+   * - ``nfm_exact``
+     - Lookup arbiter, hash, four-way table and stash, action resolution,
+       dispatch, record FIFO.
+     - Four single-port ways, stash in flops.
+   * - ``nfm_cmd``
+     - Command fetch and decode, cuckoo planning with re-plan check, record
+       commands, flush, fence, completions.
+     - Command FIFO, read sets, write log.
+   * - ``nfm_rcache``
+     - Record arbiter, tag stage, 64 miss trackers with wait chains, replay
+       port, write-back buffer, flush walker, DRAM master.
+     - Data array (1R1W), tags, chain buffer, write-back buffer.
+   * - ``nfm_exec``
+     - The four instructions, export and reset, forwarding, export credit
+       claim.
+     - Flops.
+   * - ``nfm_export``
+     - Timeout scan over the configured range.
+     - Flops.
+   * - ``nfm_out``
+     - Delivery, export and completion entries, 17 rings, bursts, tails and
+       interrupts.
+     - Assembly registers, entry queues.
+   * - ``nfm_csr``
+     - AXI4-Lite slave, shadow and in-force settings, counters, ring
+       registers, interrupt and error status.
+     - Flops.
+
+Shared types, formats and the register map live in the package ``nfm_pkg``.
+RAMs are used only through ``nfm_ram_1rw`` and ``nfm_ram_1r1w`` (one-cycle read
+latency, and a 1R1W read of the word written in the same cycle returns the old
+word). The reset synchronizer is ``nfm_reset_sync``. Assertions sit in bound
+checker modules, one per unit.
+
+
+2 Rate Budget
+=============
+
+The units are sized for the rates listed below. The packet rate is two ports of
+64-byte wire frames (60 bytes without FCS) at 148.81 Mpps each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Quantity
+     - Figure
+   * - Packets, both ports
+     - 297.6 Mpps, 0.5176 per cycle.
+   * - Data beats from one port
+     - 1 per cycle in bursts from the MAC FIFO. 0.4885 per cycle on average
+       in the worst case (69-byte wire frames, 65 bytes and two beats each),
+       0.977 for both ports.
+   * - Parse window
+     - 256 bytes (4 beats, one cell), carried in the descriptor.
+   * - Lookup stream
+     - 1 item per cycle, packet or table operation. Packets use 0.5176, and
+       table operations get the remaining 48 %.
+   * - Exact table
+     - 4 x 10,240 slots and 8 stash entries. 32,768 rules are an 80 % load,
+       and the update target runs at 85 % (34,816 rules).
+   * - Record operations
+     - 1 per cycle, including back-to-back updates of one record.
+   * - DRAM
+     - 1 read beat and 1 write beat per cycle, one record per beat.
+   * - DRAM round trip
+     - 115 cycles (200 ns).
+   * - Miss tracker lifetime
+     - At most 123 cycles at 0.5176 misses per cycle (64 / 0.5176), the
+       round trip plus 8.
+   * - Host writes
+     - 1 beat per cycle. 0.647 needed for whole delivery of 64-byte wire
+       frames on both ports, at most 0.733 for any frame size, with entries
+       packed on 16-byte boundaries.
+   * - Rule updates
+     - 1 add or delete per 16 cycles at 85 % load, with lookups at 0.5176
+       per cycle. About 7.7 free lookup slots per command.
+   * - Completions
+     - Within 64 cycles of fetch, plus 64 per displacement.
+
+A stage has 1.739 ns. After clock-to-output, setup and clock uncertainty, about
+1.4 ns is left for logic. At the slow corner a 32-bit add takes about 1.1 ns
+and a 16 x 16 multiply about 1.5 ns, so no stage holds more than one 32-bit
+carry chain and the design has no multiplier. The output of a RAM macro arrives
+late in its cycle, so the stage after a RAM read holds little logic. The stage
+plans below are budgets for the units being built.
+
+
+3 Streams Between Units
+=======================
+
+The streams are valid/ready, with a transfer in a cycle where both are high,
+and carry a package struct. Two streams carry only a valid signal, and their
+receiver must take the transfer. The streams are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 26 48
+
+   * - Stream
+     - From, to
+     - Payload
+   * - ``rx_parse``
+     - ``nfm_rx``, ``nfm_parse``
+     - ``desc_t``: marker, port, time stamp, length, handle, window.
+   * - ``parse_exact``
+     - ``nfm_parse``, ``nfm_exact``
+     - ``parsed_t``: descriptor fields, flow key, parsed header.
+   * - ``cmd_exact_op``
+     - ``nfm_cmd``, ``nfm_exact``
+     - ``table_op_t``: read a slot set, write a slot, stash entry or
+       wildcard rule, fence marker.
+   * - ``exact_cmd_result``
+     - ``nfm_exact``, ``nfm_cmd``
+     - ``table_result_t``, valid only: four way entries, stash hit and free
+       map, fence passed.
+   * - ``exact_rcache_op``
+     - ``nfm_exact``, ``nfm_rcache``
+     - ``record_op_t``: updates and fence markers.
+   * - ``exact_out_delivery``
+     - ``nfm_exact``, ``nfm_out``
+     - ``delivery_t``.
+   * - ``exact_pbuf_free``
+     - ``nfm_exact``, ``nfm_pbuf``
+     - Handle of a dropped or aggregated frame.
+   * - ``rx_pbuf_*``
+     - ``nfm_rx``, ``nfm_pbuf``
+     - Cell allocation, beat writes (``cell_write_t``), links, error frees.
+   * - ``out_pbuf_read``
+     - ``nfm_out``, ``nfm_pbuf``
+     - Handle and byte count. The read frees the frame.
+   * - ``pbuf_out_data``
+     - ``nfm_pbuf``, ``nfm_out``
+     - Data, keep, last.
+   * - ``out_pbuf_free``
+     - ``nfm_out``, ``nfm_pbuf``
+     - Handle of a delivery dropped at a full ring.
+   * - ``cmd_rcache_op``
+     - ``nfm_cmd``, ``nfm_rcache``
+     - ``record_op_t``: export, export-and-reset, invalidate.
+   * - ``export_rcache_op``
+     - ``nfm_export``, ``nfm_rcache``
+     - ``record_op_t``: timeout checks.
+   * - ``rcache_cmd_done``
+     - ``nfm_rcache``, ``nfm_cmd``
+     - Valid only: command slot, exported, ring full.
+   * - ``rcache_cmd_fence``
+     - ``nfm_rcache``, ``nfm_cmd``
+     - Pulse: a fence marker passed the record arbiter.
+   * - ``cmd_rcache_flush``, ``rcache_cmd_flush_done``
+     - ``nfm_cmd``, ``nfm_rcache``
+     - Flush request and its completion.
+   * - ``exec_out_claim``, ``out_exec_grant``
+     - ``nfm_exec``, ``nfm_out``
+     - Claim with a channel, and a grant in the same cycle.
+   * - ``exec_out_export``
+     - ``nfm_exec``, ``nfm_out``
+     - ``export_entry_t``, always accepted because its credit is held.
+   * - ``cmd_out_completion``
+     - ``nfm_cmd``, ``nfm_out``
+     - ``completion_t``.
+   * - settings and ring configuration
+     - ``nfm_csr``, all
+     - ``settings_t`` snapshot and in-force copy, ``ring_config_t`` for 17
+       rings, ``cmd_ring_config_t``.
+   * - counters and status
+     - all, ``nfm_csr``
+     - One increment pulse per counter (each unit drives its own bits, ORed
+       at the top), error pulses, ring tails, command head, interrupt
+       pulses.
+
+
+4 Reset and Initialization
+==========================
+
+``rst_n`` passes through ``nfm_reset_sync`` (two stages) and reaches all units
+as an asynchronous reset with a synchronous release. ``por_n`` is synchronized
+in the same way and resets only the two in-frame flags of ``nfm_rx``.
+
+Initialization ends at most 300 cycles after the release, and until then all
+ports hold their ready and valid outputs low. Each unit reports when it is
+ready, and ``STATUS.ready`` is the AND of those reports. Control state in flops
+is cleared by the reset itself. The packet buffer free lists hand out
+never-used cells from a counter before they take freed cells from their RAM, so
+they need no initialization pass.
+
+A RAM whose words must be empty after reset but cannot be swept within the
+bound is swept in the background instead, and it reads as empty until the sweep
+ends. The exact table works this way. Its four way RAMs are written with empty
+entries in the first 10,240 cycles after reset, packets miss the ways
+meanwhile, and table operations wait for the sweep to end. The cache tags
+(1,024 sets) need the same treatment, or valid bits in flops.
+
+
+5 Ingress
+=========
+
+5.1 Receive Ports
+-----------------
+
+Each port writes its beats into the packet buffer and captures the first four
+beats as the window. The length is summed per beat, and the checks are made at
+the last beat, where the frame gets its fate. A passing frame pushes one
+descriptor into its port queue. A frame that fails a check, or finds no cell or
+a full queue, has its cells freed. The stage plan of one port is listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 70 20
+
+   * - Stage
+     - Work
+     - Critical logic
+   * - R0
+     - Accept the beat, keep checks (all ones, contiguous from bit 0), byte
+       count of the beat, time stamp at the first beat, in-frame flag and
+       reset-cut discard.
+     - 64-bit population count.
+   * - R1
+     - Length add, cell allocation from a bank the other port is not
+       writing, beat write, window capture.
+     - 14-bit add.
+   * - R2
+     - At the last beat: runt and oversize compare, cause priority, queue
+       push or cell free, counter pulses.
+     - 14-bit compare.
+
+The queue holds 32 descriptors and absorbs bursts of one frame per cycle from
+the MAC FIFO. Window beats are written into the queue RAM as they arrive and
+the descriptor fields at the last beat, so the queue takes one write per cycle.
+
+5.2 Merge
+---------
+
+The merge takes the two queue heads round robin and emits at most one
+descriptor per cycle, so it does not limit the 0.5176 packet per cycle load. A
+commit request from ``nfm_csr`` is inserted as a marker descriptor in the next
+free slot. ``MAX_FRAME`` switches at the marker, for frames whose first beat
+comes afterwards.
+
+
+6 Parser
+========
+
+``nfm_parse`` sees the window as 64 words of 4 bytes, shifted by two bytes so
+that every header after the 14-byte Ethernet header starts on a word. All later
+header lengths are multiples of four bytes, so a step selects words at a 6-bit
+word position (a 64:1 word multiplexer) rather than bytes. Each stage carries
+the walk state and only the window words that later stages can still reach. The
+stage plan is listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 64 24
+
+   * - Stage
+     - Step
+     - Critical logic
+   * - S0
+     - Ethernet header, up to two VLAN tags, third-tag check, next type.
+     - 16-bit compares.
+   * - S1
+     - Up to four MPLS labels and the bottom-of-stack search.
+     - 4-way priority.
+   * - S2
+     - IPv4 or IPv6 base header (after MPLS, chosen by the payload nibble),
+       IHL, fragment fields, addresses.
+     - Word select, 4-bit add.
+   * - S3 to S7
+     - Five steps: up to four IPv6 extension headers, then the selection of
+       the transport header words.
+     - Word select, 8-bit add.
+   * - S8
+     - Transport decode (ports, TCP flags, ICMP type and code), key build
+       with the ``KEY_CTRL`` masks, parsed-header record, output register.
+     - Limit compares.
+
+``KEY_CTRL`` is sampled when a commit marker enters S0, and later packets carry
+the sampled value down the pipeline. An IPv6 Fragment header that straddles a
+beat boundary of the frame needs no care here, because the window is one flat
+array.
+
+
+7 Packet Buffer
+===============
+
+``nfm_pbuf`` holds 2,048 cells of 256 bytes (four beats). The four beats of a
+cell sit in one bank, and each of the eight 1R1W banks holds 256 cells. Each
+receive port writes only into a bank that the other port is not writing, chosen
+from per-bank free lists at cell allocation, so receive writes never wait. The
+read port is separate, so the reader follows a frame's cell chain at one beat
+per cycle whatever the writers do.
+
+The link of a cell is read early enough to be known before the cell's last beat
+leaves, because a link lookup of several cycles would otherwise stall the read
+after each cell. The links are kept per bank (256 words of 11 bits), in two
+copies so that the reader and the free walker each have a read port. Because
+the two ports write into different banks, each bank takes at most one link
+write per cycle. A trimmed read returns the first N bytes and frees all cells
+of the frame. A free by handle (drops, aggregated frames and ring-full drops)
+returns all cells of the frame to their free lists.
+
+
+8 Classification
+================
+
+8.1 Lookup Pipeline
+-------------------
+
+``nfm_exact`` merges parsed packets and table operations into one lookup
+stream, and ``nfm_wild`` follows the same stream in lockstep. Packets go first.
+A table operation takes a cycle with no packet ready, or the next cycle after
+it has waited 32 cycles, so table traffic delays packets by at most one slot in
+32. The stage plan is listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 66 24
+
+   * - Stage
+     - Work
+     - Critical logic
+   * - X0
+     - Lookup arbiter with the 32-cycle age counter.
+     - 2:1 select.
+   * - X1, X2
+     - Four H3 hashes of the 311-bit key, then the index (h x 5) >> 3.
+     - XOR trees, 16-bit add.
+   * - X3
+     - Read point: the way RAMs take the address, and the stash and wildcard
+       rules are sampled. A table write is made in this cycle.
+     - RAM setup.
+   * - X4
+     - Way read data registered. Stash and wildcard compares proceed.
+     - RAM output.
+   * - X5
+     - Key compares for four ways.
+     - 311-bit AND trees.
+   * - X6
+     - Hit select (way 0 first, stash last), wildcard priority, default
+       action, match source.
+     - 64-bit priority encoder.
+   * - X7
+     - Dispatch: record FIFO, delivery, cell free, counters, result to
+       ``nfm_cmd``.
+     - Handshakes.
+
+Each way is 10,240 words of 355 bits, built from five macro rows of 2,048
+words, and index bits 13:11 select the row. The read point is one stage for
+every read of a packet, so a write to any slot, stash entry or wildcard rule
+takes effect between two packets and never between the reads of one packet.
+
+8.2 Dispatch and Record FIFO
+----------------------------
+
+The dispatch sends a record update to the record FIFO, a delivery to
+``nfm_out``, and a cell free for drops and aggregated frames. The record FIFO
+holds 16 operations and absorbs short stalls of the record path without holding
+the lookup stream. When it is full, dispatch stalls the pipeline, and back
+pressure reaches the descriptor queues. ``DEFAULT_ACTION`` switches at the
+dispatch, and a commit marker clears ``STATUS.commit_pending`` when it leaves.
+A fence marker is passed to the record FIFO behind every earlier packet.
+
+
+9 Command Engine
+================
+
+9.1 Fetch and Overlap
+---------------------
+
+``nfm_cmd`` reads the command ring in bursts of up to 16 commands into its
+command FIFO (32 entries of 64 bytes). Up to four commands are in flight, one
+per command slot (``cmd_slot``). The fetch, decode, hashing and candidate reads
+of the younger slots overlap the writes of the oldest. Table writes commit in
+ring order, so a younger command writes only after all older ones have written.
+
+An add first reads its key's slot set. When all four slots are full it starts
+one walk per way, and walk *n* leaves through way *n*. Each walk reads one slot
+set per step and runs ahead on its own. A later step of a walk takes the
+lowest-numbered way whose slot is not already on that walk's path, so no path
+visits a slot twice. The shortest path wins, and a tie goes to the lowest
+walk. The decision is taken as soon as it is certain, and reads still in flight
+then are dropped when they return. The ``cmd_slot`` field of table operations
+and results is used as a read tag. The four tags are shared by all commands and
+walks, while record operations still carry the command slot. Walk nodes are
+held in a 128 x 355-bit 1R1W RAM, read one cycle ahead of each move. When a
+path is chosen the writes go from the free end back, one table operation each.
+Record commands are handed to ``nfm_rcache`` as one operation per record in
+index order, and their completions are counted from ``rcache_cmd_done``.
+
+9.2 Re-Plan Check
+-----------------
+
+A command keeps the addresses it read: candidate slots, every slot set that
+any of its walks read (up to 1 + 4 x depth sets), the slots of its duplicate
+check and the stash entry it chose. If any of them has been written by an older command since the read, the
+command reads and plans again before it writes. A write log holds the last 16
+table writes, and each read notes how many writes the log had taken when it
+passed the read point. At commit the command's read addresses are compared with
+the writes made since. A stash write counts as a hit for every command, because
+it changes the stash free map that each read returned, and more writes than the
+log holds also count as a hit.
+
+9.3 Fence, Flush and Completions
+--------------------------------
+
+A fence sends its marker into the lookup stream once all earlier table writes
+have been issued. It completes when all earlier commands have completed and
+``rcache_cmd_fence`` reports that the marker has passed the record arbiter.
+Younger commands are fetched meanwhile but not started. A flush is handed to
+``nfm_rcache`` and completes on ``rcache_cmd_flush_done``. Completions go to
+``nfm_out``, and the engine stops starting commands while the completion ring
+is full.
+
+
+10 Record Path
+==============
+
+10.1 Arbiter and Tag Stage
+--------------------------
+
+``nfm_rcache`` takes one record operation per cycle from its arbiter, in the
+priority order packet updates, command operations, then timeout checks and
+flush steps, with an age limit so that no input waits forever. Fills and their
+chains do not pass the arbiter. The cache has 1,024 sets of 8 ways, selected by
+record index bits 9:0, and the tag is index bits 19:10. The stage plan is
+listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 66 24
+
+   * - Stage
+     - Work
+     - Critical logic
+   * - A0
+     - Record arbiter.
+     - Priority with age.
+   * - T0
+     - Tag read of the set. Tracker match on the record index.
+     - 64 x 20-bit compare.
+   * - T1
+     - Tag compare, hit or miss, victim choice, tracker allocation or chain
+       join, write-back buffer match.
+     - 8-way compare, pseudo-LRU.
+   * - T2
+     - Data read of the hit line or the dirty victim. DRAM read for a miss.
+     - RAM setup.
+   * - T3
+     - Line data. Held here while the replay port owns ``nfm_exec``.
+     - Snoop compare.
+
+The tag state of a set written in T1 is forwarded to a following operation on
+the same set, which read the old state in T0. The victim is chosen by
+pseudo-LRU among ways with no tracker and no operation between tag check and
+data write.
+
+10.2 Miss Trackers and Chains
+-----------------------------
+
+A miss allocates one of 64 trackers, reserves the victim way, moves a dirty
+victim to the write-back buffer and issues the DRAM read with the tracker
+number as ID. Later operations on a record with a tracker join its wait chain
+in the chain buffer, a linked list of 128 operations (123 cycles of operations
+at one per cycle, rounded up). When the fill returns, the chain replays through
+the replay port straight into ``nfm_exec``, in order, because the tracker
+already holds the set and the way. The replay port has priority over the tag
+stage at the input of ``nfm_exec``. The tracker is freed when its last chained
+operation enters ``nfm_exec``. An operation that reaches the tag stage in the
+cycle the chain ends joins it or follows it, and never passes it. Operations on
+other records pass (hit under miss).
+
+With one operation in its chain a tracker lives for the round trip plus at most
+8 cycles. A miss that finds no free tracker, no way without a tracker in its
+set, or a full write-back buffer waits at the tag stage. Fills, replays and
+write-backs do not pass that stage, so they keep draining and the wait ends.
+
+10.3 Write-Back Buffer
+----------------------
+
+The write-back buffer holds 64 lines, one per write ID 64 to 127, from the
+eviction or flush read until the B response. A miss on a record that is in the
+buffer takes the line from it or waits, and never reads DRAM first, which keeps
+one DRAM transaction per record outstanding.
+
+10.4 Held Operations and Forwarding
+-----------------------------------
+
+``nfm_exec`` forwards its result to the next operation on the same record, so
+one update per cycle on one record is sustained. An operation that has read its
+line and is then held in T3 while a chain replays would miss that forwarding,
+because the operation directly ahead of it is no longer the one that wrote its
+line. While held, it compares the write address of ``nfm_exec`` with its line
+in each cycle and replaces its line data with any newer result for that line.
+The same compare covers a data read in T2 of a line that ``nfm_exec`` writes in
+the same cycle, since the 1R1W array returns the old word.
+
+10.5 Flush Walker
+-----------------
+
+A flush request marks its flush point at the arbiter. The walker first notes
+the busy trackers and the operations in flight between arbiter and data write
+at that point, and waits until all of them have written their lines. It then
+walks the 1,024 sets through the arbiter as flush steps, and each dirty line is
+read into the write-back buffer and marked clean. The flush completes when each
+write-back that was pending at the flush point or issued by the walk has its B
+response. Lines dirtied after the flush point can be written by the walk or
+left dirty.
+
+
+11 Record Execution
+===================
+
+``nfm_exec`` applies the instruction to the line and writes the result back
+dirty. The 64-bit counters and time stamps are split into two 32-bit halves in
+successive stages, and each half forwards separately to the next operation on
+the same record. The stage plan is listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 66 24
+
+   * - Stage
+     - Work
+     - Critical logic
+   * - E0
+     - Input select (replay port or T3), forwarding select, re-initialization
+       check of code and channel.
+     - 8-bit compares.
+   * - E1
+     - Low halves: counts, byte sums, flag counters, gaps, timeout
+       differences.
+     - 32-bit add.
+   * - E2
+     - High halves with the carries from E1, saturation, timeout decision,
+       export credit claim.
+     - 32-bit add.
+   * - E3
+     - Line write to the data array, export entry to ``nfm_out``, done to
+       ``nfm_cmd``.
+     - Write setup.
+
+The credit is claimed where both the channel and the need for an export are
+known, and the grant comes back in the same cycle. Without a grant the line is
+written back unchanged, so ``nfm_exec`` never waits on ``nfm_out``.
+
+
+12 Timeout Scan
+===============
+
+``nfm_export`` keeps a position in the range ``SCAN_FIRST`` to ``SCAN_FIRST`` +
+``SCAN_COUNT`` - 1 and an interval counter. It offers one timeout check every
+``SCAN_INTERVAL`` cycles to the record arbiter, where checks have the lowest
+priority with an age limit. The position restarts at ``SCAN_FIRST`` on enable
+and when a commit changes the range. Ring space is claimed by ``nfm_exec`` per
+export, so the scan itself needs no reservation.
+
+
+13 Delivery
+===========
+
+13.1 Entries and Space
+----------------------
+
+``nfm_out`` takes one delivery per cycle. It computes the entry size in 16-byte
+units, checks the space of the ring (a 20-bit subtract and compare against the
+ring's write offset) and either reserves the space or drops the delivery,
+freeing its cells and counting ``RING_FULL``. The same space count gives the
+export credits of each ring, together with the space of the entry queue. A
+claim and a delivery for the same ring in one cycle are decided in favour of
+the delivery.
+
+13.2 Assembly and Bursts
+------------------------
+
+Accepted entries wait in the entry queue. The packer takes them one at a time,
+reads whole and trimmed frames from ``nfm_pbuf`` at one beat per cycle, forms
+header, export and completion entries directly, and places each chunk into the
+assembly register of its ring, which holds the ring's last partial beat.
+Entries start on 16-byte boundaries, so placement rotates by whole 16-byte
+lanes (a 4-lane rotator), and the end of one entry and the start of the next
+share a beat. A partial beat is written with lane strobes when no further entry
+of the ring is waiting, and a later write into the same beat sets strobes only
+over its new lanes.
+
+The burst builder groups consecutive beats of one ring into bursts of at most
+16 beats that end at 4 KB boundaries, which include the ring end. A burst is
+queued with its data, its address is issued, and its data is released behind
+the address.
+
+The write channel goes to completion entries first between bursts, so a
+completion waits behind at most one 16-beat burst. Deliveries of one ring are
+written in merged order.
+
+13.3 Tails and Interrupts
+-------------------------
+
+Each ring has a write ID of its own, so its B responses return in order. A
+small queue per ring holds, for each outstanding burst, the offset of the last
+entry end it completes, if any. A B response pops the queue and moves the tail
+to that offset, and a tail move sets the ring's interrupt pulse to ``nfm_csr``.
+
+
+14 Registers and Counters
+=========================
+
+``nfm_csr`` takes one AXI4-Lite write and one read at a time. It holds the
+shadow settings, the commit snapshot, the in-force copy, the ring and
+command-ring registers, the interrupt and error status and the 64 counters of
+64 bits.
+
+Each counter adds at most one per cycle from its pulse. It is kept as two
+32-bit halves, and the carry of the low half reaches the high half one cycle
+later, which keeps the adder inside one stage. A low-word read therefore takes
+the high half one cycle after the low half, so that the pair matches, and
+latches it into one shared holding register.
+
+A commit write takes the snapshot and sends the commit request to the merge.
+The snapshot is handed to the units that switch at insertion when the marker is
+inserted, and it becomes the in-force copy when the marker leaves the dispatch.
+A commit write during a pending commit is remembered and issued after it.
+
+
+15 RAMs
+=======
+
+Arrays above 4,096 bits are RAM macros, and smaller ones are flops. The packet
+buffer and the record cache data use 1R1W memories, because their reads and
+writes meet on one bank at full rate whatever the traffic. In ASAP7 they are
+tiled from the 1R1W register-file macro. The rule table ways are single port,
+because each lookup-stream item either reads all ways or writes one. The RAMs
+and their tiling intent are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 20 8 24 18
+
+   * - RAM
+     - Unit
+     - Words x bits
+     - Ports
+     - Macro and tiling
+     - Macros
+   * - Buffer banks
+     - ``nfm_pbuf``
+     - 8 x 1,024 x 512
+     - 1R1W
+     - fakeregfile_128x64, 8 deep x 8 wide per bank
+     - 512
+   * - Cache data
+     - ``nfm_rcache``
+     - 8,192 x 512
+     - 1R1W
+     - fakeregfile_128x64, 64 deep x 8 wide
+     - 512
+   * - Exact ways
+     - ``nfm_exact``
+     - 4 x 10,240 x 355
+     - 1RW
+     - fakeram7_2048x39, 5 deep x 10 wide per way
+     - 200
+   * - Descriptor windows
+     - ``nfm_rx``
+     - 2 x 4 x 32 x 512
+     - 1R1W
+     - fakeregfile_128x64, 1 deep x 8 wide per beat RAM
+     - 64
+   * - Cache tags
+     - ``nfm_rcache``
+     - 1,024 x 80
+     - 1R1W
+     - fakeregfile_128x64, 8 deep x 2 wide
+     - 16
+   * - Write-back buffer
+     - ``nfm_rcache``
+     - 64 x 532
+     - 1R1W
+     - fakeregfile_128x64, 1 deep x 9 wide
+     - 9
+   * - Chain buffer
+     - ``nfm_rcache``
+     - 128 x 124
+     - 1R1W
+     - fakeregfile_128x64, 1 deep x 2 wide
+     - 2
+   * - Command FIFO
+     - ``nfm_cmd``
+     - 32 x 512
+     - 1R1W
+     - fakeregfile_128x64, 1 deep x 8 wide
+     - 8
+   * - Walk nodes
+     - ``nfm_cmd``
+     - 128 x 355
+     - 1R1W
+     - fakeregfile_128x64, 1 deep x 6 wide
+     - 6
+
+The cache tag RAM holds the eight 10-bit tags of a set. The valid, dirty and
+pseudo-LRU bits of the sets (23 bits per set) are flops, because they must be
+clear after reset. The chain buffer word is a ``record_op_t`` and a 7-bit link.
+The write-back buffer word is a line and its 20-bit record index. The
+descriptor queues keep one 512-bit RAM per window beat, and their metadata
+(below 4,096 bits) in flops. The stash, the wildcard rules, the record FIFO,
+the per-bank links and the ring state are flops.
