@@ -21,11 +21,11 @@ VERIBLE_FLAGS := \
 
 export NFM_BUILD_DIR := $(BUILD)
 
-.PHONY: all ci lint format format-fix elab test mutants model clean
+.PHONY: all ci lint format format-fix elab test formal mutants model clean
 
 all: ci
 
-ci: format lint elab test mutants
+ci: format lint elab test formal mutants
 
 # -----------------------------------------------------------------------------
 # Lint: Verilator -Wall and slang on every shipped build
@@ -64,6 +64,13 @@ elab:
 
 test:
 	$(PYTHON) -m pytest -q -p no:cacheprovider dv
+
+# -----------------------------------------------------------------------------
+# Formal: SymbiYosys proofs at small sizes
+# -----------------------------------------------------------------------------
+
+formal:
+	bash formal/run.sh $(BUILD)/formal
 
 # -----------------------------------------------------------------------------
 # Mutants: deliberate test bugs applied to copies of rtl/

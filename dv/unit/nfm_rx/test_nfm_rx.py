@@ -54,13 +54,18 @@ def full_keep(count):
     return (1 << count) - 1
 
 
+def cells_of(frame):
+    return (len(frame.data) + CELL_BYTES - 1) // CELL_BYTES
+
+
 class Frame:
-    def __init__(self, data, start=0, user=0, keeps=None, gap=0):
+    def __init__(self, data, start=0, user=0, keeps=None, gap=0, pauses=None):
         self.data = data
         self.start = start
         self.user = user
         self.keeps = keeps or {}  # beat index -> tkeep override
         self.gap = gap
+        self.pauses = pauses or {}  # beat index -> idle cycles ahead of it
         self.first_cycle = None
         self.max_frame = None
         self.cut = False
@@ -106,6 +111,7 @@ class MacPort:
         self.beats = None
         self.beat = 0
         self.idle_until = 0
+        self.resume = 0
         self.hold_share = 0.0
 
     def busy(self):
@@ -121,6 +127,8 @@ class MacPort:
         if self.frame is None:
             return 0, 0, 0, 0, 0
         # The MAC FIFO may run dry inside a frame.
+        if self.beat and cycle < self.resume:
+            return 0, 0, 0, 0, 0
         if self.beat and self.bench.random.random() < self.hold_share:
             return 0, 0, 0, 0, 0
         data, keep, last = self.beats[self.beat]
@@ -133,6 +141,7 @@ class MacPort:
             if not frame.cut:
                 frame.max_frame = self.bench.max_frame
         self.beat += 1
+        self.resume = cycle + 1 + frame.pauses.get(self.beat, 0)
         if self.beat == len(self.beats):
             self.frame = None
             self.idle_until = cycle + 1 + frame.gap
@@ -336,6 +345,30 @@ class Bench:
             free += int(lists.stored_count_q.value) + 256 - int(lists.fresh_next_q.value)
             free += int(lists.head_valid_q.value)
         return free
+
+    def held_cells(self):
+        return sum(cells_of(frame) for _, frame in self.hold_frees)
+
+    def release(self, frame, count=None):
+        """Read a held frame back, which frees its cells."""
+        index = next(index for index, (_, held) in enumerate(self.hold_frees) if held is frame)
+        handle, _ = self.hold_frees.pop(index)
+        self.reads.append((handle, count or len(frame.data), frame.data))
+
+    async def wait_free_cells(self, count, limit=300):
+        for _ in range(limit):
+            if self.free_cells() == count:
+                return
+            await self.step()
+        raise AssertionError(f"cycle {self.cycle}: {self.free_cells()} cells free, expected {count}")
+
+    async def check_free_cells(self, settle=40):
+        """Every cell not held by a frame waiting for its read is free."""
+        for _ in range(settle):
+            await self.step()
+        want = CELLS - self.held_cells()
+        got = self.free_cells()
+        assert got == want, f"cycle {self.cycle}: {got} cells free, expected {want}"
 
     async def check_buffer_empty(self):
         """Once traffic is over every one of the 2,048 cells is free again."""
@@ -552,6 +585,84 @@ async def test_overload_no_cell(dut):
     bench.read_enable = True
     await bench.run(limit=CELLS * 8)
     more = [Frame(payload(rng, rng.randint(60, 1500))) for _ in range(20)]
+    schedule(more, bench.cycle + 2)
+    mac.frames.extend(more)
+    await bench.run(limit=4000)
+    bench.check_counts()
+    await bench.check_buffer_empty()
+
+
+@cocotb.test()
+async def test_no_cell_then_frees(dut):
+    """Cells come back while a frame that missed one goes on, at its first beat and in mid-frame."""
+    bench = Bench(dut, seed=9)
+    await bench.start()
+    bench.read_enable = False
+    rng = random.Random(909)
+    mac = bench.macs[0]
+
+    # Fill with four-cell frames. Port 0 takes the last cells alone, because
+    # near the end the only free cells could sit in the bank port 1 is writing.
+    fill = []
+    for port, count in enumerate([288, 224]):
+        frames = [Frame(payload(rng, rng.randint(3 * CELL_BYTES + 1, 4 * CELL_BYTES)))
+                  for _ in range(count)]
+        schedule(frames, bench.cycle + 2, line_rate=False)
+        bench.macs[port].frames.extend(frames)
+        fill.append(frames)
+    await bench.run(limit=8000)
+    bench.check_counts()
+    assert bench.held_cells() == CELLS
+    assert bench.free_cells() == 0
+    previous = fill[0][-1]
+
+    # Miss at the first beat. The frame ahead of it on the port stays held, and
+    # its cells must not go with the drop.
+    first_miss = Frame(payload(rng, 1000), pauses={1: 120})
+    first_miss.expect = "overload_no_cell"
+    first_miss.start = bench.cycle + 2
+    mac.frames.append(first_miss)
+    while first_miss.first_cycle is None:
+        await bench.step()
+        assert bench.cycle < 100000, "watchdog: first-beat miss"
+    for _ in range(8):
+        await bench.step()
+    assert mac.frame is first_miss and mac.beat == 1
+    assert bench.free_cells() == 0
+    bench.release(fill[1][0])
+    await bench.wait_free_cells(4)
+    assert mac.frame is first_miss and mac.beat == 1, "frame went on before the cells were back"
+    await bench.run(limit=1000)
+    bench.check_counts()
+    await bench.check_free_cells()
+
+    # Miss at the fifth cell
+    mid_miss = Frame(payload(rng, 1500), pauses={17: 120})
+    mid_miss.expect = "overload_no_cell"
+    mid_miss.start = bench.cycle + 2
+    mac.frames.append(mid_miss)
+    while not (mac.frame is mid_miss and mac.beat == 17):
+        await bench.step()
+        assert bench.cycle < 100000, "watchdog: mid-frame miss"
+    for _ in range(8):
+        await bench.step()
+    assert mac.frame is mid_miss and mac.beat == 17
+    assert bench.free_cells() == 0
+    bench.release(fill[1][1])
+    await bench.wait_free_cells(4)
+    assert mac.frame is mid_miss and mac.beat == 17, "frame went on before the cells were back"
+    await bench.run(limit=1000)
+    bench.check_counts()
+    await bench.check_free_cells()
+
+    # Read back the frame ahead of the first miss in full, the rest trimmed
+    for handle, frame in bench.hold_frees:
+        count = len(frame.data) if frame is previous else BEAT_BYTES
+        bench.reads.append((handle, count, frame.data))
+    bench.hold_frees = []
+    bench.read_enable = True
+    await bench.run(limit=CELLS * 4)
+    more = [Frame(payload(rng, rng.randint(60, 1500))) for _ in range(10)]
     schedule(more, bench.cycle + 2)
     mac.frames.extend(more)
     await bench.run(limit=4000)

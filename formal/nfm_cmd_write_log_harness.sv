@@ -1,0 +1,135 @@
+// =============================================================================
+// nfm_cmd_write_log_harness.sv : stale-read check of the write log
+// =============================================================================
+
+// A write to a slot of a read set, or any stash write, made since the read
+// must be reported as a hit. The log moves only on a write, so a write every
+// cycle gives every sequence of log states, and the proof closes by induction
+// once the log has been refilled. The log treats all ways, sets and index
+// values alike, so way 0, index 0 of set 0 stands for every slot and set.
+module nfm_cmd_write_log_harness
+  import nfm_pkg::*;
+  import nfm_cmd_pkg::*;
+(
+    input logic clk,
+
+    input write_log_t                     log_write_entry,
+    input set_index_t [  SEARCH_SETS-1:0] check_sets,
+    input logic       [  SEARCH_SETS-1:0] check_set_valid,
+    input logic       [WRITE_COUNT_W-1:0] check_writes
+);
+
+  localparam int unsigned AGE_W = $clog2(WRITE_LOG_DEPTH + 2);
+  localparam logic [AGE_W-1:0] AGE_NONE = AGE_W'(WRITE_LOG_DEPTH + 1);
+
+  // ===========================================================================
+  // Reset and the checked slot
+  // ===========================================================================
+
+  logic                     rst_n;
+  logic [  EXACT_WAY_W-1:0] slot_way;
+  logic [EXACT_INDEX_W-1:0] slot_index;
+  logic [  SET_INDEX_W-1:0] set;
+
+  initial rst_n = 1'b0;
+
+  always_ff @(posedge clk) begin
+    rst_n <= 1'b1;
+  end
+
+  assign slot_way   = '0;
+  assign slot_index = '0;
+  assign set        = '0;
+
+  always_comb begin
+    // Other sets and ways can only add hits, and slot indices are only
+    // compared, so four bits of index give every case.
+    assume (check_set_valid == SEARCH_SETS'(1) << set || check_set_valid == '0);
+    for (int k = 0; k < SEARCH_SETS; k++) begin
+      for (int w = 0; w < EXACT_WAYS; w++) begin
+        if (SET_INDEX_W'(k) != set || EXACT_WAY_W'(w) != slot_way) begin
+          assume (check_sets[k][w] == '0);
+        end
+      end
+    end
+    assume (log_write_entry.index < EXACT_INDEX_W'(16));
+    assume (!(log_write_entry.slot_write && log_write_entry.stash_write));
+  end
+
+  // ===========================================================================
+  // Design under test
+  // ===========================================================================
+
+  logic check_hit;
+
+  nfm_cmd_write_log u_write_log (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .log_write_valid(rst_n),
+      .log_write_entry(log_write_entry),
+      .check_sets     (check_sets),
+      .check_set_valid(check_set_valid),
+      .check_writes   (check_writes),
+      .check_hit      (check_hit)
+  );
+
+  // ===========================================================================
+  // Ages of the last slot write and the last stash write
+  // ===========================================================================
+
+  // Age 0 is the newest write in the log
+  logic [AGE_W-1:0] slot_age_q;
+  logic [AGE_W-1:0] stash_age_q;
+  logic             slot_written;
+
+  assign slot_written = log_write_entry.slot_write && log_write_entry.way == slot_way
+      && log_write_entry.index == slot_index;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_age_q  <= AGE_NONE;
+      stash_age_q <= AGE_NONE;
+    end else begin
+      slot_age_q <= slot_written ? '0 : (slot_age_q >= AGE_NONE ? AGE_NONE : slot_age_q + 1'b1);
+      stash_age_q <= log_write_entry.stash_write ? '0
+          : (stash_age_q >= AGE_NONE ? AGE_NONE : stash_age_q + 1'b1);
+    end
+  end
+
+  // ===========================================================================
+  // Properties
+  // ===========================================================================
+
+  logic slot_in_set;
+
+  assign slot_in_set = check_set_valid[set] && check_sets[set][slot_way] == slot_index;
+
+  always_comb begin
+    if (rst_n) begin
+      if (slot_in_set && AGE_W'(slot_age_q) < AGE_W'(check_writes)) begin
+        a_slot_write_seen : assert (check_hit);
+      end
+      if (AGE_W'(stash_age_q) < AGE_W'(check_writes)) begin
+        a_stash_write_seen : assert (check_hit);
+      end
+      if (check_writes > WRITE_COUNT_W'(WRITE_LOG_DEPTH)) begin
+        a_overflow_seen : assert (check_hit);
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      c_slot_write_seen :
+      cover (slot_in_set && slot_age_q == AGE_W'(WRITE_LOG_DEPTH - 1)
+                                 && check_writes == WRITE_COUNT_W'(WRITE_LOG_DEPTH));
+      c_stash_write_seen :
+      cover (stash_age_q == AGE_W'(WRITE_LOG_DEPTH - 1)
+                                  && check_writes == WRITE_COUNT_W'(WRITE_LOG_DEPTH));
+      c_no_hit :
+      cover (slot_in_set && slot_age_q == AGE_W'(3) && check_writes == WRITE_COUNT_W'(3)
+                        && !check_hit);
+    end
+  end
+
+endmodule
