@@ -224,6 +224,41 @@ async def test_victim_read_behind_replay(dut):
 
 
 @cocotb.test()
+async def test_invalidate_victim_behind_replay(dut):
+    """An invalidate whose dirty victim is read while a long replay holds it."""
+    env = Env(dut, SEED + 20)
+    await env.start(30_000)
+    rng = env.rng
+    flows = Flows(rng)
+    env.dram.b_latency = (150, 250)
+    held_rounds = 0
+    rounds = ((300, 90, 1.0), (301, 60, 0.3), (302, 120, 1.0), (303, 40, 0.5))
+    for round_index, (set_index, chain, write_ready) in enumerate(rounds):
+        # Every way of the set dirty, so that any victim is written back
+        await offer_packets(env, [flows.update(index) for index in one_set(set_index, 8)])
+        await env.settle(150)
+        env.dram.aw_ready_rate = env.dram.w_ready_rate = write_ready
+
+        # A chain on one cold record, whose replay owns nfm_exec once the fill is back
+        hot = 700 + round_index + SETS * rng.randrange(1, 1024)
+        env.packets.extend(flows.update(hot) for _ in range(chain))
+        held = False
+        for cycle in range(DRAM_LATENCY + chain + 40):
+            if cycle == DRAM_LATENCY + 10:
+                env.commands.append(make_op(ROP_INVALIDATE, set_index + SETS * 8,
+                                            slot=round_index % 4))
+            await env.step()
+            held |= bool(int(dut.data_wb_valid.value) and not int(dut.u_data.t3_advance.value))
+        held_rounds += held
+        await env.settle(300)
+        env.dram.aw_ready_rate = env.dram.w_ready_rate = 1.0
+    dut._log.info(f"dirty victim read by a held invalidate in {held_rounds} rounds")
+    if not held_rounds:
+        raise CheckFailure("no invalidate was held with its dirty victim")
+    await finish(env)
+
+
+@cocotb.test()
 async def test_export_reset_races_chain(dut):
     env = Env(dut, SEED + 4)
     await env.start(40_000)
