@@ -869,9 +869,10 @@ when (key AND mask) equals (value AND mask).
 
 The mask is built from the command (section 7.3). The address masks have their
 upper *prefix* bits set, counted from bit 127 of the 128-bit address number,
-with a prefix of 0 to 128. An IPv4 rule with prefix *n* uses 96 + *n*, which
-also compares the mapped-form bits. The other fields are masked as a whole by
-the field enables listed below. A field is compared when its bit is set and
+with a prefix of 0 to 128. A rule whose key has ``l3_type`` 1 (IPv4) gives
+its prefixes as 0 to 32, and *n* is counted as 96 + *n*, which also compares
+the mapped-form bits. A larger IPv4 prefix is a bad argument. The other
+fields are masked as a whole by the field enables listed below. A field is compared when its bit is set and
 ignored when it is clear.
 
 .. list-table::
@@ -1022,10 +1023,10 @@ opcode does not use are ignored.
      - Bits 11:0 VLAN ID, bit 12 rx port, bits 15:13 zero.
    * - 56
      - src prefix
-     - Wildcard source prefix, 0 to 128.
+     - Wildcard source prefix, 0 to 128 (0 to 32 for an IPv4 rule).
    * - 57
      - dst prefix
-     - Wildcard destination prefix, 0 to 128.
+     - Wildcard destination prefix, 0 to 128 (0 to 32 for an IPv4 rule).
    * - 58
      - field enables
      - Wildcard field enables (section 6.5).

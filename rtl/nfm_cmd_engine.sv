@@ -548,13 +548,18 @@ module nfm_cmd_engine
 
   logic completion_fire;
   logic retire_record;
+  logic write_pending;
 
   assign retire_record = slot_cmd_q[retire_pointer_q].kind == KIND_RECORD
       && !slot_final_q[retire_pointer_q];
   assign retire_ready = slot_valid_q[retire_pointer_q] && (slot_final_q[retire_pointer_q]
       || (retire_record && slot_issued_q[retire_pointer_q]
           && slot_remaining_q[retire_pointer_q] == '0));
-  assign retire_load = retire_ready && (!completion_valid_q || cmd_out_completion_ready);
+  // A completion waits until the table has taken the command's last write, so
+  // that no packet behind the completion can miss the change.
+  assign write_pending = op_valid_q && (op_q.kind != TOP_READ);
+  assign retire_load = retire_ready && !write_pending
+      && (!completion_valid_q || cmd_out_completion_ready);
   assign completion_fire = cmd_out_completion_valid && cmd_out_completion_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -326,11 +326,16 @@ class RuleTableModel:
                 return BAD_ARG, 0, []
             if op != OP_WILD_DELETE and bad_action:
                 return BAD_ARG, 0, []
-            if op == OP_WILD_ADD and (bad_key or cmd.src_prefix > 128 or cmd.dst_prefix > 128):
+            l3_type = cmd.raw_l3 if cmd.raw_l3 is not None else (cmd.key or {}).get("l3_type", 0)
+            ipv4_rule = l3_type == 1
+            prefix_limit = 32 if ipv4_rule else 128
+            if op == OP_WILD_ADD and (bad_key or cmd.src_prefix > prefix_limit
+                                      or cmd.dst_prefix > prefix_limit):
                 return BAD_ARG, 0, []
             action = ACTION.pack(action_fields(cmd.action))
             if op == OP_WILD_ADD:
-                mask = wild_mask(cmd.src_prefix, cmd.dst_prefix, cmd.field_enable)
+                base = 96 if ipv4_rule else 0
+                mask = wild_mask(base + cmd.src_prefix, base + cmd.dst_prefix, cmd.field_enable)
                 value = key_int(cmd.key) & mask
                 self.wild[cmd.wild_index] = (value, mask)
                 rule = WILD_RULE.pack({"valid": 1, "value": value, "mask": mask, "action": action})

@@ -725,6 +725,12 @@ async def test_directed(dut):
     bad_l3.raw_l3 = 3
     bad_action = stim.exact(OP_EXACT_MODIFY, key_a)
     bad_action.action = action_word(kind=6)
+    ipv4_add = stim.wild(OP_WILD_ADD, 3)
+    ipv4_add.key["l3_type"] = 1
+    ipv4_add.src_prefix, ipv4_add.dst_prefix = 24, 32
+    ipv4_long = stim.wild(OP_WILD_ADD, 4)
+    ipv4_long.key["l3_type"] = 1
+    ipv4_long.src_prefix, ipv4_long.dst_prefix = 8, 33
     commands = [
         stim.exact(OP_EXACT_ADD, key_a),
         stim.exact(OP_EXACT_ADD, key_a),
@@ -736,7 +742,8 @@ async def test_directed(dut):
         bad_l3,
         bad_action,
         stim.wild(OP_WILD_MODIFY, 3),
-        stim.wild(OP_WILD_ADD, 3),
+        ipv4_add,
+        ipv4_long,
         stim.wild(OP_WILD_MODIFY, 3),
         stim.wild(OP_WILD_DELETE, 3),
         stim.wild(OP_WILD_DELETE, 3),
@@ -751,10 +758,10 @@ async def test_directed(dut):
     ]
     env.add_commands(commands)
     hand = [DONE, EXISTS, DONE, NOT_FOUND, NOT_FOUND, DONE, NOT_FOUND, BAD_ARG, BAD_ARG,
-            NOT_FOUND, DONE, DONE, DONE, NOT_FOUND, BAD_ARG, DONE, DONE, BAD_ARG, BAD_ARG,
-            DONE, DONE, BAD_OPCODE]
+            NOT_FOUND, DONE, BAD_ARG, DONE, DONE, NOT_FOUND, BAD_ARG, DONE, DONE, BAD_ARG,
+            BAD_ARG, DONE, DONE, BAD_OPCODE]
     assert [e[1] for e in env.expected] == hand, "model disagrees with the worked outcomes"
-    assert env.expected[15][2] == 5 and env.expected[16][2] == 0
+    assert env.expected[16][2] == 5 and env.expected[17][2] == 0
     await env.wait_all(4000)
     env.final_checks()
 
@@ -888,6 +895,81 @@ async def test_cuckoo(dut):
         assert env.model.displacements > 0, f"depth {depth}: no add needed a displacement"
         displacements += env.model.displacements
     assert env.exact.moves > 0 and displacements > 0
+
+
+@cocotb.test()
+async def test_cuckoo_depth_limit(dut):
+    """Adds whose shortest path is longer than a small depth setting."""
+    env = Env(dut, seed=65)
+    stress(env, 1)
+    stim = Stimulus(env.rng, keys=0)
+    mapping = {}
+    fixed = env.hash.index
+    env.hash.index = lambda key, way: mapping.get((key, way)) or fixed(key, way)
+
+    def rule(own_way, own_row, other_row):
+        key = random_key(env.rng)
+        for way in range(WAYS):
+            mapping[(key_int(key), way)] = own_row if way == own_way else other_row
+        return key
+
+    def entry(key):
+        action = random_action(env.rng)
+        word = EXACT_ENTRY.pack({"valid": 1, "key": key_int(key),
+                                 "action": ACTION.pack(action_fields(action))})
+        return (key_int(key), action), word
+
+    def place(key, slot):
+        env.model.ways[slot], env.exact.ways[slot] = entry(key)
+
+    def build(base, moves, stash_full):
+        """Rows of full sets, one per move, then a row with only way 3 free.
+
+        The rule at way w of row k has its other candidates in row k + 1, so
+        the only way out of the new key's set is a path of exactly this many
+        moves. The rules of the last row lead back to the new key's row.
+        """
+        rows = [base + 16 * level for level in range(moves + 1)]
+        new_key = rule(0, rows[0], rows[0])
+        for level in range(moves):
+            for way in range(WAYS):
+                place(rule(way, rows[level], rows[level + 1]), (way, rows[level]))
+        for way in range(WAYS - 1):
+            place(rule(way, rows[moves], rows[0]), (way, rows[moves]))
+        if stash_full:
+            for i in range(STASH):
+                env.model.stash[i], env.exact.stash[i] = entry(random_key(env.rng))
+        return new_key
+
+    await env.start()
+    cocotb.start_soon(env.producer())
+    # Depth setting, moves needed, stash full, outcome
+    cases = [(1, 2, False, "stash"), (8, 2, False, "path"), (0, 2, False, "stash"),
+             (2, 2, True, "path"), (2, 3, True, "fail"), (8, 3, True, "path"),
+             (3, 3, False, "path"), (1, 3, False, "stash")]
+    for number, (depth, moves, stash_full, outcome) in enumerate(cases):
+        env.depth = depth
+        dut.csr_cmd_cuckoo_depth.value = depth
+        await env.reset_block()
+        moves_before = env.exact.moves
+        new_key = build(2000 + 256 * number, moves, stash_full)
+        env.add_commands([stim.exact(OP_EXACT_ADD, new_key)])
+        _, status, info, _ = env.expected[-1]
+        writes = [write for _, write in env.writes]
+        if outcome == "path":
+            assert status == DONE and info < WAYS and len(writes) == moves + 1, \
+                (depth, moves, status, info, len(writes))
+            assert all(kind == TOP_WRITE_SLOT for kind, _, _ in writes)
+        elif outcome == "stash":
+            assert (status, info) == (DONE, 4) and writes[0][:2] == (TOP_WRITE_STASH, 0), \
+                (depth, moves, status, info)
+        else:
+            assert status == INSERT_FAIL and not writes, (depth, moves, status)
+        await env.wait_all(4000)
+        env.final_checks()
+        moved = env.exact.moves - moves_before
+        assert moved == (moves if outcome == "path" else 0), \
+            f"depth {depth}: {moved} rules moved for a path of {moves}"
 
 
 @cocotb.test()
@@ -1047,6 +1129,7 @@ if "COCOTB_TEST_MODULES" not in os.environ:
 
         sources = nfm_runner.read_file_list("nfm_cmd")
         sources.append(str(nfm_runner.RTL / "check" / "nfm_cmd_checker.sv"))
+        sources.append(str(nfm_runner.RTL / "check" / "nfm_cmd_formal_checker.sv"))
         nfm_runner.run(
             toplevel="nfm_cmd",
             test_module="test_nfm_cmd",
