@@ -77,18 +77,41 @@ def run(toplevel, test_module, sources, test_dir, parameters=None, seed=DEFAULT_
     except Exception as error:
         # The mutant flow tells a build error from a kill by this line
         raise AssertionError(f"NFM BUILD FAILED: {toplevel}") from error
-    results_xml = runner.test(
-        hdl_toplevel=toplevel,
-        test_module=test_module,
-        test_dir=str(test_dir),
-        build_dir=build_dir,
-        seed=seed,
-        testcase=testcase,
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed % 65536 + 1}"],
-        extra_env=extra_env or {},
-    )
+    results_xml = build_dir / f"{test_module}.results.xml"
+    results_xml.unlink(missing_ok=True)
+    # Under pytest the runner exits on any failing test; the results file is
+    # read here instead so that listed known failures can be told apart.
+    try:
+        runner.test(
+            hdl_toplevel=toplevel,
+            test_module=test_module,
+            test_dir=str(test_dir),
+            build_dir=build_dir,
+            seed=seed,
+            testcase=testcase,
+            results_xml=str(results_xml),
+            plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed % 65536 + 1}"],
+            extra_env=extra_env or {},
+        )
+    except SystemExit:
+        pass
+    assert results_xml.exists(), f"{test_module}: simulation left no results"
     total, _ = get_results(results_xml)
     assert total > 0, f"{test_module}: no test ran"
+    if testcase is None:
+        declared = count_tests(Path(test_dir) / f"{test_module}.py")
+        assert total >= declared, f"{test_module}: {total} of {declared} tests ran"
     known = known_failures()
-    unexpected = [name for name in failed_tests(results_xml) if name not in known]
+    failed = failed_tests(results_xml)
+    unexpected = [name for name in failed if name not in known]
     assert not unexpected, f"{test_module}: failing tests {unexpected}"
+    for name in failed:
+        print(f"known failure: {test_module}.{name}: {known[name]}")
+
+
+def count_tests(module_file):
+    """Number of cocotb tests a module declares, to catch a simulation that stopped early."""
+    if not module_file.exists():
+        return 0
+    return sum(1 for line in module_file.read_text().splitlines()
+               if line.strip().startswith(("@cocotb.test", "@pyuvm.test")))
