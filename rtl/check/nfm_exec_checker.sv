@@ -29,7 +29,8 @@ module nfm_exec_checker
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  // The first evaluation at time zero sees random initial state before any reset
+  default disable iff (!rst_n || $time == 0);
 
   // ===========================================================================
   // Ports

@@ -63,7 +63,8 @@ module nfm_out_checker
 
   // Assertions are disabled by the reset that clears the flops asynchronously
   /* verilator lint_off SYNCASYNCNET */
-  default disable iff (!rst_n);
+  // The first evaluation at time zero sees random initial state before any reset
+  default disable iff (!rst_n || $time == 0);
   /* verilator lint_on SYNCASYNCNET */
 
   // ===========================================================================

@@ -1,0 +1,1318 @@
+# =============================================================================
+# nfm_tb.py : top-level testbench environment of nfm_top
+# =============================================================================
+
+import os
+import random
+import sys
+import zlib
+from collections import defaultdict, deque
+from dataclasses import dataclass, field
+from pathlib import Path
+
+import cocotb
+import pyuvm
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, Event, RisingEdge, Timer
+from cocotbext.axi import (AxiBus, AxiLiteBus, AxiLiteMaster, AxiStreamBus, AxiStreamFrame,
+                           AxiStreamSource)
+from cocotbext.axi.axi_ram import AxiRamRead, AxiRamWrite
+from cocotbext.axi.constants import AxiResp
+from cocotbext.axi.sparse_memory import SparseMemory
+from pyuvm import uvm_analysis_port, uvm_component, uvm_env, uvm_subscriber, uvm_test
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
+
+import nfm_model as m  # noqa: E402
+
+# =============================================================================
+# Address map and timing
+# =============================================================================
+
+CLOCK_NS = 2
+PTP_NS_PER_CYCLE = 1.739
+INIT_BOUND = 300
+EXACT_CLEAR_CYCLES = 10240
+
+CMD_BASE = 0x1000_0000
+RING_AREA = 0x2000_0000
+RING_SPACING = 0x0100_0000
+DRAM_BASE = 0x8_0000_0000
+HOST_BYTES = 1 << 40
+DRAM_BYTES = 1 << 40
+
+WIRE_OVERHEAD = 24
+LINE_BYTES_PER_CYCLE = 100e9 / 8 * PTP_NS_PER_CYCLE * 1e-9
+
+
+def ring_base(ring):
+    return RING_AREA + RING_SPACING * ring
+
+
+def tb_ring_base(ring):
+    return RING_AREA + RING_SPACING * ring
+
+
+def wire_cycles(length):
+    """Cycles one frame of this length (no FCS) takes on a 100 GbE wire."""
+    return (length + WIRE_OVERHEAD) / LINE_BYTES_PER_CYCLE
+
+
+class CheckFailure(AssertionError):
+    pass
+
+# =============================================================================
+# Frames as sent
+# =============================================================================
+
+
+@dataclass
+class SentFrame:
+    port: int
+    data: bytes
+    keeps: list = None
+    tuser: int = 0
+    tag: object = None
+    sequence: int = 0
+    first_cycle: int = -1
+    last_cycle: int = -1
+    timestamp: int = 0
+    cut: bool = False
+
+    def beats(self):
+        return m.frame_beats(self.data, self.keeps)
+
+    def stream_frame(self, rng):
+        beats = self.beats()
+        tdata, tkeep, tuser = bytearray(), [], []
+        for index, (chunk, keep) in enumerate(beats):
+            last = index == len(beats) - 1
+            if last and keep and (keep & (keep + 1)) == 0:
+                width = keep.bit_length()
+                tdata += chunk[:width]
+                tkeep += [1] * width
+                tuser += [self.tuser] * width
+            else:
+                tdata += chunk
+                tkeep += [(keep >> lane) & 1 for lane in range(m.BEAT_BYTES)]
+                # tuser is sampled on the last beat only, so other beats carry noise
+                tuser += [self.tuser if last else rng.randrange(2)] * m.BEAT_BYTES
+        return AxiStreamFrame(tdata=bytes(tdata), tkeep=tkeep, tuser=tuser)
+
+# =============================================================================
+# Receive agent
+# =============================================================================
+
+
+class RxAgent(uvm_component):
+    """AxiStreamSource on one MAC port with line-rate pacing."""
+
+    def __init__(self, name, parent, port):
+        super().__init__(name, parent)
+        self.port = port
+
+    def build_phase(self):
+        dut = cocotb.top
+        bus = AxiStreamBus.from_prefix(dut, f"mac{self.port}_rx")
+        ready = getattr(dut, f"rx_mac{self.port}_tready")
+        bus.tready = ready
+        bus._signals["tready"] = ready
+        self.source = AxiStreamSource(bus, dut.clk)
+        self.sent = deque()
+        self.ap = uvm_analysis_port("ap", self)
+        self.sequence = 0
+        self.rng = random.Random(100 + self.port)
+        self.next_start = 0.0
+
+    def send(self, frame):
+        frame.port = self.port
+        frame.sequence = self.sequence
+        self.sequence += 1
+        self.sent.append(frame)
+        self.source.send_nowait(frame.stream_frame(self.rng))
+        return frame
+
+    async def send_paced(self, frames, env, rate=1.0):
+        """Frames at a fraction of line rate, each starting when the wire allows."""
+        for frame in frames:
+            start = max(self.next_start, float(env.cycle))
+            wait = int(start) - env.cycle
+            if wait > 0:
+                await ClockCycles(env.dut.clk, wait)
+            self.send(frame)
+            self.next_start = start + wire_cycles(len(frame.data)) / rate
+
+    async def idle(self):
+        while self.sent or not self.source.idle():
+            await ClockCycles(cocotb.top.clk, 8)
+
+# =============================================================================
+# Register agent
+# =============================================================================
+
+
+class CsrAgent(uvm_component):
+    def build_phase(self):
+        dut = cocotb.top
+        self.master = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_csr"), dut.clk, dut.rst_n,
+                                    reset_active_level=False)
+
+    async def read(self, address):
+        return await self.master.read_dword(address)
+
+    async def write(self, address, value):
+        await self.master.write_dword(address, value & 0xFFFFFFFF)
+
+    async def write64(self, address, value):
+        await self.write(address, value)
+        await self.write(address + 4, value >> 32)
+
+    async def counter(self, index):
+        low = await self.read(m.counter_register(index))
+        high = await self.read(m.counter_register(index) + 4)
+        return low | (high << 32)
+
+    async def counters(self):
+        return [await self.counter(index) for index in range(m.COUNTERS)]
+
+# =============================================================================
+# AXI slave models
+# =============================================================================
+
+
+class DelayedWrite(AxiRamWrite):
+    """Write slave with per-beat hooks, random B latency, error injection and checks."""
+
+    def __init__(self, bus, clock, reset, memory, env, name, id_range, single_beat):
+        self.memory = memory
+        self.env = env
+        self.name = name
+        self.id_range = id_range
+        self.single_beat = single_beat
+        self.b_latency = (1, 1)
+        self.error = None
+        self.on_write = None
+        self.on_address = None
+        self.on_response = None
+        self.rng = random.Random(zlib.crc32(name.encode()))
+        self.epoch = 0
+        self.last_due = defaultdict(int)
+        super().__init__(bus, clock, reset, reset_active_level=False, mem=memory)
+
+    def _handle_reset(self, state):
+        if state:
+            self.epoch += 1
+            self.last_due.clear()
+        super()._handle_reset(state)
+
+    def _check(self, condition, message):
+        if not condition:
+            self.env.fail(f"{self.name} write: {message}")
+
+    async def _process_write(self):
+        while True:
+            aw = await self.aw_channel.recv()
+            awid, address, length = int(aw.awid), int(aw.awaddr), int(aw.awlen)
+            self._check(int(aw.awsize) == 6 and int(aw.awburst) == 1, "awsize or awburst")
+            self._check(int(aw.awlock) == 0 and int(aw.awcache) == 3 and int(aw.awprot) == 0,
+                        "awlock, awcache or awprot")
+            self._check(address % 64 == 0, f"unaligned address {address:#x}")
+            self._check(length <= 15 and (not self.single_beat or length == 0), f"awlen {length}")
+            self._check((address & 0xFFF) + 64 * (length + 1) <= 0x1000, "burst crosses 4 KB")
+            self._check(self.id_range[0] <= awid <= self.id_range[1], f"awid {awid}")
+            if self.on_address:
+                self.on_address(awid, address, length)
+            failed = False
+            for beat in range(length + 1):
+                w = await self.w_channel.recv()
+                data = int(w.wdata).to_bytes(64, "little")
+                strobes = int(w.wstrb)
+                self._check(int(w.wlast) == (beat == length), "wlast")
+                if self.single_beat:
+                    self._check(strobes == (1 << 64) - 1, "partial DRAM strobes")
+                beat_address = address + 64 * beat
+                start = None
+                for lane in range(65):
+                    on = lane < 64 and (strobes >> lane) & 1
+                    if on and start is None:
+                        start = lane
+                    elif not on and start is not None:
+                        self.memory.write(beat_address + start, data[start:lane])
+                        if self.on_write:
+                            self.on_write(awid, beat_address + start, data[start:lane])
+                        start = None
+                if self.error and self.error(awid, beat_address):
+                    failed = True
+            resp = AxiResp.SLVERR if failed else AxiResp.OKAY
+            if failed:
+                self.env.cover(f"error.{self.name}_write")
+            low, high = self.b_latency
+            due = max(self.env.cycle + self.rng.randint(low, high), self.last_due[awid] + 1)
+            self.last_due[awid] = due
+            cocotb.start_soon(self._respond(awid, address, resp, due, self.epoch))
+
+    async def _respond(self, awid, address, resp, due, epoch):
+        wait = due - self.env.cycle
+        if wait > 0:
+            await ClockCycles(self.clock, wait)
+        # A response to a transaction from before a reset never arrives after it
+        if epoch != self.epoch:
+            return
+        b = self.b_channel._transaction_obj()
+        b.bid = awid
+        b.bresp = resp
+        await self.b_channel.send(b)
+        if self.on_response:
+            self.on_response(awid, address, resp)
+
+
+class HostRead(AxiRamRead):
+    """Command fetch slave with fetch-cycle log and read error injection."""
+
+    def __init__(self, bus, clock, reset, memory, env):
+        self.memory = memory
+        self.env = env
+        self.error = None
+        self.fetch_cycle = {}
+        super().__init__(bus, clock, reset, reset_active_level=False, mem=memory)
+
+    async def _process_read(self):
+        while True:
+            ar = await self.ar_channel.recv()
+            arid, address, length = int(ar.arid), int(ar.araddr), int(ar.arlen)
+            checks = [(arid == 17, f"arid {arid}"), (int(ar.arsize) == 6, "arsize"),
+                      (int(ar.arburst) == 1, "arburst"), (length <= 15, "arlen"),
+                      (address % 64 == 0, "unaligned"),
+                      ((address & 0xFFF) + 64 * (length + 1) <= 0x1000, "4 KB crossing")]
+            for condition, message in checks:
+                if not condition:
+                    self.env.fail(f"host read: {message}")
+            for beat in range(length + 1):
+                beat_address = address + 64 * beat
+                r = self.r_channel._transaction_obj()
+                r.rid = arid
+                r.rlast = beat == length
+                r.rdata = int.from_bytes(self.memory.read(beat_address, 64), "little")
+                r.rresp = AxiResp.SLVERR if self.error and self.error(beat_address) else AxiResp.OKAY
+                if r.rresp != AxiResp.OKAY:
+                    self.env.cover("error.host_read")
+                await self.r_channel.send(r)
+                self.fetch_cycle[beat_address] = self.env.cycle
+
+
+class DramRead(AxiRamRead):
+    """Pipelined DRAM read slave with a fixed round trip."""
+
+    def __init__(self, bus, clock, reset, memory, env, latency):
+        self.memory = memory
+        self.env = env
+        self.latency = latency
+        self.error = None
+        self.pending = deque()
+        self.responder = None
+        self.kick = Event()
+        self.busy_ids = set()
+        self.reads = 0
+        super().__init__(bus, clock, reset, reset_active_level=False, mem=memory)
+
+    def _handle_reset(self, state):
+        if state:
+            self.pending.clear()
+            self.busy_ids.clear()
+            if self.responder is not None:
+                self.responder.cancel()
+                self.responder = None
+        else:
+            self.responder = cocotb.start_soon(self._respond())
+        super()._handle_reset(state)
+
+    async def _process_read(self):
+        while True:
+            ar = await self.ar_channel.recv()
+            arid, address, length = int(ar.arid), int(ar.araddr), int(ar.arlen)
+            if not (arid < 64 and length == 0 and int(ar.arsize) == 6 and address % 64 == 0):
+                self.env.fail(f"DRAM read: arid {arid} arlen {length} address {address:#x}")
+            if arid in self.busy_ids:
+                self.env.fail(f"DRAM read: tracker {arid} reused before its data returned")
+            self.busy_ids.add(arid)
+            self.env.dram.open_transaction(address, "read")
+            self.reads += 1
+            # The handshake was one cycle before the sink handed the beat over
+            self.pending.append((self.env.cycle - 1 + self.latency, arid, address))
+            self.kick.set()
+
+    async def _respond(self):
+        while True:
+            if not self.pending:
+                self.kick.clear()
+                await self.kick.wait()
+                continue
+            due, arid, address = self.pending[0]
+            wait = due - self.env.cycle
+            if wait > 0:
+                await ClockCycles(self.clock, wait)
+            self.pending.popleft()
+            r = self.r_channel._transaction_obj()
+            r.rid = arid
+            r.rlast = 1
+            r.rdata = int.from_bytes(self.memory.read(address, 64), "little")
+            r.rresp = AxiResp.SLVERR if self.error and self.error(address) else AxiResp.OKAY
+            if r.rresp != AxiResp.OKAY:
+                self.env.cover("error.dram_read")
+            await self.r_channel.send(r)
+            self.busy_ids.discard(arid)
+            self.env.dram.close_transaction(address)
+
+
+class _Bus:
+    def __init__(self, write, read):
+        self.write = write
+        self.read = read
+
+
+class HostMemory(uvm_component):
+    """Host memory: command ring reads and ring writes, with per-byte write counts."""
+
+    def build_phase(self):
+        dut = cocotb.top
+        self.env = self.parent
+        self.memory = SparseMemory(HOST_BYTES)
+        bus = AxiBus.from_prefix(dut, "m_host")
+        self.write_if = DelayedWrite(bus.write, dut.clk, dut.rst_n, self.memory, self.env,
+                                     "host", (0, 16), False)
+        self.read_if = HostRead(bus.read, dut.clk, dut.rst_n, self.memory, self.env)
+        self.write_if.on_write = self._on_write
+        self.write_if.on_response = self._on_response
+        self.write_count = defaultdict(int)
+        self.write_cycle = {}
+        self.errors_injected = 0
+
+    def _on_write(self, awid, address, data):
+        if address >= RING_AREA:
+            ring = (address - RING_AREA) // RING_SPACING
+            if ring != awid:
+                self.env.fail(f"host write id {awid} into ring {ring} at {address:#x}")
+        for offset in range(len(data)):
+            self.write_count[address + offset] += 1
+        if address >= tb_ring_base(m.COMPLETION_RING):
+            for unit in range(address // 16, (address + len(data) - 1) // 16 + 1):
+                self.write_cycle[16 * unit] = self.env.cycle
+
+    def _on_response(self, awid, address, resp):
+        if resp != AxiResp.OKAY:
+            self.errors_injected += 1
+
+    def backpressure(self, chance):
+        """Random ready gaps on the write address and data channels."""
+        rng = random.Random(7)
+
+        def pauses():
+            while True:
+                yield rng.random() < chance
+
+        if chance:
+            self.write_if.aw_channel.set_pause_generator(pauses())
+            self.write_if.w_channel.set_pause_generator(pauses())
+        else:
+            self.write_if.aw_channel.clear_pause_generator()
+            self.write_if.w_channel.clear_pause_generator()
+
+
+class DramMemory(uvm_component):
+    """Record DRAM with a 115-cycle read path and random write responses."""
+
+    def build_phase(self):
+        dut = cocotb.top
+        self.env = self.parent
+        self.memory = SparseMemory(DRAM_BYTES)
+        latency = int(os.environ.get("NFM_DRAM_LATENCY", "115"))
+        bus = AxiBus.from_prefix(dut, "m_dram")
+        self.write_if = DelayedWrite(bus.write, dut.clk, dut.rst_n, self.memory, self.env,
+                                     "dram", (64, 127), True)
+        self.write_if.b_latency = (20, 90)
+        self.write_if.on_address = self._on_address
+        self.write_if.on_response = self._on_response
+        self.read_if = DramRead(bus.read, dut.clk, dut.rst_n, self.memory, self.env, latency)
+        self.open = {}
+        self.writes = 0
+        self.errors_injected = 0
+
+    def open_transaction(self, address, kind):
+        if address in self.open:
+            self.env.fail(f"DRAM: {kind} of {address:#x} while a {self.open[address]} is outstanding")
+        self.open[address] = kind
+
+    def close_transaction(self, address):
+        self.open.pop(address, None)
+
+    def _on_address(self, awid, address, length):
+        self.open_transaction(address, "write")
+        self.writes += 1
+
+    def _on_response(self, awid, address, resp):
+        self.close_transaction(address)
+        if resp != AxiResp.OKAY:
+            self.errors_injected += 1
+
+    def reset_state(self):
+        self.open.clear()
+
+    def record_address(self, index):
+        return DRAM_BASE + 64 * index
+
+    def read_record(self, index):
+        return self.memory.read(self.record_address(index), 64)
+
+    def write_record(self, index, image):
+        self.memory.write(self.record_address(index), bytes(image))
+
+# =============================================================================
+# Command ring software
+# =============================================================================
+
+
+@dataclass
+class PendingCommand:
+    tag: int
+    data: bytes
+    address: int
+    expected: object
+    done: Event = field(default_factory=Event)
+    completion: dict = None
+    latency: int = -1
+    check: object = None
+    done_cycle: int = -1
+    key: object = None
+
+
+class CommandAgent(uvm_component):
+    """Writes commands into the command ring and matches their completions."""
+
+    def build_phase(self):
+        self.env = self.parent
+        self.size_log2 = 8
+        self.producer = 0
+        self.known_head = 0
+        self.next_tag = 0x100
+        self.pending = {}
+        self.latencies = []
+
+    @property
+    def entries(self):
+        return 1 << self.size_log2
+
+    async def configure(self, size_log2=8):
+        csr = self.env.csr
+        self.size_log2 = size_log2
+        self.producer = 0
+        self.known_head = 0
+        await csr.write(m.REG_CMD_CTRL, 0)
+        await csr.write64(m.REG_CMD_BASE_LO, CMD_BASE)
+        await csr.write(m.REG_CMD_SIZE, size_log2)
+        await csr.write(m.REG_CMD_TAIL, 0)
+        await csr.write(m.REG_CMD_CTRL, 1)
+
+    async def submit(self, data, expect="model", check=None, doorbell=True, host_read_error=False):
+        """Queue one command. expect='model' runs the model now, None leaves the check to `check`."""
+        data = bytearray(data)
+        tag = m.le(data, 4, 4)
+        if tag == 0:
+            tag = self.next_tag
+            self.next_tag += 1
+            m.put_le(data, 4, 4, tag)
+        while (self.producer + 1 - self.known_head) % self.entries == 0:
+            self.known_head = await self.env.csr.read(m.REG_CMD_HEAD)
+            if (self.producer + 1 - self.known_head) % self.entries == 0:
+                await ClockCycles(self.env.dut.clk, 16)
+        address = CMD_BASE + 64 * self.producer
+        self.env.host.memory.write(address, bytes(data))
+        self.producer = (self.producer + 1) % self.entries
+        expected = (self.env.model.command(bytes(data), host_read_error) if expect == "model"
+                    else expect)
+        command = PendingCommand(tag, bytes(data), address, expected, check=check)
+        self.pending[tag] = command
+        if doorbell == "posted":
+            # The register writes stay in order, so the doorbell need not be waited for
+            cocotb.start_soon(self.env.csr.write(m.REG_CMD_TAIL, self.producer))
+        elif doorbell:
+            await self.env.csr.write(m.REG_CMD_TAIL, self.producer)
+        return command
+
+    async def doorbell(self):
+        await self.env.csr.write(m.REG_CMD_TAIL, self.producer)
+
+    async def run(self, data, expect="model", check=None, timeout=20000):
+        command = await self.submit(data, expect, check)
+        await self.wait(command, timeout)
+        return command
+
+    async def wait(self, command, timeout=20000):
+        await self.env.wait_for(command.done, timeout, f"completion of tag {command.tag:#x}")
+
+    def on_completion(self, header, offset_address):
+        tag = header["info"]
+        command = self.pending.pop(tag, None)
+        if command is None:
+            self.env.fail(f"completion with unknown tag {tag:#x}")
+            return
+        command.completion = header
+        write_cycle = self.env.host.write_cycle.pop(offset_address, None)
+        fetch_cycle = self.env.host.read_if.fetch_cycle.get(command.address)
+        if write_cycle is not None and fetch_cycle is not None:
+            command.latency = write_cycle - fetch_cycle
+            self.latencies.append((command.data[0], command.latency, command))
+        expected = command.expected
+        status, info = header["flags"], header["time"]
+        if header["length"] != 0:
+            self.env.fail(f"completion {tag:#x} length {header['length']}")
+        if expected is not None and expected.status is None:
+            # An exact add whose place the model leaves to the design
+            outcomes = self.env.model.exact.allowed_outcomes(m.AddResult(None, allowed=expected.allowed_places))
+            if (status, info) not in outcomes:
+                self.env.fail(f"exact add {tag:#x}: status {status} info {info}, allowed {sorted(outcomes)}")
+            self.env.model.settle_add(command.data, status, info)
+        elif expected is not None:
+            if (status, info) != (expected.status, expected.info):
+                self.env.fail(f"command {command.data[0]:#04x} tag {tag:#x}: status {status} info {info},"
+                              f" expected status {expected.status} info {expected.info}")
+        command.done_cycle = self.env.cycle
+        self.env.cover(f"command.{command.data[0]:#04x}.status{status}")
+        if command.data[0] == m.OP_EXACT_ADD and status == m.DONE:
+            self.env.cover("exact_add.stash" if info >= 4 else f"exact_add.way{info}")
+        if command.check:
+            command.check(command, status, info)
+        command.done.set()
+
+# =============================================================================
+# Ring reader and scoreboard
+# =============================================================================
+
+
+class RingReader(uvm_component):
+    """Software side of the rings: follows tails, reads entries, drains heads."""
+
+    def build_phase(self):
+        self.env = self.parent
+        self.read_unit = [0] * m.RINGS
+        self.size_log2 = [16] * m.RINGS
+        self.enabled = [False] * m.RINGS
+        self.drain = [True] * m.RINGS
+        self.held = [[] for _ in range(m.RINGS)]
+        self.interval = 48
+        self.task = None
+        self.entries_read = [0] * m.RINGS
+        self.broken = [False] * m.RINGS
+        self.watched = set()
+        self.last_padding = [[] for _ in range(m.RINGS)]
+
+    def units(self, ring):
+        return (1 << self.size_log2[ring]) // m.UNIT_BYTES
+
+    async def configure(self, ring, size_log2=16, enable=True, drain=True):
+        csr = self.env.csr
+        base = ring_base(ring)
+        await csr.write(m.ring_register(ring, m.RING_CTRL), 0)
+        await csr.write64(m.ring_register(ring, m.RING_BASE_LO), base)
+        await csr.write(m.ring_register(ring, m.RING_SIZE), size_log2)
+        self.size_log2[ring] = size_log2
+        self.enabled[ring] = enable
+        self.drain[ring] = drain
+        head = await csr.read(m.ring_register(ring, m.RING_HEAD)) & 0xFFFFF
+        self.read_unit[ring] = head
+        self.broken[ring] = False
+        model_ring = self.env.model.rings[ring]
+        model_ring.configure(base, size_log2, enable)
+        model_ring.head = head
+        model_ring.offset = head
+        if enable:
+            await csr.write(m.ring_register(ring, m.RING_CTRL), 1)
+
+    def start(self):
+        self.task = cocotb.start_soon(self._run())
+
+    def stop(self):
+        if self.task is not None:
+            self.task.cancel()
+            self.task = None
+
+    async def _run(self):
+        count = 0
+        while True:
+            await ClockCycles(self.env.dut.clk, self.interval)
+            # Rings with nothing expected are read on every eighth poll only, to catch strays
+            count += 1
+            await self.poll(None if count % 8 == 0 else self.busy_rings())
+
+    def busy_rings(self):
+        board = self.env.scoreboard
+        rings = {ring for (ring, _), queue in board.expected.items() if queue}
+        rings |= {entries[0].ring for entries in board.exports.values() if entries}
+        rings |= set(self.watched)
+        if self.env.commands.pending:
+            rings.add(m.COMPLETION_RING)
+        return sorted(rings)
+
+    async def poll(self, rings=None):
+        for ring in rings if rings is not None else range(m.RINGS):
+            if not self.enabled[ring] or self.broken[ring]:
+                continue
+            tail = await self.env.csr.read(m.ring_register(ring, m.RING_TAIL)) & 0xFFFFF
+            if tail != self.read_unit[ring]:
+                self._consume(ring, tail)
+                if self.drain[ring]:
+                    await self.release(ring)
+
+    async def release(self, ring):
+        await self.env.csr.write(m.ring_register(ring, m.RING_HEAD), self.read_unit[ring])
+        model_ring = self.env.model.rings[ring]
+        # Entries the model did not place itself (exports it leaves to the design) still
+        # took space, so the model's write offset is moved past everything read
+        units = model_ring.units
+        if (self.read_unit[ring] - model_ring.head) % units > (model_ring.offset - model_ring.head) % units:
+            model_ring.offset = self.read_unit[ring]
+        model_ring.head = self.read_unit[ring]
+
+    def _consume(self, ring, tail):
+        if not self._walk(ring, tail):
+            # Entries after a bad tail cannot be delimited, so the ring is read no further
+            self.broken[ring] = True
+
+    def _walk(self, ring, tail):
+        size = self.units(ring)
+        base = ring_base(ring)
+        memory = self.env.host.memory
+        unit = self.read_unit[ring]
+        guard = 0
+        while unit != tail:
+            # Padding of the entry before may have been written with this entry's first beat
+            for address in self.last_padding[ring]:
+                self.env.host.write_count.pop(address, None)
+            self.last_padding[ring] = []
+            guard += 1
+            if guard > size:
+                self.env.fail(f"ring {ring}: tail {tail} is not on an entry boundary")
+                return False
+            header_bytes = memory.read(base + m.UNIT_BYTES * unit, 16)
+            header = m.parse_entry_header(header_bytes)
+            length = header["length"]
+            units = 1 + m.units_of(length)
+            if (tail - unit) % size < units:
+                self.env.fail(f"ring {ring}: tail {tail} inside the entry at unit {unit}")
+                return False
+            data = bytearray()
+            for step in range(units):
+                address = base + m.UNIT_BYTES * ((unit + step) % size)
+                data += memory.read(address, m.UNIT_BYTES)
+                for lane in range(m.UNIT_BYTES):
+                    count = self.env.host.write_count.pop(address + lane, 0)
+                    inside = 16 * step + lane < 16 + length
+                    if not inside:
+                        self.last_padding[ring].append(address + lane)
+                    if (inside and count != 1) or (not inside and count > 1):
+                        self.env.fail(f"ring {ring} unit {unit}: byte {16 * step + lane} written {count} times")
+            entry_address = base + m.UNIT_BYTES * unit
+            self.env.cover(f"entry.type{header['type']}")
+            if unit + units > size:
+                self.env.cover(f"ring.wrap.type{header['type']}")
+            if header["type"] == m.ENTRY_EXPORT:
+                self.env.cover(f"export.reason{header['flags']}")
+            if header["type"] == m.ENTRY_COMPLETION:
+                self.env.cover(f"completion.status{header['flags']}")
+            self.env.scoreboard.on_entry(ring, unit, bytes(data[:16 + length]), header, entry_address)
+            self.entries_read[ring] += 1
+            unit = (unit + units) % size
+        self.read_unit[ring] = unit
+        return True
+
+    def stray_writes(self):
+        """Ring bytes written beyond every entry read so far."""
+        padding = {address for ring in range(m.RINGS) for address in self.last_padding[ring]}
+        return sorted(address for address, count in self.env.host.write_count.items()
+                      if count and address >= RING_AREA and address not in padding)
+
+
+class FramePredictor(uvm_subscriber):
+    """Turns every frame seen at a port into the model's expectation."""
+
+    def write(self, frame):
+        self.parent.frame_done(frame)
+
+
+class NfmScoreboard(uvm_component):
+    """Compares ring entries with the model, byte for byte."""
+
+    def build_phase(self):
+        self.env = self.parent
+        self.expected = defaultdict(deque)
+        self.lossy = set()
+        self.exports = defaultdict(deque)
+        self.export_hooks = []
+        self.delivery_hook = None
+        self.export_time_floor = 0
+        self.matched = defaultdict(int)
+        self.dropped = defaultdict(int)
+        self.received_exports = []
+
+    def reset(self):
+        self.expected.clear()
+        self.exports.clear()
+        self.matched.clear()
+        self.dropped.clear()
+
+    def expect_delivery(self, entry):
+        self.expected[(entry.ring, entry.rx_port)].append(entry)
+
+    def expect_exports(self, entries):
+        for entry in entries:
+            self.exports[entry.record_index].append(entry)
+
+    def outstanding(self):
+        deliveries = sum(len(queue) for key, queue in self.expected.items() if key[0] not in self.lossy)
+        exports = sum(len(queue) for queue in self.exports.values())
+        return deliveries + exports + len(self.env.commands.pending)
+
+    def on_entry(self, ring, unit, data, header, address):
+        kind = header["type"]
+        if ring == m.COMPLETION_RING:
+            if kind != m.ENTRY_COMPLETION:
+                self.env.fail(f"ring 16 holds entry type {kind}")
+                return
+            self.env.commands.on_completion(header, address)
+            return
+        if kind in (m.ENTRY_WHOLE, m.ENTRY_TRIMMED, m.ENTRY_HEADER):
+            if self.delivery_hook and self.delivery_hook(ring, data, header):
+                return
+            self._delivery(ring, data, header)
+        elif kind == m.ENTRY_EXPORT:
+            self.received_exports.append((ring, data))
+            if any(hook(ring, data, header) for hook in list(self.export_hooks)):
+                return
+            self._export(ring, data, header)
+        else:
+            self.env.fail(f"ring {ring} unit {unit}: entry type {kind}")
+
+    def _delivery(self, ring, data, header):
+        port = header["flags"] & 1
+        queue = self.expected[(ring, port)]
+        skipped = 0
+        while queue:
+            entry = queue.popleft()
+            if entry.data == data:
+                self.matched[ring] += 1
+                self.dropped[ring] += skipped
+                return
+            if ring not in self.lossy:
+                self.env.fail(f"ring {ring} port {port}: entry differs from the model\n"
+                              f"  seen     {data[:48].hex()}\n  expected {entry.data[:48].hex()}"
+                              + _first_difference(data, entry.data))
+                return
+            skipped += 1
+        self.env.fail(f"ring {ring} port {port}: unexpected entry {data[:32].hex()}")
+
+    def _export(self, ring, data, header):
+        index = header["info"]
+        queue = self.exports.get(index)
+        if not queue:
+            self.env.fail(f"ring {ring}: unexpected export of record {index}: {data[16:80].hex()}")
+            return
+        entry = queue.popleft()
+        if not queue:
+            del self.exports[index]
+        masked = data[:8] + data[16:]
+        if masked != entry.data[:8] + entry.data[16:] or ring != entry.ring:
+            self.env.fail(f"ring {ring}: export of record {index} differs from the model\n"
+                          f"  seen     {data.hex()}\n  expected {entry.data.hex()}"
+                          + _first_difference(data, entry.data))
+        time = header["time"]
+        if not self.export_time_floor <= time <= self.env.ptp_value:
+            self.env.fail(f"export of record {index}: time {time} outside "
+                          f"[{self.export_time_floor}, {self.env.ptp_value}]")
+
+
+class RangeExport:
+    """Export or export-and-reset of a range of records. A record may find no credit because
+    the ring or the block's queue is full, so the design's count decides which records were
+    sent, and each one sent must equal the model's image."""
+
+    def __init__(self, env, first, count, reset=False, quiet=True):
+        self.env = env
+        self.first = first
+        self.count = count
+        self.reset = reset
+        self.quiet = quiet
+        self.seen = {}
+        self.info = None
+        self.closed = False
+        self.nonempty = None
+        self.floor = env.ptp_value
+
+    def entry(self, ring, data, header):
+        index = header["info"]
+        if self.closed or not self.first <= index < self.first + self.count:
+            return False
+        env = self.env
+        image = env.model.records.get(index)
+        reason = m.REASON_EXPORT_RESET if self.reset else m.REASON_EXPORT
+        env.check(index not in self.seen, f"record {index} exported twice by one command")
+        env.check(data[16:] == image and data[1] == reason and ring == m.record_channel(image),
+                  f"ring {ring}: export of record {index} differs from the model\n"
+                  f"  seen     {data.hex()}\n  expected image {image.hex()} reason {reason}")
+        env.check(self.floor <= header["time"] <= env.ptp_value,
+                  f"export of record {index}: time {header['time']} outside [{self.floor}, {env.ptp_value}]")
+        self.seen[index] = data
+        if self.reset:
+            env.model.records.set(index, m.record_reset(image))
+        return True
+
+    def completed(self, command, status, info):
+        self.info = info
+        self.status = status
+        env = self.env
+        env.model.counters[m.CNT_EXPORTS] += info
+        if self.quiet:
+            sent_all = info == len(self.nonempty)
+            env.check(info <= len(self.nonempty), f"export of {self.count} records from {self.first}: "
+                      f"info {info} with {len(self.nonempty)} records not empty")
+            env.check(status == (m.DONE if sent_all else m.RING_FULL),
+                      f"export of {self.count} records from {self.first}: status {status} with "
+                      f"{info} of {len(self.nonempty)} records sent")
+        else:
+            env.check(status in (m.DONE, m.RING_FULL), f"export completed with status {status}")
+
+    async def submit(self):
+        env = self.env
+        self.nonempty = [index for index in range(self.first, self.first + self.count)
+                         if not m.record_empty(env.model.records.get(index))]
+        env.scoreboard.export_hooks.append(self.entry)
+        opcode = m.OP_RECORD_EXPORT_RESET if self.reset else m.OP_RECORD_EXPORT
+        env.model.counters[m.CNT_COMMANDS] += 1
+        self.command = await env.commands.submit(m.record_command(opcode, 0, self.first, self.count),
+                                                 expect=None, check=self.completed)
+        return self.command
+
+    async def finish(self, timeout=200000):
+        env = self.env
+        await env.commands.wait(self.command, timeout)
+        await env.wait_until(lambda: len(self.seen) >= self.info, 20000,
+                             f"{self.info} export entries of records {self.first} and on")
+        env.check(len(self.seen) == self.info, f"{len(self.seen)} export entries for info {self.info}")
+        self.closed = True
+        env.scoreboard.export_hooks.remove(self.entry)
+        env.cover("export.command_ring_full" if self.status == m.RING_FULL else "export.command_done")
+
+    async def run(self, timeout=200000):
+        await self.submit()
+        await self.finish(timeout)
+
+
+def _first_difference(seen, expected):
+    for index in range(max(len(seen), len(expected))):
+        a = seen[index] if index < len(seen) else None
+        b = expected[index] if index < len(expected) else None
+        if a != b:
+            return f"\n  first difference at byte {index}: seen {a} expected {b}"
+    return ""
+
+# =============================================================================
+# Environment
+# =============================================================================
+
+
+class NfmEnv(uvm_env):
+    def build_phase(self):
+        self.dut = cocotb.top
+        self.cycle = 0
+        self.ptp_base = 1_000_000
+        self.ptp_offset = 0
+        self.ptp_value = 0
+        self.cycle_limit = 200_000
+        self.in_reset = True
+        self.failures = []
+        self.rx = [RxAgent(f"rx{port}", self, port) for port in range(m.PORTS)]
+        self.csr = CsrAgent("csr", self)
+        self.host = HostMemory("host", self)
+        self.dram = DramMemory("dram", self)
+        self.commands = CommandAgent("commands", self)
+        self.rings = RingReader("rings", self)
+        self.scoreboard = NfmScoreboard("scoreboard", self)
+        self.predictor = FramePredictor("predictor", self)
+        self.model = m.NfmModel(dram=self.dram_image)
+        self.frame_hook = None
+        self.coverage = defaultdict(int)
+        self.frames_done = [0, 0]
+        self.results = []
+        self.in_frame = [False, False]
+        self.first_ready = {}
+        self.release_cycle = 0
+        self.first_cycle = [0, 0]
+        self.max_frame_at_start = [1518, 1518]
+
+    def connect_phase(self):
+        for agent in self.rx:
+            agent.ap.connect(self.predictor.analysis_export)
+
+    def cover(self, name):
+        self.coverage[name] += 1
+
+    def dram_image(self, index):
+        return self.dram.read_record(index)
+
+    # -------------------------------------------------------------------------
+    # Failures
+    # -------------------------------------------------------------------------
+
+    def fail(self, message):
+        self.failures.append(message)
+        if len(self.failures) <= 200:
+            self.logger.error(message)
+
+    def check(self, condition, message):
+        if not condition:
+            self.fail(message)
+        return condition
+
+    def raise_failures(self):
+        if self.failures:
+            summary = "\n".join(self.failures[:20])
+            raise CheckFailure(f"{len(self.failures)} check(s) failed:\n{summary}")
+
+    # -------------------------------------------------------------------------
+    # Clock, time and watchdog
+    # -------------------------------------------------------------------------
+
+    def ptp_of(self, cycle):
+        return self.ptp_base + self.ptp_offset + int(cycle * PTP_NS_PER_CYCLE)
+
+    def jump_time(self, nanoseconds):
+        self.ptp_offset += nanoseconds
+
+    async def _tick(self):
+        dut = self.dut
+        watched = {"tready0": dut.rx_mac0_tready, "tready1": dut.rx_mac1_tready,
+                   "awready": dut.s_csr_awready, "arready": dut.s_csr_arready}
+        valids = [dut.mac0_rx_tvalid, dut.mac1_rx_tvalid]
+        readies = [dut.rx_mac0_tready, dut.rx_mac1_tready]
+        quiet = self.quiet_outputs()
+        reported = set()
+        lasts = [dut.mac0_rx_tlast, dut.mac1_rx_tlast]
+        while True:
+            await RisingEdge(dut.clk)
+            for port in range(m.PORTS):
+                if int(valids[port].value) and int(readies[port].value):
+                    self._beat(port, int(lasts[port].value))
+            if self.in_reset or not int(readies[0].value):
+                for name, signal in quiet:
+                    if name.startswith("s_csr_b") or name.startswith("s_csr_r") or name == "irq":
+                        # bvalid, rvalid and irq are low in reset only
+                        if not self.in_reset:
+                            continue
+                    if name not in reported and int(signal.value):
+                        reported.add(name)
+                        self.fail(f"{name} high in {'reset' if self.in_reset else 'initialization'} "
+                                  f"at cycle {self.cycle}")
+            if len(self.first_ready) < len(watched) and not self.in_reset:
+                for name, signal in watched.items():
+                    if name not in self.first_ready and int(signal.value):
+                        self.first_ready[name] = self.cycle
+            self.cycle += 1
+            self.ptp_value = self.ptp_of(self.cycle)
+            dut.ptp_time.value = self.ptp_value
+            if self.cycle > self.cycle_limit:
+                raise CheckFailure(f"watchdog: {self.cycle} cycles without finishing")
+
+    def _beat(self, port, last):
+        agent = self.rx[port]
+        if not agent.sent:
+            self.fail(f"port {port}: beat accepted with no frame sent")
+            return
+        frame = agent.sent[0]
+        if not self.in_frame[port]:
+            frame.first_cycle = self.cycle
+            frame.timestamp = self.ptp_value
+            frame.max_frame = self.model.max_frame
+        self.in_frame[port] = not last
+        if last:
+            agent.sent.popleft()
+            frame.last_cycle = self.cycle
+            agent.ap.write(frame)
+
+    def frame_done(self, frame):
+        self.frames_done[frame.port] += 1
+        if self.frame_hook and self.frame_hook(frame):
+            return
+        result = self.model.receive(frame.port, frame.beats(), frame.tuser, frame.timestamp,
+                                    reset_cut=frame.cut, max_frame=getattr(frame, "max_frame", None))
+        frame.result = result
+        self.results.append(result)
+        self.cover(f"fate.{result.fate}.port{frame.port}")
+        if result.cause:
+            self.cover(f"check.{result.cause}.port{frame.port}")
+        if result.action is not None:
+            self.cover(f"match.{('default', 'exact', 'wild')[result.match_source]}")
+            self.cover(f"action.{('whole', 'trim', 'header', 'record', 'drop')[result.action.kind]}")
+            if result.action.kind == m.ACT_RECORD:
+                self.cover(f"instruction.{result.action.instr}")
+        if result.header is not None:
+            header = result.header
+            for name in ("truncated", "malformed", "fragment", "later_fragment", "ipv4_options"):
+                if getattr(header, name):
+                    self.cover(f"parse.{name}")
+            if header.vlan_count:
+                self.cover(f"parse.vlan{header.vlan_count}")
+            if header.mpls_count:
+                self.cover(f"parse.mpls{header.mpls_count}")
+            if header.ext_count:
+                self.cover(f"parse.ipv6_ext{header.ext_count}")
+        if result.entry is not None and result.fate == "delivered":
+            self.scoreboard.expect_delivery(result.entry)
+        elif result.entry is not None and result.action.channel in self.scoreboard.lossy:
+            self.scoreboard.expect_delivery(result.entry)
+
+    async def wait_for(self, event, timeout, what):
+        limit = self.cycle + timeout
+        while not event.is_set():
+            if self.cycle >= limit:
+                raise CheckFailure(f"timeout after {timeout} cycles waiting for {what}")
+            await ClockCycles(self.dut.clk, 4)
+
+    async def wait_until(self, condition, timeout, what, step=16):
+        limit = self.cycle + timeout
+        while not condition():
+            if self.cycle >= limit:
+                raise CheckFailure(f"timeout after {timeout} cycles waiting for {what}")
+            await ClockCycles(self.dut.clk, step)
+
+    # -------------------------------------------------------------------------
+    # Reset and initialization
+    # -------------------------------------------------------------------------
+
+    async def start(self):
+        dut = self.dut
+        # Both resets are low before the first clock edge, whatever the random initial state
+        # A falling edge on both resets with the clock stopped clears the reset synchronizers,
+        # whatever the random initial state, before the first clock edge
+        dut.clk.value = 0
+        dut.rst_n.value = 1
+        dut.por_n.value = 1
+        await Timer(1, "ns")
+        dut.rst_n.value = 0
+        dut.por_n.value = 0
+        await Timer(1, "ns")
+        cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
+        dut.ptp_time.value = self.ptp_of(0)
+        for port in range(m.PORTS):
+            for name in ("tvalid", "tlast", "tuser"):
+                getattr(dut, f"mac{port}_rx_{name}").value = 0
+        # The AXI models see no reset edge at time zero, so hold them in reset by hand
+        for model in self.axi_models():
+            model.assert_reset(True)
+        cocotb.start_soon(self._tick())
+        await ClockCycles(dut.clk, 8)
+        dut.por_n.value = 1
+        dut.rst_n.value = 1
+        self.release_cycle = self.cycle
+        self.in_reset = False
+        for model in self.axi_models():
+            model.assert_reset(False)
+        return await self.wait_initialized()
+
+    def axi_models(self):
+        return (self.host.write_if, self.host.read_if, self.dram.write_if, self.dram.read_if,
+                self.csr.master.write_if, self.csr.master.read_if)
+
+    def quiet_outputs(self):
+        """Valid and ready outputs that must stay low in reset and initialization."""
+        dut = self.dut
+        names = ["s_csr_awready", "s_csr_wready", "s_csr_arready", "s_csr_bvalid", "s_csr_rvalid",
+                 "rx_mac0_tready", "rx_mac1_tready", "irq"]
+        for master in ("m_host", "m_dram"):
+            names += [f"{master}_{name}" for name in ("awvalid", "wvalid", "arvalid")]
+        return [(name, getattr(dut, name)) for name in names]
+
+    async def wait_initialized(self):
+        """Cycles from the release until every port is ready, checked against the bound."""
+        dut = self.dut
+        released = self.cycle
+        readies = [dut.rx_mac0_tready, dut.rx_mac1_tready, dut.s_csr_awready, dut.s_csr_arready]
+        while not all(int(signal.value) for signal in readies[:2]):
+            if self.cycle - released > INIT_BOUND + 4:
+                raise CheckFailure(f"initialization: tready still low {self.cycle - released} "
+                                  f"cycles after reset release")
+            await RisingEdge(dut.clk)
+        return self.cycle - released
+
+    async def quiet_registers(self):
+        """Stop the ring reader, whose register reads a reset would cut."""
+        self.rings.stop()
+        await ClockCycles(self.dut.clk, 64)
+
+    async def reset_block(self, cycles=10):
+        """rst_n alone in mid-traffic. Frames in mid-transfer are cut."""
+        dut = self.dut
+        self.rings.stop()
+        dut.rst_n.value = 0
+        self.in_reset = True
+        await RisingEdge(dut.clk)
+        for port in range(m.PORTS):
+            if self.in_frame[port] and self.rx[port].sent:
+                self.rx[port].sent[0].cut = True
+        self.model = m.NfmModel(dram=self.dram_image)
+        self.scoreboard.reset()
+        self.commands.pending.clear()
+        self.host.write_count.clear()
+        self.dram.reset_state()
+        self.results = []
+        await ClockCycles(self.dut.clk, cycles)
+        dut.rst_n.value = 1
+        self.first_ready = {}
+        self.release_cycle = self.cycle
+        self.in_reset = False
+
+    # -------------------------------------------------------------------------
+    # Configuration
+    # -------------------------------------------------------------------------
+
+    async def configure(self, rings=range(m.RINGS), size_log2=16, drain=True, commit=None):
+        await self.csr.write(m.REG_IRQ_ENABLE, (1 << m.RINGS) - 1)
+        await self.csr.write(m.REG_ERR_ENABLE, 0xF)
+        settings = {m.REG_DRAM_BASE_LO: DRAM_BASE & 0xFFFFFFFF, m.REG_DRAM_BASE_HI: DRAM_BASE >> 32}
+        settings.update(commit or {})
+        await self.commit(settings)
+        for ring in rings:
+            await self.rings.configure(ring, size_log2, True, drain)
+        await self.commands.configure()
+        self.rings.start()
+
+    async def commit(self, settings, wait=True):
+        for offset, value in settings.items():
+            await self.csr.write(offset, value)
+            self.model.write_setting(offset, value)
+        await self.csr.write(m.REG_COMMIT, 1)
+        if wait:
+            await self.wait_commit()
+        self.model.commit()
+
+    async def wait_commit(self, timeout=2000):
+        limit = self.cycle + timeout
+        while (await self.csr.read(m.REG_STATUS)) & 2:
+            if self.cycle > limit:
+                raise CheckFailure("STATUS.commit_pending never cleared")
+
+    async def wait_exact_clear(self):
+        """Rule commands wait for the background clear of the exact table."""
+        remaining = EXACT_CLEAR_CYCLES + 16 - self.cycle
+        if remaining > 0:
+            await ClockCycles(self.dut.clk, remaining)
+
+    # -------------------------------------------------------------------------
+    # Rules and records
+    # -------------------------------------------------------------------------
+
+    async def add_exact(self, key, action, wait=True):
+        command = await self.commands.submit(m.exact_command(m.OP_EXACT_ADD, 0, key, action))
+        if wait:
+            await self.commands.wait(command)
+        return command
+
+    async def fence(self, timeout=20000):
+        return await self.commands.run(m.simple_command(m.OP_FENCE, 0), timeout=timeout)
+
+    async def export_records(self, first, count, reset=False, timeout=200000, quiet=True):
+        """Export command whose entries are checked against the model's records."""
+        collector = RangeExport(self, first, count, reset, quiet)
+        await collector.run(timeout)
+        return collector.command
+
+    # -------------------------------------------------------------------------
+    # Quiescence and final checks
+    # -------------------------------------------------------------------------
+
+    async def drain(self, timeout=50000):
+        for agent in self.rx:
+            await agent.idle()
+        await self.wait_until(lambda: self.scoreboard.outstanding() == 0, timeout,
+                              "every expected entry and completion")
+
+    async def check_counters(self, exact_fields=None, report=None, skip=()):
+        """Counters against the model, and both fate identities."""
+        counters = await self.csr.counters()
+        for ring in self.scoreboard.lossy:
+            # Which deliveries of a drained ring found space depends on timing, so the ring's
+            # own entries decide, and the total must still match
+            total = self.model.counters[m.CNT_DELIVERED + ring] + self.model.counters[m.CNT_RING_FULL + ring]
+            self.model.counters[m.CNT_DELIVERED + ring] = self.scoreboard.matched[ring]
+            self.model.counters[m.CNT_RING_FULL + ring] = total - self.scoreboard.matched[ring]
+        (received, fates), (hits, classified) = self.model.fate_identities(counters)
+        self.check(received == fates, f"fate identity: RX_FRAMES {received} != fates {fates}")
+        self.check(hits == classified, f"hit identity: hits {hits} != classified {classified}")
+        names = {value: name for name, value in vars(m).items() if name.startswith("CNT_")}
+        for index in range(m.COUNTERS):
+            if index in (m.CNT_CACHE_HIT, m.CNT_CACHE_MISS, m.CNT_WRITEBACKS, m.CNT_DRAM_ERROR,
+                         m.CNT_HOST_ERROR, 63):
+                continue
+            if (exact_fields is not None and index not in exact_fields) or index in skip:
+                continue
+            base = max(value for value in names if value <= index)
+            expected = self.model.counters[index]
+            self.check(counters[index] == expected,
+                       f"counter {names[base]}[{index - base}] is {counters[index]}, model {expected}")
+        if report is not None:
+            report.update({names.get(index, str(index)): value for index, value in enumerate(counters)
+                           if index in names})
+        return counters
+
+    async def finish(self, skip=()):
+        """Quiesce, then check strays, counters and the scoreboard."""
+        await self.drain()
+        await ClockCycles(self.dut.clk, 200)
+        await self.rings.poll()
+        self.check(self.rings.stray_writes() == [],
+                   f"ring bytes written outside entries: {[hex(a) for a in self.rings.stray_writes()[:8]]}")
+        counters = await self.check_counters(skip=skip)
+        return counters
+
+# =============================================================================
+# Base test
+# =============================================================================
+
+
+class NfmBaseTest(uvm_test):
+    """Reset, initialization and configuration shared by the top-level tests."""
+
+    cycle_limit = 200_000
+    ring_size_log2 = 16
+
+    def build_phase(self):
+        self.env = NfmEnv("env", self)
+
+    async def run_phase(self):
+        self.raise_objection()
+        try:
+            env = self.env
+            env.cycle_limit = self.cycle_limit
+            init_cycles = await env.start()
+            env.check(init_cycles <= INIT_BOUND + 2, f"initialization took {init_cycles} cycles")
+            await ClockCycles(env.dut.clk, 2)
+            env.logger.info(f"initialization: {init_cycles} cycles, first ready cycles "
+                            f"{dict(env.first_ready)} after release at {env.release_cycle}")
+            await self.body()
+        except CheckFailure as error:
+            env.fail(str(error))
+        finally:
+            self.drop_objection()
+        hits = sorted(f"{name}={count}" for name, count in env.coverage.items())
+        report(env, [f"{type(self).__name__}: {'passed' if not env.failures else 'FAILED'} "
+                     f"in {env.cycle} cycles", "  cover " + " ".join(hits)])
+        self.env.raise_failures()
+
+    async def body(self):
+        raise NotImplementedError
+
+
+def report(env, lines):
+    """Results go to the simulator log and a file for the test plan."""
+    path = Path(os.environ.get("NFM_REPORT_DIR", ".")) / "nfm_top_results.txt"
+    with open(path, "a") as handle:
+        for line in lines:
+            env.logger.info(line)
+            handle.write(line + "\n")

@@ -1,0 +1,164 @@
+# =============================================================================
+# test_nfm_tb_parts.py : ring reading and scoreboard logic without a simulator
+# =============================================================================
+
+import sys
+from collections import defaultdict, deque
+from pathlib import Path
+from types import SimpleNamespace
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+
+from cocotbext.axi.sparse_memory import SparseMemory  # noqa: E402
+
+import nfm_tb as tb  # noqa: E402
+from nfm_stimulus import Flow, delivery_action, m  # noqa: E402
+
+
+class FakeEnv:
+    def __init__(self):
+        self.failures = []
+        self.host = SimpleNamespace(memory=SparseMemory(tb.HOST_BYTES), write_count=defaultdict(int))
+        self.entries = []
+        self.scoreboard = SimpleNamespace(on_entry=lambda *args: self.entries.append(args))
+        self.ptp_value = 1 << 40
+
+    def fail(self, message):
+        self.failures.append(message)
+
+    def cover(self, name):
+        pass
+
+
+class FakeReader:
+    units = tb.RingReader.units
+    _walk = tb.RingReader._walk
+    stray_writes = tb.RingReader.stray_writes
+
+    def __init__(self, env, size_log2=12):
+        self.env = env
+        self.size_log2 = [size_log2] * m.RINGS
+        self.read_unit = [0] * m.RINGS
+        self.last_padding = [[] for _ in range(m.RINGS)]
+        self.entries_read = [0] * m.RINGS
+
+
+def write_entry(env, ring, unit, data, size_units, strobe_padding=False):
+    """Entry bytes into a ring as the block would write them, with the wrap."""
+    base = tb.ring_base(ring)
+    padded = data + bytes(-len(data) % 16) if strobe_padding else data
+    for offset, value in enumerate(padded):
+        address = base + 16 * ((unit + offset // 16) % size_units) + offset % 16
+        env.host.memory.write(address, bytes([value]))
+        env.host.write_count[address] += 1
+    return (unit + m.units_of(len(data))) % size_units
+
+
+def sample_entries():
+    flow = Flow(0, 3)
+    frame = flow.frame(100)
+    header = m.walk(frame)
+    entries = [m.delivery_entry(delivery_action(m.ACT_WHOLE, 2), frame, 0, 55, m.MATCH_EXACT, header),
+               m.delivery_entry(delivery_action(m.ACT_TRIM, 2, 0), frame, 1, 56, m.MATCH_WILD, header),
+               m.delivery_entry(delivery_action(m.ACT_HEADER, 2), frame, 0, 57, m.MATCH_DEFAULT, header),
+               m.export_entry(9, m.record_update(bytes(64), 0, 2, 60, 1, 0), m.REASON_EXPORT, 99)]
+    return entries
+
+
+def test_ring_walk_across_wrap():
+    env = FakeEnv()
+    reader = FakeReader(env)
+    size = reader.units(2)
+    start = size - 5
+    reader.read_unit[2] = start
+    unit = start
+    entries = sample_entries()
+    for number, entry in enumerate(entries):
+        unit = write_entry(env, 2, unit, entry.data, size, strobe_padding=number % 2 == 1)
+    reader._walk(2, unit)
+    assert env.failures == []
+    assert [args[2] for args in env.entries] == [entry.data for entry in entries]
+    assert reader.read_unit[2] == unit
+    assert reader.stray_writes() == []
+
+
+def test_ring_walk_finds_double_write_and_bad_tail():
+    env = FakeEnv()
+    reader = FakeReader(env)
+    size = reader.units(3)
+    entry = sample_entries()[0]
+    end = write_entry(env, 3, 0, entry.data, size)
+    env.host.write_count[tb.ring_base(3) + 20] += 1
+    reader._walk(3, end)
+    assert any("written 2 times" in failure for failure in env.failures)
+
+    env = FakeEnv()
+    reader = FakeReader(env)
+    write_entry(env, 3, 0, entry.data, size)
+    reader._walk(3, 2)
+    assert any("inside the entry" in failure for failure in env.failures)
+
+    env = FakeEnv()
+    reader = FakeReader(env)
+    end = write_entry(env, 3, 0, entry.data, size)
+    env.host.memory.write(tb.ring_base(3) + 16 * end, bytes([1, 0, 4, 0]))
+    env.host.write_count[tb.ring_base(3) + 16 * end] += 1
+    reader._walk(3, end)
+    assert env.failures == [] and reader.stray_writes() == [tb.ring_base(3) + 16 * end]
+
+
+class FakeScoreboard:
+    _delivery = tb.NfmScoreboard._delivery
+    _export = tb.NfmScoreboard._export
+
+    def __init__(self, env):
+        self.env = env
+        self.expected = defaultdict(deque)
+        self.exports = defaultdict(deque)
+        self.lossy = set()
+        self.matched = defaultdict(int)
+        self.dropped = defaultdict(int)
+        self.export_time_floor = 0
+
+
+def test_scoreboard_ports_lossy_and_exports():
+    env = FakeEnv()
+    board = FakeScoreboard(env)
+    whole, trim, header, export = sample_entries()
+    board.expected[(2, 0)].extend([whole, header])
+    board.expected[(2, 1)].append(trim)
+    board._delivery(2, trim.data, m.parse_entry_header(trim.data))
+    board._delivery(2, whole.data, m.parse_entry_header(whole.data))
+    assert env.failures == [] and board.matched[2] == 2
+    board._delivery(2, whole.data, m.parse_entry_header(whole.data))
+    assert env.failures and "differs" in env.failures[0]
+
+    env = FakeEnv()
+    board = FakeScoreboard(env)
+    board.lossy.add(2)
+    board.expected[(2, 0)].extend([whole, header])
+    board._delivery(2, header.data, m.parse_entry_header(header.data))
+    assert env.failures == [] and board.dropped[2] == 1
+
+    board.exports[9].append(export)
+    later = bytearray(export.data)
+    m.put_le(later, 8, 8, 1234)
+    board._export(2, bytes(later), m.parse_entry_header(bytes(later)))
+    assert env.failures == []
+    board._export(2, bytes(later), m.parse_entry_header(bytes(later)))
+    assert env.failures and "unexpected export" in env.failures[0]
+
+
+def test_stream_frame_tuser_and_keep():
+    frame = tb.SentFrame(0, bytes(range(130)), tuser=1)
+    stream = frame.stream_frame(tb.random.Random(1))
+    assert len(stream.tdata) == 130 and stream.tuser[-1] == 1
+    full = (1 << 64) - 1
+    holes = tb.SentFrame(0, bytes(128), keeps=[full ^ 2, 0b101])
+    stream = holes.stream_frame(tb.random.Random(1))
+    assert len(stream.tdata) == 128 and stream.tkeep[1] == 0 and stream.tkeep[64:67] == [1, 0, 1]
+
+
+def test_wire_pacing():
+    assert abs(tb.wire_cycles(60) - 3.864) < 0.01
+    assert abs(tb.wire_cycles(65) - 4.094) < 0.01
