@@ -21,7 +21,7 @@ VERIBLE_FLAGS := \
 
 export NFM_BUILD_DIR := $(BUILD)
 
-.PHONY: all ci lint format format-fix elab test formal mutants model clean
+.PHONY: all ci lint format format-fix elab test targets formal mutants model clean
 
 all: ci
 
@@ -64,6 +64,13 @@ elab:
 
 test:
 	$(PYTHON) -m pytest -q -p no:cacheprovider dv
+
+# -----------------------------------------------------------------------------
+# Targets: the 20,000-cycle rate runs of the requirements (outside CI)
+# -----------------------------------------------------------------------------
+
+targets:
+	NFM_LONG=1 $(PYTHON) -m pytest -q -s -p no:cacheprovider -m long dv/top
 
 # -----------------------------------------------------------------------------
 # Formal: SymbiYosys proofs at small sizes

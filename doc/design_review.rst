@@ -21,7 +21,7 @@ microarchitecture.
 Severity is critical for lost, duplicated or corrupted data and for a hang,
 major for a missed target, an unbuildable fix or a wrong count, and minor for a
 wrong figure. The last column names the test or run that covers the finding. A
-finding whose test does not exist yet reads "not yet run".
+test or run is named with the make target that runs it.
 
 The findings are listed below.
 
@@ -43,7 +43,7 @@ The findings are listed below.
        and flush steps are never granted.
      - Fills and their chains enter ``nfm_exec`` through a replay port that
        bypasses the arbiter. The arbiter carries first passes only.
-     - not yet run
+     - Top level ``NoOverloadAllMiss`` (``make targets``) with an export and a flush issued during the run, and the record path sweep at 0.5176 updates per cycle (``make test``).
    * - full-set-deadlock
      - critical
      - Eight records of one set miss and hold trackers on all eight ways. A
@@ -52,7 +52,7 @@ The findings are listed below.
      - A miss with no free tracker, no free way or no write-back space waits
        at the tag stage. Fills, replays and write-backs do not pass that
        stage and keep draining.
-     - not yet run
+     - Record path tests with 14 records of one set and with all 64 trackers busy, and top level ``FullSetFlows`` (``make test``).
    * - stale-cuckoo-path
      - critical
      - Two commands overlap. The younger reads its displacement path, then
@@ -63,7 +63,7 @@ The findings are listed below.
        duplicate-check slots, stash entry). At commit they are compared with
        the writes of older commands since the read, and a match makes the
        command read and plan again.
-     - not yet run
+     - Command engine tests ``test_stale_path``, ``test_overlap_stale`` and the random command streams (``make test``), and the write-log proof (``make formal``).
    * - data-bank-conflict
      - critical
      - After reset all sets have the same replacement state, so a sweep over
@@ -73,7 +73,7 @@ The findings are listed below.
        hits.
      - The record cache data is one 1R1W memory. The tag stage reads at most
        one line per cycle and ``nfm_exec`` writes at most one.
-     - not yet run
+     - Record path sweep from reset (``make test``), and top level ``NoOverloadSweep`` (``make targets``) and ``HeavyFlows`` (``make test``).
    * - export-credit
      - major
      - A timeout check hits a record that is only in DRAM, so its export
@@ -84,7 +84,7 @@ The findings are listed below.
        once the channel is known. Without a credit the record is left
        unchanged. A timeout check is counted and retried on the next pass,
        and a command completes with ring full.
-     - not yet run
+     - Record path credit refusal and timeout retry tests, delivery tests of claims racing deliveries and of rings filling and draining, and top level ``TimeoutExports`` (``make test``).
    * - reset-mid-frame
      - major
      - ``rst_n`` is asserted in the middle of a 24-beat frame. After the
@@ -93,7 +93,7 @@ The findings are listed below.
      - A port that was in the middle of a frame at reset discards beats up to
        the next ``tlast`` and counts one reset-cut error. ``tready`` is low
        only in reset and a bounded initialization.
-     - not yet run
+     - Receive tests of a reset in mid-frame on each port with a frame in the first cycle after reset, and top level ``ResetMidTraffic`` (``make test``).
    * - table-op-starvation
      - major
      - 200 rule deletes arrive under full traffic. With table operations
@@ -101,7 +101,7 @@ The findings are listed below.
        about 200 descriptors back up and the receive queues overflow.
      - Packets come first at the lookup arbiter. A table operation takes an
        idle cycle, or the next slot once it has waited 32 cycles.
-     - not yet run
+     - Lookup test ``table_op_starvation`` (worst wait 32 cycles under full packet load, ``make test``) and top level ``RuleUpdateRate`` (``make targets``).
    * - host-write-rate
      - major
      - Whole delivery of 64-byte wire frames on both ports. A 16-byte header
@@ -110,7 +110,7 @@ The findings are listed below.
      - Entries are packed on 16-byte boundaries, and consecutive entries of
        a ring share beats through a per-ring assembly register. The load
        drops to 0.647 beats per cycle, 0.733 for the worst frame size.
-     - not yet run
+     - Delivery test of 60-byte frames at 0.5176 per cycle (0.647 host beats per cycle, ``make test``) and top level ``WholeDelivery64`` (``make test`` and ``make targets``).
    * - pbuf-read-conflict
      - major
      - Whole delivery of 69-byte wire frames (two beats each). The reader
@@ -118,7 +118,7 @@ The findings are listed below.
        writers that cannot wait, and stalls in about 10 % of cycles.
      - The buffer banks are 1R1W. The two writers avoid only each other, and
        the reader never conflicts with them.
-     - not yet run
+     - Packet buffer test of 65-byte frames on both ports at line rate with the reader never stalled (``make test``), and top level ``WholeDelivery69``.
    * - completion-latency
      - major
      - A fence under full traffic waits for a packet that missed in the
@@ -128,7 +128,7 @@ The findings are listed below.
      - A fence completes once earlier commands are done and its marker has
        passed the record arbiter. Deliveries are written in bursts of at most
        16 beats, and completions go between bursts.
-     - not yet run
+     - Delivery tests of completions under full load and between jumbo bursts, command engine ``test_completion_latency`` (``make test``), and top level ``RuleUpdateRate`` (``make targets``).
    * - tracker-slack
      - major
      - The all-miss and rule-update targets run together. Trackers are 63.7
@@ -137,14 +137,14 @@ The findings are listed below.
        in 20,000 cycles.
      - Packets come first at the lookup arbiter, and a FIFO of at least 16
        record updates sits between dispatch and the record arbiter.
-     - not yet run
+     - Top level ``RuleUpdateRate`` at 85 % table load with lookups at full rate (``make targets``).
    * - worst-frame-figure
      - minor
      - The plan took 65-byte wire frames as the worst case for beats, but
        they are 61 bytes without FCS and fit in one beat.
      - The worst case is 69-byte wire frames, 0.4885 beats per cycle per
        port and 0.977 for both.
-     - not yet run
+     - Packet buffer and top level ``WholeDelivery69`` runs with 65-byte frames (``make test``).
    * - held-hit-stale-data
      - critical
      - A hit reads its line and is then held in front of ``nfm_exec`` while a
@@ -154,13 +154,13 @@ The findings are listed below.
      - While it is held, the operation watches the write port of
        ``nfm_exec`` and replaces its line data with any newer result for the
        same line.
-     - not yet run
+     - Record path test of a held hit with stale data, and the pipeline Murphi model.
    * - cuckoo-path-revisit
      - critical
      - A displacement path passes through one slot twice. The writes from
        the free end then delete one rule and leave another in two slots.
      - The path search rejects a slot that is already on the path.
-     - not yet run
+     - Path proof of ``nfm_cmd_path`` (``make formal``, bounded at 12 cycles) and the no-revisit assertion in the command engine tests.
    * - flush-pending-fill
      - major
      - An update waits for a DRAM fill when a flush starts. The flush walk
@@ -169,7 +169,7 @@ The findings are listed below.
      - At the flush point the flush notes the busy trackers and the
        operations in flight, and walks only after they have written their
        lines. Completion waits for the B responses of its write-backs.
-     - not yet run
+     - Record path tests of a flush while updates wait for fills and of the exact flush point (``make test``).
    * - exact-table-capacity
      - major
      - Four ways of 8,192 slots cannot hold 32,768 rules. There are only
@@ -177,7 +177,7 @@ The findings are listed below.
        key at all, so adds fail before the required count is reached.
      - Four ways of 10,240 slots, with 32,768 rules an 80 % load. The index
        is (h x 5) >> 3 of a 14-bit hash.
-     - not yet run
+     - Top level ``RuleUpdateRate`` at 85 % load of 40,960 slots (``make targets``).
    * - parse-window-depth
      - major
      - A frame with Ethernet, two VLAN tags, four MPLS labels, IPv6 and four
@@ -186,14 +186,14 @@ The findings are listed below.
      - The window is 256 bytes, the first buffer cell. A header that ends
        beyond byte 256 is flagged as truncated, and the specification states
        the limit.
-     - not yet run
+     - Parser tests of the window limit, with TCP starting at bytes 214 to 254 (``make test``).
    * - reset-frame-state
      - major
      - With a single reset no flop can remember across it that a port was in
        the middle of a frame, so the reset-mid-frame fix cannot be built.
      - A power-on reset input ``por_n`` clears the per-port in-frame flags,
        which ``rst_n`` leaves alone.
-     - not yet run
+     - Receive tests of a reset in mid-frame, with the in-frame flag held by ``por_n`` (``make test``).
 
 
 2 Changes to the Architecture
