@@ -21,7 +21,7 @@ VERIBLE_FLAGS := \
 
 export NFM_BUILD_DIR := $(BUILD)
 
-.PHONY: all ci lint format format-fix elab test targets formal mutants model clean
+.PHONY: all ci lint format format-fix elab test targets formal mutants model synth clean
 
 all: ci
 
@@ -92,6 +92,15 @@ mutants:
 
 model:
 	bash model/run.sh $(BUILD)/model
+
+# -----------------------------------------------------------------------------
+# Synthesis: one unit, or the whole block, through the OpenROAD flow (outside CI)
+# -----------------------------------------------------------------------------
+
+UNIT ?= $(TOP)
+
+synth:
+	bash syn/run.sh $(UNIT) $(BUILD)/syn
 
 clean:
 	rm -rf $(BUILD)

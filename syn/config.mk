@@ -1,0 +1,55 @@
+# =============================================================================
+# config.mk : OpenROAD flow settings for one unit or the whole block
+# =============================================================================
+
+NFM_ROOT     := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+UNIT         ?= nfm_top
+NFM_FILELIST := $(NFM_ROOT)/rtl/$(UNIT).f
+NFM_MACROS   := fakeram7_256x256 fakeram7_64x256 fakeram7_2048x39 fakeram7_256x32 \
+                fakeram7_128x64 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+
+# -----------------------------------------------------------------------------
+# Design
+# -----------------------------------------------------------------------------
+
+export PLATFORM           = asap7
+export DESIGN_NAME        = $(UNIT)
+export DESIGN_NICKNAME    = $(UNIT)
+export VERILOG_FILES      = $(addprefix $(NFM_ROOT)/rtl/,$(shell grep -v '^ *//' $(NFM_FILELIST)))
+export SDC_FILE           = $(NFM_ROOT)/syn/constraint.sdc
+
+# Reduced sizes, as top parameter names and values in pairs
+export VERILOG_TOP_PARAMS = $(NFM_PARAMS)
+
+# -----------------------------------------------------------------------------
+# Synthesis
+# -----------------------------------------------------------------------------
+
+export SYNTH_HDL_FRONTEND     = slang
+export SYNTH_ARGS             = -noabc
+export SYNTH_MEMORY_MAX_BITS  = 4096
+export SYNTH_CANONICALIZE_TCL = $(NFM_ROOT)/syn/ram/ram_map.tcl
+export ADDER_MAP_FILE         =
+
+# -----------------------------------------------------------------------------
+# Libraries and corners
+# -----------------------------------------------------------------------------
+
+export ADDITIONAL_LEFS = $(foreach macro,$(NFM_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(NFM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# -----------------------------------------------------------------------------
+# Floorplan and placement
+# -----------------------------------------------------------------------------
+
+export CORE_UTILIZATION  ?= 40
+export CORE_ASPECT_RATIO  = 1
+export CORE_MARGIN        = 2
+export PLACE_DENSITY     ?= 0.55
+export MACRO_PLACE_HALO   = 2 2
+export GDS_ALLOW_EMPTY    = fake.*

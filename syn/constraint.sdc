@@ -1,0 +1,50 @@
+# =============================================================================
+# constraint.sdc : core clock and port budgets for every unit
+# =============================================================================
+
+# ASAP7 libraries are in picoseconds and femtofarads.
+set clk_period 1739
+
+set clk_port_name     clk
+set reset_port_name   rst_n
+set input_delay_max   [expr { round(0.35 * $clk_period) }]
+set input_delay_min   30
+set output_delay_max  [expr { round(0.35 * $clk_period) }]
+set output_delay_min  -30
+set port_driver       BUFx2_ASAP7_75t_R
+set port_load         4
+
+# -----------------------------------------------------------------------------
+# Clock
+# -----------------------------------------------------------------------------
+
+create_clock -name clk -period $clk_period [get_ports $clk_port_name]
+
+# -----------------------------------------------------------------------------
+# Ports
+# -----------------------------------------------------------------------------
+
+# Every port is a flop-to-flop budget shared with the neighbor. The minimum
+# input delay is the fastest neighbor clock-to-output, and the negative minimum
+# output delay is the hold time that the receiving flop needs.
+set data_inputs [all_inputs -no_clocks]
+
+set_input_delay  -max $input_delay_max  -clock clk $data_inputs
+set_input_delay  -min $input_delay_min  -clock clk $data_inputs
+set_output_delay -max $output_delay_max -clock clk [all_outputs]
+set_output_delay -min $output_delay_min -clock clk [all_outputs]
+
+set_driving_cell -lib_cell $port_driver $data_inputs
+set_load $port_load [all_outputs]
+
+# -----------------------------------------------------------------------------
+# Reset
+# -----------------------------------------------------------------------------
+
+# Inside a unit, rst_n comes from the reset synchronizer in nfm_top, so its
+# release is timed as recovery and removal like any other input. At nfm_top it
+# is the raw asynchronous reset, which reaches only the synchronizer chain, so
+# the false path below is safe and nothing else is excepted.
+if { [info exists ::env(DESIGN_NAME)] && $::env(DESIGN_NAME) eq "nfm_top" } {
+  set_false_path -from [get_ports $reset_port_name]
+}
