@@ -152,7 +152,8 @@ def run(ids):
     if not rows:
         print("no mutant rows")
         return 1
-    with ThreadPoolExecutor(max_workers=int(os.environ.get("NFM_MUTANT_JOBS", "2"))) as pool:
+    jobs = int(os.environ.get("NFM_MUTANT_JOBS", max(1, min(4, (os.cpu_count() or 2) // 2))))
+    with ThreadPoolExecutor(max_workers=jobs) as pool:
         results = dict(pool.map(run_one, rows))
     failed = 0
     for row in rows:
