@@ -270,23 +270,11 @@ listed below.
 5 Results
 =========
 
-``nfm_top`` was built with all its units and run with every test. The build
-takes about three minutes on two cores, and the tests of section 2 take about
-three minutes of simulation when they pass, at 1,000 to 3,000 cycles per
-second.
-
-With every checker bound, the simulation stops at time 0, before the first
-clock edge, on an assertion of ``nfm_exec_checker`` (export entry without its
-credit) that fails under random initial state, and the ``outstanding_limit``
-assertion of ``nfm_out_checker`` does the same once that checker is removed. The results below come from the same build without those two
-checkers. Every test then passes its checks except for one fault, which every
-test reports: ``m_host_rready``, ``m_dram_bready`` and ``m_dram_rready`` rise
-one cycle before the receive ports leave initialization. The
-``BothPortsAllDeliveries`` test also finds that an IPv4 wildcard rule with a
-prefix matches addresses outside the prefix. With that rule narrowed by a port
-field, that test passes as well.
-
-The measured targets are listed below.
+``nfm_top`` is built with all its units and every bound checker. The tests of
+section 2 pass in ``make test``, and the 20,000-cycle runs pass in
+``make targets``. The checkers ignore their evaluation at time zero, which sees
+the random initial state before any reset. The measured figures of
+``make targets`` are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -297,7 +285,8 @@ The measured targets are listed below.
      - Target
    * - ``NoOverloadAllMiss``, 20,000 cycles
      - 10,350 frames, no overload drop, 11,307 DRAM reads. The export
-       completed 2,340 cycles after issue, the flush at cycle 26,067.
+       issued at cycle 6,666 completed at cycle 9,011, and the flush at
+       cycle 26,072.
      - No overload drop, both commands complete.
    * - ``NoOverloadSweep``, 20,000 cycles
      - 10,350 frames, no overload drop.
@@ -308,7 +297,7 @@ The measured targets are listed below.
    * - ``RuleUpdateRate``, 20,000 cycles
      - 34,783 rules (84.9 %), one update per 16.0 cycles, 609 adds, no
        insertion failure, no overload drop. Completion latency from fetch
-       of 81 cycles at most and 33.7 on average, no delete above 64.
+       of 76 cycles at most and 35.7 on average, no delete above 64.
      - Under 1 % failures, 64 cycles plus 64 per displacement.
    * - ``WholeDelivery64``, 20,000 cycles
      - 10,350 frames, every entry checked, no overload drop.
@@ -316,7 +305,7 @@ The measured targets are listed below.
    * - ``WholeDelivery69``, 20,000 cycles
      - 9,768 frames, every entry checked, no overload drop.
      - No overload drop.
-   * - ``FullSetFlows``, 3,000 cycles
-     - 1,552 frames, 353 aggregated, 1,199 overload drops, every record
-       consistent, fence and flush complete.
+   * - ``FullSetFlows``, 20,000 cycles
+     - 10,350 frames on 16 records of one set, 1,818 aggregated, 8,532
+       overload drops, every record consistent, fence and flush complete.
      - No stop of the record path. The rate is not a target.
