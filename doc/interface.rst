@@ -820,6 +820,13 @@ the four matrices, each as a list of 311 rows, row *i* being a 14-bit integer
 for key bit *i* in the bit numbering of section 5.3. A reference model imports
 that function.
 
+A build for layout or a small proof can have fewer slots per way
+(``EXACT_WAY_DEPTH``) and fewer stash entries (``EXACT_STASH_DEPTH``). The
+depth *D* of such a build is a power of two below 16,384, and its slot index is
+*h* >> (14 - log2 *D*), the upper log2 *D* bits of the same hash. For *D* = 256
+the index is bits 13:6 of *h*. Slot indices and stash entry numbers keep their
+full width at every port, with the upper bits zero.
+
 A key hits when a valid slot at its index in one of the ways, or a valid stash
 entry, holds the same 311-bit key. A key is held at most once, except during a
 displacement (section 6.4) when a moved rule is briefly held twice with the
@@ -1083,7 +1090,9 @@ Record commands carry the bytes listed below after the header.
      - reserved
      - Ignored.
 
-A count of 0, or first + count above 2^20, completes with bad argument. The
+A count of 0, or first + count above 2^20, completes with bad argument. A build
+with a smaller record range (``RECORD_COUNT``) checks against that range
+instead. The
 command issues one record operation per record in index order from first. The
 operations are described in section 9.5. Export and export-and-reset send an
 export entry for each record that is not empty. A record that finds no export

@@ -133,34 +133,34 @@ module nfm_cmd_path_harness
   // Design under test
   // ===========================================================================
 
-  logic                                                path_candidate;
-  logic                                                path_start;
-  logic                                                path_issue;
-  logic         [       WALK_W-1:0]                    issue_walk;
-  logic                                                path_result;
-  logic         [       WALK_W-1:0]                    path_result_walk;
-  logic         [   EXACT_WAYS-1:0][EXACT_INDEX_W-1:0] path_result_index;
-  exact_entry_t [   EXACT_WAYS-1:0]                    path_result_entry;
-  logic         [ CUCKOO_WALKS-1:0]                    path_read_need;
-  logic         [ CUCKOO_WALKS-1:0]                    path_read_pending;
-  flow_key_t    [ CUCKOO_WALKS-1:0]                    path_victim_key;
-  logic                                                path_node_write;
-  logic         [  EXACT_WAY_W-1:0]                    path_node_way;
-  logic         [       NODE_W-1:0]                    path_node_write_index;
-  logic                                                path_searching;
-  logic                                                path_done;
-  logic                                                path_found;
-  set_index_t   [  SEARCH_SETS-1:0]                    path_set_index;
-  logic         [  SEARCH_SETS-1:0]                    path_set_valid;
-  logic         [       WALK_W-1:0]                    path_node_walk;
-  logic         [       NODE_W-1:0]                    path_node_read_index;
-  exact_entry_t                                        path_node_entry;
-  logic                                                path_move_next;
-  logic         [  EXACT_WAY_W-1:0]                    path_move_way;
-  logic         [EXACT_INDEX_W-1:0]                    path_move_index;
-  logic                                                path_move_new_rule;
-  exact_entry_t                                        path_move_entry;
-  logic                                                path_move_last;
+  logic                                                                   path_candidate;
+  logic                                                                   path_start;
+  logic                                                                   path_issue;
+  logic         [       WALK_W-1:0]                                       issue_walk;
+  logic                                                                   path_result;
+  logic         [       WALK_W-1:0]                                       path_result_walk;
+  logic         [   EXACT_WAYS-1:0][EXACT_INDEX_W-1:0]                    path_result_index;
+  exact_entry_t [   EXACT_WAYS-1:0]                                       path_result_entry;
+  logic         [ CUCKOO_WALKS-1:0]                                       path_read_need;
+  logic         [ CUCKOO_WALKS-1:0]                                       path_read_pending;
+  flow_key_t    [ CUCKOO_WALKS-1:0]                                       path_victim_key;
+  logic                                                                   path_node_write;
+  logic         [  EXACT_WAY_W-1:0]                                       path_node_way;
+  logic         [       NODE_W-1:0]                                       path_node_write_index;
+  logic                                                                   path_searching;
+  logic                                                                   path_done;
+  logic                                                                   path_found;
+  logic         [  SEARCH_SETS-1:0][   EXACT_WAYS-1:0][EXACT_INDEX_W-1:0] path_set_index;
+  logic         [  SEARCH_SETS-1:0]                                       path_set_valid;
+  logic         [       WALK_W-1:0]                                       path_node_walk;
+  logic         [       NODE_W-1:0]                                       path_node_read_index;
+  exact_entry_t                                                           path_node_entry;
+  logic                                                                   path_move_next;
+  logic         [  EXACT_WAY_W-1:0]                                       path_move_way;
+  logic         [EXACT_INDEX_W-1:0]                                       path_move_index;
+  logic                                                                   path_move_new_rule;
+  exact_entry_t                                                           path_move_entry;
+  logic                                                                   path_move_last;
 
   nfm_cmd_path u_path (
       .clk                  (clk),

@@ -13,10 +13,13 @@ module nfm_cmd_write_log_harness
 (
     input logic clk,
 
-    input write_log_t                     log_write_entry,
-    input set_index_t [  SEARCH_SETS-1:0] check_sets,
-    input logic       [  SEARCH_SETS-1:0] check_set_valid,
-    input logic       [WRITE_COUNT_W-1:0] check_writes
+    input logic                                                        log_write_slot,
+    input logic                                                        log_write_stash,
+    input logic [  EXACT_WAY_W-1:0]                                    log_write_way,
+    input logic [EXACT_INDEX_W-1:0]                                    log_write_index,
+    input logic [  SEARCH_SETS-1:0][EXACT_WAYS-1:0][EXACT_INDEX_W-1:0] check_sets,
+    input logic [  SEARCH_SETS-1:0]                                    check_set_valid,
+    input logic [WRITE_COUNT_W-1:0]                                    check_writes
 );
 
   localparam int unsigned AGE_W = $clog2(WRITE_LOG_DEPTH + 2);
@@ -52,8 +55,8 @@ module nfm_cmd_write_log_harness
         end
       end
     end
-    assume (log_write_entry.index < EXACT_INDEX_W'(16));
-    assume (!(log_write_entry.slot_write && log_write_entry.stash_write));
+    assume (log_write_index < EXACT_INDEX_W'(16));
+    assume (!(log_write_slot && log_write_stash));
   end
 
   // ===========================================================================
@@ -66,7 +69,10 @@ module nfm_cmd_write_log_harness
       .clk            (clk),
       .rst_n          (rst_n),
       .log_write_valid(rst_n),
-      .log_write_entry(log_write_entry),
+      .log_write_slot (log_write_slot),
+      .log_write_stash(log_write_stash),
+      .log_write_way  (log_write_way),
+      .log_write_index(log_write_index),
       .check_sets     (check_sets),
       .check_set_valid(check_set_valid),
       .check_writes   (check_writes),
@@ -82,8 +88,8 @@ module nfm_cmd_write_log_harness
   logic [AGE_W-1:0] stash_age_q;
   logic             slot_written;
 
-  assign slot_written = log_write_entry.slot_write && log_write_entry.way == slot_way
-      && log_write_entry.index == slot_index;
+  assign slot_written = log_write_slot && log_write_way == slot_way
+      && log_write_index == slot_index;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -91,7 +97,7 @@ module nfm_cmd_write_log_harness
       stash_age_q <= AGE_NONE;
     end else begin
       slot_age_q <= slot_written ? '0 : (slot_age_q >= AGE_NONE ? AGE_NONE : slot_age_q + 1'b1);
-      stash_age_q <= log_write_entry.stash_write ? '0
+      stash_age_q <= log_write_stash ? '0
           : (stash_age_q >= AGE_NONE ? AGE_NONE : stash_age_q + 1'b1);
     end
   end

@@ -5,7 +5,11 @@
 module nfm_cmd
   import nfm_pkg::*;
   import nfm_cmd_pkg::*;
-(
+#(
+    parameter int unsigned EXACT_WAY_DEPTH   = EXACT_WAY_ENTRIES,
+    parameter int unsigned EXACT_STASH_DEPTH = STASH_ENTRIES,
+    parameter int unsigned RECORD_COUNT      = RECORDS
+) (
     input logic clk,
     input logic rst_n,
 
@@ -87,7 +91,9 @@ module nfm_cmd
       .fetch_decode_beat (fetch_decode_beat)
   );
 
-  nfm_cmd_decode u_decode (
+  nfm_cmd_decode #(
+      .RECORD_COUNT(RECORD_COUNT)
+  ) u_decode (
       .clk                (clk),
       .rst_n              (rst_n),
       .fetch_decode_valid (fetch_decode_valid),
@@ -98,7 +104,11 @@ module nfm_cmd
       .decode_engine_cmd  (decode_engine_cmd)
   );
 
-  nfm_cmd_engine u_engine (
+  nfm_cmd_engine #(
+      .EXACT_WAY_DEPTH  (EXACT_WAY_DEPTH),
+      .EXACT_STASH_DEPTH(EXACT_STASH_DEPTH),
+      .RECORD_COUNT     (RECORD_COUNT)
+  ) u_engine (
       .clk                      (clk),
       .rst_n                    (rst_n),
       .csr_cmd_cuckoo_depth     (csr_cmd_cuckoo_depth),

@@ -5,28 +5,37 @@
 module nfm_cmd_commit
   import nfm_pkg::*;
   import nfm_cmd_pkg::*;
-(
+#(
+    parameter int unsigned EXACT_WAY_DEPTH = EXACT_WAY_ENTRIES,
+    parameter int unsigned EXACT_STASH_DEPTH = STASH_ENTRIES,
+    parameter int unsigned RECORD_COUNT = RECORDS,
+    localparam int unsigned INDEX_W = $clog2(EXACT_WAY_DEPTH),
+    localparam int unsigned STASH_INDEX_W = $clog2(EXACT_STASH_DEPTH),
+    localparam int unsigned COUNT_W = $clog2(RECORD_COUNT) + 1,
+    localparam int unsigned READ_W            = EXACT_WAYS * (INDEX_W + 2) + 1 + STASH_INDEX_W
+        + EXACT_STASH_DEPTH
+) (
     input logic clk,
     input logic rst_n,
 
     // Command at the commit pointer
-    output logic         [    CMD_SLOT_W-1:0] commit_pointer,
-    input  logic                              commit_active,
+    output logic         [   CMD_SLOT_W-1:0]                              commit_pointer,
+    input  logic                                                          commit_active,
     // The tag is only needed at completion
     /* verilator lint_off UNUSEDSIGNAL */
-    input  cmd_decoded_t                      commit_cmd,
+    input  cmd_decoded_t                                                  commit_cmd,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  slot_read_t                        commit_read,
-    input  logic                              commit_have_result,
-    input  logic         [ WRITE_COUNT_W-1:0] commit_writes,
-    input  set_index_t   [   SEARCH_SETS-1:0] commit_sets,
-    input  logic         [   SEARCH_SETS-1:0] commit_set_valid,
-    input  logic                              commit_path_found,
-    output logic                              commit_stale,
-    output logic                              commit_finish,
-    output cmd_status_e                       commit_status,
-    output logic         [RECORD_COUNT_W-1:0] commit_info,
-    output logic                              commit_issued,
+    input  logic         [       READ_W-1:0]                              commit_read,
+    input  logic                                                          commit_have_result,
+    input  logic         [WRITE_COUNT_W-1:0]                              commit_writes,
+    input  logic         [  SEARCH_SETS-1:0][EXACT_WAYS-1:0][INDEX_W-1:0] commit_sets,
+    input  logic         [  SEARCH_SETS-1:0]                              commit_set_valid,
+    input  logic                                                          commit_path_found,
+    output logic                                                          commit_stale,
+    output logic                                                          commit_finish,
+    output cmd_status_e                                                   commit_status,
+    output logic         [      COUNT_W-1:0]                              commit_info,
+    output logic                                                          commit_issued,
 
     // Table operations, through the engine's output register
     output logic      commit_op_pending,
@@ -35,12 +44,12 @@ module nfm_cmd_commit
     output logic      commit_write_load,
 
     // Moves of the path found for the command
-    output logic                             path_move_next,
-    input  logic         [  EXACT_WAY_W-1:0] path_move_way,
-    input  logic         [EXACT_INDEX_W-1:0] path_move_index,
-    input  logic                             path_move_new_rule,
-    input  exact_entry_t                     path_move_entry,
-    input  logic                             path_move_last,
+    output logic                           path_move_next,
+    input  logic         [EXACT_WAY_W-1:0] path_move_way,
+    input  logic         [    INDEX_W-1:0] path_move_index,
+    input  logic                           path_move_new_rule,
+    input  exact_entry_t                   path_move_entry,
+    input  logic                           path_move_last,
 
     input logic result_fence,
 
@@ -71,32 +80,45 @@ module nfm_cmd_commit
 
   localparam int unsigned INFO_STASH_BASE = EXACT_WAYS;
 
-  commit_state_e                      commit_state_q;
-  logic          [    CMD_SLOT_W-1:0] commit_pointer_q;
-  logic                               stale_q;
-  logic                               op_pending_q;
-  table_op_t                          op_q;
-  cmd_status_e                        op_status_q;
-  logic          [RECORD_COUNT_W-1:0] op_info_q;
-  logic                               fence_result_seen_q;
-  logic                               fence_passed_seen_q;
-  logic                               flush_request_q;
-  logic                               record_valid_q;
-  record_op_t                         record_op_q;
-  logic          [RECORD_COUNT_W-1:0] record_left_q;
-  logic          [    WILD_RULES-1:0] wild_valid_q;
+  typedef struct packed {
+    logic [EXACT_WAYS-1:0][INDEX_W-1:0] index;
+    logic [EXACT_WAYS-1:0]              way_valid;
+    logic [EXACT_WAYS-1:0]              way_match;
+    logic                               stash_hit;
+    logic [STASH_INDEX_W-1:0]           stash_hit_index;
+    logic [EXACT_STASH_DEPTH-1:0]       stash_free;
+  } slot_read_t;
+
+  slot_read_t read;
+
+  assign read = slot_read_t'(commit_read);
+
+  commit_state_e                     commit_state_q;
+  logic          [   CMD_SLOT_W-1:0] commit_pointer_q;
+  logic                              stale_q;
+  logic                              op_pending_q;
+  table_op_t                         op_q;
+  cmd_status_e                       op_status_q;
+  logic          [      COUNT_W-1:0] op_info_q;
+  logic                              fence_result_seen_q;
+  logic                              fence_passed_seen_q;
+  logic                              flush_request_q;
+  logic                              record_valid_q;
+  record_op_t                        record_op_q;
+  logic          [      COUNT_W-1:0] record_left_q;
+  logic          [   WILD_RULES-1:0] wild_valid_q;
 
   // ===========================================================================
   // Candidate read decisions
   // ===========================================================================
 
-  logic                               commit_found;
-  logic          [   EXACT_WAY_W-1:0] match_way;
-  logic                               free_found;
-  logic          [   EXACT_WAY_W-1:0] free_way;
-  logic                               stash_found;
-  logic          [       STASH_W-1:0] free_stash;
-  exact_entry_t                       new_entry;
+  logic                              commit_found;
+  logic          [  EXACT_WAY_W-1:0] match_way;
+  logic                              free_found;
+  logic          [  EXACT_WAY_W-1:0] free_way;
+  logic                              stash_found;
+  logic          [STASH_INDEX_W-1:0] free_stash;
+  exact_entry_t                      new_entry;
 
   // Lowest matching way, lowest free way, lowest free stash entry
   always_comb begin
@@ -105,21 +127,21 @@ module nfm_cmd_commit
     free_found   = 1'b0;
     free_way     = '0;
     for (int w = EXACT_WAYS - 1; w >= 0; w--) begin
-      if (commit_read.way_match[w]) begin
+      if (read.way_match[w]) begin
         commit_found = 1'b1;
         match_way    = EXACT_WAY_W'(w);
       end
-      if (!commit_read.way_valid[w]) begin
+      if (!read.way_valid[w]) begin
         free_found = 1'b1;
         free_way   = EXACT_WAY_W'(w);
       end
     end
     stash_found = 1'b0;
     free_stash  = '0;
-    for (int i = STASH_ENTRIES - 1; i >= 0; i--) begin
-      if (commit_read.stash_free[i]) begin
+    for (int i = EXACT_STASH_DEPTH - 1; i >= 0; i--) begin
+      if (read.stash_free[i]) begin
         stash_found = 1'b1;
-        free_stash  = STASH_W'(i);
+        free_stash  = STASH_INDEX_W'(i);
       end
     end
   end
@@ -129,27 +151,23 @@ module nfm_cmd_commit
   assign new_entry.action = commit_cmd.action;
 
   // Stale read check against the writes made since the read
-  logic       check_hit;
-  write_log_t log_entry;
+  logic check_hit;
 
-  nfm_cmd_write_log u_write_log (
+  nfm_cmd_write_log #(
+      .EXACT_WAY_DEPTH(EXACT_WAY_DEPTH)
+  ) u_write_log (
       .clk            (clk),
       .rst_n          (rst_n),
       .log_write_valid(commit_write_load),
-      .log_write_entry(log_entry),
+      .log_write_slot (op_q.kind == TOP_WRITE_SLOT),
+      .log_write_stash(op_q.kind == TOP_WRITE_STASH),
+      .log_write_way  (op_q.way),
+      .log_write_index(INDEX_W'(op_q.index)),
       .check_sets     (commit_sets),
       .check_set_valid(commit_set_valid),
       .check_writes   (commit_writes),
       .check_hit      (check_hit)
   );
-
-  always_comb begin
-    log_entry             = '0;
-    log_entry.slot_write  = op_q.kind == TOP_WRITE_SLOT;
-    log_entry.stash_write = op_q.kind == TOP_WRITE_STASH;
-    log_entry.way         = op_q.way;
-    log_entry.index       = op_q.index;
-  end
 
   assign commit_write_load = commit_op_taken && (op_q.kind inside {TOP_WRITE_SLOT, TOP_WRITE_STASH});
 
@@ -214,17 +232,17 @@ module nfm_cmd_commit
   // Plan
   // ===========================================================================
 
-  logic                               op_load;
-  table_op_t                          op_next;
-  cmd_status_e                        op_status_next;
-  logic          [RECORD_COUNT_W-1:0] op_info_next;
-  logic                               finish;
-  cmd_status_e                        finish_status;
-  logic                               record_start;
-  logic                               record_fire;
-  logic                               record_last;
-  logic                               flush_start;
-  commit_state_e                      state_next;
+  logic                        op_load;
+  table_op_t                   op_next;
+  cmd_status_e                 op_status_next;
+  logic          [COUNT_W-1:0] op_info_next;
+  logic                        finish;
+  cmd_status_e                 finish_status;
+  logic                        record_start;
+  logic                        record_fire;
+  logic                        record_last;
+  logic                        flush_start;
+  commit_state_e               state_next;
 
   // One decision per cycle: finish, load an operation, or move on
   always_comb begin
@@ -239,8 +257,8 @@ module nfm_cmd_commit
     op_next             = '0;
     op_next.cmd_slot    = commit_pointer_q;
     op_next.way         = match_way;
-    op_next.index       = commit_read.index[match_way];
-    op_next.stash_index = commit_read.stash_hit_index;
+    op_next.index       = EXACT_INDEX_W'(read.index[match_way]);
+    op_next.stash_index = STASH_W'(read.stash_hit_index);
     op_next.wild_index  = commit_cmd.wild_index;
 
     unique case (commit_state_q)
@@ -281,29 +299,29 @@ module nfm_cmd_commit
         if (!stale_q) begin
           op_next.entry = new_entry;
           if (commit_cmd.kind == KIND_EXACT_ADD) begin
-            if (commit_found || commit_read.stash_hit) begin
+            if (commit_found || read.stash_hit) begin
               finish        = 1'b1;
               finish_status = STATUS_EXISTS;
             end else if (free_found) begin
               op_load       = 1'b1;
               op_next.kind  = TOP_WRITE_SLOT;
               op_next.way   = free_way;
-              op_next.index = commit_read.index[free_way];
-              op_info_next  = RECORD_COUNT_W'(free_way);
+              op_next.index = EXACT_INDEX_W'(read.index[free_way]);
+              op_info_next  = COUNT_W'(free_way);
               state_next    = COMMIT_WRITE;
             end else if (commit_path_found) begin
               state_next = COMMIT_MOVE;
             end else if (stash_found) begin
               op_load             = 1'b1;
               op_next.kind        = TOP_WRITE_STASH;
-              op_next.stash_index = free_stash;
-              op_info_next        = RECORD_COUNT_W'(INFO_STASH_BASE) + RECORD_COUNT_W'(free_stash);
+              op_next.stash_index = STASH_W'(free_stash);
+              op_info_next        = COUNT_W'(INFO_STASH_BASE) + COUNT_W'(free_stash);
               state_next          = COMMIT_WRITE;
             end else begin
               finish        = 1'b1;
               finish_status = STATUS_INSERT_FAIL;
             end
-          end else if (commit_found || commit_read.stash_hit) begin
+          end else if (commit_found || read.stash_hit) begin
             op_load      = 1'b1;
             op_next.kind = commit_found ? TOP_WRITE_SLOT : TOP_WRITE_STASH;
             if (commit_cmd.kind == KIND_EXACT_DELETE) begin
@@ -320,9 +338,9 @@ module nfm_cmd_commit
       COMMIT_MOVE: begin
         op_next.kind  = TOP_WRITE_SLOT;
         op_next.way   = path_move_way;
-        op_next.index = path_move_index;
+        op_next.index = EXACT_INDEX_W'(path_move_index);
         op_next.entry = path_move_new_rule ? new_entry : path_move_entry;
-        op_info_next  = RECORD_COUNT_W'(path_move_way);
+        op_info_next  = COUNT_W'(path_move_way);
         op_load       = !op_pending_q;
         if (commit_op_taken && path_move_last) begin
           finish     = 1'b1;
@@ -441,7 +459,7 @@ module nfm_cmd_commit
   // ===========================================================================
 
   assign record_fire = cmd_rcache_op_valid && cmd_rcache_op_ready;
-  assign record_last = record_fire && (record_left_q == RECORD_COUNT_W'(1));
+  assign record_last = record_fire && (record_left_q == COUNT_W'(1));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -459,7 +477,7 @@ module nfm_cmd_commit
       record_op_q.kind         <= commit_cmd.record_kind;
       record_op_q.record_index <= commit_cmd.first_record;
       record_op_q.cmd_slot     <= commit_pointer_q;
-      record_left_q            <= commit_cmd.record_count;
+      record_left_q            <= COUNT_W'(commit_cmd.record_count);
     end else if (record_fire) begin
       record_op_q.record_index <= record_op_q.record_index + 1'b1;
       record_left_q            <= record_left_q - 1'b1;

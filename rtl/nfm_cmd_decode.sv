@@ -5,7 +5,10 @@
 module nfm_cmd_decode
   import nfm_pkg::*;
   import nfm_cmd_pkg::*;
-(
+#(
+    parameter  int unsigned RECORD_COUNT   = RECORDS,
+    localparam int unsigned RECORD_INDEX_W = $clog2(RECORD_COUNT)
+) (
     input logic clk,
     input logic rst_n,
 
@@ -20,30 +23,30 @@ module nfm_cmd_decode
 
   localparam logic [7:0] L3_TYPE_MAX = 8'd2;
   localparam logic [PREFIX_W-1:0] PREFIX_MAX = PREFIX_W'(ADDR_BITS);
-  localparam logic [31:0] RECORD_LIMIT = 32'(RECORDS);
+  localparam logic [31:0] RECORD_LIMIT = 32'(RECORD_COUNT);
 
-  logic            [   CMD_W-1:0] data_s0;
-  logic            [         7:0] opcode_s0;
-  logic            [        63:0] action_word_s0;
-  logic            [         7:0] l3_type_byte_s0;
-  logic            [         7:0] wild_index_byte_s0;
-  logic            [        31:0] first_record_s0;
-  logic            [        31:0] record_count_s0;
-  logic            [  RECORD_W:0] record_end_s0;
-  logic                           key_bad_s0;
-  logic                           action_bad_s0;
-  logic                           wild_index_bad_s0;
-  logic                           prefix_bad_s0;
-  logic                           ipv4_rule_s0;
-  logic            [PREFIX_W-1:0] prefix_limit_s0;
-  logic            [PREFIX_W-1:0] prefix_base_s0;
-  logic                           record_bad_s0;
-  cmd_decoded_t                   cmd_s0;
-  cmd_kind_e                      kind_s0;
-  cmd_status_e                    status_s0;
-  record_op_kind_e                record_kind_s0;
-  logic                           out_valid_q;
-  cmd_decoded_t                   out_cmd_q;
+  logic            [       CMD_W-1:0] data_s0;
+  logic            [             7:0] opcode_s0;
+  logic            [            63:0] action_word_s0;
+  logic            [             7:0] l3_type_byte_s0;
+  logic            [             7:0] wild_index_byte_s0;
+  logic            [            31:0] first_record_s0;
+  logic            [            31:0] record_count_s0;
+  logic            [RECORD_INDEX_W:0] record_end_s0;
+  logic                               key_bad_s0;
+  logic                               action_bad_s0;
+  logic                               wild_index_bad_s0;
+  logic                               prefix_bad_s0;
+  logic                               ipv4_rule_s0;
+  logic            [    PREFIX_W-1:0] prefix_limit_s0;
+  logic            [    PREFIX_W-1:0] prefix_base_s0;
+  logic                               record_bad_s0;
+  cmd_decoded_t                       cmd_s0;
+  cmd_kind_e                          kind_s0;
+  cmd_status_e                        status_s0;
+  record_op_kind_e                    record_kind_s0;
+  logic                               out_valid_q;
+  cmd_decoded_t                       out_cmd_q;
 
   // ===========================================================================
   // Fields
@@ -82,8 +85,8 @@ module nfm_cmd_decode
     cmd_s0.field_enable = data_s0[8*OFS_ENABLE+:FIELD_ENABLE_W];
     cmd_s0.wild_index   = wild_index_byte_s0[WILD_W-1:0];
 
-    cmd_s0.first_record = first_record_s0[RECORD_W-1:0];
-    cmd_s0.record_count = record_count_s0[RECORD_COUNT_W-1:0];
+    cmd_s0.first_record = RECORD_W'(first_record_s0[RECORD_INDEX_W-1:0]);
+    cmd_s0.record_count = RECORD_COUNT_W'(record_count_s0[RECORD_INDEX_W:0]);
   end
 
   // ===========================================================================
@@ -99,9 +102,10 @@ module nfm_cmd_decode
   assign prefix_base_s0 = ipv4_rule_s0 ? PREFIX_W'(96) : '0;
   assign prefix_bad_s0 = (data_s0[8*OFS_SRC_PREFIX+:8] > prefix_limit_s0)
       || (data_s0[8*OFS_DST_PREFIX+:8] > prefix_limit_s0);
-  assign record_end_s0 = {1'b0, first_record_s0[RECORD_W-1:0]} + record_count_s0[RECORD_W:0];
+  assign record_end_s0 = {1'b0, first_record_s0[RECORD_INDEX_W-1:0]}
+      + record_count_s0[RECORD_INDEX_W:0];
   assign record_bad_s0 = (record_count_s0 == '0) || (record_count_s0 > RECORD_LIMIT)
-      || (first_record_s0 >= RECORD_LIMIT) || (record_end_s0 > (RECORD_W + 1)'(RECORDS));
+      || (first_record_s0 >= RECORD_LIMIT) || (record_end_s0 > (RECORD_INDEX_W + 1)'(RECORD_COUNT));
 
   // Kind and status by opcode
   always_comb begin

@@ -5,7 +5,14 @@
 module nfm_cmd_engine
   import nfm_pkg::*;
   import nfm_cmd_pkg::*;
-(
+#(
+    parameter  int unsigned EXACT_WAY_DEPTH   = EXACT_WAY_ENTRIES,
+    parameter  int unsigned EXACT_STASH_DEPTH = STASH_ENTRIES,
+    parameter  int unsigned RECORD_COUNT      = RECORDS,
+    localparam int unsigned INDEX_W           = $clog2(EXACT_WAY_DEPTH),
+    localparam int unsigned STASH_INDEX_W     = $clog2(EXACT_STASH_DEPTH),
+    localparam int unsigned COUNT_W           = $clog2(RECORD_COUNT) + 1
+) (
     input logic clk,
     input logic rst_n,
 
@@ -48,84 +55,96 @@ module nfm_cmd_engine
 
   localparam int unsigned SLOTS = CMD_OVERLAP;
 
-  logic          [         SLOTS-1:0]                     slot_valid_q;
-  cmd_decoded_t  [         SLOTS-1:0]                     slot_cmd_q;
-  logic          [         SLOTS-1:0]                     slot_need_read_q;
+  typedef logic [EXACT_WAYS-1:0][INDEX_W-1:0] set_index_t;
+
+  // What one candidate read found, as kept per slot
+  typedef struct packed {
+    set_index_t                   index;
+    logic [EXACT_WAYS-1:0]        way_valid;
+    logic [EXACT_WAYS-1:0]        way_match;
+    logic                         stash_hit;
+    logic [STASH_INDEX_W-1:0]     stash_hit_index;
+    logic [EXACT_STASH_DEPTH-1:0] stash_free;
+  } slot_read_t;
+
+  logic          [     SLOTS-1:0]                    slot_valid_q;
+  cmd_decoded_t  [     SLOTS-1:0]                    slot_cmd_q;
+  logic          [     SLOTS-1:0]                    slot_need_read_q;
   // Read pending flags, read by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  logic          [         SLOTS-1:0]                     slot_read_pending_q;
+  logic          [     SLOTS-1:0]                    slot_read_pending_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic          [         SLOTS-1:0]                     slot_have_result_q;
-  slot_read_t    [         SLOTS-1:0]                     slot_read_q;
-  logic          [         SLOTS-1:0][ WRITE_COUNT_W-1:0] slot_writes_q;
-  logic          [         SLOTS-1:0]                     slot_issued_q;
-  logic          [         SLOTS-1:0]                     slot_final_q;
-  cmd_status_e   [         SLOTS-1:0]                     slot_status_q;
-  logic          [         SLOTS-1:0][RECORD_COUNT_W-1:0] slot_info_q;
-  logic          [         SLOTS-1:0][RECORD_COUNT_W-1:0] slot_remaining_q;
-  logic          [         SLOTS-1:0][RECORD_COUNT_W-1:0] slot_exported_q;
-  logic          [         SLOTS-1:0]                     slot_ring_full_q;
+  logic          [     SLOTS-1:0]                    slot_have_result_q;
+  slot_read_t    [     SLOTS-1:0]                    slot_read_q;
+  logic          [     SLOTS-1:0][WRITE_COUNT_W-1:0] slot_writes_q;
+  logic          [     SLOTS-1:0]                    slot_issued_q;
+  logic          [     SLOTS-1:0]                    slot_final_q;
+  cmd_status_e   [     SLOTS-1:0]                    slot_status_q;
+  logic          [     SLOTS-1:0][      COUNT_W-1:0] slot_info_q;
+  logic          [     SLOTS-1:0][      COUNT_W-1:0] slot_remaining_q;
+  logic          [     SLOTS-1:0][      COUNT_W-1:0] slot_exported_q;
+  logic          [     SLOTS-1:0]                    slot_ring_full_q;
 
-  logic          [    CMD_SLOT_W-1:0]                     alloc_pointer_q;
-  logic          [    CMD_SLOT_W-1:0]                     commit_pointer;
-  logic          [    CMD_SLOT_W-1:0]                     retire_pointer_q;
+  logic          [CMD_SLOT_W-1:0]                    alloc_pointer_q;
+  logic          [CMD_SLOT_W-1:0]                    commit_pointer;
+  logic          [CMD_SLOT_W-1:0]                    retire_pointer_q;
 
-  logic                                                   op_valid_q;
-  table_op_t                                              op_q;
-  logic                                                   result_valid;
-  table_result_t                                          result;
-  logic                                                   completion_valid_q;
-  completion_t                                            completion_q;
+  logic                                              op_valid_q;
+  table_op_t                                         op_q;
+  logic                                              result_valid;
+  table_result_t                                     result;
+  logic                                              completion_valid_q;
+  completion_t                                       completion_q;
 
   // Commit interface
-  cmd_decoded_t                                           commit_cmd;
-  slot_read_t                                             commit_read;
-  logic                                                   commit_active;
-  logic                                                   commit_stale;
-  logic                                                   commit_finish;
-  cmd_status_e                                            commit_status;
-  logic          [RECORD_COUNT_W-1:0]                     commit_info;
-  logic                                                   commit_issued;
-  logic                                                   commit_op_pending;
-  table_op_t                                              commit_op;
-  logic                                                   write_load;
+  cmd_decoded_t                                      commit_cmd;
+  slot_read_t                                        commit_read;
+  logic                                              commit_active;
+  logic                                              commit_stale;
+  logic                                              commit_finish;
+  cmd_status_e                                       commit_status;
+  logic          [   COUNT_W-1:0]                    commit_info;
+  logic                                              commit_issued;
+  logic                                              commit_op_pending;
+  table_op_t                                         commit_op;
+  logic                                              write_load;
 
   // Read tags, one per table read in flight
-  logic          [     READ_TAGS-1:0]                     tag_busy_q;
-  logic          [     READ_TAGS-1:0][    CMD_SLOT_W-1:0] tag_slot_q;
-  logic          [     READ_TAGS-1:0][        WALK_W-1:0] tag_walk_q;
-  logic          [     READ_TAGS-1:0]                     tag_candidate_q;
-  logic          [     READ_TAGS-1:0]                     tag_drop_q;
+  logic          [ READ_TAGS-1:0]                    tag_busy_q;
+  logic          [ READ_TAGS-1:0][   CMD_SLOT_W-1:0] tag_slot_q;
+  logic          [ READ_TAGS-1:0][       WALK_W-1:0] tag_walk_q;
+  logic          [ READ_TAGS-1:0]                    tag_candidate_q;
+  logic          [ READ_TAGS-1:0]                    tag_drop_q;
 
   // Paths, one per slot
-  logic          [         SLOTS-1:0]                     path_candidate;
-  logic          [         SLOTS-1:0]                     path_start;
-  logic          [         SLOTS-1:0]                     path_issue;
-  logic          [         SLOTS-1:0]                     path_result;
-  logic          [         SLOTS-1:0][  CUCKOO_WALKS-1:0] path_read_need;
-  flow_key_t     [         SLOTS-1:0][  CUCKOO_WALKS-1:0] path_victim_key;
+  logic          [     SLOTS-1:0]                    path_candidate;
+  logic          [     SLOTS-1:0]                    path_start;
+  logic          [     SLOTS-1:0]                    path_issue;
+  logic          [     SLOTS-1:0]                    path_result;
+  logic          [     SLOTS-1:0][ CUCKOO_WALKS-1:0] path_read_need;
+  flow_key_t     [     SLOTS-1:0][ CUCKOO_WALKS-1:0] path_victim_key;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic          [         SLOTS-1:0][  CUCKOO_WALKS-1:0] path_read_pending;
-  logic          [         SLOTS-1:0]                     path_searching;
+  logic          [     SLOTS-1:0][ CUCKOO_WALKS-1:0] path_read_pending;
+  logic          [     SLOTS-1:0]                    path_searching;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic          [         SLOTS-1:0]                     path_done;
-  logic          [         SLOTS-1:0]                     path_node_write;
-  logic          [         SLOTS-1:0][   EXACT_WAY_W-1:0] path_node_way;
-  logic          [         SLOTS-1:0][        NODE_W-1:0] path_node_write_index;
-  logic          [         SLOTS-1:0][        WALK_W-1:0] path_node_walk;
-  logic          [         SLOTS-1:0][        NODE_W-1:0] path_node_read_index;
-  exact_entry_t                                           node_read_entry;
-  logic          [         SLOTS-1:0]                     path_found;
-  set_index_t    [         SLOTS-1:0][   SEARCH_SETS-1:0] path_set_index;
-  logic          [         SLOTS-1:0][   SEARCH_SETS-1:0] path_set_valid;
-  logic          [         SLOTS-1:0]                     path_move_next;
-  logic          [         SLOTS-1:0][   EXACT_WAY_W-1:0] path_move_way;
-  logic          [         SLOTS-1:0][ EXACT_INDEX_W-1:0] path_move_index;
-  logic          [         SLOTS-1:0]                     path_move_new_rule;
-  exact_entry_t  [         SLOTS-1:0]                     path_move_entry;
-  logic          [         SLOTS-1:0]                     path_move_last;
-  logic                                                   commit_move_next;
-  logic          [        PATH_W-1:0]                     depth_limit;
+  logic          [     SLOTS-1:0]                    path_done;
+  logic          [     SLOTS-1:0]                    path_node_write;
+  logic          [     SLOTS-1:0][  EXACT_WAY_W-1:0] path_node_way;
+  logic          [     SLOTS-1:0][       NODE_W-1:0] path_node_write_index;
+  logic          [     SLOTS-1:0][       WALK_W-1:0] path_node_walk;
+  logic          [     SLOTS-1:0][       NODE_W-1:0] path_node_read_index;
+  exact_entry_t                                      node_read_entry;
+  logic          [     SLOTS-1:0]                    path_found;
+  set_index_t    [     SLOTS-1:0][  SEARCH_SETS-1:0] path_set_index;
+  logic          [     SLOTS-1:0][  SEARCH_SETS-1:0] path_set_valid;
+  logic          [     SLOTS-1:0]                    path_move_next;
+  logic          [     SLOTS-1:0][  EXACT_WAY_W-1:0] path_move_way;
+  logic          [     SLOTS-1:0][      INDEX_W-1:0] path_move_index;
+  logic          [     SLOTS-1:0]                    path_move_new_rule;
+  exact_entry_t  [     SLOTS-1:0]                    path_move_entry;
+  logic          [     SLOTS-1:0]                    path_move_last;
+  logic                                              commit_move_next;
+  logic          [    PATH_W-1:0]                    depth_limit;
 
   assign commit_cmd    = slot_cmd_q[commit_pointer];
   assign commit_read   = slot_read_q[commit_pointer];
@@ -262,6 +281,7 @@ module nfm_cmd_engine
   // ===========================================================================
 
   slot_read_t                  result_read;
+  set_index_t                  result_index;
   logic       [CMD_SLOT_W-1:0] result_tag;
   logic       [CMD_SLOT_W-1:0] result_slot;
   logic       [    WALK_W-1:0] result_walk;
@@ -313,13 +333,15 @@ module nfm_cmd_engine
     end
   end
 
+  // Index and stash bits above the configured sizes are zero
   always_comb begin
     result_read                 = '0;
-    result_read.index           = result.index;
     result_read.stash_hit       = result.stash_hit;
-    result_read.stash_hit_index = result.stash_hit_index;
-    result_read.stash_free      = result.stash_free;
+    result_read.stash_hit_index = STASH_INDEX_W'(result.stash_hit_index);
+    result_read.stash_free      = EXACT_STASH_DEPTH'(result.stash_free);
     for (int w = 0; w < EXACT_WAYS; w++) begin
+      result_index[w] = INDEX_W'(result.index[w]);
+      result_read.index[w] = result_index[w];
       result_read.way_valid[w] = result.way_entry[w].valid;
       result_read.way_match[w] = result.way_entry[w].valid
           && (result.way_entry[w].key == result_key);
@@ -354,7 +376,9 @@ module nfm_cmd_engine
     assign path_result[s]    = result_step && result_slot == CMD_SLOT_W'(s);
     assign path_move_next[s] = commit_move_next && commit_pointer == CMD_SLOT_W'(s);
 
-    nfm_cmd_path u_path (
+    nfm_cmd_path #(
+        .EXACT_WAY_DEPTH(EXACT_WAY_DEPTH)
+    ) u_path (
         .clk                  (clk),
         .rst_n                (rst_n),
         .path_depth_limit     (depth_limit),
@@ -364,7 +388,7 @@ module nfm_cmd_engine
         .path_issue_walk      (read_walk),
         .path_result          (path_result[s]),
         .path_result_walk     (result_walk),
-        .path_result_index    (result.index),
+        .path_result_index    (result_index),
         .path_result_entry    (result.way_entry),
         .path_read_need       (path_read_need[s]),
         .path_read_pending    (path_read_pending[s]),
@@ -412,7 +436,11 @@ module nfm_cmd_engine
   // Commit
   // ===========================================================================
 
-  nfm_cmd_commit u_commit (
+  nfm_cmd_commit #(
+      .EXACT_WAY_DEPTH  (EXACT_WAY_DEPTH),
+      .EXACT_STASH_DEPTH(EXACT_STASH_DEPTH),
+      .RECORD_COUNT     (RECORD_COUNT)
+  ) u_commit (
       .clk                     (clk),
       .rst_n                   (rst_n),
       .commit_pointer          (commit_pointer),
@@ -530,12 +558,12 @@ module nfm_cmd_engine
     end else begin
       for (int s = 0; s < SLOTS; s++) begin
         if (dispatch_fire && alloc_pointer_q == CMD_SLOT_W'(s)) begin
-          slot_remaining_q[s] <= decode_engine_cmd.record_count;
+          slot_remaining_q[s] <= COUNT_W'(decode_engine_cmd.record_count);
           slot_exported_q[s]  <= '0;
           slot_ring_full_q[s] <= 1'b0;
         end else if (rcache_cmd_done_valid && rcache_cmd_done_slot == CMD_SLOT_W'(s)) begin
           slot_remaining_q[s] <= slot_remaining_q[s] - 1'b1;
-          slot_exported_q[s]  <= slot_exported_q[s] + RECORD_COUNT_W'(rcache_cmd_done_exported);
+          slot_exported_q[s]  <= slot_exported_q[s] + COUNT_W'(rcache_cmd_done_exported);
           slot_ring_full_q[s] <= slot_ring_full_q[s] || rcache_cmd_done_ring_full;
         end
       end

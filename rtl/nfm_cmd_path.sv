@@ -5,7 +5,10 @@
 module nfm_cmd_path
   import nfm_pkg::*;
   import nfm_cmd_pkg::*;
-(
+#(
+    parameter  int unsigned EXACT_WAY_DEPTH = EXACT_WAY_ENTRIES,
+    localparam int unsigned INDEX_W         = $clog2(EXACT_WAY_DEPTH)
+) (
     input logic clk,
     input logic rst_n,
 
@@ -16,76 +19,76 @@ module nfm_cmd_path
     input logic path_start,
 
     // Walk reads of this slot
-    input  logic                                               path_issue,
-    input  logic         [      WALK_W-1:0]                    path_issue_walk,
-    input  logic                                               path_result,
-    input  logic         [      WALK_W-1:0]                    path_result_walk,
-    input  logic         [  EXACT_WAYS-1:0][EXACT_INDEX_W-1:0] path_result_index,
-    input  exact_entry_t [  EXACT_WAYS-1:0]                    path_result_entry,
-    output logic         [CUCKOO_WALKS-1:0]                    path_read_need,
-    output logic         [CUCKOO_WALKS-1:0]                    path_read_pending,
-    output flow_key_t    [CUCKOO_WALKS-1:0]                    path_victim_key,
-    output logic                                               path_node_write,
-    output logic         [ EXACT_WAY_W-1:0]                    path_node_way,
-    output logic         [      NODE_W-1:0]                    path_node_write_index,
-    output logic                                               path_searching,
-    output logic                                               path_done,
-    output logic                                               path_found,
+    input  logic                                         path_issue,
+    input  logic         [      WALK_W-1:0]              path_issue_walk,
+    input  logic                                         path_result,
+    input  logic         [      WALK_W-1:0]              path_result_walk,
+    input  logic         [  EXACT_WAYS-1:0][INDEX_W-1:0] path_result_index,
+    input  exact_entry_t [  EXACT_WAYS-1:0]              path_result_entry,
+    output logic         [CUCKOO_WALKS-1:0]              path_read_need,
+    output logic         [CUCKOO_WALKS-1:0]              path_read_pending,
+    output flow_key_t    [CUCKOO_WALKS-1:0]              path_victim_key,
+    output logic                                         path_node_write,
+    output logic         [ EXACT_WAY_W-1:0]              path_node_way,
+    output logic         [      NODE_W-1:0]              path_node_write_index,
+    output logic                                         path_searching,
+    output logic                                         path_done,
+    output logic                                         path_found,
 
     // Every candidate set read for the plan, for the stale-read check
-    output set_index_t [SEARCH_SETS-1:0] path_set_index,
-    output logic       [SEARCH_SETS-1:0] path_set_valid,
+    output logic [SEARCH_SETS-1:0][EXACT_WAYS-1:0][INDEX_W-1:0] path_set_index,
+    output logic [SEARCH_SETS-1:0]                              path_set_valid,
 
     // Moves, free end first. Nodes past the first are read from the node RAM.
-    output logic         [       WALK_W-1:0] path_node_walk,
-    output logic         [       NODE_W-1:0] path_node_read_index,
-    input  exact_entry_t                     path_node_entry,
-    input  logic                             path_move_next,
-    output logic         [  EXACT_WAY_W-1:0] path_move_way,
-    output logic         [EXACT_INDEX_W-1:0] path_move_index,
-    output logic                             path_move_new_rule,
-    output exact_entry_t                     path_move_entry,
-    output logic                             path_move_last
+    output logic         [     WALK_W-1:0] path_node_walk,
+    output logic         [     NODE_W-1:0] path_node_read_index,
+    input  exact_entry_t                   path_node_entry,
+    input  logic                           path_move_next,
+    output logic         [EXACT_WAY_W-1:0] path_move_way,
+    output logic         [    INDEX_W-1:0] path_move_index,
+    output logic                           path_move_new_rule,
+    output exact_entry_t                   path_move_entry,
+    output logic                           path_move_last
 );
 
   typedef struct packed {
-    logic [EXACT_WAY_W-1:0]   way;
-    logic [EXACT_INDEX_W-1:0] index;
+    logic [EXACT_WAY_W-1:0] way;
+    logic [INDEX_W-1:0]     index;
   } slot_address_t;
 
   // ===========================================================================
   // State
   // ===========================================================================
 
-  slot_address_t [CUCKOO_WALKS-1:0][CUCKOO_DEPTH_MAX-1:0] node_address_q;
-  exact_entry_t  [CUCKOO_WALKS-1:0]                       first_entry_q;
-  flow_key_t     [CUCKOO_WALKS-1:0]                       victim_key_q;
-  slot_address_t [CUCKOO_WALKS-1:0]                       free_address_q;
-  logic          [CUCKOO_WALKS-1:0][          PATH_W-1:0] length_q;
-  logic          [CUCKOO_WALKS-1:0]                       need_q;
-  logic          [CUCKOO_WALKS-1:0]                       pending_q;
-  logic          [CUCKOO_WALKS-1:0]                       ended_q;
-  logic          [CUCKOO_WALKS-1:0]                       free_q;
-  logic                                                   searching_q;
-  logic                                                   found_q;
-  logic          [      WALK_W-1:0]                       chosen_q;
-  set_index_t    [ SEARCH_SETS-1:0]                       set_index_q;
-  logic          [ SEARCH_SETS-1:0]                       set_valid_q;
-  slot_address_t                                          move_address_q;
-  logic          [      PATH_W-1:0]                       move_left_q;
+  slot_address_t [CUCKOO_WALKS-1:0][CUCKOO_DEPTH_MAX-1:0]              node_address_q;
+  exact_entry_t  [CUCKOO_WALKS-1:0]                                    first_entry_q;
+  flow_key_t     [CUCKOO_WALKS-1:0]                                    victim_key_q;
+  slot_address_t [CUCKOO_WALKS-1:0]                                    free_address_q;
+  logic          [CUCKOO_WALKS-1:0][          PATH_W-1:0]              length_q;
+  logic          [CUCKOO_WALKS-1:0]                                    need_q;
+  logic          [CUCKOO_WALKS-1:0]                                    pending_q;
+  logic          [CUCKOO_WALKS-1:0]                                    ended_q;
+  logic          [CUCKOO_WALKS-1:0]                                    free_q;
+  logic                                                                searching_q;
+  logic                                                                found_q;
+  logic          [      WALK_W-1:0]                                    chosen_q;
+  logic          [ SEARCH_SETS-1:0][      EXACT_WAYS-1:0][INDEX_W-1:0] set_index_q;
+  logic          [ SEARCH_SETS-1:0]                                    set_valid_q;
+  slot_address_t                                                       move_address_q;
+  logic          [      PATH_W-1:0]                                    move_left_q;
 
   // ===========================================================================
   // Step of one walk over one candidate set
   // ===========================================================================
 
-  logic          [  EXACT_WAYS-1:0]                       on_path;
-  logic                                                   free_found;
-  logic          [ EXACT_WAY_W-1:0]                       free_way;
-  logic                                                   victim_found;
-  logic          [ EXACT_WAY_W-1:0]                       victim_way;
-  logic          [      PATH_W-1:0]                       result_length;
-  logic                                                   result_extend;
-  logic          [ SET_INDEX_W-1:0]                       result_set;
+  logic          [  EXACT_WAYS-1:0]                                    on_path;
+  logic                                                                free_found;
+  logic          [ EXACT_WAY_W-1:0]                                    free_way;
+  logic                                                                victim_found;
+  logic          [ EXACT_WAY_W-1:0]                                    victim_way;
+  logic          [      PATH_W-1:0]                                    result_length;
+  logic                                                                result_extend;
+  logic          [ SET_INDEX_W-1:0]                                    result_set;
 
   assign result_length = length_q[path_result_walk];
 

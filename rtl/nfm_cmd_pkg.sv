@@ -88,27 +88,6 @@ package nfm_cmd_pkg;
     logic [CMD_W-1:0] data;
   } cmd_beat_t;
 
-  // Write log entry, one per table write in stream order
-  typedef struct packed {
-    logic                     slot_write;
-    logic                     stash_write;
-    logic [EXACT_WAY_W-1:0]   way;
-    logic [EXACT_INDEX_W-1:0] index;
-  } write_log_t;
-
-  // The four slot indices of one candidate set, one per way
-  typedef logic [EXACT_WAYS-1:0][EXACT_INDEX_W-1:0] set_index_t;
-
-  // What one candidate read found, as kept per slot
-  typedef struct packed {
-    logic [EXACT_WAYS-1:0][EXACT_INDEX_W-1:0] index;
-    logic [EXACT_WAYS-1:0]                    way_valid;
-    logic [EXACT_WAYS-1:0]                    way_match;
-    logic                                     stash_hit;
-    logic [STASH_W-1:0]                       stash_hit_index;
-    logic [STASH_ENTRIES-1:0]                 stash_free;
-  } slot_read_t;
-
   // Wildcard rule without its action, as kept in the shadow copy
   typedef struct packed {
     flow_key_t value;

@@ -5,18 +5,31 @@
 module nfm_cmd_write_log
   import nfm_pkg::*;
   import nfm_cmd_pkg::*;
-(
+#(
+    parameter  int unsigned EXACT_WAY_DEPTH = EXACT_WAY_ENTRIES,
+    localparam int unsigned INDEX_W         = $clog2(EXACT_WAY_DEPTH)
+) (
     input logic clk,
     input logic rst_n,
 
-    input logic       log_write_valid,
-    input write_log_t log_write_entry,
+    input logic                   log_write_valid,
+    input logic                   log_write_slot,
+    input logic                   log_write_stash,
+    input logic [EXACT_WAY_W-1:0] log_write_way,
+    input logic [    INDEX_W-1:0] log_write_index,
 
-    input  set_index_t [  SEARCH_SETS-1:0] check_sets,
-    input  logic       [  SEARCH_SETS-1:0] check_set_valid,
-    input  logic       [WRITE_COUNT_W-1:0] check_writes,
-    output logic                           check_hit
+    input  logic [  SEARCH_SETS-1:0][EXACT_WAYS-1:0][INDEX_W-1:0] check_sets,
+    input  logic [  SEARCH_SETS-1:0]                              check_set_valid,
+    input  logic [WRITE_COUNT_W-1:0]                              check_writes,
+    output logic                                                  check_hit
 );
+
+  typedef struct packed {
+    logic                   slot_write;
+    logic                   stash_write;
+    logic [EXACT_WAY_W-1:0] way;
+    logic [INDEX_W-1:0]     index;
+  } write_log_t;
 
   write_log_t [WRITE_LOG_DEPTH-1:0] log_q;
   logic       [WRITE_LOG_DEPTH-1:0] entry_hit;
@@ -26,7 +39,9 @@ module nfm_cmd_write_log
     if (!rst_n) begin
       log_q <= '0;
     end else if (log_write_valid) begin
-      log_q <= {log_q[WRITE_LOG_DEPTH-2:0], log_write_entry};
+      log_q <= {
+        log_q[WRITE_LOG_DEPTH-2:0], log_write_slot, log_write_stash, log_write_way, log_write_index
+      };
     end
   end
 

@@ -8,7 +8,10 @@
 module nfm_cmd_checker
   import nfm_pkg::*;
   import nfm_cmd_pkg::*;
-(
+#(
+    parameter  int unsigned RECORD_COUNT = RECORDS,
+    localparam int unsigned COUNT_W      = $clog2(RECORD_COUNT) + 1
+) (
     input logic clk,
     input logic rst_n,
 
@@ -38,21 +41,21 @@ module nfm_cmd_checker
     input logic        cmd_out_completion_ready,
     input completion_t cmd_out_completion,
 
-    input logic [CMD_OVERLAP-1:0]                     slot_search,
-    input logic [CMD_OVERLAP-1:0][  CUCKOO_WALKS-1:0] walk_need,
-    input logic [CMD_OVERLAP-1:0][  CUCKOO_WALKS-1:0] walk_pending,
-    input logic [  READ_TAGS-1:0]                     tag_busy,
-    input logic [  READ_TAGS-1:0]                     tag_drop,
-    input logic [CMD_OVERLAP-1:0]                     slot_valid,
-    input logic [CMD_OVERLAP-1:0]                     slot_read_pending,
-    input logic [CMD_OVERLAP-1:0]                     slot_need_read,
-    input logic [CMD_OVERLAP-1:0]                     slot_have_result,
-    input logic [CMD_OVERLAP-1:0][RECORD_COUNT_W-1:0] slot_remaining,
-    input logic [   CMD_FIFO_W:0]                     fifo_space,
-    input logic [   CMD_FIFO_W:0]                     fifo_outstanding,
-    input logic [   CMD_FIFO_W:0]                     fifo_stored,
-    input logic                                       fifo_read_pending,
-    input logic                                       fifo_out_valid
+    input logic [CMD_OVERLAP-1:0]                   slot_search,
+    input logic [CMD_OVERLAP-1:0][CUCKOO_WALKS-1:0] walk_need,
+    input logic [CMD_OVERLAP-1:0][CUCKOO_WALKS-1:0] walk_pending,
+    input logic [  READ_TAGS-1:0]                   tag_busy,
+    input logic [  READ_TAGS-1:0]                   tag_drop,
+    input logic [CMD_OVERLAP-1:0]                   slot_valid,
+    input logic [CMD_OVERLAP-1:0]                   slot_read_pending,
+    input logic [CMD_OVERLAP-1:0]                   slot_need_read,
+    input logic [CMD_OVERLAP-1:0]                   slot_have_result,
+    input logic [CMD_OVERLAP-1:0][     COUNT_W-1:0] slot_remaining,
+    input logic [   CMD_FIFO_W:0]                   fifo_space,
+    input logic [   CMD_FIFO_W:0]                   fifo_outstanding,
+    input logic [   CMD_FIFO_W:0]                   fifo_stored,
+    input logic                                     fifo_read_pending,
+    input logic                                     fifo_out_valid
 );
 
   default clocking cb @(posedge clk);
@@ -174,7 +177,9 @@ module nfm_cmd_checker
 
 endmodule
 
-bind nfm_cmd nfm_cmd_checker u_nfm_cmd_checker (
+bind nfm_cmd nfm_cmd_checker #(
+    .RECORD_COUNT(RECORD_COUNT)
+) u_nfm_cmd_checker (
     .clk                     (clk),
     .rst_n                   (rst_n),
     .m_host_arvalid          (m_host_arvalid),

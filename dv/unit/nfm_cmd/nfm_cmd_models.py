@@ -2,6 +2,7 @@
 # nfm_cmd_models.py : command formats and rule table model for nfm_cmd tests
 # =============================================================================
 
+import os
 import random
 
 # =============================================================================
@@ -92,10 +93,13 @@ OP_CACHE_FLUSH, OP_FENCE = 0x20, 0x30
 
 DONE, EXISTS, NOT_FOUND, INSERT_FAIL, RING_FULL, BAD_ARG, BAD_OPCODE, UNSUPPORTED = range(8)
 
+# Sizes of the build under test, full size unless the runner sets them
+WAY_DEPTH = int(os.environ.get("NFM_EXACT_WAY_DEPTH", 10240))
+STASH = int(os.environ.get("NFM_EXACT_STASH_DEPTH", 8))
+RECORDS = int(os.environ.get("NFM_RECORD_COUNT", 1 << 20))
+
 WAYS = 4
-STASH = 8
 WILD_RULES = 64
-RECORDS = 1 << 20
 CNT_INSERT_FAIL = 55
 CNT_COMMANDS = 56
 
@@ -191,7 +195,7 @@ class FakeHash:
         entry = (key, way)
         if entry not in self.cache:
             rng = random.Random(hash((self.seed, key, way)) & 0xFFFFFFFF)
-            self.cache[entry] = rng.choice(self.choices)
+            self.cache[entry] = rng.choice(self.choices) % WAY_DEPTH
         return self.cache[entry]
 
 # =============================================================================

@@ -19,8 +19,8 @@ from nfm_cmd_models import (  # noqa: E402
     EXACT_ENTRY, EXISTS, INSERT_FAIL, NOT_FOUND, OP_CACHE_FLUSH, OP_EXACT_ADD, OP_EXACT_DELETE,
     OP_EXACT_MODIFY, OP_FENCE, OP_RECORD_EXPORT, OP_RECORD_EXPORT_RESET, OP_RECORD_INVALIDATE,
     OP_WILD_ADD, OP_WILD_DELETE, OP_WILD_MODIFY, RECORD_KIND, RECORD_OP, RING_FULL, ROP_INVALIDATE,
-    STASH, TABLE_OP, TABLE_RESULT, TOP_FENCE, TOP_READ, TOP_WRITE_SLOT, TOP_WRITE_STASH,
-    TOP_WRITE_WILD, WAYS, Command, FakeHash, RuleTableModel, action_word, key_int)
+    RECORDS, STASH, TABLE_OP, TABLE_RESULT, TOP_FENCE, TOP_READ, TOP_WRITE_SLOT, TOP_WRITE_STASH,
+    TOP_WRITE_WILD, WAY_DEPTH, WAYS, Command, FakeHash, RuleTableModel, action_word, key_int)
 
 CLOCK_NS = 2
 HOST_ID_CMD_READ = 17
@@ -652,7 +652,7 @@ class Stimulus:
     def record(self, opcode, first=None, count=None, ring_full_chance=0.0):
         rng = self.rng
         count = count if count is not None else rng.randint(1, 24)
-        first = first if first is not None else rng.randint(0, (1 << 20) - count)
+        first = first if first is not None else rng.randint(0, RECORDS - count)
         cmd = Command(opcode, self.next_tag(), first=first, count=count)
         cmd.ring_full_chance = ring_full_chance
         return cmd
@@ -749,8 +749,8 @@ async def test_directed(dut):
         stim.wild(OP_WILD_DELETE, 3),
         stim.wild(OP_WILD_ADD, 64),
         stim.record(OP_RECORD_EXPORT, first=100, count=5),
-        stim.record(OP_RECORD_INVALIDATE, first=(1 << 20) - 1, count=1),
-        stim.record(OP_RECORD_EXPORT_RESET, first=(1 << 20) - 3, count=4),
+        stim.record(OP_RECORD_INVALIDATE, first=RECORDS - 1, count=1),
+        stim.record(OP_RECORD_EXPORT_RESET, first=RECORDS - 3, count=4),
         stim.record(OP_RECORD_EXPORT, first=7, count=0),
         Command(OP_CACHE_FLUSH, stim.next_tag()),
         Command(OP_FENCE, stim.next_tag()),
@@ -975,7 +975,7 @@ async def test_cuckoo_depth_limit(dut):
 @cocotb.test()
 async def test_update_rate(dut):
     """Adds and deletes at 85 % load, table operations getting 48 % of lookup slots."""
-    ways_entries = 1024
+    ways_entries = min(1024, WAY_DEPTH)
     env = Env(dut, seed=81, size_log2=8, index_choices=tuple(range(ways_entries)))
     env.exact.ready_chance = 0.48
     env.exact.delay = (8, 12)
@@ -1010,7 +1010,7 @@ async def test_update_rate(dut):
 @cocotb.test()
 async def test_completion_latency(dut):
     """Completion within 64 cycles of fetch plus 64 per displaced rule, at 85 % load."""
-    ways_entries = 1024
+    ways_entries = min(1024, WAY_DEPTH)
     env = Env(dut, seed=85, size_log2=8, index_choices=tuple(range(ways_entries)))
     env.exact.ready_chance = 0.48
     env.exact.delay = (8, 12)
@@ -1056,9 +1056,9 @@ async def test_records(dut):
                                     ring_full_chance=env.rng.choice([0.0, 0.05, 0.5])))
         if env.rng.random() < 0.3:
             commands.append(stim.exact(OP_EXACT_ADD))
-    commands.append(stim.record(OP_RECORD_EXPORT, first=(1 << 20) - 10, count=11))
-    commands.append(stim.record(OP_RECORD_EXPORT, first=1 << 20, count=1))
-    commands.append(stim.record(OP_RECORD_EXPORT, first=0, count=(1 << 20) + 1))
+    commands.append(stim.record(OP_RECORD_EXPORT, first=RECORDS - 10, count=11))
+    commands.append(stim.record(OP_RECORD_EXPORT, first=RECORDS, count=1))
+    commands.append(stim.record(OP_RECORD_EXPORT, first=0, count=RECORDS + 1))
     env.add_commands(commands)
     assert any(e[1] == RING_FULL for e in env.expected)
     await env.wait_all(20000)
@@ -1122,17 +1122,42 @@ async def test_reset_midstream(dut):
 # =============================================================================
 
 
+SMALL_SIZES = {"EXACT_WAY_DEPTH": 256, "EXACT_STASH_DEPTH": 4, "RECORD_COUNT": 65536}
+SMALL_TESTS = ["test_directed", "test_random_quiet", "test_cuckoo", "test_records",
+               "test_update_rate"]
+
 if "COCOTB_TEST_MODULES" not in os.environ:
-    def test_nfm_cmd():
+    def sources():
         sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "common"))
         import nfm_runner
 
-        sources = nfm_runner.read_file_list("nfm_cmd")
-        sources.append(str(nfm_runner.RTL / "check" / "nfm_cmd_checker.sv"))
-        sources.append(str(nfm_runner.RTL / "check" / "nfm_cmd_formal_checker.sv"))
+        files = nfm_runner.read_file_list("nfm_cmd")
+        files.append(str(nfm_runner.RTL / "check" / "nfm_cmd_checker.sv"))
+        files.append(str(nfm_runner.RTL / "check" / "nfm_cmd_formal_checker.sv"))
+        return nfm_runner, files
+
+    def test_nfm_cmd():
+        nfm_runner, files = sources()
         nfm_runner.run(
             toplevel="nfm_cmd",
             test_module="test_nfm_cmd",
-            sources=sources,
+            sources=files,
             test_dir=Path(__file__).resolve().parent,
+        )
+
+    def test_nfm_cmd_small():
+        """The tests that do not place rules by hand, at the reduced layout sizes."""
+        nfm_runner, files = sources()
+        if os.environ.get("NFM_TESTCASE"):
+            return
+        nfm_runner.run(
+            toplevel="nfm_cmd",
+            test_module="test_nfm_cmd",
+            sources=files,
+            test_dir=Path(__file__).resolve().parent,
+            parameters=SMALL_SIZES,
+            testcase=SMALL_TESTS,
+            extra_env={"NFM_EXACT_WAY_DEPTH": "256", "NFM_EXACT_STASH_DEPTH": "4",
+                       "NFM_RECORD_COUNT": "65536"},
+            build_name="nfm_cmd_small",
         )
