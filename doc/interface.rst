@@ -1051,7 +1051,7 @@ The rule commands behave as follows.
 
 * Exact add places the rule by the steps of section 6.4. Its completion info
   gives the place in bits 3:0 (0 to 3 for a way, 4 + entry for a stash
-  entry).
+  entry) and the number of rules moved for it in bits 11:8 (0 to 8).
 * Exact delete clears the slot or stash entry that holds the key, or
   completes with not found.
 * Exact modify replaces the action of the key in place, or completes with not
@@ -1092,8 +1092,9 @@ Record commands carry the bytes listed below after the header.
 
 A count of 0, or first + count above 2^20, completes with bad argument. A build
 with a smaller record range (``RECORD_COUNT``) checks against that range
-instead. The
-command issues one record operation per record in index order from first. The
+instead. The command issues one record operation per record in index order
+from first, at most one per cycle. Later rule commands start and complete
+while the operations are issued (section 13.9). The
 operations are described in section 9.5. Export and export-and-reset send an
 export entry for each record that is not empty. A record that finds no export
 credit is left unchanged and the command completes with ring full. The
@@ -1145,8 +1146,8 @@ listed below.
      - Tag of the command.
    * - 8-15
      - info
-     - Exact add: place. Record export commands: export entries sent.
-       Otherwise 0.
+     - Exact add: place in bits 3:0 and rules moved in bits 11:8 (section
+       7.3). Record export commands: export entries sent. Otherwise 0.
 
 The status values are listed below. ``COMMANDS`` counts the completions.
 
@@ -2103,11 +2104,30 @@ delivery or an export takes the last space of a ring is free.
 13.9 Command Order
 ------------------
 
-Rule commands take effect and complete in ring order. Record commands issue
-their operations in ring order, so two record commands on one record apply in
-ring order. Record commands and flushes may complete out of order with rule
-commands and with each other. Commands after a fence start after the fence
-completes, and the fence completes after all earlier commands.
+Commands are started in ring order, and up to four are in progress at a time.
+Rule commands that name different rules can take effect and complete in any
+order, so a command that needs a long displacement path does not hold back the
+commands behind it. The orders listed below are kept.
+
+* Two exact commands on the same key, or two wildcard commands on the same
+  index, take effect and complete in ring order. A command that completes with
+  bad argument or bad opcode names no rule and is not ordered.
+* Rule commands complete in the order in which they take effect. When a
+  completion is written, every rule command that completed before it has taken
+  effect as well.
+* Record commands and flushes issue in ring order among themselves, one at a
+  time. Two record commands on one record therefore apply in ring order, and a
+  flush covers the operations of every record command ahead of it.
+* A fence starts when every earlier command has made its last table write or
+  handed over its record command, and it completes after every earlier command
+  has completed. Commands after a fence start after the fence completes.
+
+Between commands on different rules, and between a rule command and a record
+command or flush, the order is free. A packet can see the change of a younger
+rule command before that of an older one that has not completed yet. Software
+that needs an order there waits for the completion of the first command or
+places a fence between them. A record command does not hold back later rule
+commands while it issues its operations, and they complete meanwhile.
 
 13.10 Reset
 -----------

@@ -415,9 +415,9 @@ A fence marker is passed to the record FIFO behind every earlier packet.
 
 ``nfm_cmd`` reads the command ring in bursts of up to 16 commands into its
 command FIFO (32 entries of 64 bytes). Up to four commands are in flight, one
-per command slot (``cmd_slot``). The fetch, decode, hashing and candidate reads
-of the younger slots overlap the writes of the oldest. Table writes commit in
-ring order, so a younger command writes only after all older ones have written.
+per command slot (``cmd_slot``). A command takes the lowest free slot, and an
+age matrix of the slots keeps their ring order. The fetch, decode and table
+reads of all slots overlap the writes of the one that commits.
 
 An add first reads its key's slot set. When all four slots are full it starts
 one walk per way, and walk *n* leaves through way *n*. Each walk reads one slot
@@ -425,21 +425,38 @@ set per step and runs ahead on its own. A later step of a walk takes the
 lowest-numbered way whose slot is not already on that walk's path, so no path
 visits a slot twice. The shortest path wins, and a tie goes to the lowest
 walk. The decision is taken as soon as it is certain, and reads still in flight
-then are dropped when they return. The ``cmd_slot`` field of table operations
+then are dropped when they return. Candidate reads go ahead of walk reads, and
+the oldest slot goes first within each kind, so a short command is not held
+behind a long search. The ``cmd_slot`` field of table operations
 and results is used as a read tag. The four tags are shared by all commands and
 walks, while record operations still carry the command slot. Walk nodes are
-held in a 128 x 355-bit 1R1W RAM, read one cycle ahead of each move. When a
-path is chosen the writes go from the free end back, one table operation each.
-Record commands are handed to ``nfm_rcache`` as one operation per record in
-index order, and their completions are counted from ``rcache_cmd_done``.
+held in a 128 x 355-bit 1R1W RAM, read one cycle ahead of each move. The node
+write is registered, because the victim choice of the step selects its data.
+When a path is chosen the writes go from the free end back, one table
+operation each.
+
+The commit stage handles one command at a time and picks the oldest slot that
+is ready. An exact command is ready once its reads are planned, and a wildcard
+command at once. A command is held while an older one that has not yet
+committed names the same exact key or wildcard index, which is found by
+comparing keys when the younger command enters its slot. A walk that takes
+longer than the commands behind it therefore does not hold them back. The
+re-plan check below covers the writes of younger commands as well as older
+ones. A fence is ready when every older command has committed.
+
+Record commands and flushes are handed over, oldest first, to a record issue
+block that runs one at a time beside the commit stage. It sends one operation
+per record in index order to ``nfm_rcache``, and the command's completion is
+counted from ``rcache_cmd_done``. The slot stays in use until then, so a long
+export leaves three slots to rule commands.
 
 9.2 Re-Plan Check
 -----------------
 
 A command keeps the addresses it read: candidate slots, every slot set that
 any of its walks read (up to 1 + 4 x depth sets), the slots of its duplicate
-check and the stash entry it chose. If any of them has been written by an older command since the read, the
-command reads and plans again before it writes. A write log holds the last 16
+check and the stash entry it chose. If any of them has been written by another
+command since the read, the command reads and plans again before it writes. A write log holds the last 16
 table writes, and each read notes how many writes the log had taken when it
 passed the read point. At commit the command's read addresses are compared with
 the writes made since. A stash write counts as a hit for every command, because
@@ -453,9 +470,15 @@ A fence sends its marker into the lookup stream once all earlier table writes
 have been issued. It completes when all earlier commands have completed and
 ``rcache_cmd_fence`` reports that the marker has passed the record arbiter.
 Younger commands are fetched meanwhile but not started. A flush is handed to
-``nfm_rcache`` and completes on ``rcache_cmd_flush_done``. Completions go to
-``nfm_out``, and the engine stops starting commands while the completion ring
-is full.
+``nfm_rcache`` by the record issue block and completes on
+``rcache_cmd_flush_done``.
+
+Commands finished by the commit stage enter a four-entry queue of slots, and
+their completions are written in that order, which is the order of their
+table writes. Record commands and flushes complete from their slots as soon as
+they are done, between the queued completions. A completion waits while a
+table write is still in the output register. Completions go to ``nfm_out``,
+and the engine stops starting commands while the completion ring is full.
 
 
 10 Record Path

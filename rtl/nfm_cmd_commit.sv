@@ -1,5 +1,5 @@
 // =============================================================================
-// nfm_cmd_commit.sv : in-order commit of table and record commands
+// nfm_cmd_commit.sv : table writes and hand-over of record commands
 // =============================================================================
 
 module nfm_cmd_commit
@@ -12,21 +12,23 @@ module nfm_cmd_commit
     localparam int unsigned INDEX_W = $clog2(EXACT_WAY_DEPTH),
     localparam int unsigned STASH_INDEX_W = $clog2(EXACT_STASH_DEPTH),
     localparam int unsigned COUNT_W = $clog2(RECORD_COUNT) + 1,
+    localparam int unsigned INFO_W = (COUNT_W > INFO_MIN_W) ? COUNT_W : INFO_MIN_W,
     localparam int unsigned READ_W            = EXACT_WAYS * (INDEX_W + 2) + 1 + STASH_INDEX_W
         + EXACT_STASH_DEPTH
 ) (
     input logic clk,
     input logic rst_n,
 
-    // Command at the commit pointer
+    // Command at the commit pointer, and the slot to take next
     output logic         [   CMD_SLOT_W-1:0]                              commit_pointer,
-    input  logic                                                          commit_active,
+    input  logic                                                          commit_ready,
+    input  logic                                                          commit_next_valid,
+    input  logic         [   CMD_SLOT_W-1:0]                              commit_next_slot,
     // The tag is only needed at completion
     /* verilator lint_off UNUSEDSIGNAL */
     input  cmd_decoded_t                                                  commit_cmd,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic         [       READ_W-1:0]                              commit_read,
-    input  logic                                                          commit_have_result,
     input  logic         [WRITE_COUNT_W-1:0]                              commit_writes,
     input  logic         [  SEARCH_SETS-1:0][EXACT_WAYS-1:0][INDEX_W-1:0] commit_sets,
     input  logic         [  SEARCH_SETS-1:0]                              commit_set_valid,
@@ -34,8 +36,10 @@ module nfm_cmd_commit
     output logic                                                          commit_stale,
     output logic                                                          commit_finish,
     output cmd_status_e                                                   commit_status,
-    output logic         [      COUNT_W-1:0]                              commit_info,
+    output logic         [       INFO_W-1:0]                              commit_info,
     output logic                                                          commit_issued,
+    output logic                                                          commit_records_range,
+    output logic                                                          commit_records_flush,
 
     // Table operations, through the engine's output register
     output logic      commit_op_pending,
@@ -50,16 +54,10 @@ module nfm_cmd_commit
     input  logic                           path_move_new_rule,
     input  exact_entry_t                   path_move_entry,
     input  logic                           path_move_last,
+    input  logic         [     PATH_W-1:0] path_move_count,
 
     input logic result_fence,
-
-    output logic       cmd_rcache_op_valid,
-    input  logic       cmd_rcache_op_ready,
-    output record_op_t cmd_rcache_op,
-
-    output logic cmd_rcache_flush_request,
-    input  logic rcache_cmd_flush_done,
-    input  logic rcache_cmd_fence_passed
+    input logic rcache_cmd_fence_passed
 );
 
   // ===========================================================================
@@ -72,8 +70,6 @@ module nfm_cmd_commit
     COMMIT_MOVE,
     COMMIT_WILD,
     COMMIT_WRITE,
-    COMMIT_RECORD,
-    COMMIT_FLUSH,
     COMMIT_FENCE,
     COMMIT_FENCE_WAIT
   } commit_state_e;
@@ -99,13 +95,9 @@ module nfm_cmd_commit
   logic                              op_pending_q;
   table_op_t                         op_q;
   cmd_status_e                       op_status_q;
-  logic          [      COUNT_W-1:0] op_info_q;
+  logic          [       INFO_W-1:0] op_info_q;
   logic                              fence_result_seen_q;
   logic                              fence_passed_seen_q;
-  logic                              flush_request_q;
-  logic                              record_valid_q;
-  record_op_t                        record_op_q;
-  logic          [      COUNT_W-1:0] record_left_q;
   logic          [   WILD_RULES-1:0] wild_valid_q;
 
   // ===========================================================================
@@ -220,7 +212,7 @@ module nfm_cmd_commit
       .DEPTH(WILD_RULES)
   ) u_wild_shadow (
       .clk(clk),
-      .enable      ((commit_state_q == COMMIT_IDLE && commit_active && wild_kind)
+      .enable      ((commit_state_q == COMMIT_IDLE && commit_ready && wild_kind)
                     || (commit_state_q == COMMIT_WILD && commit_cmd.kind == KIND_WILD_ADD)),
       .write_enable(commit_state_q == COMMIT_WILD),
       .address(commit_cmd.wild_index),
@@ -232,17 +224,16 @@ module nfm_cmd_commit
   // Plan
   // ===========================================================================
 
-  logic                        op_load;
-  table_op_t                   op_next;
-  cmd_status_e                 op_status_next;
-  logic          [COUNT_W-1:0] op_info_next;
-  logic                        finish;
-  cmd_status_e                 finish_status;
-  logic                        record_start;
-  logic                        record_fire;
-  logic                        record_last;
-  logic                        flush_start;
-  commit_state_e               state_next;
+  logic                       op_load;
+  table_op_t                  op_next;
+  cmd_status_e                op_status_next;
+  logic          [INFO_W-1:0] op_info_next;
+  logic                       finish;
+  cmd_status_e                finish_status;
+  logic                       range_start;
+  logic                       flush_start;
+  logic                       pointer_load;
+  commit_state_e              state_next;
 
   // One decision per cycle: finish, load an operation, or move on
   always_comb begin
@@ -252,7 +243,7 @@ module nfm_cmd_commit
     op_load             = 1'b0;
     op_status_next      = STATUS_DONE;
     op_info_next        = '0;
-    record_start        = 1'b0;
+    range_start         = 1'b0;
     flush_start         = 1'b0;
     op_next             = '0;
     op_next.cmd_slot    = commit_pointer_q;
@@ -263,23 +254,19 @@ module nfm_cmd_commit
 
     unique case (commit_state_q)
       COMMIT_IDLE: begin
-        if (commit_active) begin
+        if (commit_ready) begin
           unique case (commit_cmd.kind)
             KIND_EXACT_ADD, KIND_EXACT_DELETE, KIND_EXACT_MODIFY: begin
-              if (commit_have_result) begin
-                state_next = COMMIT_PLAN;
-              end
+              state_next = COMMIT_PLAN;
             end
             KIND_WILD_ADD, KIND_WILD_DELETE, KIND_WILD_MODIFY: begin
               state_next = COMMIT_WILD;
             end
             KIND_RECORD: begin
-              record_start = 1'b1;
-              state_next   = COMMIT_RECORD;
+              range_start = 1'b1;
             end
             KIND_FLUSH: begin
               flush_start = 1'b1;
-              state_next  = COMMIT_FLUSH;
             end
             KIND_FENCE: begin
               op_load      = 1'b1;
@@ -307,7 +294,7 @@ module nfm_cmd_commit
               op_next.kind  = TOP_WRITE_SLOT;
               op_next.way   = free_way;
               op_next.index = EXACT_INDEX_W'(read.index[free_way]);
-              op_info_next  = COUNT_W'(free_way);
+              op_info_next  = INFO_W'(free_way);
               state_next    = COMMIT_WRITE;
             end else if (commit_path_found) begin
               state_next = COMMIT_MOVE;
@@ -315,7 +302,7 @@ module nfm_cmd_commit
               op_load             = 1'b1;
               op_next.kind        = TOP_WRITE_STASH;
               op_next.stash_index = STASH_W'(free_stash);
-              op_info_next        = COUNT_W'(INFO_STASH_BASE) + COUNT_W'(free_stash);
+              op_info_next        = INFO_W'(INFO_STASH_BASE) + INFO_W'(free_stash);
               state_next          = COMMIT_WRITE;
             end else begin
               finish        = 1'b1;
@@ -340,7 +327,7 @@ module nfm_cmd_commit
         op_next.way   = path_move_way;
         op_next.index = EXACT_INDEX_W'(path_move_index);
         op_next.entry = path_move_new_rule ? new_entry : path_move_entry;
-        op_info_next  = COUNT_W'(path_move_way);
+        op_info_next  = INFO_W'(path_move_way) | (INFO_W'(path_move_count) << INFO_MOVES_LSB);
         op_load       = !op_pending_q;
         if (commit_op_taken && path_move_last) begin
           finish     = 1'b1;
@@ -379,18 +366,7 @@ module nfm_cmd_commit
         end
       end
 
-      COMMIT_RECORD: begin
-        if (record_last) begin
-          state_next = COMMIT_IDLE;
-        end
-      end
 
-      COMMIT_FLUSH: begin
-        if (rcache_cmd_flush_done) begin
-          finish     = 1'b1;
-          state_next = COMMIT_IDLE;
-        end
-      end
 
       COMMIT_FENCE: begin
         if (commit_op_taken) begin
@@ -419,11 +395,16 @@ module nfm_cmd_commit
     end
   end
 
+  // The pointer moves on once its command is issued, or while it waits on a
+  // command that cannot commit yet
+  assign pointer_load = (commit_state_q == COMMIT_IDLE && !commit_ready) || finish || range_start
+      || flush_start;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       commit_pointer_q <= '0;
-    end else if (finish || record_last) begin
-      commit_pointer_q <= commit_pointer_q + 1'b1;
+    end else if (pointer_load && commit_next_valid) begin
+      commit_pointer_q <= commit_next_slot;
     end
   end
 
@@ -455,42 +436,8 @@ module nfm_cmd_commit
   end
 
   // ===========================================================================
-  // Record range, flush and fence
+  // Fence
   // ===========================================================================
-
-  assign record_fire = cmd_rcache_op_valid && cmd_rcache_op_ready;
-  assign record_last = record_fire && (record_left_q == COUNT_W'(1));
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      record_valid_q <= 1'b0;
-    end else if (record_start) begin
-      record_valid_q <= 1'b1;
-    end else if (record_last) begin
-      record_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (record_start) begin
-      record_op_q              <= '0;
-      record_op_q.kind         <= commit_cmd.record_kind;
-      record_op_q.record_index <= commit_cmd.first_record;
-      record_op_q.cmd_slot     <= commit_pointer_q;
-      record_left_q            <= COUNT_W'(commit_cmd.record_count);
-    end else if (record_fire) begin
-      record_op_q.record_index <= record_op_q.record_index + 1'b1;
-      record_left_q            <= record_left_q - 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      flush_request_q <= 1'b0;
-    end else begin
-      flush_request_q <= flush_start;
-    end
-  end
 
   // Only one fence is ever in flight, so plain flags suffice
   always_ff @(posedge clk or negedge rst_n) begin
@@ -520,11 +467,11 @@ module nfm_cmd_commit
   assign commit_status = finish_status;
   assign commit_info              = (commit_state_q == COMMIT_WRITE || commit_state_q == COMMIT_MOVE)
       ? op_info_q : '0;
-  assign commit_issued = finish || record_last;
+  assign commit_issued = finish || range_start || flush_start;
+  assign commit_records_range = range_start;
+  assign commit_records_flush = flush_start;
   assign commit_op_pending = op_pending_q;
   assign commit_op = op_q;
-  assign cmd_rcache_op_valid = record_valid_q;
-  assign cmd_rcache_op = record_op_q;
-  assign cmd_rcache_flush_request = flush_request_q;
+
 
 endmodule

@@ -1,5 +1,5 @@
 // =============================================================================
-// nfm_cmd_engine.sv : command slots, table reads and in-order commit
+// nfm_cmd_engine.sv : command slots, table reads and completions
 // =============================================================================
 
 module nfm_cmd_engine
@@ -11,7 +11,8 @@ module nfm_cmd_engine
     parameter  int unsigned RECORD_COUNT      = RECORDS,
     localparam int unsigned INDEX_W           = $clog2(EXACT_WAY_DEPTH),
     localparam int unsigned STASH_INDEX_W     = $clog2(EXACT_STASH_DEPTH),
-    localparam int unsigned COUNT_W           = $clog2(RECORD_COUNT) + 1
+    localparam int unsigned COUNT_W           = $clog2(RECORD_COUNT) + 1,
+    localparam int unsigned INFO_W            = (COUNT_W > INFO_MIN_W) ? COUNT_W : INFO_MIN_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -80,14 +81,21 @@ module nfm_cmd_engine
   logic          [     SLOTS-1:0]                    slot_issued_q;
   logic          [     SLOTS-1:0]                    slot_final_q;
   cmd_status_e   [     SLOTS-1:0]                    slot_status_q;
-  logic          [     SLOTS-1:0][      COUNT_W-1:0] slot_info_q;
+  logic          [     SLOTS-1:0][       INFO_W-1:0] slot_info_q;
   logic          [     SLOTS-1:0][      COUNT_W-1:0] slot_remaining_q;
   logic          [     SLOTS-1:0][      COUNT_W-1:0] slot_exported_q;
   logic          [     SLOTS-1:0]                    slot_ring_full_q;
 
-  logic          [CMD_SLOT_W-1:0]                    alloc_pointer_q;
+  logic          [CMD_SLOT_W-1:0]                    alloc_slot;
+  logic                                              alloc_valid;
   logic          [CMD_SLOT_W-1:0]                    commit_pointer;
-  logic          [CMD_SLOT_W-1:0]                    retire_pointer_q;
+  logic          [CMD_SLOT_W-1:0]                    retire_slot;
+  logic                                              retire_ready;
+  logic                                              retire_load;
+  logic                                              retire_record;
+  logic                                              records_busy;
+  logic                                              records_flush_finish;
+  logic          [CMD_SLOT_W-1:0]                    records_flush_slot;
 
   logic                                              op_valid_q;
   table_op_t                                         op_q;
@@ -99,11 +107,15 @@ module nfm_cmd_engine
   // Commit interface
   cmd_decoded_t                                      commit_cmd;
   slot_read_t                                        commit_read;
-  logic                                              commit_active;
+  logic                                              commit_records_range;
+  logic                                              commit_records_flush;
+  logic          [     SLOTS-1:0]                    commit_ready;
+  logic                                              commit_next_valid;
+  logic          [CMD_SLOT_W-1:0]                    commit_next_slot;
   logic                                              commit_stale;
   logic                                              commit_finish;
   cmd_status_e                                       commit_status;
-  logic          [   COUNT_W-1:0]                    commit_info;
+  logic          [    INFO_W-1:0]                    commit_info;
   logic                                              commit_issued;
   logic                                              commit_op_pending;
   table_op_t                                         commit_op;
@@ -143,12 +155,12 @@ module nfm_cmd_engine
   logic          [     SLOTS-1:0]                    path_move_new_rule;
   exact_entry_t  [     SLOTS-1:0]                    path_move_entry;
   logic          [     SLOTS-1:0]                    path_move_last;
+  logic          [     SLOTS-1:0][       PATH_W-1:0] path_move_count;
   logic                                              commit_move_next;
   logic          [    PATH_W-1:0]                    depth_limit;
 
-  assign commit_cmd    = slot_cmd_q[commit_pointer];
-  assign commit_read   = slot_read_q[commit_pointer];
-  assign commit_active = slot_valid_q[commit_pointer] && !slot_issued_q[commit_pointer];
+  assign commit_cmd  = slot_cmd_q[commit_pointer];
+  assign commit_read = slot_read_q[commit_pointer];
 
   // ===========================================================================
   // Dispatch
@@ -167,20 +179,12 @@ module nfm_cmd_engine
     end
   end
 
-  assign decode_engine_ready = !slot_valid_q[alloc_pointer_q] && !fence_held;
+  assign decode_engine_ready = alloc_valid && !fence_held;
   assign dispatch_fire       = decode_engine_valid && decode_engine_ready;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      alloc_pointer_q <= '0;
-    end else if (dispatch_fire) begin
-      alloc_pointer_q <= alloc_pointer_q + 1'b1;
-    end
-  end
 
   always_ff @(posedge clk) begin
     for (int s = 0; s < SLOTS; s++) begin
-      if (dispatch_fire && alloc_pointer_q == CMD_SLOT_W'(s)) begin
+      if (dispatch_fire && alloc_slot == CMD_SLOT_W'(s)) begin
         slot_cmd_q[s] <= decode_engine_cmd;
       end
     end
@@ -201,6 +205,7 @@ module nfm_cmd_engine
   logic                                   read_load;
   table_op_t                              read_op;
   logic      [     SLOTS-1:0]             slot_walk_want;
+  logic      [     SLOTS-1:0]             slot_read_want;
   logic      [     SLOTS-1:0][WALK_W-1:0] slot_read_walk;
 
   // Lowest walk of each slot that needs a read
@@ -217,18 +222,11 @@ module nfm_cmd_engine
   end
 
   // Oldest slot first among those waiting to read. A slot has either its
-  // candidate read or walk reads to make, never both.
-  always_comb begin
-    read_request = 1'b0;
-    read_slot    = retire_pointer_q;
-    for (int k = SLOTS - 1; k >= 0; k--) begin
-      if (slot_need_read_q[retire_pointer_q+CMD_SLOT_W'(k)]
-          || slot_walk_want[retire_pointer_q+CMD_SLOT_W'(k)]) begin
-        read_request = 1'b1;
-        read_slot    = retire_pointer_q + CMD_SLOT_W'(k);
-      end
-    end
-  end
+  // candidate read or walk reads to make, never both. Candidate reads go
+  // ahead of walk reads, so a short command is not held behind a long search.
+  assign slot_read_want = (slot_need_read_q != '0) ? slot_need_read_q : slot_walk_want;
+  assign read_request   = slot_read_want != '0;
+
 
   assign read_candidate = slot_need_read_q[read_slot];
   assign read_walk      = slot_read_walk[read_slot];
@@ -409,22 +407,45 @@ module nfm_cmd_engine
         .path_move_index      (path_move_index[s]),
         .path_move_new_rule   (path_move_new_rule[s]),
         .path_move_entry      (path_move_entry[s]),
-        .path_move_last       (path_move_last[s])
+        .path_move_last       (path_move_last[s]),
+        .path_move_count      (path_move_count[s])
     );
   end
 
   // Rules met by the walks, past the first node of each. Results arrive one
   // per cycle and only the committing slot reads, so one RAM serves all slots.
   localparam int unsigned NODE_WORDS = SLOTS * CUCKOO_WALKS * CUCKOO_DEPTH_MAX;
+  localparam int unsigned NODE_ADDRESS_W = $clog2(NODE_WORDS);
+
+  logic                              node_write_q;
+  logic         [NODE_ADDRESS_W-1:0] node_address_q;
+  exact_entry_t                      node_entry_q;
+
+  // The victim choice feeds the write data, so the RAM write is registered. A
+  // node is read no earlier than three cycles after its result, at the moves.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      node_write_q <= 1'b0;
+    end else begin
+      node_write_q <= path_node_write[result_slot];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (path_node_write[result_slot]) begin
+      node_address_q <= {result_slot, result_walk, path_node_write_index[result_slot]};
+      node_entry_q   <= result.way_entry[path_node_way[result_slot]];
+    end
+  end
 
   nfm_ram_1r1w #(
       .WIDTH(EXACT_ENTRY_W),
       .DEPTH(NODE_WORDS)
   ) u_nodes (
       .clk(clk),
-      .write_enable(path_node_write[result_slot]),
-      .write_address({result_slot, result_walk, path_node_write_index[result_slot]}),
-      .write_data(result.way_entry[path_node_way[result_slot]]),
+      .write_enable(node_write_q),
+      .write_address(node_address_q),
+      .write_data(node_entry_q),
       .read_enable(1'b1),
       .read_address({
         commit_pointer, path_node_walk[commit_pointer], path_node_read_index[commit_pointer]
@@ -441,47 +462,102 @@ module nfm_cmd_engine
       .EXACT_STASH_DEPTH(EXACT_STASH_DEPTH),
       .RECORD_COUNT     (RECORD_COUNT)
   ) u_commit (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .commit_pointer         (commit_pointer),
+      .commit_ready           (commit_ready[commit_pointer]),
+      .commit_next_valid      (commit_next_valid),
+      .commit_next_slot       (commit_next_slot),
+      .commit_cmd             (commit_cmd),
+      .commit_read            (commit_read),
+      .commit_writes          (slot_writes_q[commit_pointer]),
+      .commit_sets            (path_set_index[commit_pointer]),
+      .commit_set_valid       (path_set_valid[commit_pointer]),
+      .commit_path_found      (path_found[commit_pointer]),
+      .commit_stale           (commit_stale),
+      .commit_finish          (commit_finish),
+      .commit_status          (commit_status),
+      .commit_info            (commit_info),
+      .commit_issued          (commit_issued),
+      .commit_records_range   (commit_records_range),
+      .commit_records_flush   (commit_records_flush),
+      .commit_op_pending      (commit_op_pending),
+      .commit_op              (commit_op),
+      .commit_op_taken        (commit_op_taken),
+      .commit_write_load      (write_load),
+      .path_move_next         (commit_move_next),
+      .path_move_way          (path_move_way[commit_pointer]),
+      .path_move_index        (path_move_index[commit_pointer]),
+      .path_move_new_rule     (path_move_new_rule[commit_pointer]),
+      .path_move_entry        (path_move_entry[commit_pointer]),
+      .path_move_last         (path_move_last[commit_pointer]),
+      .path_move_count        (path_move_count[commit_pointer]),
+      .result_fence           (result_valid && result.fence),
+      .rcache_cmd_fence_passed(rcache_cmd_fence_passed)
+  );
+
+  // ===========================================================================
+  // Record ranges and flushes
+  // ===========================================================================
+
+  nfm_cmd_records #(
+      .RECORD_COUNT(RECORD_COUNT)
+  ) u_records (
       .clk                     (clk),
       .rst_n                   (rst_n),
-      .commit_pointer          (commit_pointer),
-      .commit_active           (commit_active),
-      .commit_cmd              (commit_cmd),
-      .commit_read             (commit_read),
-      .commit_have_result      (slot_have_result_q[commit_pointer]),
-      .commit_writes           (slot_writes_q[commit_pointer]),
-      .commit_sets             (path_set_index[commit_pointer]),
-      .commit_set_valid        (path_set_valid[commit_pointer]),
-      .commit_path_found       (path_found[commit_pointer]),
-      .commit_stale            (commit_stale),
-      .commit_finish           (commit_finish),
-      .commit_status           (commit_status),
-      .commit_info             (commit_info),
-      .commit_issued           (commit_issued),
-      .commit_op_pending       (commit_op_pending),
-      .commit_op               (commit_op),
-      .commit_op_taken         (commit_op_taken),
-      .commit_write_load       (write_load),
-      .path_move_next          (commit_move_next),
-      .path_move_way           (path_move_way[commit_pointer]),
-      .path_move_index         (path_move_index[commit_pointer]),
-      .path_move_new_rule      (path_move_new_rule[commit_pointer]),
-      .path_move_entry         (path_move_entry[commit_pointer]),
-      .path_move_last          (path_move_last[commit_pointer]),
-      .result_fence            (result_valid && result.fence),
+      .records_range_start     (commit_records_range),
+      .records_flush_start     (commit_records_flush),
+      .records_slot            (commit_pointer),
+      .records_kind            (commit_cmd.record_kind),
+      .records_first           (commit_cmd.first_record),
+      .records_count           (COUNT_W'(commit_cmd.record_count)),
+      .records_busy            (records_busy),
+      .records_flush_finish    (records_flush_finish),
+      .records_flush_slot      (records_flush_slot),
       .cmd_rcache_op_valid     (cmd_rcache_op_valid),
       .cmd_rcache_op_ready     (cmd_rcache_op_ready),
       .cmd_rcache_op           (cmd_rcache_op),
       .cmd_rcache_flush_request(cmd_rcache_flush_request),
-      .rcache_cmd_flush_done   (rcache_cmd_flush_done),
-      .rcache_cmd_fence_passed (rcache_cmd_fence_passed)
+      .rcache_cmd_flush_done   (rcache_cmd_flush_done)
+  );
+
+  // ===========================================================================
+  // Slot order
+  // ===========================================================================
+
+  nfm_cmd_order #(
+      .RECORD_COUNT(RECORD_COUNT)
+  ) u_order (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .order_valid            (slot_valid_q),
+      .order_issued           (slot_issued_q),
+      .order_final            (slot_final_q),
+      .order_have_result      (slot_have_result_q),
+      .order_remaining        (slot_remaining_q),
+      .order_cmd              (slot_cmd_q),
+      .order_new_cmd          (decode_engine_cmd),
+      .order_records_busy     (records_busy),
+      .order_dispatch         (dispatch_fire),
+      .order_alloc_valid      (alloc_valid),
+      .order_alloc_slot       (alloc_slot),
+      .order_read_want        (slot_read_want),
+      .order_read_slot        (read_slot),
+      .order_commit_pointer   (commit_pointer),
+      .order_commit_ready     (commit_ready),
+      .order_commit_next_valid(commit_next_valid),
+      .order_commit_next_slot (commit_next_slot),
+      .order_finish           (commit_finish),
+      .order_retire           (retire_load),
+      .order_retire_ready     (retire_ready),
+      .order_retire_slot      (retire_slot)
   );
 
   // ===========================================================================
   // Slot state
   // ===========================================================================
 
-  logic retire_ready;
-  logic retire_load;
+
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -494,7 +570,7 @@ module nfm_cmd_engine
       slot_final_q        <= '0;
     end else begin
       for (int s = 0; s < SLOTS; s++) begin
-        if (dispatch_fire && alloc_pointer_q == CMD_SLOT_W'(s)) begin
+        if (dispatch_fire && alloc_slot == CMD_SLOT_W'(s)) begin
           slot_valid_q[s] <= 1'b1;
           slot_need_read_q[s] <= decode_engine_cmd.kind inside {KIND_EXACT_ADD, KIND_EXACT_DELETE,
                                                                  KIND_EXACT_MODIFY};
@@ -503,7 +579,7 @@ module nfm_cmd_engine
           slot_issued_q[s] <= 1'b0;
           slot_final_q[s] <= 1'b0;
         end else begin
-          if (retire_load && retire_pointer_q == CMD_SLOT_W'(s)) begin
+          if (retire_load && retire_slot == CMD_SLOT_W'(s)) begin
             slot_valid_q[s]       <= 1'b0;
             slot_have_result_q[s] <= 1'b0;
           end
@@ -524,6 +600,8 @@ module nfm_cmd_engine
           if (commit_issued && commit_pointer == CMD_SLOT_W'(s)) begin
             slot_issued_q[s] <= 1'b1;
             slot_final_q[s]  <= commit_finish;
+          end else if (records_flush_finish && records_flush_slot == CMD_SLOT_W'(s)) begin
+            slot_final_q[s] <= 1'b1;
           end
         end
 
@@ -545,6 +623,9 @@ module nfm_cmd_engine
       if (commit_finish && commit_pointer == CMD_SLOT_W'(s)) begin
         slot_status_q[s] <= commit_status;
         slot_info_q[s]   <= commit_info;
+      end else if (records_flush_finish && records_flush_slot == CMD_SLOT_W'(s)) begin
+        slot_status_q[s] <= STATUS_DONE;
+        slot_info_q[s]   <= '0;
       end
     end
   end
@@ -557,7 +638,7 @@ module nfm_cmd_engine
       slot_ring_full_q <= '0;
     end else begin
       for (int s = 0; s < SLOTS; s++) begin
-        if (dispatch_fire && alloc_pointer_q == CMD_SLOT_W'(s)) begin
+        if (dispatch_fire && alloc_slot == CMD_SLOT_W'(s)) begin
           slot_remaining_q[s] <= COUNT_W'(decode_engine_cmd.record_count);
           slot_exported_q[s]  <= '0;
           slot_ring_full_q[s] <= 1'b0;
@@ -571,18 +652,13 @@ module nfm_cmd_engine
   end
 
   // ===========================================================================
-  // Completions in ring order
+  // Completions
   // ===========================================================================
 
   logic completion_fire;
-  logic retire_record;
   logic write_pending;
 
-  assign retire_record = slot_cmd_q[retire_pointer_q].kind == KIND_RECORD
-      && !slot_final_q[retire_pointer_q];
-  assign retire_ready = slot_valid_q[retire_pointer_q] && (slot_final_q[retire_pointer_q]
-      || (retire_record && slot_issued_q[retire_pointer_q]
-          && slot_remaining_q[retire_pointer_q] == '0));
+  assign retire_record = slot_cmd_q[retire_slot].kind == KIND_RECORD;
   // A completion waits until the table has taken the command's last write, so
   // that no packet behind the completion can miss the change.
   assign write_pending = op_valid_q && (op_q.kind != TOP_READ);
@@ -590,13 +666,7 @@ module nfm_cmd_engine
       && (!completion_valid_q || cmd_out_completion_ready);
   assign completion_fire = cmd_out_completion_valid && cmd_out_completion_ready;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      retire_pointer_q <= '0;
-    end else if (retire_load) begin
-      retire_pointer_q <= retire_pointer_q + 1'b1;
-    end
-  end
+
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -610,13 +680,13 @@ module nfm_cmd_engine
 
   always_ff @(posedge clk) begin
     if (retire_load) begin
-      completion_q.tag <= slot_cmd_q[retire_pointer_q].tag;
+      completion_q.tag <= slot_cmd_q[retire_slot].tag;
       if (retire_record) begin
-        completion_q.status <= slot_ring_full_q[retire_pointer_q] ? STATUS_RING_FULL : STATUS_DONE;
-        completion_q.info   <= 64'(slot_exported_q[retire_pointer_q]);
+        completion_q.status <= slot_ring_full_q[retire_slot] ? STATUS_RING_FULL : STATUS_DONE;
+        completion_q.info   <= 64'(slot_exported_q[retire_slot]);
       end else begin
-        completion_q.status <= slot_status_q[retire_pointer_q];
-        completion_q.info   <= 64'(slot_info_q[retire_pointer_q]);
+        completion_q.status <= slot_status_q[retire_slot];
+        completion_q.info   <= 64'(slot_info_q[retire_slot]);
       end
     end
   end

@@ -232,17 +232,34 @@ module nfm_cmd_fetch
   logic                       read_pending_q;
   logic                       out_valid_q;
   cmd_beat_t                  out_beat_q;
-  cmd_beat_t                  push_beat;
+  cmd_beat_t                  push_beat_q;
   logic      [    BEAT_W-1:0] ram_read_data;
   logic                       ram_read;
 
-  assign fifo_push = beat_fire;
-  assign push_beat.read_error = m_host_rresp != 2'b00;
-  assign push_beat.data = m_host_rdata;
+  // Read data is registered before the RAM, whose hold time the input port
+  // cannot meet at the fast corner.
+  logic                       push_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      push_valid_q <= 1'b0;
+    end else begin
+      push_valid_q <= beat_fire;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat_fire) begin
+      push_beat_q.read_error <= m_host_rresp != 2'b00;
+      push_beat_q.data       <= m_host_rdata;
+    end
+  end
+
+  assign fifo_push = push_valid_q;
 
   // One read in flight at a time, so the output register is never overrun
-  assign ram_read = (stored_q != '0) && !read_pending_q && (!out_valid_q || fetch_decode_ready);
-  assign fifo_pop = fetch_decode_valid && fetch_decode_ready;
+  assign ram_read  = (stored_q != '0) && !read_pending_q && (!out_valid_q || fetch_decode_ready);
+  assign fifo_pop  = fetch_decode_valid && fetch_decode_ready;
 
   nfm_ram_1r1w #(
       .WIDTH(BEAT_W),
@@ -251,7 +268,7 @@ module nfm_cmd_fetch
       .clk          (clk),
       .write_enable (fifo_push),
       .write_address(write_pointer_q),
-      .write_data   (push_beat),
+      .write_data   (push_beat_q),
       .read_enable  (ram_read),
       .read_address (read_pointer_q),
       .read_data    (ram_read_data)

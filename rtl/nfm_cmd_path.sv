@@ -48,7 +48,8 @@ module nfm_cmd_path
     output logic         [    INDEX_W-1:0] path_move_index,
     output logic                           path_move_new_rule,
     output exact_entry_t                   path_move_entry,
-    output logic                           path_move_last
+    output logic                           path_move_last,
+    output logic         [     PATH_W-1:0] path_move_count
 );
 
   typedef struct packed {
@@ -76,6 +77,7 @@ module nfm_cmd_path
   logic          [ SEARCH_SETS-1:0]                                    set_valid_q;
   slot_address_t                                                       move_address_q;
   logic          [      PATH_W-1:0]                                    move_left_q;
+  logic          [      PATH_W-1:0]                                    move_count_q;
 
   // ===========================================================================
   // Step of one walk over one candidate set
@@ -292,6 +294,7 @@ module nfm_cmd_path
 
   always_ff @(posedge clk) begin
     if (move_start) begin
+      move_count_q   <= best_length;
       move_address_q <= free_address_q[best_walk];
     end else if (path_move_next && move_left_q != '0) begin
       move_address_q <= node_address_q[chosen_q][move_source];
@@ -323,5 +326,6 @@ module nfm_cmd_path
   assign path_node_walk        = chosen_q;
   assign path_node_read_index  = move_source_next;
   assign path_move_last        = move_left_q == '0;
+  assign path_move_count       = move_count_q;
 
 endmodule

@@ -18,6 +18,8 @@ package nfm_cmd_pkg;
   localparam int unsigned WRITE_LOG_DEPTH = 16;
   localparam int unsigned WRITE_COUNT_W = $clog2(WRITE_LOG_DEPTH + 2);
   localparam int unsigned RECORD_COUNT_W = RECORD_W + 1;
+  localparam int unsigned INFO_MIN_W = 12;
+  localparam int unsigned INFO_MOVES_LSB = 8;
   localparam int unsigned PREFIX_W = 8;
   localparam int unsigned FIELD_ENABLE_W = 6;
   localparam int unsigned ADDR_BITS = 128;

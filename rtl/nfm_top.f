@@ -38,6 +38,8 @@ nfm_cmd_decode.sv
 nfm_cmd_write_log.sv
 nfm_cmd_path.sv
 nfm_cmd_commit.sv
+nfm_cmd_records.sv
+nfm_cmd_order.sv
 nfm_cmd_engine.sv
 nfm_cmd.sv
 nfm_export.sv

@@ -41,21 +41,34 @@ module nfm_cmd_checker
     input logic        cmd_out_completion_ready,
     input completion_t cmd_out_completion,
 
-    input logic [CMD_OVERLAP-1:0]                   slot_search,
-    input logic [CMD_OVERLAP-1:0][CUCKOO_WALKS-1:0] walk_need,
-    input logic [CMD_OVERLAP-1:0][CUCKOO_WALKS-1:0] walk_pending,
-    input logic [  READ_TAGS-1:0]                   tag_busy,
-    input logic [  READ_TAGS-1:0]                   tag_drop,
-    input logic [CMD_OVERLAP-1:0]                   slot_valid,
-    input logic [CMD_OVERLAP-1:0]                   slot_read_pending,
-    input logic [CMD_OVERLAP-1:0]                   slot_need_read,
-    input logic [CMD_OVERLAP-1:0]                   slot_have_result,
-    input logic [CMD_OVERLAP-1:0][     COUNT_W-1:0] slot_remaining,
-    input logic [   CMD_FIFO_W:0]                   fifo_space,
-    input logic [   CMD_FIFO_W:0]                   fifo_outstanding,
-    input logic [   CMD_FIFO_W:0]                   fifo_stored,
-    input logic                                     fifo_read_pending,
-    input logic                                     fifo_out_valid
+    input logic         [CMD_OVERLAP-1:0]                   slot_search,
+    input logic         [CMD_OVERLAP-1:0][CUCKOO_WALKS-1:0] walk_need,
+    input logic         [CMD_OVERLAP-1:0][CUCKOO_WALKS-1:0] walk_pending,
+    input logic         [  READ_TAGS-1:0]                   tag_busy,
+    input logic         [  READ_TAGS-1:0]                   tag_drop,
+    input logic         [CMD_OVERLAP-1:0]                   slot_valid,
+    input logic         [CMD_OVERLAP-1:0]                   slot_issued,
+    // Only the kinds are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cmd_decoded_t [CMD_OVERLAP-1:0]                   slot_cmd,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic         [CMD_OVERLAP-1:0][ CMD_OVERLAP-1:0] slot_older,
+    input logic         [CMD_OVERLAP-1:0][ CMD_OVERLAP-1:0] slot_conflict,
+    input logic                                             commit_issued,
+    input logic         [ CMD_SLOT_W-1:0]                   commit_pointer,
+    input logic                                             retire_load,
+    input logic         [ CMD_SLOT_W-1:0]                   retire_slot,
+    input logic         [   CMD_SLOT_W:0]                   finished_count,
+    input logic         [CMD_OVERLAP-1:0]                   slot_read_pending,
+    input logic         [CMD_OVERLAP-1:0]                   slot_need_read,
+    input logic         [CMD_OVERLAP-1:0]                   slot_have_result,
+    input logic         [CMD_OVERLAP-1:0][     COUNT_W-1:0] slot_remaining,
+    input logic         [   CMD_FIFO_W:0]                   fifo_space,
+    input logic         [   CMD_FIFO_W:0]                   fifo_outstanding,
+    input logic         [   CMD_FIFO_W:0]                   fifo_stored,
+    input logic                                             fifo_push_pending,
+    input logic                                             fifo_read_pending,
+    input logic                                             fifo_out_valid
 );
 
   default clocking cb @(posedge clk);
@@ -105,9 +118,11 @@ module nfm_cmd_checker
   a_read_taken :
   assert property (m_host_rvalid |-> m_host_rready);
 
-  // Every FIFO place is free, requested, stored, being read or in the output
+  // Every FIFO place is free, requested, being written, stored, being read or
+  // in the output
   a_fifo_places :
-  assert property (32'(fifo_space) + 32'(fifo_outstanding) + 32'(fifo_stored)
+  assert property (32'(fifo_space) + 32'(fifo_outstanding) + 32'(fifo_push_pending)
+                   + 32'(fifo_stored)
                    + 32'(fifo_read_pending) + 32'(fifo_out_valid) == CMD_FIFO_DEPTH);
 
   // ===========================================================================
@@ -175,6 +190,50 @@ module nfm_cmd_checker
   a_record_slot :
   assert property (cmd_rcache_op_valid |-> slot_valid[cmd_rcache_op.cmd_slot]);
 
+  // ===========================================================================
+  // Command order
+  // ===========================================================================
+
+  logic [CMD_OVERLAP-1:0] issue_passes;
+  logic [CMD_OVERLAP-1:0] record_passes;
+  logic                   age_broken;
+
+  always_comb begin
+    age_broken = 1'b0;
+    for (int i = 0; i < CMD_OVERLAP; i++) begin
+      issue_passes[i] = slot_valid[i] && !slot_issued[i] && slot_older[i][commit_pointer]
+          && (slot_conflict[i][commit_pointer] || slot_cmd[i].kind == KIND_FENCE);
+      record_passes[i] = slot_valid[i] && !slot_issued[i] && slot_older[i][commit_pointer]
+          && slot_cmd[i].kind inside {KIND_RECORD, KIND_FLUSH}
+          && slot_cmd[commit_pointer].kind inside {KIND_RECORD, KIND_FLUSH};
+      for (int j = 0; j < CMD_OVERLAP; j++) begin
+        if (i != j && slot_valid[i] && slot_valid[j] && slot_older[i][j] == slot_older[j][i]) begin
+          age_broken = 1'b1;
+        end
+      end
+    end
+  end
+
+  // No command is issued past an older one on the same rule, or past a fence
+  a_rule_order :
+  assert property (commit_issued |-> issue_passes == '0);
+
+  a_record_order :
+  assert property (commit_issued |-> record_passes == '0);
+
+  a_fence_alone :
+  assert property (retire_load && slot_cmd[retire_slot].kind == KIND_FENCE
+                   |-> slot_valid == CMD_OVERLAP'(1) << retire_slot);
+
+  a_age_total :
+  assert property (!age_broken);
+
+  a_finished_bound :
+  assert property (32'(finished_count) <= CMD_OVERLAP);
+
+  a_retire_valid :
+  assert property (retire_load |-> slot_valid[retire_slot]);
+
 endmodule
 
 bind nfm_cmd nfm_cmd_checker #(
@@ -210,6 +269,15 @@ bind nfm_cmd nfm_cmd_checker #(
     .tag_busy                (u_engine.tag_busy_q),
     .tag_drop                (u_engine.tag_drop_q),
     .slot_valid              (u_engine.slot_valid_q),
+    .slot_issued             (u_engine.slot_issued_q),
+    .slot_cmd                (u_engine.slot_cmd_q),
+    .slot_older              (u_engine.u_order.older_q),
+    .slot_conflict           (u_engine.u_order.conflict_q),
+    .commit_issued           (u_engine.commit_issued),
+    .commit_pointer          (u_engine.commit_pointer),
+    .retire_load             (u_engine.retire_load),
+    .retire_slot             (u_engine.retire_slot),
+    .finished_count          (u_engine.u_order.finished_count_q),
     .slot_read_pending       (u_engine.slot_read_pending_q),
     .slot_need_read          (u_engine.slot_need_read_q),
     .slot_have_result        (u_engine.slot_have_result_q),
@@ -217,6 +285,7 @@ bind nfm_cmd nfm_cmd_checker #(
     .fifo_space              (u_fetch.space_q),
     .fifo_outstanding        (u_fetch.outstanding_q),
     .fifo_stored             (u_fetch.stored_q),
+    .fifo_push_pending       (u_fetch.push_valid_q),
     .fifo_read_pending       (u_fetch.read_pending_q),
     .fifo_out_valid          (u_fetch.out_valid_q)
 );

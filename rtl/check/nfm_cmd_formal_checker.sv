@@ -17,9 +17,10 @@ module nfm_cmd_formal_checker
 
     // Only the kind, key and entry fields are read
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic         decode_engine_valid,
-    input logic         decode_engine_ready,
-    input cmd_decoded_t decode_engine_cmd,
+    input logic                          decode_engine_valid,
+    input logic                          decode_engine_ready,
+    input cmd_decoded_t                  decode_engine_cmd,
+    input logic         [CMD_SLOT_W-1:0] dispatch_slot,
 
     input logic      cmd_exact_op_valid,
     input logic      cmd_exact_op_ready,
@@ -29,6 +30,10 @@ module nfm_cmd_formal_checker
     // Commit operation loaded into the output register
     input logic                  commit_op_taken,
     input logic [CMD_SLOT_W-1:0] commit_pointer,
+
+    // Slot moved into the completion register
+    input logic                  retire_load,
+    input logic [CMD_SLOT_W-1:0] retire_slot,
 
     input logic cmd_out_completion_valid,
     input logic cmd_out_completion_ready
@@ -53,9 +58,10 @@ module nfm_cmd_formal_checker
 
   logic                                       dispatch_fire;
   logic                                       completion_fire;
-  logic      [ CMD_SLOT_W-1:0]                dispatch_slot_q;
+
   logic      [  ORDINAL_W-1:0]                dispatch_ordinal_q;
   logic      [  ORDINAL_W-1:0]                completion_ordinal_q;
+  logic      [  ORDINAL_W-1:0]                completed_q;
   cmd_kind_e [CMD_OVERLAP-1:0]                shadow_kind_q;
   flow_key_t [CMD_OVERLAP-1:0]                shadow_key_q;
   logic      [CMD_OVERLAP-1:0][ORDINAL_W-1:0] shadow_ordinal_q;
@@ -63,27 +69,30 @@ module nfm_cmd_formal_checker
   assign dispatch_fire   = decode_engine_valid && decode_engine_ready;
   assign completion_fire = cmd_out_completion_valid && cmd_out_completion_ready;
 
+  // Commands can complete out of ring order, so the ordinal of the command in
+  // the completion register is taken from its slot as it retires.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dispatch_slot_q      <= '0;
-      dispatch_ordinal_q   <= '0;
-      completion_ordinal_q <= '0;
+      dispatch_ordinal_q <= '0;
+      completed_q        <= '0;
     end else begin
       if (dispatch_fire) begin
-        dispatch_slot_q    <= dispatch_slot_q + 1'b1;
         dispatch_ordinal_q <= dispatch_ordinal_q + 1'b1;
       end
       if (completion_fire) begin
-        completion_ordinal_q <= completion_ordinal_q + 1'b1;
+        completed_q <= completed_q + 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (dispatch_fire) begin
-      shadow_kind_q[dispatch_slot_q]    <= decode_engine_cmd.kind;
-      shadow_key_q[dispatch_slot_q]     <= decode_engine_cmd.key;
-      shadow_ordinal_q[dispatch_slot_q] <= dispatch_ordinal_q;
+      shadow_kind_q[dispatch_slot]    <= decode_engine_cmd.kind;
+      shadow_key_q[dispatch_slot]     <= decode_engine_cmd.key;
+      shadow_ordinal_q[dispatch_slot] <= dispatch_ordinal_q;
+    end
+    if (retire_load) begin
+      completion_ordinal_q <= shadow_ordinal_q[retire_slot];
     end
   end
 
@@ -304,7 +313,7 @@ module nfm_cmd_formal_checker
 
   c_move_with_overlap :
   cover property (op_write && copies_next == COPIES_W'(2)
-                  && dispatch_ordinal_q - completion_ordinal_q >= ORDINAL_W'(2));
+                                    && dispatch_ordinal_q - completed_q >= ORDINAL_W'(2));
 
   c_own_slot_known :
   cover property (op_slot_write && watch_q && op_watched && watch_index_known_q[cmd_exact_op.way]);
@@ -320,11 +329,14 @@ bind nfm_cmd nfm_cmd_formal_checker u_nfm_cmd_formal_checker (
     .decode_engine_valid     (decode_engine_valid),
     .decode_engine_ready     (decode_engine_ready),
     .decode_engine_cmd       (decode_engine_cmd),
+    .dispatch_slot           (u_engine.alloc_slot),
     .cmd_exact_op_valid      (cmd_exact_op_valid),
     .cmd_exact_op_ready      (cmd_exact_op_ready),
     .cmd_exact_op            (cmd_exact_op),
     .commit_op_taken         (u_engine.commit_op_taken),
     .commit_pointer          (u_engine.commit_pointer),
+    .retire_load             (u_engine.retire_load),
+    .retire_slot             (u_engine.retire_slot),
     .cmd_out_completion_valid(cmd_out_completion_valid),
     .cmd_out_completion_ready(cmd_out_completion_ready)
 );

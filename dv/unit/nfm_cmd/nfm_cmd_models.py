@@ -100,6 +100,7 @@ RECORDS = int(os.environ.get("NFM_RECORD_COUNT", 1 << 20))
 
 WAYS = 4
 WILD_RULES = 64
+INFO_MOVES_LSB = 8
 CNT_INSERT_FAIL = 55
 CNT_COMMANDS = 56
 
@@ -204,7 +205,7 @@ class FakeHash:
 
 
 class RuleTableModel:
-    """Applies commands in ring order and gives each its completion and table writes."""
+    """Applies commands in the order they take effect and gives each its completion and writes."""
 
     def __init__(self, fake_hash, depth_setting=8):
         self.hash = fake_hash
@@ -273,7 +274,7 @@ class RuleTableModel:
                     self.displacements += len(path)
                     self.longest_path = max(self.longest_path, len(path))
                     self.walks = max(self.walks, n + 1)
-                    return DONE, target[0], writes
+                    return DONE, target[0] | len(path) << INFO_MOVES_LSB, writes
             if length == self.depth:
                 return None
             for n, candidates in enumerate(reads):
@@ -286,14 +287,54 @@ class RuleTableModel:
                 return None
             length += 1
 
-    def apply(self, cmd):
-        """Return (status, info, writes); writes are (kind, address, word)."""
+    @staticmethod
+    def rejected(cmd):
+        """Status of a command refused before it touches any state, else None."""
         op = cmd.opcode
         bad_key = cmd.raw_l3 is not None and cmd.raw_l3 > 2
         bad_action = (cmd.action & 7) > 4
+        if getattr(cmd, "read_error", False):
+            return BAD_ARG
         if op in (OP_EXACT_ADD, OP_EXACT_DELETE, OP_EXACT_MODIFY):
             if bad_key or (op != OP_EXACT_DELETE and bad_action):
-                return BAD_ARG, 0, []
+                return BAD_ARG
+            return None
+        if op in (OP_WILD_ADD, OP_WILD_DELETE, OP_WILD_MODIFY):
+            if cmd.wild_index >= WILD_RULES or (op != OP_WILD_DELETE and bad_action):
+                return BAD_ARG
+            l3_type = cmd.raw_l3 if cmd.raw_l3 is not None else (cmd.key or {}).get("l3_type", 0)
+            prefix_limit = 32 if l3_type == 1 else 128
+            if op == OP_WILD_ADD and (bad_key or cmd.src_prefix > prefix_limit
+                                      or cmd.dst_prefix > prefix_limit):
+                return BAD_ARG
+            return None
+        if op in RECORD_KIND:
+            if (cmd.count == 0 or cmd.count > RECORDS or cmd.first >= RECORDS
+                    or cmd.first + cmd.count > RECORDS):
+                return BAD_ARG
+            return None
+        if op in (OP_CACHE_FLUSH, OP_FENCE):
+            return None
+        return BAD_OPCODE
+
+    @staticmethod
+    def rule_of(cmd):
+        """The exact key or wildcard index a valid rule command names, else None."""
+        if RuleTableModel.rejected(cmd) is not None:
+            return None
+        if cmd.opcode in (OP_EXACT_ADD, OP_EXACT_DELETE, OP_EXACT_MODIFY):
+            return ("exact", key_int(cmd.key))
+        if cmd.opcode in (OP_WILD_ADD, OP_WILD_DELETE, OP_WILD_MODIFY):
+            return ("wild", cmd.wild_index)
+        return None
+
+    def apply(self, cmd):
+        """Return (status, info, writes); writes are (kind, address, word)."""
+        op = cmd.opcode
+        refused = self.rejected(cmd)
+        if refused is not None:
+            return refused, 0, []
+        if op in (OP_EXACT_ADD, OP_EXACT_DELETE, OP_EXACT_MODIFY):
             key = key_int(cmd.key)
             found = self._find(key)
             if op == OP_EXACT_ADD:
@@ -326,16 +367,8 @@ class RuleTableModel:
             self.stash[where] = new
             return DONE, 0, [(TOP_WRITE_STASH, where, word)]
         if op in (OP_WILD_ADD, OP_WILD_DELETE, OP_WILD_MODIFY):
-            if cmd.wild_index >= WILD_RULES:
-                return BAD_ARG, 0, []
-            if op != OP_WILD_DELETE and bad_action:
-                return BAD_ARG, 0, []
             l3_type = cmd.raw_l3 if cmd.raw_l3 is not None else (cmd.key or {}).get("l3_type", 0)
             ipv4_rule = l3_type == 1
-            prefix_limit = 32 if ipv4_rule else 128
-            if op == OP_WILD_ADD and (bad_key or cmd.src_prefix > prefix_limit
-                                      or cmd.dst_prefix > prefix_limit):
-                return BAD_ARG, 0, []
             action = ACTION.pack(action_fields(cmd.action))
             if op == OP_WILD_ADD:
                 base = 96 if ipv4_rule else 0
@@ -354,10 +387,5 @@ class RuleTableModel:
                                    "action": action})
             return DONE, 0, [(TOP_WRITE_WILD, cmd.wild_index, rule)]
         if op in RECORD_KIND:
-            if (cmd.count == 0 or cmd.count > RECORDS or cmd.first >= RECORDS
-                    or cmd.first + cmd.count > RECORDS):
-                return BAD_ARG, 0, []
             return None, None, []
-        if op in (OP_CACHE_FLUSH, OP_FENCE):
-            return DONE, 0, []
-        return BAD_OPCODE, 0, []
+        return DONE, 0, []

@@ -2,6 +2,7 @@
 # test_nfm_cmd.py : command engine unit tests
 # =============================================================================
 
+import collections
 import os
 import random
 import sys
@@ -20,7 +21,7 @@ from nfm_cmd_models import (  # noqa: E402
     OP_EXACT_MODIFY, OP_FENCE, OP_RECORD_EXPORT, OP_RECORD_EXPORT_RESET, OP_RECORD_INVALIDATE,
     OP_WILD_ADD, OP_WILD_DELETE, OP_WILD_MODIFY, RECORD_KIND, RECORD_OP, RING_FULL, ROP_INVALIDATE,
     RECORDS, STASH, TABLE_OP, TABLE_RESULT, TOP_FENCE, TOP_READ, TOP_WRITE_SLOT, TOP_WRITE_STASH,
-    TOP_WRITE_WILD, WAY_DEPTH, WAYS, Command, FakeHash, RuleTableModel, action_word, key_int)
+    TOP_WRITE_WILD, INFO_MOVES_LSB, WAY_DEPTH, WAYS, Command, FakeHash, RuleTableModel, action_word, key_int)
 
 CLOCK_NS = 2
 HOST_ID_CMD_READ = 17
@@ -323,19 +324,18 @@ class Env:
         self.tail = 0
         self.produced = 0
         self.commands = []
-        self.expected = []
-        self.writes = []
-        self.record_ops = []
+        self.by_tag = {}
+        self.observed_writes = []
+        self.record_ops = collections.deque()
         self.completed = 0
         self.commands_pulses = 0
         self.read_error_pulses = 0
         self.replans = 0
         self.fetch_cycles = []
-        self.completion_cycles = []
+        self.completion_cycles = {}
         self.insert_fail_pulses = 0
         self.insert_fails = 0
         self.fence_open = None
-        self.fences_closed = set()
         self.flush_requests = 0
         self.flushes_completed = 0
         self.flush_dones = 0
@@ -351,49 +351,52 @@ class Env:
     # Expectations -------------------------------------------------------------
 
     def add_commands(self, commands):
+        """Queue commands for the ring.
+
+        Record commands are decided now, because the record path model needs
+        each outcome as the operations arrive. Every other command is applied
+        to the rule table model when it completes, in completion order, which
+        is the order in which rule commands take effect.
+        """
         for cmd in commands:
             index = len(self.commands)
+            cmd.index = index
+            cmd.result = None
+            cmd.writes = []
+            cmd.displaced = 0
+            cmd.rule = RuleTableModel.rule_of(cmd)
+            cmd.expected = None
+            assert cmd.tag not in self.by_tag, "tags must be unique within a run"
+            self.by_tag[cmd.tag] = index
             self.commands.append(cmd)
-            moved_before = self.model.displacements
-            if getattr(cmd, "read_error", False):
-                status, info, writes = BAD_ARG, 0, []
-            else:
-                status, info, writes = self.model.apply(cmd)
-            cmd.displaced = self.model.displacements - moved_before
-            if status is None:
-                # Record range: the record path model decides each outcome now
-                flags = []
-                for _ in range(cmd.count):
-                    if RECORD_KIND[cmd.opcode] == ROP_INVALIDATE:
-                        flags.append((0, 0))
-                    else:
-                        full = self.rng.random() < cmd.ring_full_chance
-                        flags.append((0, 1) if full else (1, 0))
-                exported = sum(f[0] for f in flags)
-                status = RING_FULL if any(f[1] for f in flags) else DONE
-                info = exported
-                for i, f in enumerate(flags):
-                    self.record_ops.append((index, RECORD_KIND[cmd.opcode], cmd.first + i, f))
-            self.expected.append((cmd.tag, status, info, index))
-            for write in writes:
-                self.writes.append((index, write))
+            if cmd.opcode in RECORD_KIND:
+                status = RuleTableModel.rejected(cmd)
+                info = 0
+                if status is None:
+                    flags = []
+                    for _ in range(cmd.count):
+                        if RECORD_KIND[cmd.opcode] == ROP_INVALIDATE:
+                            flags.append((0, 0))
+                        else:
+                            full = self.rng.random() < cmd.ring_full_chance
+                            flags.append((0, 1) if full else (1, 0))
+                    info = sum(f[0] for f in flags)
+                    status = RING_FULL if any(f[1] for f in flags) else DONE
+                    for i, f in enumerate(flags):
+                        self.record_ops.append((index, RECORD_KIND[cmd.opcode], cmd.first + i, f))
+                cmd.expected = (status, info)
 
     def expect_write(self, write):
         if self.fence_open is not None:
             self.fail("table write while a fence is open")
-        if not self.writes:
-            self.fail(f"unexpected table write {write[:2]}")
-        index, expected = self.writes.pop(0)
-        if expected != write:
-            self.fail(f"command {index}: table write {write[:2]} "
-                      f"(word {write[2]:#x}), expected {expected[:2]} (word {expected[2]:#x})")
+        self.observed_writes.append(write)
 
     def expect_record_op(self, op):
-        if self.fence_open is not None:
-            self.fail("record operation while a fence is open")
         if not self.record_ops:
             self.fail("unexpected record operation")
-        index, kind, record, flags = self.record_ops.pop(0)
+        index, kind, record, flags = self.record_ops.popleft()
+        if self.fence_open is not None and index > self.fence_open:
+            self.fail("record operation of a command behind an open fence")
         if (op["kind"], op["record_index"]) != (kind, record):
             self.fail(f"command {index}: record op {op['kind']} {op['record_index']}, "
                       f"expected {kind} {record}")
@@ -403,18 +406,14 @@ class Env:
         return flags
 
     def fence_op_seen(self, op):
-        # Every write of the commands before the fence is already in the stream
-        fence_index = self.next_fence_index()
-        if any(index < fence_index for index, _ in self.writes):
-            self.fail("fence entered the stream ahead of an earlier table write")
-        self.fence_open = fence_index
+        self.fence_open = self.next_fence_index()
         self.fence_results = 0
         self.fence_passed = 0
 
     def next_fence_index(self):
-        for tag, status, info, index in self.expected[self.completed:]:
-            if self.is_fence(index) and index not in self.fences_closed:
-                return index
+        for cmd in self.commands:
+            if self.is_fence(cmd.index) and cmd.result is None:
+                return cmd.index
         self.fail("fence operation with no fence command pending")
         return None
 
@@ -431,29 +430,53 @@ class Env:
         cmd = self.commands[index]
         return cmd.opcode == OP_FENCE and not getattr(cmd, "read_error", False)
 
-    def fence_completing(self):
-        """A fence completes once its marker has passed; later commands may start then."""
-        if self.completed >= len(self.expected):
-            return
-        index = self.expected[self.completed][3]
-        if not self.is_fence(index) or index in self.fences_closed:
-            return
+    def fence_completing(self, index):
+        """A fence completes once its marker has passed and every older command has completed."""
         if self.fence_open != index or self.fence_passed == 0 or self.fence_results == 0:
             self.fail("fence completed before its marker passed")
+        if any(i not in self.completion_cycles for i in range(index)):
+            self.fail("fence completed ahead of an older command")
         self.fence_open = None
-        self.fences_closed.add(index)
+
+    def check_order(self, cmd):
+        """The orders that the specification keeps between completions."""
+        for older in self.commands[:cmd.index]:
+            if older.result is not None:
+                continue
+            if self.is_fence(older.index):
+                self.fail(f"command {cmd.index} completed ahead of the fence {older.index}")
+            if cmd.rule is not None and older.rule == cmd.rule:
+                self.fail(f"command {cmd.index} completed ahead of command {older.index} "
+                          f"on the same rule")
 
     def completion(self, word):
         fields = COMPLETION.unpack(word)
-        if self.completed >= len(self.expected):
+        index = self.by_tag.get(fields["tag"])
+        if index is None or self.commands[index].result is not None:
             self.fail(f"completion with no command pending: {fields}")
-        tag, status, info, index = self.expected[self.completed]
         cmd = self.commands[index]
-        got = (fields["tag"], fields["status"], fields["info"])
-        if got != (tag, status, info):
+        self.check_order(cmd)
+        if cmd.expected is None:
+            moved_before = self.model.displacements
+            status, info, writes = self.model.apply(cmd)
+            cmd.displaced = self.model.displacements - moved_before
+            cmd.writes = writes
+            seen = self.observed_writes[:len(writes)]
+            del self.observed_writes[:len(writes)]
+            for expected, write in zip(writes, seen + [None] * len(writes)):
+                if write is None:
+                    self.fail(f"command {index}: table write {expected[:2]} never made")
+                elif expected != write:
+                    self.fail(f"command {index}: table write {write[:2]} (word {write[2]:#x}), "
+                              f"expected {expected[:2]} (word {expected[2]:#x})")
+        else:
+            status, info = cmd.expected
+        got = (fields["status"], fields["info"])
+        if got != (status, info):
             self.fail(f"command {index} opcode {cmd.opcode:#x}: completion {got}, "
-                      f"expected {(tag, status, info)}")
-        if cmd.opcode == OP_CACHE_FLUSH and not getattr(cmd, "read_error", False):
+                      f"expected {(status, info)}")
+        cmd.result = (status, info)
+        if cmd.opcode == OP_CACHE_FLUSH and status == DONE:
             # The n-th flush completes only after the n-th flush done pulse
             if self.flush_dones <= self.flushes_completed:
                 self.fail("flush completed before the flush finished")
@@ -502,9 +525,12 @@ class Env:
             self.cycle += 1
             if not self.in_reset:
                 if value_of(dut.cmd_out_completion_valid):
-                    self.fence_completing()
-                    if len(self.completion_cycles) == self.completed:
-                        self.completion_cycles.append(self.cycle)
+                    tag = COMPLETION.unpack(value_of(dut.cmd_out_completion))["tag"]
+                    index = self.by_tag.get(tag)
+                    if index is not None and index not in self.completion_cycles:
+                        self.completion_cycles[index] = self.cycle
+                        if self.is_fence(index):
+                            self.fence_completing(index)
                 if value_of(dut.cmd_out_completion_valid) and value_of(dut.cmd_out_completion_ready):
                     self.completion(value_of(dut.cmd_out_completion))
                 self.read_error_pulses += value_of(dut.cmd_csr_read_error)
@@ -520,12 +546,17 @@ class Env:
 
     async def ar_monitor(self):
         dut = self.dut
+        was_in_reset = self.in_reset
         while True:
             await RisingEdge(dut.clk)
+            # The edge on which the reset is applied still shows the values
+            # from before it, whichever coroutine runs first
             if self.in_reset:
-                if value_of(dut.m_host_arvalid):
+                if was_in_reset and value_of(dut.m_host_arvalid):
                     self.fail("arvalid in reset")
+                was_in_reset = True
                 continue
+            was_in_reset = False
             if value_of(dut.m_host_rvalid) and value_of(dut.m_host_rready):
                 self.fetch_cycles.append(self.cycle)
             if value_of(dut.m_host_arvalid) and value_of(dut.m_host_arready):
@@ -587,10 +618,10 @@ class Env:
     async def wait_all(self, limit):
         """Cycle watchdog: every expected completion must arrive within the limit."""
         start = self.cycle
-        while self.completed < len(self.expected):
+        while self.completed < len(self.commands):
             await RisingEdge(self.dut.clk)
             if self.cycle - start > limit:
-                self.fail(f"watchdog: {self.completed} of {len(self.expected)} completions "
+                self.fail(f"watchdog: {self.completed} of {len(self.commands)} completions "
                           f"after {limit} cycles")
         await ClockCycles(self.dut.clk, 20)
 
@@ -601,7 +632,8 @@ class Env:
             f"{self.insert_fails} insert failures, {self.replans} plans made again, "
             f"cycle {self.cycle}")
         assert not self.errors, self.errors
-        assert not self.writes, f"table writes never made: {self.writes[:3]}"
+        assert not self.observed_writes, \
+            f"table writes of no completed command: {self.observed_writes[:3]}"
         assert not self.record_ops, f"record operations never issued: {self.record_ops[:3]}"
         assert self.commands_pulses == self.completed, \
             f"COMMANDS pulses {self.commands_pulses}, completions {self.completed}"
@@ -757,13 +789,13 @@ async def test_directed(dut):
         Command(0x22, stim.next_tag()),
     ]
     env.add_commands(commands)
+    await env.wait_all(4000)
+    env.final_checks()
     hand = [DONE, EXISTS, DONE, NOT_FOUND, NOT_FOUND, DONE, NOT_FOUND, BAD_ARG, BAD_ARG,
             NOT_FOUND, DONE, BAD_ARG, DONE, DONE, NOT_FOUND, BAD_ARG, DONE, DONE, BAD_ARG,
             BAD_ARG, DONE, DONE, BAD_OPCODE]
-    assert [e[1] for e in env.expected] == hand, "model disagrees with the worked outcomes"
-    assert env.expected[16][2] == 5 and env.expected[17][2] == 0
-    await env.wait_all(4000)
-    env.final_checks()
+    assert [c.result[0] for c in commands] == hand, "model disagrees with the worked outcomes"
+    assert commands[16].result[1] == 5 and commands[17].result[1] == 0
 
 
 async def random_run(dut, seed, count, level, keys=24, choices=(5, 10239)):
@@ -861,9 +893,9 @@ async def test_stale_path(dut):
         commands = [stim.exact(OP_EXACT_DELETE, victims[1]), stim.exact(OP_EXACT_ADD, new_key),
                     stim.exact(OP_EXACT_ADD, first), stim.exact(OP_EXACT_ADD, second)]
         env.add_commands(commands)
-        statuses = [e[1:3] for e in env.expected[-4:]]
-        assert statuses[:3] == [(DONE, 0), (DONE, 1), (DONE, 0)], statuses
         await env.wait_all(4000)
+        statuses = [c.result[0] for c in commands]
+        assert statuses[:3] == [DONE, DONE, DONE], statuses
     env.final_checks()
     assert env.replans > 0, "no plan went stale"
 
@@ -953,20 +985,20 @@ async def test_cuckoo_depth_limit(dut):
         await env.reset_block()
         moves_before = env.exact.moves
         new_key = build(2000 + 256 * number, moves, stash_full)
-        env.add_commands([stim.exact(OP_EXACT_ADD, new_key)])
-        _, status, info, _ = env.expected[-1]
-        writes = [write for _, write in env.writes]
+        cmd = stim.exact(OP_EXACT_ADD, new_key)
+        env.add_commands([cmd])
+        await env.wait_all(4000)
+        env.final_checks()
+        (status, info), writes = cmd.result, cmd.writes
         if outcome == "path":
-            assert status == DONE and info < WAYS and len(writes) == moves + 1, \
-                (depth, moves, status, info, len(writes))
+            assert status == DONE and info & 0xF < WAYS and info >> INFO_MOVES_LSB == moves \
+                and len(writes) == moves + 1, (depth, moves, status, info, len(writes))
             assert all(kind == TOP_WRITE_SLOT for kind, _, _ in writes)
         elif outcome == "stash":
             assert (status, info) == (DONE, 4) and writes[0][:2] == (TOP_WRITE_STASH, 0), \
                 (depth, moves, status, info)
         else:
             assert status == INSERT_FAIL and not writes, (depth, moves, status)
-        await env.wait_all(4000)
-        env.final_checks()
         moved = env.exact.moves - moves_before
         assert moved == (moves if outcome == "path" else 0), \
             f"depth {depth}: {moved} rules moved for a path of {moves}"
@@ -994,7 +1026,7 @@ async def test_update_rate(dut):
             cmd = stim.exact(OP_EXACT_ADD, random_key(env.rng))
             adds += 1
         env.add_commands([cmd])
-        if cmd.opcode == OP_EXACT_ADD and env.expected[-1][1] == DONE:
+        if cmd.opcode == OP_EXACT_ADD:
             present.append(cmd.key)
     await env.wait_all(100000)
     cycles = env.cycle - start_cycle - 20
@@ -1007,38 +1039,97 @@ async def test_update_rate(dut):
     assert env.insert_fails < 0.01 * adds, f"{env.insert_fails} of {adds} adds failed"
 
 
+def moves_of(cmd):
+    """Moves reported by the completion of an exact add that took a path, else 0."""
+    status, info = cmd.result
+    if cmd.opcode == OP_EXACT_ADD and status == DONE and info & 0xF < WAYS:
+        return info >> INFO_MOVES_LSB
+    return 0
+
+
+def late_completions(env, commands):
+    """Commands completed later than 64 cycles after fetch plus 64 per move, and the worst excess."""
+    late = []
+    worst = None
+    for cmd in commands:
+        moves = moves_of(cmd)
+        assert moves == cmd.displaced, f"command {cmd.index}: {moves} moves reported"
+        latency = env.completion_cycles[cmd.index] - env.fetch_cycles[cmd.index]
+        excess = latency - 64 - 64 * moves
+        worst = excess if worst is None else max(worst, excess)
+        if excess > 0:
+            late.append((cmd.index, latency, moves))
+    return late, worst
+
+
+def latency_setup(env, stim, present, count):
+    commands = []
+    for i in range(count):
+        if i % 2:
+            cmd = stim.exact(OP_EXACT_DELETE, present.pop(env.rng.randrange(len(present))))
+        else:
+            cmd = stim.exact(OP_EXACT_ADD, random_key(env.rng))
+            present.append(cmd.key)
+        commands.append(cmd)
+    return commands
+
+
+LATENCY_SEEDS = [85, 3, 17, 29, 41, 53, 67, 79, 97]
+
+
 @cocotb.test()
-async def test_completion_latency(dut):
-    """Completion within 64 cycles of fetch plus 64 per displaced rule, at 85 % load."""
+@cocotb.parametrize(seed=LATENCY_SEEDS)
+async def test_completion_latency(dut, seed):
+    """Completion within 64 cycles of fetch plus 64 per move, at 85 % load."""
     ways_entries = min(1024, WAY_DEPTH)
-    env = Env(dut, seed=85, size_log2=8, index_choices=tuple(range(ways_entries)))
+    env = Env(dut, seed=seed, size_log2=8, index_choices=tuple(range(ways_entries)))
     env.exact.ready_chance = 0.48
     env.exact.delay = (8, 12)
     await env.start()
     stim = Stimulus(env.rng, keys=0)
     present = fill_table(env, 0.85, ways_entries)
-    for i in range(120):
-        if i % 2:
-            cmd = stim.exact(OP_EXACT_DELETE, present.pop(env.rng.randrange(len(present))))
-        else:
-            cmd = stim.exact(OP_EXACT_ADD, random_key(env.rng))
-        env.add_commands([cmd])
-        if cmd.opcode == OP_EXACT_ADD and env.expected[-1][1] == DONE:
-            present.append(cmd.key)
+    env.add_commands(latency_setup(env, stim, present, 120))
     # One command every 32 cycles, so that the ring never queues behind itself
     cocotb.start_soon(env.producer(burst=(1, 1), gap=(31, 31)))
     await env.wait_all(40000)
     env.final_checks()
-    late = []
-    for index, cmd in enumerate(env.commands):
-        latency = env.completion_cycles[index] - env.fetch_cycles[index]
-        if latency > 64 + 64 * cmd.displaced:
-            late.append((index, latency, cmd.displaced))
-    worst = max(env.completion_cycles[i] - env.fetch_cycles[i] - 64 * c.displaced
-                for i, c in enumerate(env.commands))
-    dut._log.info(f"{len(late)} of {len(env.commands)} completions late, worst {worst} cycles "
-                  f"past fetch less 64 per displaced rule")
-    assert not late, f"late completions (index, cycles, displaced): {late[:5]}"
+    late, worst = late_completions(env, env.commands)
+    moved = sum(moves_of(c) for c in env.commands)
+    for index, _, _ in late:
+        around = [(c.index, env.fetch_cycles[c.index], env.completion_cycles[c.index], moves_of(c))
+                  for c in env.commands if abs(c.index - index) < 8]
+        dut._log.info(f"late {index}: (index, fetch, completion, moves) nearby {around}")
+    dut._log.info(f"seed {seed}: {len(late)} of {len(env.commands)} completions late, worst "
+                  f"{worst} cycles past 64 + 64 per move, {moved} moves")
+    assert not late, f"late completions (index, cycles, moves): {late[:5]}"
+
+
+@cocotb.test()
+async def test_rules_beside_export(dut):
+    """A rule add and delete behind an export of 65,536 records, each within its latency."""
+    ways_entries = min(1024, WAY_DEPTH)
+    env = Env(dut, seed=87, size_log2=8, index_choices=tuple(range(ways_entries)))
+    env.exact.ready_chance = 0.48
+    env.exact.delay = (8, 12)
+    await env.start()
+    stim = Stimulus(env.rng, keys=0)
+    present = fill_table(env, 0.85, ways_entries)
+    export = stim.record(OP_RECORD_EXPORT, first=0, count=min(65536, RECORDS),
+                         ring_full_chance=0.01)
+    rules = latency_setup(env, stim, present, 2)
+    env.add_commands([export] + rules)
+    cocotb.start_soon(env.producer(burst=(1, 1), gap=(31, 31)))
+    while any(c.result is None for c in rules):
+        await RisingEdge(dut.clk)
+        assert env.cycle < 4000, "rule commands still waiting behind the export"
+    assert export.result is None, "the export finished before the rule commands"
+    await env.wait_all(80000)
+    env.final_checks()
+    late, worst = late_completions(env, rules)
+    dut._log.info(f"rule commands behind a {export.count}-record export: worst {worst} cycles "
+                  f"past 64 + 64 per move, export completed at cycle "
+                  f"{env.completion_cycles[export.index]}")
+    assert not late, f"late completions (index, cycles, moves): {late}"
 
 
 @cocotb.test()
@@ -1060,7 +1151,7 @@ async def test_records(dut):
     commands.append(stim.record(OP_RECORD_EXPORT, first=RECORDS, count=1))
     commands.append(stim.record(OP_RECORD_EXPORT, first=0, count=RECORDS + 1))
     env.add_commands(commands)
-    assert any(e[1] == RING_FULL for e in env.expected)
+    assert any(c.expected[0] == RING_FULL for c in commands if c.expected)
     await env.wait_all(20000)
     env.final_checks()
 
@@ -1111,7 +1202,7 @@ async def test_reset_midstream(dut):
         await RisingEdge(dut.clk)
         assert env.cycle < 40000, "watchdog before reset"
     await ClockCycles(dut.clk, env.rng.randint(0, 20))
-    assert env.completed < len(env.expected), "reset came after the traffic"
+    assert env.completed < len(env.commands), "reset came after the traffic"
     await env.reset_block()
     env.add_commands([stim.random_command() for _ in range(120)])
     await env.wait_all(60000)

@@ -1,0 +1,261 @@
+// =============================================================================
+// nfm_cmd_order.sv : slot age, commit choice and completion order
+// =============================================================================
+
+module nfm_cmd_order
+  import nfm_pkg::*;
+  import nfm_cmd_pkg::*;
+#(
+    parameter  int unsigned RECORD_COUNT = RECORDS,
+    localparam int unsigned COUNT_W      = $clog2(RECORD_COUNT) + 1,
+    localparam int unsigned SLOTS        = CMD_OVERLAP
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Slot state
+    input logic         [SLOTS-1:0]              order_valid,
+    input logic         [SLOTS-1:0]              order_issued,
+    input logic         [SLOTS-1:0]              order_final,
+    input logic         [SLOTS-1:0]              order_have_result,
+    input logic         [SLOTS-1:0][COUNT_W-1:0] order_remaining,
+    // Only the kind, key and wildcard index are compared
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cmd_decoded_t [SLOTS-1:0]              order_cmd,
+    input cmd_decoded_t                          order_new_cmd,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                                  order_records_busy,
+
+    // Dispatch into the lowest free slot
+    input  logic                  order_dispatch,
+    output logic                  order_alloc_valid,
+    output logic [CMD_SLOT_W-1:0] order_alloc_slot,
+
+    // Oldest slot that wants a table read
+    input  logic [     SLOTS-1:0] order_read_want,
+    output logic [CMD_SLOT_W-1:0] order_read_slot,
+
+    // Commit choice
+    input  logic [CMD_SLOT_W-1:0] order_commit_pointer,
+    output logic [     SLOTS-1:0] order_commit_ready,
+    output logic                  order_commit_next_valid,
+    output logic [CMD_SLOT_W-1:0] order_commit_next_slot,
+
+    // Completion order
+    input  logic                  order_finish,
+    input  logic                  order_retire,
+    output logic                  order_retire_ready,
+    output logic [CMD_SLOT_W-1:0] order_retire_slot
+);
+
+  // ===========================================================================
+  // Age and conflicts
+  // ===========================================================================
+
+  // older_q[i][j] is set when slot i entered before slot j. conflict_q[i][j]
+  // is set when the two commands name the same exact key or wildcard index.
+  logic [SLOTS-1:0][SLOTS-1:0] older_q;
+  logic [SLOTS-1:0][SLOTS-1:0] conflict_q;
+  logic [SLOTS-1:0]            same_rule;
+
+  function automatic logic is_exact(input cmd_kind_e kind);
+    return kind inside {KIND_EXACT_ADD, KIND_EXACT_DELETE, KIND_EXACT_MODIFY};
+  endfunction
+
+  function automatic logic is_wild(input cmd_kind_e kind);
+    return kind inside {KIND_WILD_ADD, KIND_WILD_DELETE, KIND_WILD_MODIFY};
+  endfunction
+
+  function automatic logic [SLOTS-1:0] oldest(input logic [SLOTS-1:0] request,
+                                              input logic [SLOTS-1:0][SLOTS-1:0] older);
+    logic [SLOTS-1:0] pick;
+    for (int s = 0; s < SLOTS; s++) begin
+      pick[s] = request[s];
+      for (int i = 0; i < SLOTS; i++) begin
+        if (request[i] && older[i][s]) begin
+          pick[s] = 1'b0;
+        end
+      end
+    end
+    return pick;
+  endfunction
+
+  function automatic logic [CMD_SLOT_W-1:0] encode(input logic [SLOTS-1:0] onehot);
+    logic [CMD_SLOT_W-1:0] slot;
+    slot = '0;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (onehot[s]) begin
+        slot = CMD_SLOT_W'(s);
+      end
+    end
+    return slot;
+  endfunction
+
+  always_comb begin
+    for (int j = 0; j < SLOTS; j++) begin
+      same_rule[j] = order_valid[j] &&
+          ((is_exact(order_new_cmd.kind) && is_exact(order_cmd[j].kind) && order_new_cmd.key ==
+            order_cmd[j].key) || (is_wild(order_new_cmd.kind) && is_wild(order_cmd[j].kind) &&
+                                  order_new_cmd.wild_index == order_cmd[j].wild_index));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      older_q    <= '0;
+      conflict_q <= '0;
+    end else if (order_dispatch) begin
+      for (int j = 0; j < SLOTS; j++) begin
+        if (order_alloc_slot == CMD_SLOT_W'(j)) begin
+          older_q[j]    <= '0;
+          conflict_q[j] <= same_rule;
+          for (int i = 0; i < SLOTS; i++) begin
+            older_q[i][j]    <= order_valid[i];
+            conflict_q[i][j] <= same_rule[i];
+          end
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Dispatch and reads
+  // ===========================================================================
+
+  always_comb begin
+    order_alloc_valid = 1'b0;
+    order_alloc_slot  = '0;
+    for (int s = SLOTS - 1; s >= 0; s--) begin
+      if (!order_valid[s]) begin
+        order_alloc_valid = 1'b1;
+        order_alloc_slot  = CMD_SLOT_W'(s);
+      end
+    end
+  end
+
+  assign order_read_slot = encode(oldest(order_read_want, older_q));
+
+  // ===========================================================================
+  // Commit choice
+  // ===========================================================================
+
+  // A command can commit when nothing older that is not yet issued names the
+  // same rule. Record ranges and flushes keep ring order among themselves and
+  // wait for the record issue to be free. A fence waits for everything older.
+  logic [SLOTS-1:0] pending;
+  logic [SLOTS-1:0] record_kind;
+  logic [SLOTS-1:0] ready;
+  logic [SLOTS-1:0] others;
+  logic [SLOTS-1:0] next_pick;
+
+  assign pending = order_valid & ~order_issued;
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      record_kind[s] = order_cmd[s].kind inside {KIND_RECORD, KIND_FLUSH};
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      logic blocked;
+      logic record_ahead;
+      logic any_ahead;
+      blocked      = 1'b0;
+      record_ahead = 1'b0;
+      any_ahead    = 1'b0;
+      for (int i = 0; i < SLOTS; i++) begin
+        if (pending[i] && older_q[i][s]) begin
+          any_ahead = 1'b1;
+          if (conflict_q[i][s]) begin
+            blocked = 1'b1;
+          end
+          if (record_kind[i]) begin
+            record_ahead = 1'b1;
+          end
+        end
+      end
+      unique case (order_cmd[s].kind)
+        KIND_EXACT_ADD, KIND_EXACT_DELETE, KIND_EXACT_MODIFY: begin
+          ready[s] = order_have_result[s] && !blocked;
+        end
+        KIND_WILD_ADD, KIND_WILD_DELETE, KIND_WILD_MODIFY: begin
+          ready[s] = !blocked;
+        end
+        KIND_RECORD, KIND_FLUSH: begin
+          ready[s] = !order_records_busy && !record_ahead;
+        end
+        KIND_FENCE: begin
+          ready[s] = !any_ahead;
+        end
+        default: begin
+          ready[s] = 1'b1;
+        end
+      endcase
+      ready[s] = ready[s] && pending[s];
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      others[s] = order_commit_pointer != CMD_SLOT_W'(s);
+    end
+  end
+
+  assign next_pick               = oldest(ready & others, older_q);
+  assign order_commit_ready      = ready;
+  assign order_commit_next_valid = next_pick != '0;
+  assign order_commit_next_slot  = encode(next_pick);
+
+  // ===========================================================================
+  // Completion order
+  // ===========================================================================
+
+  // Commands finished by the commit stage complete in the order they finished,
+  // which is the order their table writes entered the lookup stream. Record
+  // ranges and flushes complete as soon as they are done.
+  logic [     SLOTS-1:0][CMD_SLOT_W-1:0] finished_q;
+  logic [  CMD_SLOT_W:0]                 finished_count_q;
+  logic                                  head_valid;
+  logic [CMD_SLOT_W-1:0]                 head_slot;
+  logic                                  head_ready;
+  logic [     SLOTS-1:0]                 record_done;
+  logic                                  pop;
+
+  assign head_valid = finished_count_q != '0;
+  assign head_slot = finished_q[0];
+  assign head_ready = head_valid && (order_cmd[head_slot].kind != KIND_FENCE
+      || (order_valid & ~(SLOTS'(1) << head_slot)) == '0);
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      record_done[s] = order_valid[s] && order_issued[s] && ((order_cmd[s].kind == KIND_RECORD
+          && order_remaining[s] == '0) || (order_cmd[s].kind == KIND_FLUSH && order_final[s]));
+    end
+  end
+
+  assign pop = order_retire && head_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      finished_count_q <= '0;
+    end else if (order_finish || pop) begin
+      finished_count_q <= finished_count_q + (CMD_SLOT_W + 1)'(order_finish)
+          - (CMD_SLOT_W + 1)'(pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < SLOTS; k++) begin
+      if (order_finish && (CMD_SLOT_W + 1)'(k) == finished_count_q - (CMD_SLOT_W + 1)'(pop)) begin
+        finished_q[k] <= order_commit_pointer;
+      end else if (pop && k < SLOTS - 1) begin
+        finished_q[k] <= finished_q[k+1];
+      end
+    end
+  end
+
+  assign order_retire_ready = head_ready || (record_done != '0);
+  assign order_retire_slot  = head_ready ? head_slot : encode(oldest(record_done, older_q));
+
+endmodule
