@@ -5,7 +5,18 @@
 module nfm_rcache
   import nfm_pkg::*;
   import nfm_rcache_pkg::*;
-(
+#(
+    parameter  int unsigned CACHE_SET_COUNT = CACHE_SETS,
+    parameter  int unsigned CACHE_WAY_COUNT = CACHE_WAYS,
+    parameter  int unsigned TRACKER_COUNT   = TRACKERS,
+    parameter  int unsigned RECORD_COUNT    = RECORDS,
+    localparam int unsigned SET_W           = $clog2(CACHE_SET_COUNT),
+    localparam int unsigned INDEX_W         = $clog2(RECORD_COUNT),
+    localparam int unsigned TRACKER_INDEX_W = $clog2(TRACKER_COUNT),
+    localparam int unsigned SLOT_COUNT      = TRACKER_COUNT,
+    localparam int unsigned SLOT_W          = $clog2(SLOT_COUNT),
+    localparam int unsigned CHAIN_COUNT_W   = $clog2(2 * TRACKER_COUNT) + 1
+) (
     input logic              clk,
     input logic              rst_n,
     input logic [TIME_W-1:0] ptp_time,
@@ -123,24 +134,26 @@ module nfm_rcache
   // Arbiter and flush
   // ===========================================================================
 
-  logic                         flush_arb_valid;
-  logic       [CACHE_SET_W-1:0] flush_arb_set;
-  logic                         arb_flush_ready;
-  logic                         flush_arb_epoch;
-  logic                         arb_tag_valid;
-  rcache_op_t                   arb_tag_op;
-  logic                         tag_arb_ready;
-  logic                         tag_flush_step_done;
-  logic                         flush_wb_note;
-  logic                         flush_wb_mark;
-  logic                         wb_flush_waiting;
-  logic                         exec_write_valid;
-  logic       [     LINE_W-1:0] exec_write_line;
-  logic                         exec_write_dirty;
-  logic                         exec_write_epoch;
-  logic       [     DATA_W-1:0] exec_write_data;
+  logic                    flush_arb_valid;
+  logic       [ SET_W-1:0] flush_arb_set;
+  logic                    arb_flush_ready;
+  logic                    flush_arb_epoch;
+  logic                    arb_tag_valid;
+  rcache_op_t              arb_tag_op;
+  logic                    tag_arb_ready;
+  logic                    tag_flush_step_done;
+  logic                    flush_wb_note;
+  logic                    flush_wb_mark;
+  logic                    wb_flush_waiting;
+  logic                    exec_write_valid;
+  logic       [LINE_W-1:0] exec_write_line;
+  logic                    exec_write_dirty;
+  logic                    exec_write_epoch;
+  logic       [DATA_W-1:0] exec_write_data;
 
-  nfm_rcache_arb u_arb (
+  nfm_rcache_arb #(
+      .CACHE_SET_COUNT(CACHE_SET_COUNT)
+  ) u_arb (
       .clk                 (clk),
       .rst_n               (rst_n),
       .fifo_arb_valid      (fifo_arb_valid),
@@ -162,7 +175,9 @@ module nfm_rcache
       .arb_cmd_fence_passed(rcache_cmd_fence_passed)
   );
 
-  nfm_rcache_flush u_flush (
+  nfm_rcache_flush #(
+      .CACHE_SET_COUNT(CACHE_SET_COUNT)
+  ) u_flush (
       .clk                     (clk),
       .rst_n                   (rst_n),
       .cmd_rcache_flush_request(cmd_rcache_flush_request),
@@ -185,46 +200,51 @@ module nfm_rcache
   // Tag stage
   // ===========================================================================
 
-  logic       [   TRACKERS-1:0]                    track_tag_valid;
-  logic       [   TRACKERS-1:0][     RECORD_W-1:0] track_tag_record;
-  logic       [   TRACKERS-1:0][       LINE_W-1:0] track_tag_line;
-  logic       [   TRACKERS-1:0][CHAIN_COUNT_W-1:0] track_tag_count;
-  logic                                            track_tag_current_valid;
-  logic       [  TRACKER_W-1:0]                    track_tag_current_id;
-  logic                                            track_tag_free_valid;
-  logic       [  TRACKER_W-1:0]                    track_tag_free_id;
-  logic                                            track_tag_chain_free;
-  logic                                            tag_track_alloc_valid;
-  logic                                            tag_track_alloc_victim;
-  logic                                            data_track_victim_done;
-  logic       [  TRACKER_W-1:0]                    data_track_victim_id;
-  logic                                            tag_track_join_valid;
-  logic       [  TRACKER_W-1:0]                    tag_track_join_id;
-  logic       [     LINE_W-1:0]                    tag_track_line;
-  rcache_op_t                                      tag_track_op;
+  logic       [  TRACKER_COUNT-1:0]                    track_tag_valid;
+  logic       [  TRACKER_COUNT-1:0][      INDEX_W-1:0] track_tag_record;
+  logic       [  TRACKER_COUNT-1:0][       LINE_W-1:0] track_tag_line;
+  logic       [  TRACKER_COUNT-1:0][CHAIN_COUNT_W-1:0] track_tag_count;
+  logic                                                track_tag_current_valid;
+  logic       [TRACKER_INDEX_W-1:0]                    track_tag_current_id;
+  logic                                                track_tag_free_valid;
+  logic       [TRACKER_INDEX_W-1:0]                    track_tag_free_id;
+  logic                                                track_tag_chain_free;
+  logic                                                tag_track_alloc_valid;
+  logic                                                tag_track_alloc_victim;
+  logic                                                data_track_victim_done;
+  logic       [TRACKER_INDEX_W-1:0]                    data_track_victim_id;
+  logic                                                tag_track_join_valid;
+  logic       [TRACKER_INDEX_W-1:0]                    tag_track_join_id;
+  logic       [         LINE_W-1:0]                    tag_track_line;
+  rcache_op_t                                          tag_track_op;
 
-  logic       [   WB_SLOTS-1:0]                    wb_tag_valid;
-  logic       [   WB_SLOTS-1:0][     RECORD_W-1:0] wb_tag_record;
-  logic       [   WB_SLOTS-1:0]                    wb_tag_keep;
-  logic       [   WB_SLOTS-1:0][       LINE_W-1:0] wb_tag_line;
-  logic                                            wb_tag_free_valid;
-  logic       [  WB_SLOT_W-1:0]                    wb_tag_free_slot;
-  logic                                            tag_wb_alloc_valid;
-  logic       [   RECORD_W-1:0]                    tag_wb_record;
-  logic       [     LINE_W-1:0]                    tag_wb_line;
-  logic                                            tag_wb_keep;
+  logic       [     SLOT_COUNT-1:0]                    wb_tag_valid;
+  logic       [     SLOT_COUNT-1:0][      INDEX_W-1:0] wb_tag_record;
+  logic       [     SLOT_COUNT-1:0]                    wb_tag_keep;
+  logic       [     SLOT_COUNT-1:0][       LINE_W-1:0] wb_tag_line;
+  logic                                                wb_tag_free_valid;
+  logic       [         SLOT_W-1:0]                    wb_tag_free_slot;
+  logic                                                tag_wb_alloc_valid;
+  logic       [        INDEX_W-1:0]                    tag_wb_record;
+  logic       [         LINE_W-1:0]                    tag_wb_line;
+  logic                                                tag_wb_keep;
 
-  logic       [DATA_FLIGHT-1:0]                    data_tag_flight_valid;
-  logic       [DATA_FLIGHT-1:0][       LINE_W-1:0] data_tag_flight_line;
-  logic       [EXEC_STAGES-1:0]                    exec_tag_flight_valid;
-  logic       [EXEC_STAGES-1:0][       LINE_W-1:0] exec_tag_flight_line;
-  logic                                            tag_data_valid;
-  data_item_t                                      tag_data_item;
-  logic                                            data_tag_ready;
-  logic                                            tag_hit;
-  logic                                            tag_miss;
+  logic       [    DATA_FLIGHT-1:0]                    data_tag_flight_valid;
+  logic       [    DATA_FLIGHT-1:0][       LINE_W-1:0] data_tag_flight_line;
+  logic       [    EXEC_STAGES-1:0]                    exec_tag_flight_valid;
+  logic       [    EXEC_STAGES-1:0][       LINE_W-1:0] exec_tag_flight_line;
+  logic                                                tag_data_valid;
+  data_item_t                                          tag_data_item;
+  logic                                                data_tag_ready;
+  logic                                                tag_hit;
+  logic                                                tag_miss;
 
-  nfm_rcache_tag u_tag (
+  nfm_rcache_tag #(
+      .CACHE_SET_COUNT(CACHE_SET_COUNT),
+      .CACHE_WAY_COUNT(CACHE_WAY_COUNT),
+      .TRACKER_COUNT  (TRACKER_COUNT),
+      .RECORD_COUNT   (RECORD_COUNT)
+  ) u_tag (
       .clk                    (clk),
       .rst_n                  (rst_n),
       .arb_tag_valid          (arb_tag_valid),
@@ -274,22 +294,25 @@ module nfm_rcache
   // Trackers and replay
   // ===========================================================================
 
-  logic                     track_dram_read_valid;
-  logic     [TRACKER_W-1:0] track_dram_read_id;
-  logic     [ RECORD_W-1:0] track_dram_read_record;
-  logic                     dram_track_read_ready;
-  logic                     dram_track_fill_valid;
-  logic     [TRACKER_W-1:0] dram_track_fill_id;
-  logic     [   DATA_W-1:0] dram_track_fill_data;
-  logic                     track_exec_valid;
-  exec_op_t                 track_exec_op;
-  logic                     track_exec_first;
-  logic     [   DATA_W-1:0] track_exec_data;
-  logic                     exec_track_ready;
-  logic                     track_data_block_valid;
-  logic     [   LINE_W-1:0] track_data_block_line;
+  logic                           track_dram_read_valid;
+  logic     [TRACKER_INDEX_W-1:0] track_dram_read_id;
+  logic     [        INDEX_W-1:0] track_dram_read_record;
+  logic                           dram_track_read_ready;
+  logic                           dram_track_fill_valid;
+  logic     [TRACKER_INDEX_W-1:0] dram_track_fill_id;
+  logic     [         DATA_W-1:0] dram_track_fill_data;
+  logic                           track_exec_valid;
+  exec_op_t                       track_exec_op;
+  logic                           track_exec_first;
+  logic     [         DATA_W-1:0] track_exec_data;
+  logic                           exec_track_ready;
+  logic                           track_data_block_valid;
+  logic     [         LINE_W-1:0] track_data_block_line;
 
-  nfm_rcache_track u_track (
+  nfm_rcache_track #(
+      .TRACKER_COUNT(TRACKER_COUNT),
+      .RECORD_COUNT (RECORD_COUNT)
+  ) u_track (
       .clk                    (clk),
       .rst_n                  (rst_n),
       .track_tag_valid        (track_tag_valid),
@@ -329,15 +352,19 @@ module nfm_rcache
   // Data stage
   // ===========================================================================
 
-  logic                     data_exec_valid;
-  exec_op_t                 data_exec_op;
-  logic     [   DATA_W-1:0] data_exec_data;
-  logic                     exec_data_ready;
-  logic                     data_wb_valid;
-  logic     [WB_SLOT_W-1:0] data_wb_slot;
-  logic     [   DATA_W-1:0] data_wb_data;
+  logic                  data_exec_valid;
+  exec_op_t              data_exec_op;
+  logic     [DATA_W-1:0] data_exec_data;
+  logic                  exec_data_ready;
+  logic                  data_wb_valid;
+  logic     [SLOT_W-1:0] data_wb_slot;
+  logic     [DATA_W-1:0] data_wb_data;
 
-  nfm_rcache_data u_data (
+  nfm_rcache_data #(
+      .CACHE_SET_COUNT(CACHE_SET_COUNT),
+      .CACHE_WAY_COUNT(CACHE_WAY_COUNT),
+      .TRACKER_COUNT  (TRACKER_COUNT)
+  ) u_data (
       .clk                   (clk),
       .rst_n                 (rst_n),
       .tag_data_valid        (tag_data_valid),
@@ -369,7 +396,10 @@ module nfm_rcache
   logic dram_write_error;
   logic dram_writeback;
 
-  nfm_rcache_dram u_dram (
+  nfm_rcache_dram #(
+      .TRACKER_COUNT(TRACKER_COUNT),
+      .RECORD_COUNT (RECORD_COUNT)
+  ) u_dram (
       .clk                   (clk),
       .rst_n                 (rst_n),
       .csr_rcache_dram_base  (csr_rcache_dram_base),

@@ -5,7 +5,10 @@
 module nfm_rcache_arb
   import nfm_pkg::*;
   import nfm_rcache_pkg::*;
-(
+#(
+    parameter  int unsigned CACHE_SET_COUNT = CACHE_SETS,
+    localparam int unsigned SET_W           = $clog2(CACHE_SET_COUNT)
+) (
     input logic clk,
     input logic rst_n,
 
@@ -25,10 +28,10 @@ module nfm_rcache_arb
     output logic       arb_scan_ready,
 
     // Flush steps
-    input  logic                   flush_arb_valid,
-    input  logic [CACHE_SET_W-1:0] flush_arb_set,
-    output logic                   arb_flush_ready,
-    input  logic                   flush_arb_epoch,
+    input  logic             flush_arb_valid,
+    input  logic [SET_W-1:0] flush_arb_set,
+    output logic             arb_flush_ready,
+    input  logic             flush_arb_epoch,
 
     // Toward the tag stage
     output logic       arb_tag_valid,

@@ -5,7 +5,13 @@
 module nfm_rcache_data
   import nfm_pkg::*;
   import nfm_rcache_pkg::*;
-(
+#(
+    parameter  int unsigned CACHE_SET_COUNT = CACHE_SETS,
+    parameter  int unsigned CACHE_WAY_COUNT = CACHE_WAYS,
+    parameter  int unsigned TRACKER_COUNT   = TRACKERS,
+    localparam int unsigned LINE_INDEX_W    = $clog2(CACHE_SET_COUNT * CACHE_WAY_COUNT),
+    localparam int unsigned TRACKER_INDEX_W = $clog2(TRACKER_COUNT)
+) (
     input logic clk,
     input logic rst_n,
 
@@ -34,11 +40,11 @@ module nfm_rcache_data
     input logic [DATA_W-1:0] exec_write_data,
 
     // Victim line toward the write-back buffer
-    output logic                 data_wb_valid,
-    output logic [WB_SLOT_W-1:0] data_wb_slot,
-    output logic                 data_track_victim_done,
-    output logic [TRACKER_W-1:0] data_track_victim_id,
-    output logic [   DATA_W-1:0] data_wb_data
+    output logic                       data_wb_valid,
+    output logic [TRACKER_INDEX_W-1:0] data_wb_slot,
+    output logic                       data_track_victim_done,
+    output logic [TRACKER_INDEX_W-1:0] data_track_victim_id,
+    output logic [         DATA_W-1:0] data_wb_data
 );
 
   // ===========================================================================
@@ -101,8 +107,6 @@ module nfm_rcache_data
   logic       [DATA_W-1:0] t3_line;
   logic                    t3_blocked;
 
-  assign t3_snoop = exec_write_valid && (exec_write_line == t3_item_q.line);
-
   // A write in this cycle is newer than both the RAM word and the patch
   always_comb begin
     if (t3_snoop) begin
@@ -113,10 +117,6 @@ module nfm_rcache_data
       t3_line = read_data;
     end
   end
-
-  assign t3_blocked = track_data_block_valid && (track_data_block_line == t3_item_q.line);
-  assign data_exec_valid = t3_valid_q && t3_item_q.has_op && !t3_blocked;
-  assign t3_advance = t3_valid_q && (!t3_item_q.has_op || (data_exec_valid && exec_data_ready));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -137,6 +137,12 @@ module nfm_rcache_data
     end
   end
 
+  assign t3_snoop = exec_write_valid && (exec_write_line == t3_item_q.line);
+
+  assign t3_blocked = track_data_block_valid && (track_data_block_line == t3_item_q.line);
+  assign data_exec_valid = t3_valid_q && t3_item_q.has_op && !t3_blocked;
+  assign t3_advance = t3_valid_q && (!t3_item_q.has_op || (data_exec_valid && exec_data_ready));
+
   always_ff @(posedge clk) begin
     if (t2_advance) begin
       t3_item_q <= t2_item_q;
@@ -153,9 +159,9 @@ module nfm_rcache_data
   assign data_exec_data         = t3_item_q.no_fetch ? '0 : t3_line;
 
   assign data_wb_valid          = t3_valid_q && t3_item_q.has_victim && !t3_victim_done_q;
-  assign data_wb_slot           = t3_item_q.wb_slot;
+  assign data_wb_slot           = t3_item_q.wb_slot[TRACKER_INDEX_W-1:0];
   assign data_track_victim_done = data_wb_valid && t3_item_q.victim_of_miss;
-  assign data_track_victim_id   = t3_item_q.tracker;
+  assign data_track_victim_id   = t3_item_q.tracker[TRACKER_INDEX_W-1:0];
   assign data_wb_data           = t3_line;
 
   assign data_tag_flight_valid  = {skid_valid_q, t3_valid_q, t2_valid_q};
@@ -167,14 +173,14 @@ module nfm_rcache_data
 
   nfm_ram_1r1w #(
       .WIDTH(DATA_W),
-      .DEPTH(CACHE_LINES)
+      .DEPTH(CACHE_SET_COUNT * CACHE_WAY_COUNT)
   ) u_data_ram (
       .clk          (clk),
       .write_enable (exec_write_valid),
-      .write_address(exec_write_line),
+      .write_address(exec_write_line[LINE_INDEX_W-1:0]),
       .write_data   (exec_write_data),
       .read_enable  (read_enable),
-      .read_address (t2_item_q.line),
+      .read_address (t2_item_q.line[LINE_INDEX_W-1:0]),
       .read_data    (read_data)
   );
 

@@ -5,36 +5,43 @@
 module nfm_rcache_dram
   import nfm_pkg::*;
   import nfm_rcache_pkg::*;
-(
+#(
+    parameter  int unsigned TRACKER_COUNT   = TRACKERS,
+    parameter  int unsigned RECORD_COUNT    = RECORDS,
+    localparam int unsigned INDEX_W         = $clog2(RECORD_COUNT),
+    localparam int unsigned TRACKER_INDEX_W = $clog2(TRACKER_COUNT),
+    localparam int unsigned SLOT_COUNT      = TRACKER_COUNT,
+    localparam int unsigned SLOT_W          = $clog2(SLOT_COUNT)
+) (
     input logic              clk,
     input logic              rst_n,
     input logic [ADDR_W-1:0] csr_rcache_dram_base,
 
     // Fill reads from the trackers
-    input  logic                 track_dram_read_valid,
-    input  logic [TRACKER_W-1:0] track_dram_read_id,
-    input  logic [ RECORD_W-1:0] track_dram_read_record,
-    output logic                 dram_track_read_ready,
-    output logic                 dram_track_fill_valid,
-    output logic [TRACKER_W-1:0] dram_track_fill_id,
-    output logic [   DATA_W-1:0] dram_track_fill_data,
+    input  logic                       track_dram_read_valid,
+    input  logic [TRACKER_INDEX_W-1:0] track_dram_read_id,
+    input  logic [        INDEX_W-1:0] track_dram_read_record,
+    output logic                       dram_track_read_ready,
+    output logic                       dram_track_fill_valid,
+    output logic [TRACKER_INDEX_W-1:0] dram_track_fill_id,
+    output logic [         DATA_W-1:0] dram_track_fill_data,
 
     // Write-back slots
-    output logic [ WB_SLOTS-1:0]               wb_tag_valid,
-    output logic [ WB_SLOTS-1:0][RECORD_W-1:0] wb_tag_record,
-    output logic [ WB_SLOTS-1:0]               wb_tag_keep,
-    output logic [ WB_SLOTS-1:0][  LINE_W-1:0] wb_tag_line,
+    output logic [SLOT_COUNT-1:0]              wb_tag_valid,
+    output logic [SLOT_COUNT-1:0][INDEX_W-1:0] wb_tag_record,
+    output logic [SLOT_COUNT-1:0]              wb_tag_keep,
+    output logic [SLOT_COUNT-1:0][ LINE_W-1:0] wb_tag_line,
     output logic                               wb_tag_free_valid,
-    output logic [WB_SLOT_W-1:0]               wb_tag_free_slot,
+    output logic [    SLOT_W-1:0]              wb_tag_free_slot,
     input  logic                               tag_wb_alloc_valid,
-    input  logic [ RECORD_W-1:0]               tag_wb_record,
-    input  logic [   LINE_W-1:0]               tag_wb_line,
+    input  logic [   INDEX_W-1:0]              tag_wb_record,
+    input  logic [    LINE_W-1:0]              tag_wb_line,
     input  logic                               tag_wb_keep,
 
     // Victim data from the data stage
-    input logic                 data_wb_valid,
-    input logic [WB_SLOT_W-1:0] data_wb_slot,
-    input logic [   DATA_W-1:0] data_wb_data,
+    input logic              data_wb_valid,
+    input logic [SLOT_W-1:0] data_wb_slot,
+    input logic [DATA_W-1:0] data_wb_data,
 
     // Flush
     input  logic flush_wb_note,
@@ -115,7 +122,7 @@ module nfm_rcache_dram
 
   function automatic logic [ADDR_W-1:0] record_address(
       input logic [ADDR_W-1:0] base, input logic [ADDR_W-LOW_W-1:0] base_high_next,
-      input logic [RECORD_W-1:0] record);
+      input logic [INDEX_W-1:0] record);
     logic [LOW_W:0] low;
     low = {1'b0, base[LOW_W-1:0]} + {1'b0, (LOW_W'(record) << 6)};
     return {low[LOW_W] ? base_high_next : base[ADDR_W-1:LOW_W], low[LOW_W-1:0]};
@@ -125,9 +132,9 @@ module nfm_rcache_dram
   // Read address channel
   // ===========================================================================
 
-  logic                 ar_valid_q;
-  logic [TRACKER_W-1:0] ar_id_q;
-  logic [   ADDR_W-1:0] ar_addr_q;
+  logic                       ar_valid_q;
+  logic [TRACKER_INDEX_W-1:0] ar_id_q;
+  logic [         ADDR_W-1:0] ar_addr_q;
 
   assign dram_track_read_ready = open_q && (!ar_valid_q || m_dram_arready);
 
@@ -165,7 +172,7 @@ module nfm_rcache_dram
   // Every tracker owns its fill slot, so read data is always taken
   assign m_dram_rready         = open_q;
   assign dram_track_fill_valid = m_dram_rvalid && open_q;
-  assign dram_track_fill_id    = m_dram_rid[TRACKER_W-1:0];
+  assign dram_track_fill_id    = m_dram_rid[TRACKER_INDEX_W-1:0];
   assign dram_track_fill_data  = m_dram_rdata;
   assign dram_read_error       = dram_track_fill_valid && m_dram_rresp[1];
 
@@ -173,28 +180,24 @@ module nfm_rcache_dram
   // Write-back slots
   // ===========================================================================
 
-  logic [ WB_SLOTS-1:0]               valid_q;
-  logic [ WB_SLOTS-1:0][RECORD_W-1:0] record_q;
-  logic [ WB_SLOTS-1:0]               keep_q;
-  logic [ WB_SLOTS-1:0][  LINE_W-1:0] line_q;
-  logic [ WB_SLOTS-1:0]               flush_wait_q;
+  logic [SLOT_COUNT-1:0]              valid_q;
+  logic [SLOT_COUNT-1:0][INDEX_W-1:0] record_q;
+  logic [SLOT_COUNT-1:0]              keep_q;
+  logic [SLOT_COUNT-1:0][ LINE_W-1:0] line_q;
+  logic [SLOT_COUNT-1:0]              flush_wait_q;
   logic                               b_take;
-  logic [WB_SLOT_W-1:0]               b_slot;
+  logic [    SLOT_W-1:0]              b_slot;
 
   always_comb begin
     wb_tag_free_valid = 1'b0;
     wb_tag_free_slot  = '0;
-    for (int s = WB_SLOTS - 1; s >= 0; s--) begin
+    for (int s = SLOT_COUNT - 1; s >= 0; s--) begin
       if (!valid_q[s]) begin
         wb_tag_free_valid = 1'b1;
-        wb_tag_free_slot  = WB_SLOT_W'(s);
+        wb_tag_free_slot  = SLOT_W'(s);
       end
     end
   end
-
-  assign m_dram_bready = open_q;
-  assign b_take        = m_dram_bvalid && open_q;
-  assign b_slot        = m_dram_bid[WB_SLOT_W-1:0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -223,31 +226,35 @@ module nfm_rcache_dram
     end
   end
 
+  assign m_dram_bready    = open_q;
+  assign b_take           = m_dram_bvalid && open_q;
+  assign dram_write_error = b_take && m_dram_bresp[1];
+  assign b_slot           = m_dram_bid[SLOT_W-1:0];
+
   assign wb_tag_valid     = valid_q;
   assign wb_tag_record    = record_q;
   assign wb_tag_keep      = keep_q;
   assign wb_tag_line      = line_q;
   assign wb_flush_waiting = |flush_wait_q;
-  assign dram_write_error = b_take && m_dram_bresp[1];
 
   // ===========================================================================
   // Write address and data channels
   // ===========================================================================
 
-  logic                 issue_valid;
-  logic [WB_SLOT_W-1:0] issue_slot;
-  logic                 issue_take;
-  logic                 aw_pending_q;
-  logic                 w_pending_q;
-  logic [WB_SLOT_W-1:0] aw_slot_q;
-  logic [   ADDR_W-1:0] aw_addr_q;
-  logic                 out_free;
+  logic              issue_valid;
+  logic [SLOT_W-1:0] issue_slot;
+  logic              issue_take;
+  logic              aw_pending_q;
+  logic              w_pending_q;
+  logic [SLOT_W-1:0] aw_slot_q;
+  logic [ADDR_W-1:0] aw_addr_q;
+  logic              out_free;
 
   // One entry per tracker or slot, so these FIFOs never fill
   /* verilator lint_off PINCONNECTEMPTY */
   nfm_rcache_fifo #(
-      .WIDTH(WB_SLOT_W),
-      .DEPTH(WB_SLOTS)
+      .WIDTH(SLOT_W),
+      .DEPTH(SLOT_COUNT)
   ) u_issue_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -293,7 +300,7 @@ module nfm_rcache_dram
   // The data RAM output register is the W channel register
   nfm_ram_1r1w #(
       .WIDTH(DATA_W),
-      .DEPTH(WB_SLOTS)
+      .DEPTH(SLOT_COUNT)
   ) u_wb_ram (
       .clk          (clk),
       .write_enable (data_wb_valid),

@@ -5,7 +5,10 @@
 module nfm_rcache_flush
   import nfm_pkg::*;
   import nfm_rcache_pkg::*;
-(
+#(
+    parameter  int unsigned CACHE_SET_COUNT = CACHE_SETS,
+    localparam int unsigned SET_W           = $clog2(CACHE_SET_COUNT)
+) (
     input logic clk,
     input logic rst_n,
 
@@ -19,11 +22,11 @@ module nfm_rcache_flush
     input logic exec_flush_counted_epoch,
 
     // Set walk through the arbiter
-    output logic                   flush_arb_valid,
-    output logic [CACHE_SET_W-1:0] flush_arb_set,
-    input  logic                   arb_flush_ready,
-    output logic                   flush_arb_epoch,
-    input  logic                   tag_flush_step_done,
+    output logic             flush_arb_valid,
+    output logic [SET_W-1:0] flush_arb_set,
+    input  logic             arb_flush_ready,
+    output logic             flush_arb_epoch,
+    input  logic             tag_flush_step_done,
 
     // Write-back buffer
     output logic flush_wb_note,
@@ -44,7 +47,7 @@ module nfm_rcache_flush
   logic                            epoch_q;
   logic                            request_pending_q;
   logic         [    FLIGHT_W-1:0] flight_q          [2];
-  logic         [ CACHE_SET_W-1:0] set_q;
+  logic         [       SET_W-1:0] set_q;
   logic                            walk_issued_q;
   logic         [STEP_COUNT_W-1:0] steps_q;
   logic                            start;
@@ -54,9 +57,8 @@ module nfm_rcache_flush
   // Operations in flight per epoch
   // ===========================================================================
 
-  // Every operation past the arbiter carries the epoch of its acceptance. The
-  // flush point flips the epoch, so the old count reaching zero means that
-  // every operation accepted before the flush point has written its line.
+  // Every operation past the arbiter carries the epoch of its acceptance, and the flush point
+  // flips it. The old count at zero means every earlier operation has written its line.
   logic         [             1:0] flight_up;
   logic         [             1:0] flight_down;
 
@@ -69,8 +71,7 @@ module nfm_rcache_flush
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      flight_q[0] <= '0;
-      flight_q[1] <= '0;
+      flight_q <= '{default: '0};
     end else begin
       for (int e = 0; e < 2; e++) begin
         if (flight_up[e] && !flight_down[e]) begin
@@ -81,7 +82,6 @@ module nfm_rcache_flush
       end
     end
   end
-
 
   // ===========================================================================
   // Sequence
@@ -126,7 +126,7 @@ module nfm_rcache_flush
         FLUSH_WALK: begin
           if (step_take) begin
             set_q <= set_q + 1'b1;
-            if (set_q == CACHE_SET_W'(CACHE_SETS - 1)) begin
+            if (set_q == SET_W'(CACHE_SET_COUNT - 1)) begin
               walk_issued_q <= 1'b1;
             end
           end

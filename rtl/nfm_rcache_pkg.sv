@@ -10,15 +10,12 @@ package nfm_rcache_pkg;
   // Sizes
   // ===========================================================================
 
-  // The execution build alone uses part of these constants
+  // The execution build alone uses part of these constants. Line, tracker and
+  // slot fields keep their full-size widths, and reduced sizes leave the upper
+  // bits zero.
   /* verilator lint_off UNUSEDPARAM */
   localparam int unsigned LINE_W = CACHE_SET_W + CACHE_WAY_W;
-  localparam int unsigned CHAIN_ENTRIES = 128;
-  localparam int unsigned CHAIN_W = $clog2(CHAIN_ENTRIES);
-  localparam int unsigned CHAIN_COUNT_W = CHAIN_W + 1;
-  localparam int unsigned WB_SLOTS = 64;
-  localparam int unsigned WB_SLOT_W = $clog2(WB_SLOTS);
-  localparam int unsigned PLRU_W = CACHE_WAYS - 1;
+  localparam int unsigned WB_SLOT_W = TRACKER_W;
   localparam int unsigned AGE_LIMIT = 32;
   localparam int unsigned AGE_W = $clog2(AGE_LIMIT) + 1;
   localparam int unsigned EXEC_STAGES = 5;
@@ -33,7 +30,7 @@ package nfm_rcache_pkg;
   // Operations inside the record path
   // ===========================================================================
 
-  // A flush step carries the set to walk in record_index bits 9:0
+  // A flush step carries the set to walk in the low record_index bits
   typedef struct packed {
     record_op_t op;
     logic       flush_step;
@@ -42,15 +39,6 @@ package nfm_rcache_pkg;
 
   /* verilator lint_off UNUSEDPARAM */
   localparam int unsigned RCACHE_OP_W = $bits(rcache_op_t);
-  /* verilator lint_on UNUSEDPARAM */
-
-  typedef struct packed {
-    logic [PLRU_W-1:0]                      plru;
-    logic [CACHE_WAYS-1:0][CACHE_TAG_W-1:0] tag;
-  } tag_word_t;
-
-  /* verilator lint_off UNUSEDPARAM */
-  localparam int unsigned TAG_WORD_W = $bits(tag_word_t);
   /* verilator lint_on UNUSEDPARAM */
 
   // Tag stage to data stage

@@ -5,7 +5,19 @@
 module nfm_rcache_tag
   import nfm_pkg::*;
   import nfm_rcache_pkg::*;
-(
+#(
+    parameter  int unsigned CACHE_SET_COUNT = CACHE_SETS,
+    parameter  int unsigned CACHE_WAY_COUNT = CACHE_WAYS,
+    parameter  int unsigned TRACKER_COUNT   = TRACKERS,
+    parameter  int unsigned RECORD_COUNT    = RECORDS,
+    localparam int unsigned SET_W           = $clog2(CACHE_SET_COUNT),
+    localparam int unsigned WAY_W           = $clog2(CACHE_WAY_COUNT),
+    localparam int unsigned INDEX_W         = $clog2(RECORD_COUNT),
+    localparam int unsigned TRACKER_INDEX_W = $clog2(TRACKER_COUNT),
+    localparam int unsigned SLOT_COUNT      = TRACKER_COUNT,
+    localparam int unsigned SLOT_W          = $clog2(SLOT_COUNT),
+    localparam int unsigned CHAIN_COUNT_W   = $clog2(2 * TRACKER_COUNT) + 1
+) (
     input logic clk,
     input logic rst_n,
 
@@ -15,32 +27,32 @@ module nfm_rcache_tag
     output logic       tag_arb_ready,
 
     // Miss trackers
-    input  logic       [ TRACKERS-1:0]                    track_tag_valid,
-    input  logic       [ TRACKERS-1:0][     RECORD_W-1:0] track_tag_record,
-    input  logic       [ TRACKERS-1:0][       LINE_W-1:0] track_tag_line,
-    input  logic       [ TRACKERS-1:0][CHAIN_COUNT_W-1:0] track_tag_count,
-    input  logic                                          track_tag_current_valid,
-    input  logic       [TRACKER_W-1:0]                    track_tag_current_id,
-    input  logic                                          track_tag_free_valid,
-    input  logic       [TRACKER_W-1:0]                    track_tag_free_id,
-    input  logic                                          track_tag_chain_free,
-    output logic                                          tag_track_alloc_valid,
-    output logic                                          tag_track_alloc_victim,
-    output logic                                          tag_track_join_valid,
-    output logic       [TRACKER_W-1:0]                    tag_track_join_id,
-    output logic       [   LINE_W-1:0]                    tag_track_line,
-    output rcache_op_t                                    tag_track_op,
+    input  logic       [  TRACKER_COUNT-1:0]                    track_tag_valid,
+    input  logic       [  TRACKER_COUNT-1:0][      INDEX_W-1:0] track_tag_record,
+    input  logic       [  TRACKER_COUNT-1:0][       LINE_W-1:0] track_tag_line,
+    input  logic       [  TRACKER_COUNT-1:0][CHAIN_COUNT_W-1:0] track_tag_count,
+    input  logic                                                track_tag_current_valid,
+    input  logic       [TRACKER_INDEX_W-1:0]                    track_tag_current_id,
+    input  logic                                                track_tag_free_valid,
+    input  logic       [TRACKER_INDEX_W-1:0]                    track_tag_free_id,
+    input  logic                                                track_tag_chain_free,
+    output logic                                                tag_track_alloc_valid,
+    output logic                                                tag_track_alloc_victim,
+    output logic                                                tag_track_join_valid,
+    output logic       [TRACKER_INDEX_W-1:0]                    tag_track_join_id,
+    output logic       [         LINE_W-1:0]                    tag_track_line,
+    output rcache_op_t                                          tag_track_op,
 
     // Write-back buffer
-    input  logic [ WB_SLOTS-1:0]               wb_tag_valid,
-    input  logic [ WB_SLOTS-1:0][RECORD_W-1:0] wb_tag_record,
-    input  logic [ WB_SLOTS-1:0]               wb_tag_keep,
-    input  logic [ WB_SLOTS-1:0][  LINE_W-1:0] wb_tag_line,
+    input  logic [SLOT_COUNT-1:0]              wb_tag_valid,
+    input  logic [SLOT_COUNT-1:0][INDEX_W-1:0] wb_tag_record,
+    input  logic [SLOT_COUNT-1:0]              wb_tag_keep,
+    input  logic [SLOT_COUNT-1:0][ LINE_W-1:0] wb_tag_line,
     input  logic                               wb_tag_free_valid,
-    input  logic [WB_SLOT_W-1:0]               wb_tag_free_slot,
+    input  logic [    SLOT_W-1:0]              wb_tag_free_slot,
     output logic                               tag_wb_alloc_valid,
-    output logic [ RECORD_W-1:0]               tag_wb_record,
-    output logic [   LINE_W-1:0]               tag_wb_line,
+    output logic [   INDEX_W-1:0]              tag_wb_record,
+    output logic [    LINE_W-1:0]              tag_wb_line,
     output logic                               tag_wb_keep,
 
     // Lines held between tag check and data write
@@ -69,37 +81,49 @@ module nfm_rcache_tag
   // Pseudo-LRU
   // ===========================================================================
 
-  // Each node bit points at the half that holds the next victim (1 = upper)
-  function automatic logic [CACHE_WAY_W-1:0] plru_victim(input logic [PLRU_W-1:0] plru,
-                                                         input logic [CACHE_WAYS-1:0] avail);
-    logic       upper;
-    logic [3:0] half;
-    logic       node;
-    logic       quarter;
-    logic [1:0] pair;
-    logic       leaf;
-    logic       odd;
-    upper   = plru[0] ? (|avail[7:4]) : !(|avail[3:0]);
-    half    = upper ? avail[7:4] : avail[3:0];
-    node    = upper ? plru[2] : plru[1];
-    quarter = node ? (|half[3:2]) : !(|half[1:0]);
-    pair    = quarter ? half[3:2] : half[1:0];
-    leaf    = plru[3+{upper, quarter}];
-    odd     = leaf ? pair[1] : !pair[0];
-    return {upper, quarter, odd};
+  localparam int unsigned TAG_W = INDEX_W - SET_W;
+  localparam int unsigned PLRU_W = CACHE_WAY_COUNT - 1;
+  localparam int unsigned NODE_COUNT = 2 * CACHE_WAY_COUNT - 1;
+
+  typedef struct packed {
+    logic [PLRU_W-1:0]                     plru;
+    logic [CACHE_WAY_COUNT-1:0][TAG_W-1:0] tag;
+  } tag_word_t;
+
+  localparam int unsigned TAG_WORD_W = $bits(tag_word_t);
+
+  // Tree nodes in heap order, each bit pointing at the half that holds the
+  // next victim (1 = upper). Leaves follow the PLRU_W inner nodes.
+  function automatic logic [WAY_W-1:0] plru_victim(input logic [PLRU_W-1:0] plru,
+                                                   input logic [CACHE_WAY_COUNT-1:0] avail);
+    logic        [NODE_COUNT-1:0] below;
+    logic        [     WAY_W-1:0] way;
+    int unsigned                  node;
+    for (int n = NODE_COUNT - 1; n >= 0; n--) begin
+      if (n >= PLRU_W) begin
+        below[n] = avail[n-PLRU_W];
+      end else begin
+        below[n] = below[2*n+1] || below[2*n+2];
+      end
+    end
+    node = 0;
+    for (int level = 0; level < WAY_W; level++) begin
+      way[WAY_W-1-level] = plru[node] ? below[2*node+2] : !below[2*node+1];
+      node               = 2 * node + 1 + 32'(way[WAY_W-1-level]);
+    end
+    return way;
   endfunction
 
   function automatic logic [PLRU_W-1:0] plru_touch(input logic [PLRU_W-1:0] plru,
-                                                   input logic [CACHE_WAY_W-1:0] way);
-    logic [PLRU_W-1:0] next;
-    next    = plru;
-    next[0] = !way[2];
-    if (way[2]) begin
-      next[2] = !way[1];
-    end else begin
-      next[1] = !way[1];
+                                                   input logic [WAY_W-1:0] way);
+    logic        [PLRU_W-1:0] next;
+    int unsigned              node;
+    next = plru;
+    node = 0;
+    for (int level = 0; level < WAY_W; level++) begin
+      next[node] = !way[WAY_W-1-level];
+      node       = 2 * node + 1 + 32'(way[WAY_W-1-level]);
     end
-    next[3+way[2:1]] = !way[0];
     return next;
   endfunction
 
@@ -107,26 +131,26 @@ module nfm_rcache_tag
   // Line state
   // ===========================================================================
 
-  logic       [CACHE_SETS-1:0][CACHE_WAYS-1:0] valid_q;
-  logic       [CACHE_SETS-1:0][CACHE_WAYS-1:0] dirty_q;
-  logic                                        open_q;
+  logic       [CACHE_SET_COUNT-1:0][CACHE_WAY_COUNT-1:0] valid_q;
+  logic       [CACHE_SET_COUNT-1:0][CACHE_WAY_COUNT-1:0] dirty_q;
+  logic                                                  open_q;
 
   // ===========================================================================
   // T0: tag read
   // ===========================================================================
 
-  logic                                        t0_valid_q;
-  rcache_op_t                                  t0_op_q;
-  logic                                        t0_advance;
-  logic                                        t0_load;
-  logic                                        skid_valid_q;
-  rcache_op_t                                  skid_op_q;
-  logic                                        t1_valid_q;
-  logic                                        t1_advance;
-  tag_word_t                                   tag_read_word;
-  logic                                        tag_write;
-  tag_word_t                                   tag_write_word;
-  logic                                        arb_take;
+  logic                                                  t0_valid_q;
+  rcache_op_t                                            t0_op_q;
+  logic                                                  t0_advance;
+  logic                                                  t0_load;
+  logic                                                  skid_valid_q;
+  rcache_op_t                                            skid_op_q;
+  logic                                                  t1_valid_q;
+  logic                                                  t1_advance;
+  tag_word_t                                             tag_read_word;
+  logic                                                  tag_write;
+  tag_word_t                                             tag_write_word;
+  logic                                                  arb_take;
 
   // The skid register keeps the arbiter ready a flop, so the tag decision
   // does not reach back into the arbiter and the record FIFO.
@@ -164,42 +188,42 @@ module nfm_rcache_tag
   // T1: decision
   // ===========================================================================
 
-  rcache_op_t                     t1_op_q;
-  logic                           t1_first_q;
-  tag_word_t                      t1_word_q;
-  logic       [   CACHE_WAYS-1:0] t1_done_mask_q;
-  logic                           prev_write_q;
-  logic       [  CACHE_SET_W-1:0] prev_set_q;
-  tag_word_t                      prev_word_q;
+  rcache_op_t                       t1_op_q;
+  logic                             t1_first_q;
+  tag_word_t                        t1_word_q;
+  logic       [CACHE_WAY_COUNT-1:0] t1_done_mask_q;
+  logic                             prev_write_q;
+  logic       [          SET_W-1:0] prev_set_q;
+  tag_word_t                        prev_word_q;
 
-  logic       [  CACHE_SET_W-1:0] set;
-  logic       [  CACHE_TAG_W-1:0] tag_value;
-  tag_word_t                      word;
-  logic       [   CACHE_WAYS-1:0] set_valid;
-  logic       [   CACHE_WAYS-1:0] set_dirty;
-  logic       [   CACHE_WAYS-1:0] hit_vector;
-  logic                           hit;
-  logic       [  CACHE_WAY_W-1:0] hit_way;
-  logic                           tracker_match;
-  logic       [    TRACKER_W-1:0] tracker_id;
-  logic       [CHAIN_COUNT_W-1:0] tracker_count;
-  logic                           follow;
-  logic                           chain_join;
-  logic                           wb_match;
-  logic       [   CACHE_WAYS-1:0] held;
-  logic       [   CACHE_WAYS-1:0] keep_mask;
-  logic       [   CACHE_WAYS-1:0] avail;
-  logic       [   CACHE_WAYS-1:0] invalid_avail;
-  logic                           victim_any;
-  logic       [  CACHE_WAY_W-1:0] victim_way;
-  logic                           victim_dirty;
-  logic       [   CACHE_WAYS-1:0] flush_candidates;
-  logic       [   CACHE_WAYS-1:0] flush_ready;
-  logic       [  CACHE_WAY_W-1:0] flush_way;
-  logic       [   CACHE_WAYS-1:0] flush_way_mask;
+  logic       [          SET_W-1:0] set;
+  logic       [          TAG_W-1:0] tag_value;
+  tag_word_t                        word;
+  logic       [CACHE_WAY_COUNT-1:0] set_valid;
+  logic       [CACHE_WAY_COUNT-1:0] set_dirty;
+  logic       [CACHE_WAY_COUNT-1:0] hit_vector;
+  logic                             hit;
+  logic       [          WAY_W-1:0] hit_way;
+  logic                             tracker_match;
+  logic       [TRACKER_INDEX_W-1:0] tracker_id;
+  logic       [  CHAIN_COUNT_W-1:0] tracker_count;
+  logic                             follow;
+  logic                             chain_join;
+  logic                             wb_match;
+  logic       [CACHE_WAY_COUNT-1:0] held;
+  logic       [CACHE_WAY_COUNT-1:0] keep_mask;
+  logic       [CACHE_WAY_COUNT-1:0] avail;
+  logic       [CACHE_WAY_COUNT-1:0] invalid_avail;
+  logic                             victim_any;
+  logic       [          WAY_W-1:0] victim_way;
+  logic                             victim_dirty;
+  logic       [CACHE_WAY_COUNT-1:0] flush_candidates;
+  logic       [CACHE_WAY_COUNT-1:0] flush_ready;
+  logic       [          WAY_W-1:0] flush_way;
+  logic       [CACHE_WAY_COUNT-1:0] flush_way_mask;
 
-  assign set       = t1_op_q.op.record_index[CACHE_SET_W-1:0];
-  assign tag_value = t1_op_q.op.record_index[RECORD_W-1:CACHE_SET_W];
+  assign set       = t1_op_q.op.record_index[SET_W-1:0];
+  assign tag_value = t1_op_q.op.record_index[INDEX_W-1:SET_W];
 
   // The op ahead wrote this set in the cycle of the read, which the RAM misses
   always_comb begin
@@ -217,19 +241,19 @@ module nfm_rcache_tag
   always_comb begin
     hit_vector = '0;
     hit_way    = '0;
-    for (int w = CACHE_WAYS - 1; w >= 0; w--) begin
+    for (int w = CACHE_WAY_COUNT - 1; w >= 0; w--) begin
       hit_vector[w] = set_valid[w] && (word.tag[w] == tag_value);
       if (hit_vector[w]) begin
-        hit_way = CACHE_WAY_W'(w);
+        hit_way = WAY_W'(w);
       end
     end
   end
   assign hit = |hit_vector;
 
   // Tracker and write-back matches come from T0 and lose entries freed since
-  logic [ TRACKERS-1:0] t1_tracker_vector_q;
-  logic [TRACKER_W-1:0] t1_tracker_id_q;
-  logic [ WB_SLOTS-1:0] t1_wb_vector_q;
+  logic [  TRACKER_COUNT-1:0] t1_tracker_vector_q;
+  logic [TRACKER_INDEX_W-1:0] t1_tracker_id_q;
+  logic [     SLOT_COUNT-1:0] t1_wb_vector_q;
 
   assign tracker_match = |(t1_tracker_vector_q & track_tag_valid);
   assign tracker_id = t1_tracker_id_q;
@@ -246,24 +270,24 @@ module nfm_rcache_tag
   always_comb begin
     held      = '0;
     keep_mask = '0;
-    for (int t = 0; t < TRACKERS; t++) begin
-      if (track_tag_valid[t] && (track_tag_line[t][LINE_W-1:CACHE_WAY_W] == set)) begin
-        held[track_tag_line[t][CACHE_WAY_W-1:0]] = 1'b1;
+    for (int t = 0; t < TRACKER_COUNT; t++) begin
+      if (track_tag_valid[t] && (track_tag_line[t][WAY_W+:SET_W] == set)) begin
+        held[track_tag_line[t][WAY_W-1:0]] = 1'b1;
       end
     end
-    for (int s = 0; s < WB_SLOTS; s++) begin
-      if (wb_tag_valid[s] && wb_tag_keep[s] && (wb_tag_line[s][LINE_W-1:CACHE_WAY_W] == set)) begin
-        keep_mask[wb_tag_line[s][CACHE_WAY_W-1:0]] = 1'b1;
+    for (int s = 0; s < SLOT_COUNT; s++) begin
+      if (wb_tag_valid[s] && wb_tag_keep[s] && (wb_tag_line[s][WAY_W+:SET_W] == set)) begin
+        keep_mask[wb_tag_line[s][WAY_W-1:0]] = 1'b1;
       end
     end
     for (int i = 0; i < DATA_FLIGHT; i++) begin
-      if (data_tag_flight_valid[i] && (data_tag_flight_line[i][LINE_W-1:CACHE_WAY_W] == set)) begin
-        held[data_tag_flight_line[i][CACHE_WAY_W-1:0]] = 1'b1;
+      if (data_tag_flight_valid[i] && (data_tag_flight_line[i][WAY_W+:SET_W] == set)) begin
+        held[data_tag_flight_line[i][WAY_W-1:0]] = 1'b1;
       end
     end
     for (int i = 0; i < EXEC_STAGES; i++) begin
-      if (exec_tag_flight_valid[i] && (exec_tag_flight_line[i][LINE_W-1:CACHE_WAY_W] == set)) begin
-        held[exec_tag_flight_line[i][CACHE_WAY_W-1:0]] = 1'b1;
+      if (exec_tag_flight_valid[i] && (exec_tag_flight_line[i][WAY_W+:SET_W] == set)) begin
+        held[exec_tag_flight_line[i][WAY_W-1:0]] = 1'b1;
       end
     end
   end
@@ -275,9 +299,9 @@ module nfm_rcache_tag
   // Invalid ways go first, then pseudo-LRU among the free ways
   always_comb begin
     victim_way = plru_victim(word.plru, avail);
-    for (int w = CACHE_WAYS - 1; w >= 0; w--) begin
+    for (int w = CACHE_WAY_COUNT - 1; w >= 0; w--) begin
       if (invalid_avail[w]) begin
-        victim_way = CACHE_WAY_W'(w);
+        victim_way = WAY_W'(w);
       end
     end
   end
@@ -289,13 +313,13 @@ module nfm_rcache_tag
 
   always_comb begin
     flush_way = '0;
-    for (int w = CACHE_WAYS - 1; w >= 0; w--) begin
+    for (int w = CACHE_WAY_COUNT - 1; w >= 0; w--) begin
       if (flush_ready[w]) begin
-        flush_way = CACHE_WAY_W'(w);
+        flush_way = WAY_W'(w);
       end
     end
   end
-  assign flush_way_mask = CACHE_WAYS'(1) << flush_way;
+  assign flush_way_mask = CACHE_WAY_COUNT'(1) << flush_way;
 
   // ===========================================================================
   // T1 actions
@@ -367,7 +391,7 @@ module nfm_rcache_tag
   assign tag_track_alloc_victim = victim_dirty;
   assign tag_track_join_valid = action == ACTION_JOIN;
   assign tag_track_join_id = tracker_id;
-  assign tag_track_line = {set, victim_way};
+  assign tag_track_line = LINE_W'({set, victim_way});
   assign tag_track_op = t1_op_q;
 
   assign tag_wb_alloc_valid = ((action == ACTION_MISS) && victim_dirty)
@@ -375,19 +399,19 @@ module nfm_rcache_tag
   assign tag_wb_keep = action == ACTION_FLUSH_LINE;
   assign tag_wb_record = (action == ACTION_FLUSH_LINE) ? {word.tag[flush_way], set}
                                                        : {word.tag[victim_way], set};
-  assign tag_wb_line = (action == ACTION_FLUSH_LINE) ? {set, flush_way} : {set, victim_way};
+  assign tag_wb_line = (action == ACTION_FLUSH_LINE) ? LINE_W'({set, flush_way}) : LINE_W'({set, victim_way});
 
   always_comb begin
     tag_data_valid        = 1'b0;
     tag_data_item         = '0;
     tag_data_item.op      = t1_op_q;
-    tag_data_item.wb_slot = wb_tag_free_slot;
-    tag_data_item.line    = {set, victim_way};
+    tag_data_item.wb_slot = WB_SLOT_W'(wb_tag_free_slot);
+    tag_data_item.line    = LINE_W'({set, victim_way});
     unique case (action)
       ACTION_HIT: begin
         tag_data_valid       = 1'b1;
         tag_data_item.has_op = 1'b1;
-        tag_data_item.line   = {set, hit_way};
+        tag_data_item.line   = LINE_W'({set, hit_way});
       end
       ACTION_MISS: begin
         tag_data_valid               = miss_no_fetch || victim_dirty;
@@ -395,12 +419,12 @@ module nfm_rcache_tag
         tag_data_item.no_fetch       = miss_no_fetch;
         tag_data_item.has_victim     = victim_dirty;
         tag_data_item.victim_of_miss = victim_dirty && !miss_no_fetch;
-        tag_data_item.tracker        = track_tag_free_id;
+        tag_data_item.tracker        = TRACKER_W'(track_tag_free_id);
       end
       ACTION_FLUSH_LINE: begin
         tag_data_valid           = 1'b1;
         tag_data_item.has_victim = 1'b1;
-        tag_data_item.line       = {set, flush_way};
+        tag_data_item.line       = LINE_W'({set, flush_way});
       end
       default: ;
     endcase
@@ -416,40 +440,42 @@ module nfm_rcache_tag
 
   // The op in T1 may allocate a tracker or a write-back slot in the cycle of
   // this compare, so its allocation is added when the records agree.
-  logic [  TRACKERS-1:0] t0_tracker_vector;
-  logic [ TRACKER_W-1:0] t0_tracker_id;
-  logic [  WB_SLOTS-1:0] t0_wb_vector;
-  logic                  t0_same_record;
-  logic [CACHE_WAYS-1:0] t0_way_record;
+  logic [  TRACKER_COUNT-1:0] t0_tracker_vector;
+  logic [TRACKER_INDEX_W-1:0] t0_tracker_id;
+  logic [     SLOT_COUNT-1:0] t0_wb_vector;
+  logic [        INDEX_W-1:0] t0_index;
+  logic                       t0_same_record;
+  logic [CACHE_WAY_COUNT-1:0] t0_way_record;
 
+  assign t0_index       = t0_op_q.op.record_index[INDEX_W-1:0];
   assign t0_same_record = t0_op_q.op.record_index == t1_op_q.op.record_index;
 
   always_comb begin
-    for (int w = 0; w < CACHE_WAYS; w++) begin
-      t0_way_record[w] = {word.tag[w], set} == t0_op_q.op.record_index;
+    for (int w = 0; w < CACHE_WAY_COUNT; w++) begin
+      t0_way_record[w] = {word.tag[w], set} == t0_index;
     end
   end
 
   always_comb begin
-    for (int t = 0; t < TRACKERS; t++) begin
-      t0_tracker_vector[t] = track_tag_valid[t] && (track_tag_record[t] == t0_op_q.op.record_index);
+    for (int t = 0; t < TRACKER_COUNT; t++) begin
+      t0_tracker_vector[t] = track_tag_valid[t] && (track_tag_record[t] == t0_index);
     end
     if (tag_track_alloc_valid && t0_same_record) begin
       t0_tracker_vector[track_tag_free_id] = 1'b1;
     end
     t0_tracker_id = '0;
-    for (int t = TRACKERS - 1; t >= 0; t--) begin
+    for (int t = TRACKER_COUNT - 1; t >= 0; t--) begin
       if (t0_tracker_vector[t]) begin
-        t0_tracker_id = TRACKER_W'(t);
+        t0_tracker_id = TRACKER_INDEX_W'(t);
       end
     end
   end
 
   always_comb begin
-    for (int s = 0; s < WB_SLOTS; s++) begin
-      t0_wb_vector[s] = wb_tag_valid[s] && (wb_tag_record[s] == t0_op_q.op.record_index);
+    for (int s = 0; s < SLOT_COUNT; s++) begin
+      t0_wb_vector[s] = wb_tag_valid[s] && (wb_tag_record[s] == t0_index);
     end
-    if (tag_wb_alloc_valid && t0_way_record[tag_wb_line[CACHE_WAY_W-1:0]]) begin
+    if (tag_wb_alloc_valid && t0_way_record[tag_wb_line[WAY_W-1:0]]) begin
       t0_wb_vector[wb_tag_free_slot] = 1'b1;
     end
   end
@@ -507,7 +533,7 @@ module nfm_rcache_tag
       dirty_q <= '0;
     end else begin
       if (exec_write_valid && exec_write_dirty) begin
-        dirty_q[exec_write_line[LINE_W-1:CACHE_WAY_W]][exec_write_line[CACHE_WAY_W-1:0]] <= 1'b1;
+        dirty_q[exec_write_line[WAY_W+:SET_W]][exec_write_line[WAY_W-1:0]] <= 1'b1;
       end
       if (action == ACTION_MISS) begin
         valid_q[set][victim_way] <= 1'b1;
@@ -525,14 +551,14 @@ module nfm_rcache_tag
 
   nfm_ram_1r1w #(
       .WIDTH(TAG_WORD_W),
-      .DEPTH(CACHE_SETS)
+      .DEPTH(CACHE_SET_COUNT)
   ) u_tag_ram (
       .clk          (clk),
       .write_enable (tag_write),
       .write_address(set),
       .write_data   (tag_write_word),
       .read_enable  (t0_advance),
-      .read_address (t0_op_q.op.record_index[CACHE_SET_W-1:0]),
+      .read_address (t0_op_q.op.record_index[SET_W-1:0]),
       .read_data    (tag_read_word)
   );
 

@@ -5,41 +5,47 @@
 module nfm_rcache_track
   import nfm_pkg::*;
   import nfm_rcache_pkg::*;
-(
+#(
+    parameter  int unsigned TRACKER_COUNT   = TRACKERS,
+    parameter  int unsigned RECORD_COUNT    = RECORDS,
+    localparam int unsigned INDEX_W         = $clog2(RECORD_COUNT),
+    localparam int unsigned TRACKER_INDEX_W = $clog2(TRACKER_COUNT),
+    localparam int unsigned CHAIN_COUNT_W   = $clog2(2 * TRACKER_COUNT) + 1
+) (
     input logic clk,
     input logic rst_n,
 
     // Tag stage
-    output logic       [ TRACKERS-1:0]                    track_tag_valid,
-    output logic       [ TRACKERS-1:0][     RECORD_W-1:0] track_tag_record,
-    output logic       [ TRACKERS-1:0][       LINE_W-1:0] track_tag_line,
-    output logic       [ TRACKERS-1:0][CHAIN_COUNT_W-1:0] track_tag_count,
-    output logic                                          track_tag_current_valid,
-    output logic       [TRACKER_W-1:0]                    track_tag_current_id,
-    output logic                                          track_tag_free_valid,
-    output logic       [TRACKER_W-1:0]                    track_tag_free_id,
-    output logic                                          track_tag_chain_free,
-    input  logic                                          tag_track_alloc_valid,
-    input  logic                                          tag_track_alloc_victim,
-    input  logic                                          tag_track_join_valid,
-    input  logic       [TRACKER_W-1:0]                    tag_track_join_id,
-    input  logic       [   LINE_W-1:0]                    tag_track_line,
-    input  rcache_op_t                                    tag_track_op,
+    output logic       [  TRACKER_COUNT-1:0]                    track_tag_valid,
+    output logic       [  TRACKER_COUNT-1:0][      INDEX_W-1:0] track_tag_record,
+    output logic       [  TRACKER_COUNT-1:0][       LINE_W-1:0] track_tag_line,
+    output logic       [  TRACKER_COUNT-1:0][CHAIN_COUNT_W-1:0] track_tag_count,
+    output logic                                                track_tag_current_valid,
+    output logic       [TRACKER_INDEX_W-1:0]                    track_tag_current_id,
+    output logic                                                track_tag_free_valid,
+    output logic       [TRACKER_INDEX_W-1:0]                    track_tag_free_id,
+    output logic                                                track_tag_chain_free,
+    input  logic                                                tag_track_alloc_valid,
+    input  logic                                                tag_track_alloc_victim,
+    input  logic                                                tag_track_join_valid,
+    input  logic       [TRACKER_INDEX_W-1:0]                    tag_track_join_id,
+    input  logic       [         LINE_W-1:0]                    tag_track_line,
+    input  rcache_op_t                                          tag_track_op,
 
     // DRAM reads
-    output logic                 track_dram_read_valid,
-    output logic [TRACKER_W-1:0] track_dram_read_id,
-    output logic [ RECORD_W-1:0] track_dram_read_record,
-    input  logic                 dram_track_read_ready,
-    input  logic                 dram_track_fill_valid,
-    input  logic [TRACKER_W-1:0] dram_track_fill_id,
-    input  logic [   DATA_W-1:0] dram_track_fill_data,
+    output logic                       track_dram_read_valid,
+    output logic [TRACKER_INDEX_W-1:0] track_dram_read_id,
+    output logic [        INDEX_W-1:0] track_dram_read_record,
+    input  logic                       dram_track_read_ready,
+    input  logic                       dram_track_fill_valid,
+    input  logic [TRACKER_INDEX_W-1:0] dram_track_fill_id,
+    input  logic [         DATA_W-1:0] dram_track_fill_data,
 
     // Victim read of a miss done
 
     input logic data_track_victim_done,
 
-    input logic [TRACKER_W-1:0] data_track_victim_id,
+    input logic [TRACKER_INDEX_W-1:0] data_track_victim_id,
 
 
     // Replay port into nfm_exec
@@ -54,29 +60,32 @@ module nfm_rcache_track
     output logic [LINE_W-1:0] track_data_block_line
 );
 
+  localparam int unsigned CHAIN_COUNT = 2 * TRACKER_COUNT;
+  localparam int unsigned CHAIN_W = $clog2(CHAIN_COUNT);
+
   // ===========================================================================
   // Tracker table
   // ===========================================================================
 
-  logic [ TRACKERS-1:0]                    valid_q;
-  logic [ TRACKERS-1:0][     RECORD_W-1:0] record_q;
-  logic [ TRACKERS-1:0][       LINE_W-1:0] line_q;
-  logic [ TRACKERS-1:0][CHAIN_COUNT_W-1:0] count_q;
-  logic [ TRACKERS-1:0][      CHAIN_W-1:0] head_q;
-  logic [ TRACKERS-1:0][      CHAIN_W-1:0] tail_q;
-  logic [ TRACKERS-1:0]                    started_q;
-  logic [ TRACKERS-1:0]                    victim_pending_q;
+  logic [  TRACKER_COUNT-1:0]                    valid_q;
+  logic [  TRACKER_COUNT-1:0][      INDEX_W-1:0] record_q;
+  logic [  TRACKER_COUNT-1:0][       LINE_W-1:0] line_q;
+  logic [  TRACKER_COUNT-1:0][CHAIN_COUNT_W-1:0] count_q;
+  logic [  TRACKER_COUNT-1:0][      CHAIN_W-1:0] head_q;
+  logic [  TRACKER_COUNT-1:0][      CHAIN_W-1:0] tail_q;
+  logic [  TRACKER_COUNT-1:0]                    started_q;
+  logic [  TRACKER_COUNT-1:0]                    victim_pending_q;
 
-  logic [TRACKER_W-1:0]                    free_id;
-  logic                                    free_valid;
+  logic [TRACKER_INDEX_W-1:0]                    free_id;
+  logic                                          free_valid;
 
   always_comb begin
     free_valid = 1'b0;
     free_id    = '0;
-    for (int t = TRACKERS - 1; t >= 0; t--) begin
+    for (int t = TRACKER_COUNT - 1; t >= 0; t--) begin
       if (!valid_q[t]) begin
         free_valid = 1'b1;
-        free_id    = TRACKER_W'(t);
+        free_id    = TRACKER_INDEX_W'(t);
       end
     end
   end
@@ -85,16 +94,16 @@ module nfm_rcache_track
   // Chain buffer
   // ===========================================================================
 
-  logic [CHAIN_ENTRIES-1:0]              chain_free_q;
-  logic [CHAIN_ENTRIES-1:0][CHAIN_W-1:0] next_q;
-  logic [      CHAIN_W-1:0]              chain_slot;
-  logic                                  chain_slot_valid;
-  logic                                  chain_write;
+  logic [CHAIN_COUNT-1:0]              chain_free_q;
+  logic [CHAIN_COUNT-1:0][CHAIN_W-1:0] next_q;
+  logic [    CHAIN_W-1:0]              chain_slot;
+  logic                                chain_slot_valid;
+  logic                                chain_write;
 
   always_comb begin
     chain_slot_valid = 1'b0;
     chain_slot       = '0;
-    for (int e = CHAIN_ENTRIES - 1; e >= 0; e--) begin
+    for (int e = CHAIN_COUNT - 1; e >= 0; e--) begin
       if (chain_free_q[e]) begin
         chain_slot_valid = 1'b1;
         chain_slot       = CHAIN_W'(e);
@@ -108,20 +117,20 @@ module nfm_rcache_track
   // Replay selection (R0)
   // ===========================================================================
 
-  logic                 current_valid_q;
-  logic [TRACKER_W-1:0] current_q;
-  logic                 ready_pop_valid;
-  logic [TRACKER_W-1:0] ready_pop_id;
-  logic                 ready_pop;
-  logic                 r1_valid_q;
-  logic                 r1_first_q;
-  logic                 r1_last_q;
-  logic [TRACKER_W-1:0] r1_tracker_q;
-  logic [   LINE_W-1:0] r1_line_q;
-  logic                 r1_take;
-  logic                 pop;
-  logic                 pop_last;
-  logic [  CHAIN_W-1:0] pop_entry;
+  logic                       current_valid_q;
+  logic [TRACKER_INDEX_W-1:0] current_q;
+  logic                       ready_pop_valid;
+  logic [TRACKER_INDEX_W-1:0] ready_pop_id;
+  logic                       ready_pop;
+  logic                       r1_valid_q;
+  logic                       r1_first_q;
+  logic                       r1_last_q;
+  logic [TRACKER_INDEX_W-1:0] r1_tracker_q;
+  logic [         LINE_W-1:0] r1_line_q;
+  logic                       r1_take;
+  logic                       pop;
+  logic                       pop_last;
+  logic [        CHAIN_W-1:0] pop_entry;
 
   assign r1_take = r1_valid_q && exec_track_ready;
   // The fill may not overwrite its way before the dirty victim has been read
@@ -150,13 +159,13 @@ module nfm_rcache_track
   // Tracker and chain updates
   // ===========================================================================
 
-  logic [TRACKERS-1:0] count_up;
-  logic [TRACKERS-1:0] count_down;
+  logic [TRACKER_COUNT-1:0] count_up;
+  logic [TRACKER_COUNT-1:0] count_down;
 
   always_comb begin
-    for (int t = 0; t < TRACKERS; t++) begin
-      count_up[t]   = tag_track_join_valid && (tag_track_join_id == TRACKER_W'(t));
-      count_down[t] = pop && (current_q == TRACKER_W'(t));
+    for (int t = 0; t < TRACKER_COUNT; t++) begin
+      count_up[t]   = tag_track_join_valid && (tag_track_join_id == TRACKER_INDEX_W'(t));
+      count_down[t] = pop && (current_q == TRACKER_INDEX_W'(t));
     end
   end
 
@@ -187,7 +196,7 @@ module nfm_rcache_track
         count_q[free_id]          <= CHAIN_COUNT_W'(1);
         started_q[free_id]        <= 1'b0;
       end
-      for (int t = 0; t < TRACKERS; t++) begin
+      for (int t = 0; t < TRACKER_COUNT; t++) begin
         if (count_up[t] && !count_down[t]) begin
           count_q[t] <= count_q[t] + 1'b1;
         end else if (count_down[t] && !count_up[t]) begin
@@ -201,7 +210,7 @@ module nfm_rcache_track
   // an operation follow rather than join a chain down to one entry.
   always_ff @(posedge clk) begin
     if (tag_track_alloc_valid) begin
-      record_q[free_id] <= tag_track_op.op.record_index;
+      record_q[free_id] <= tag_track_op.op.record_index[INDEX_W-1:0];
       line_q[free_id]   <= tag_track_line;
       head_q[free_id]   <= chain_slot;
       tail_q[free_id]   <= chain_slot;
@@ -217,7 +226,7 @@ module nfm_rcache_track
 
   nfm_ram_1r1w #(
       .WIDTH(RCACHE_OP_W),
-      .DEPTH(CHAIN_ENTRIES)
+      .DEPTH(CHAIN_COUNT)
   ) u_chain_ram (
       .clk          (clk),
       .write_enable (chain_write),
@@ -232,13 +241,13 @@ module nfm_rcache_track
   // DRAM reads and fills
   // ===========================================================================
 
-  logic [TRACKER_W-1:0] read_fifo_id;
+  logic [TRACKER_INDEX_W-1:0] read_fifo_id;
 
   // One entry per tracker or slot, so these FIFOs never fill
   /* verilator lint_off PINCONNECTEMPTY */
   nfm_rcache_fifo #(
-      .WIDTH(TRACKER_W),
-      .DEPTH(TRACKERS)
+      .WIDTH(TRACKER_INDEX_W),
+      .DEPTH(TRACKER_COUNT)
   ) u_read_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -258,8 +267,8 @@ module nfm_rcache_track
   // One entry per tracker or slot, so these FIFOs never fill
   /* verilator lint_off PINCONNECTEMPTY */
   nfm_rcache_fifo #(
-      .WIDTH(TRACKER_W),
-      .DEPTH(TRACKERS)
+      .WIDTH(TRACKER_INDEX_W),
+      .DEPTH(TRACKER_COUNT)
   ) u_ready_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -275,7 +284,7 @@ module nfm_rcache_track
 
   nfm_ram_1r1w #(
       .WIDTH(DATA_W),
-      .DEPTH(TRACKERS)
+      .DEPTH(TRACKER_COUNT)
   ) u_fill_ram (
       .clk          (clk),
       .write_enable (dram_track_fill_valid),

@@ -5,7 +5,16 @@
 module nfm_rcache_checker
   import nfm_pkg::*;
   import nfm_rcache_pkg::*;
-(
+#(
+    parameter  int unsigned TRACKER_COUNT   = TRACKERS,
+    parameter  int unsigned RECORD_COUNT    = RECORDS,
+    localparam int unsigned INDEX_W         = $clog2(RECORD_COUNT),
+    localparam int unsigned TRACKER_INDEX_W = $clog2(TRACKER_COUNT),
+    localparam int unsigned SLOT_COUNT      = TRACKER_COUNT,
+    localparam int unsigned CHAIN_COUNT     = 2 * TRACKER_COUNT,
+    localparam int unsigned CHAIN_W         = $clog2(CHAIN_COUNT),
+    localparam int unsigned CHAIN_COUNT_W   = CHAIN_W + 1
+) (
     input logic clk,
     input logic rst_n,
 
@@ -35,26 +44,26 @@ module nfm_rcache_checker
     input logic [$clog2(RECORD_FIFO_DEPTH+1)-1:0] fifo_count,
 
     // Trackers and chains
-    input logic [     TRACKERS-1:0]                    track_tag_valid,
-    input logic [     TRACKERS-1:0][     RECORD_W-1:0] track_tag_record,
-    input logic [     TRACKERS-1:0][       LINE_W-1:0] track_tag_line,
-    input logic [     TRACKERS-1:0][CHAIN_COUNT_W-1:0] track_tag_count,
-    input logic                                        tag_track_alloc_valid,
-    input logic                                        tag_track_join_valid,
-    input logic [    TRACKER_W-1:0]                    tag_track_join_id,
-    input logic                                        track_tag_free_valid,
-    input logic                                        dram_track_fill_valid,
-    input logic [    TRACKER_W-1:0]                    dram_track_fill_id,
-    input logic                                        chain_pop,
-    input logic [      CHAIN_W-1:0]                    chain_pop_entry,
-    input logic [    TRACKER_W-1:0]                    chain_pop_tracker,
-    input logic [      CHAIN_W-1:0]                    chain_write_entry,
-    input logic [    TRACKER_W-1:0]                    alloc_id,
-    input logic [CHAIN_ENTRIES-1:0]                    chain_free,
+    input logic [  TRACKER_COUNT-1:0]                    track_tag_valid,
+    input logic [  TRACKER_COUNT-1:0][      INDEX_W-1:0] track_tag_record,
+    input logic [  TRACKER_COUNT-1:0][       LINE_W-1:0] track_tag_line,
+    input logic [  TRACKER_COUNT-1:0][CHAIN_COUNT_W-1:0] track_tag_count,
+    input logic                                          tag_track_alloc_valid,
+    input logic                                          tag_track_join_valid,
+    input logic [TRACKER_INDEX_W-1:0]                    tag_track_join_id,
+    input logic                                          track_tag_free_valid,
+    input logic                                          dram_track_fill_valid,
+    input logic [TRACKER_INDEX_W-1:0]                    dram_track_fill_id,
+    input logic                                          chain_pop,
+    input logic [        CHAIN_W-1:0]                    chain_pop_entry,
+    input logic [TRACKER_INDEX_W-1:0]                    chain_pop_tracker,
+    input logic [        CHAIN_W-1:0]                    chain_write_entry,
+    input logic [TRACKER_INDEX_W-1:0]                    alloc_id,
+    input logic [    CHAIN_COUNT-1:0]                    chain_free,
 
     // Write-back buffer
-    input logic [WB_SLOTS-1:0]               wb_tag_valid,
-    input logic [WB_SLOTS-1:0][RECORD_W-1:0] wb_tag_record,
+    input logic [SLOT_COUNT-1:0]              wb_tag_valid,
+    input logic [SLOT_COUNT-1:0][INDEX_W-1:0] wb_tag_record,
 
     // Arbiter and tag stage
     input logic export_rcache_op_valid,
@@ -176,19 +185,19 @@ module nfm_rcache_checker
   // Trackers
   // ===========================================================================
 
-  logic                       duplicate_record;
-  logic                       duplicate_line;
-  logic        [TRACKERS-1:0] filled_q;
-  logic                       read_meets_write;
-  logic                       duplicate_write;
-  int unsigned                chain_total;
-  int unsigned                chain_free_total;
+  logic                            duplicate_record;
+  logic                            duplicate_line;
+  logic        [TRACKER_COUNT-1:0] filled_q;
+  logic                            read_meets_write;
+  logic                            duplicate_write;
+  int unsigned                     chain_total;
+  int unsigned                     chain_free_total;
 
   always_comb begin
     duplicate_record = 1'b0;
     duplicate_line   = 1'b0;
-    for (int a = 0; a < TRACKERS; a++) begin
-      for (int b = a + 1; b < TRACKERS; b++) begin
+    for (int a = 0; a < TRACKER_COUNT; a++) begin
+      for (int b = a + 1; b < TRACKER_COUNT; b++) begin
         if (track_tag_valid[a] && track_tag_valid[b]) begin
           duplicate_record |= track_tag_record[a] == track_tag_record[b];
           duplicate_line |= track_tag_line[a] == track_tag_line[b];
@@ -233,13 +242,13 @@ module nfm_rcache_checker
   always_comb begin
     read_meets_write = 1'b0;
     duplicate_write  = 1'b0;
-    for (int s = 0; s < WB_SLOTS; s++) begin
-      for (int t = 0; t < TRACKERS; t++) begin
+    for (int s = 0; s < SLOT_COUNT; s++) begin
+      for (int t = 0; t < TRACKER_COUNT; t++) begin
         if (wb_tag_valid[s] && track_tag_valid[t] && !filled_q[t]) begin
           read_meets_write |= wb_tag_record[s] == track_tag_record[t];
         end
       end
-      for (int u = s + 1; u < WB_SLOTS; u++) begin
+      for (int u = s + 1; u < SLOT_COUNT; u++) begin
         if (wb_tag_valid[s] && wb_tag_valid[u]) begin
           duplicate_write |= wb_tag_record[s] == wb_tag_record[u];
         end
@@ -261,23 +270,23 @@ module nfm_rcache_checker
   always_comb begin
     chain_total      = 0;
     chain_free_total = 0;
-    for (int t = 0; t < TRACKERS; t++) begin
+    for (int t = 0; t < TRACKER_COUNT; t++) begin
       if (track_tag_valid[t]) begin
         chain_total += int'(track_tag_count[t]);
       end
     end
-    for (int e = 0; e < CHAIN_ENTRIES; e++) begin
+    for (int e = 0; e < CHAIN_COUNT; e++) begin
       chain_free_total += int'(chain_free[e]);
     end
   end
 
-  assert property (chain_total + chain_free_total == CHAIN_ENTRIES)
+  assert property (chain_total + chain_free_total == CHAIN_COUNT)
   else $error("chain entries lost or counted twice");
 
   // Each entry leaves its chain in the order it joined
-  logic [     TRACKERS-1:0][SEQUENCE_W-1:0] joined_q;
-  logic [     TRACKERS-1:0][SEQUENCE_W-1:0] left_q;
-  logic [CHAIN_ENTRIES-1:0][SEQUENCE_W-1:0] entry_sequence_q;
+  logic [TRACKER_COUNT-1:0][SEQUENCE_W-1:0] joined_q;
+  logic [TRACKER_COUNT-1:0][SEQUENCE_W-1:0] left_q;
+  logic [  CHAIN_COUNT-1:0][SEQUENCE_W-1:0] entry_sequence_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -311,7 +320,10 @@ module nfm_rcache_checker
 
 endmodule
 
-bind nfm_rcache nfm_rcache_checker checker_i (
+bind nfm_rcache nfm_rcache_checker #(
+    .TRACKER_COUNT(TRACKER_COUNT),
+    .RECORD_COUNT (RECORD_COUNT)
+) checker_i (
     .clk                   (clk),
     .rst_n                 (rst_n),
     .exact_rcache_op_ready (exact_rcache_op_ready),

@@ -2,6 +2,7 @@
 # rcache_env.py : record path testbench, DRAM slave and credit port
 # =============================================================================
 
+import os
 import random
 from collections import deque
 
@@ -14,7 +15,11 @@ PERIOD_NS = 2
 DRAM_LATENCY = 115
 OP_WIDTH = 117
 EXPORT_WIDTH = 608
-TRACKERS = 64
+WRITE_ID_BASE = 64
+
+# Sizes of the build under test, as "sets,ways,trackers,records"
+SIZES = os.environ.get("NFM_RCACHE_SIZES", "1024,8,64,1048576")
+SETS, WAYS, TRACKERS, RECORDS = (int(value) for value in SIZES.split(","))
 
 # Counter indices of the register specification
 CNT_EXPORTS = 53
@@ -81,7 +86,7 @@ class Dram:
 
     def index(self, addr):
         offset = addr - self.base
-        if offset % RECORD_BYTES or not 0 <= offset < (1 << 20) * RECORD_BYTES:
+        if offset % RECORD_BYTES or not 0 <= offset < RECORDS * RECORD_BYTES:
             raise CheckFailure(f"DRAM address {addr:#x} is not a record address")
         return offset // RECORD_BYTES
 
@@ -363,7 +368,7 @@ class Env:
         if int(d.m_dram_awvalid.value) and int(d.m_dram_awready.value):
             self.check_burst("aw")
             ident = int(d.m_dram_awid.value)
-            if not TRACKERS <= ident < 2 * TRACKERS:
+            if not WRITE_ID_BASE <= ident < WRITE_ID_BASE + TRACKERS:
                 raise CheckFailure(f"write ID {ident} out of range")
             index = dram.index(int(d.m_dram_awaddr.value))
             dram.claim(index, "write")

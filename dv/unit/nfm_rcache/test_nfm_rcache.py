@@ -11,7 +11,8 @@ import cocotb
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
-from rcache_env import DRAM_LATENCY, Env, CheckFailure, make_op  # noqa: E402
+from rcache_env import (  # noqa: E402
+    DRAM_LATENCY, RECORDS, SETS, TRACKERS, CheckFailure, Env, make_op)
 from rcache_model import (  # noqa: E402
     ROP_EXPORT,
     ROP_EXPORT_RESET,
@@ -24,7 +25,6 @@ from rcache_model import (  # noqa: E402
 REPO = Path(__file__).resolve().parents[3]
 LONG = os.environ.get("NFM_LONG", "0") == "1"
 SEED = 20261230
-SETS = 1024
 RATE = 0.5176
 
 
@@ -91,7 +91,7 @@ async def test_hits_misses_evictions(dut):
     env.dram.ar_ready_rate = 0.7
     env.dram.aw_ready_rate = 0.6
     env.dram.w_ready_rate = 0.6
-    records = one_set(5, 12) + one_set(6, 10) + [rng.randrange(1 << 20) for _ in range(30)]
+    records = one_set(5, 12) + one_set(6, 10) + [rng.randrange(RECORDS) for _ in range(30)]
     ops = [flows.update(rng.choice(records)) for _ in range(700)]
     ops.insert(300, make_op(ROP_FENCE, 0))
     await offer_packets(env, ops, rate=0.6)
@@ -112,7 +112,7 @@ async def test_invalidate_without_fetch(dut):
     await env.start(20_000)
     rng = env.rng
     flows = Flows(rng)
-    records = [rng.randrange(1 << 20) for _ in range(40)]
+    records = [rng.randrange(RECORDS) for _ in range(40)]
     for index in records:
         env.commands.append(make_op(ROP_INVALIDATE, index, slot=1))
     await env.settle(50)
@@ -134,8 +134,8 @@ async def test_back_to_back_one_record(dut):
     await env.start(40_000)
     rng = env.rng
     flows = Flows(rng)
-    hot = [rng.randrange(1 << 20) for _ in range(3)]
-    cold = [rng.randrange(1 << 20) for _ in range(400)]
+    hot = [rng.randrange(RECORDS) for _ in range(3)]
+    cold = [rng.randrange(RECORDS) for _ in range(400)]
     ops = []
     for k in range(1500):
         if k % 3 == 2:
@@ -163,12 +163,12 @@ async def test_held_hit_stale_data(dut):
     await env.start(40_000)
     rng = env.rng
     flows = Flows(rng)
-    hot = rng.randrange(1 << 20)
+    hot = rng.randrange(RECORDS)
     await offer_packets(env, [flows.update(hot)], rate=1.0)
     await env.settle(150)
     snooped = 0
     for offset in range(100, 130, 3):
-        cold = rng.randrange(1 << 20)
+        cold = rng.randrange(RECORDS)
         ops = [flows.update(cold) for _ in range(30)]
         await offer_packets(env, ops, rate=1.0)
         await env.run(offset - 30)
@@ -240,7 +240,7 @@ async def test_invalidate_victim_behind_replay(dut):
         env.dram.aw_ready_rate = env.dram.w_ready_rate = write_ready
 
         # A chain on one cold record, whose replay owns nfm_exec once the fill is back
-        hot = 700 + round_index + SETS * rng.randrange(1, 1024)
+        hot = 700 + round_index + SETS * rng.randrange(1, RECORDS // SETS)
         env.packets.extend(flows.update(hot) for _ in range(chain))
         held = False
         for cycle in range(DRAM_LATENCY + chain + 40):
@@ -264,7 +264,7 @@ async def test_export_reset_races_chain(dut):
     await env.start(40_000)
     rng = env.rng
     flows = Flows(rng)
-    records = [rng.randrange(1 << 20) for _ in range(12)]
+    records = [rng.randrange(RECORDS) for _ in range(12)]
     for round_index in range(60):
         index = rng.choice(records)
         for _ in range(rng.randint(1, 4)):
@@ -278,7 +278,7 @@ async def test_export_reset_races_chain(dut):
         for _ in range(rng.randint(1, 4)):
             env.packets.append(flows.update(index))
         if rng.random() < 0.3:
-            env.packets.append(flows.update(rng.randrange(1 << 20)))
+            env.packets.append(flows.update(rng.randrange(RECORDS)))
         await env.run(rng.randint(0, 30))
     await finish(env)
     exported = sum(len(v) for v in env.model.exports.values())
@@ -294,8 +294,8 @@ async def test_chain_end_race(dut):
     rng = env.rng
     flows = Flows(rng)
     for rate in (0.3, 0.5, 0.6, 0.45, 0.7, 1.0):
-        hot = rng.randrange(1 << 20)
-        ops = [flows.update(hot if rng.random() < 0.9 else rng.randrange(1 << 20))
+        hot = rng.randrange(RECORDS)
+        ops = [flows.update(hot if rng.random() < 0.9 else rng.randrange(RECORDS))
                for _ in range(int(400 * rate))]
         await offer_packets(env, ops, rate=rate)
     await finish(env)
@@ -364,7 +364,7 @@ async def test_full_set(dut):
         order = list(records)
         rng.shuffle(order)
         ops += [flows.update(index) for index in order]
-    ops += [flows.update(rng.randrange(1 << 20)) for _ in range(50)]
+    ops += [flows.update(rng.randrange(RECORDS)) for _ in range(50)]
     await offer_packets(env, ops, rate=1.0)
     await finish(env)
 
@@ -375,12 +375,13 @@ async def test_all_trackers_busy(dut):
     await env.start(40_000)
     rng = env.rng
     flows = Flows(rng)
-    records = [s + SETS * rng.randrange(1024) for s in rng.sample(range(SETS), 200)]
+    records = [s + SETS * rng.randrange(RECORDS // SETS)
+               for s in rng.sample(range(SETS), min(SETS, 200))]
     ops = [flows.update(index) for index in records]
     ops += [flows.update(rng.choice(records)) for _ in range(400)]
     await offer_packets(env, ops, rate=1.0)
     await finish(env)
-    if env.dram.max_outstanding_reads != 64:
+    if env.dram.max_outstanding_reads != TRACKERS:
         raise CheckFailure(f"at most {env.dram.max_outstanding_reads} reads outstanding")
 
 
@@ -417,7 +418,7 @@ async def test_flush_pending_fills(dut):
     await env.start(60_000)
     rng = env.rng
     flows = Flows(rng)
-    records = [rng.randrange(1 << 20) for _ in range(300)]
+    records = [rng.randrange(RECORDS) for _ in range(300)]
     await offer_packets(env, [flows.update(rng.choice(records)) for _ in range(500)], rate=1.0)
     await env.flush()
     env.check_records()
@@ -510,7 +511,7 @@ async def test_credit_refusal(dut):
     await env.start(40_000)
     rng = env.rng
     flows = Flows(rng)
-    records = [rng.randrange(1 << 20) for _ in range(60)]
+    records = [rng.randrange(RECORDS) for _ in range(60)]
     for index in records:
         flows.rules[index] = (rng.randrange(4), rng.choice((3, 4)))
     await offer_packets(env, [flows.update(rng.choice(records)) for _ in range(400)], rate=0.7)
@@ -532,7 +533,7 @@ async def test_timeouts(dut):
     await env.start(60_000)
     rng = env.rng
     flows = Flows(rng)
-    records = [rng.randrange(1 << 20) for _ in range(80)]
+    records = [rng.randrange(RECORDS) for _ in range(80)]
     for index in records:
         flows.rules[index] = (rng.randrange(4), rng.choice((1, 2)))
     ops = []
@@ -602,7 +603,7 @@ async def test_dram_errors(dut):
     await env.start(20_000)
     rng = env.rng
     flows = Flows(rng)
-    records = [rng.randrange(1 << 20) for _ in range(40)]
+    records = [rng.randrange(RECORDS) for _ in range(40)]
     env.dram.read_error = set(records[:5])
     env.dram.write_error = set(records)
     await offer_packets(env, [flows.update(index) for index in records], rate=0.5)
@@ -619,7 +620,7 @@ async def test_reset_mid_traffic(dut):
     await env.start(40_000)
     rng = env.rng
     flows = Flows(rng)
-    records = [rng.randrange(1 << 20) for _ in range(100)]
+    records = [rng.randrange(RECORDS) for _ in range(100)]
     await offer_packets(env, [flows.update(rng.choice(records)) for _ in range(300)], rate=0.9)
     await env.flush()
     env.check_records()
@@ -645,15 +646,50 @@ async def test_reset_mid_traffic(dut):
 if "COCOTB_TEST_MODULES" not in os.environ:
     sys.path.insert(0, str(REPO / "dv" / "common"))
 
-    def test_nfm_rcache():
+    def rcache_sources():
         import nfm_runner
 
         sources = nfm_runner.read_file_list("nfm_rcache")
         sources.append(str(nfm_runner.RTL / "check" / "nfm_rcache_checker.sv"))
         sources.append(str(nfm_runner.RTL / "check" / "nfm_exec_checker.sv"))
+        return sources
+
+    def test_nfm_rcache():
+        import nfm_runner
+
         nfm_runner.run(
             toplevel="nfm_rcache",
             test_module="test_nfm_rcache",
-            sources=sources,
+            sources=rcache_sources(),
             test_dir=Path(__file__).resolve().parent,
+        )
+
+    # The layout size, on the cases that do not depend on the full geometry
+    SMALL_SIZES = {"CACHE_SET_COUNT": 64, "CACHE_WAY_COUNT": 4, "TRACKER_COUNT": 16,
+                   "RECORD_COUNT": 65536}
+    SMALL_CASES = [
+        "test_hits_misses_evictions",
+        "test_back_to_back_one_record",
+        "test_export_reset_races_chain",
+        "test_full_set",
+        "test_all_trackers_busy",
+        "test_writeback_buffer_full",
+        "test_flush_point_exact",
+        "test_timeouts",
+    ]
+
+    def test_nfm_rcache_small():
+        import nfm_runner
+
+        sizes = ",".join(str(SMALL_SIZES[name]) for name in
+                         ("CACHE_SET_COUNT", "CACHE_WAY_COUNT", "TRACKER_COUNT", "RECORD_COUNT"))
+        nfm_runner.run(
+            toplevel="nfm_rcache",
+            test_module="test_nfm_rcache",
+            sources=rcache_sources(),
+            test_dir=Path(__file__).resolve().parent,
+            parameters=SMALL_SIZES,
+            testcase=os.environ.get("NFM_TESTCASE") or SMALL_CASES,
+            extra_env={"NFM_RCACHE_SIZES": sizes},
+            build_name="nfm_rcache_small",
         )
