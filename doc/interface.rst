@@ -1485,6 +1485,14 @@ record's times, as listed below. A difference that would be negative counts as
      - *now* - first time > ``ACTIVE_TIMEOUT``
      - Export with reason 3, then reset.
 
+A timeout check leaves a record unchanged, and exports nothing, when the
+record has counted no packet since its last reset. This is the case when the
+packet count (bytes 24-31) is 0, or for inter-arrival the sample count (bytes
+2-3). A reset keeps the code and sets both times to 0, so without this rule
+every later pass would export the zero body again. A record reset by an active
+timeout or by export-and-reset is therefore exported once, and it is checked
+normally again after its next update.
+
 A check that needs an export and finds no credit leaves the record unchanged
 and increments ``EXPORT_RETRY``. The record is checked again on the next pass.
 
@@ -1511,7 +1519,9 @@ them take their place in the record's order. Their effects are listed below.
    * - Timeout check
      - Section 9.4.
 
-Exports and timeout checks of an empty record do nothing.
+Exports and timeout checks of an empty record do nothing, and so do timeout
+checks of a record that has counted no packet since its last reset (section
+9.4).
 
 9.6 Export Credits
 ------------------

@@ -298,6 +298,8 @@ module nfm_exec
 
   record_op_kind_e              e3_kind;
   logic                         e3_empty;
+  logic                         e3_counted;
+  logic                         e3_expired;
   logic                         e3_inactive;
   logic                         e3_active;
   logic                         e3_need_export;
@@ -309,15 +311,21 @@ module nfm_exec
 
   assign e3_kind = e3_q.op.op.kind;
   assign e3_empty = record_empty(e3_data_q[8*BYTE_CODE+:8]);
+
+  // A record reset by a timeout or a command keeps its code, so a timeout
+  // check skips it until a packet is counted again.
+  assign e3_counted = (e3_data_q[8*BYTE_CODE+:8] == CODE_LAST) ?
+      (e3_data_q[8*BYTE_SAMPLES+:16] != '0) : (e3_data_q[8*BYTE_PACKETS+:2*HALF_W] != '0);
   assign e3_inactive = e3_timeout_q.inactive_enabled && (e3_timeout_q.inactive_less_high
       || (e3_timeout_q.inactive_equal_high && e3_timeout_q.inactive_less_low));
   assign e3_active = e3_timeout_q.active_enabled && (e3_timeout_q.active_less_high
       || (e3_timeout_q.active_equal_high && e3_timeout_q.active_less_low));
+  assign e3_expired = e3_counted && (e3_inactive || e3_active);
 
   always_comb begin
     unique case (e3_kind)
       ROP_EXPORT, ROP_EXPORT_RESET: e3_need_export = !e3_empty;
-      ROP_TIMEOUT:                  e3_need_export = !e3_empty && (e3_inactive || e3_active);
+      ROP_TIMEOUT:                  e3_need_export = !e3_empty && e3_expired;
       default:                      e3_need_export = 1'b0;
     endcase
   end

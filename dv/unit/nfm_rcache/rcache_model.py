@@ -73,9 +73,14 @@ def apply_update(rec, instr, channel, length, stamp, flags):
     put(rec, 16, 8, stamp)
 
 
+def counted(rec):
+    """Whether the record has counted a packet since its last reset."""
+    return get(rec, 2, 2) != 0 if rec[0] == INSTR_INTERARRIVAL + 1 else get(rec, 24, 8) != 0
+
+
 def timeout_reason(rec, now, inactive, active):
     """Reason of a timeout export, or None."""
-    if empty(rec):
+    if empty(rec) or not counted(rec):
         return None
     if inactive and max(0, now - get(rec, 16, 8)) > inactive:
         return REASON_INACTIVE

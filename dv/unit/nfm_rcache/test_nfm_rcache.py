@@ -20,6 +20,8 @@ from rcache_model import (  # noqa: E402
     ROP_INVALIDATE,
     ROP_TIMEOUT,
     ROP_UPDATE,
+    REASON_ACTIVE,
+    REASON_INACTIVE,
 )
 
 REPO = Path(__file__).resolve().parents[3]
@@ -563,6 +565,65 @@ async def test_timeouts(dut):
     await finish(env)
     if not env.model.retries:
         raise CheckFailure("no timeout check was refused")
+
+
+@cocotb.test()
+async def test_timeout_after_reset(dut):
+    """A record reset by an active timeout or by export-and-reset is skipped by
+    later timeout checks until it counts a packet again."""
+    env = Env(dut, SEED + 21)
+    await env.start(60_000)
+    rng = env.rng
+    records = rng.sample(range(RECORDS), 48)
+    by_timeout, by_command = records[:32], records[32:]
+    rules = {index: (rng.randrange(4), rng.choice((1, 2))) for index in records}
+
+    def update(index, stamp):
+        instr, channel = rules[index]
+        return make_op(ROP_UPDATE, index, instr, channel, rng.randint(60, 1500), stamp,
+                       rng.randrange(256))
+
+    await offer_packets(env, [update(index, 1_000_000 + 100 * k)
+                              for k in range(2) for index in records], rate=0.7)
+    await env.settle()
+
+    def exported(reason, group):
+        return sum(1 for index in group for entry in env.exports.get(index, [])
+                   if entry["reason"] == reason)
+
+    # Active timeout on one group, export-and-reset on the other
+    env.ptp = 2_000_000
+    env.active = 500_000
+    for index in by_timeout:
+        env.checks.append(make_op(ROP_TIMEOUT, index))
+    for k, index in enumerate(by_command):
+        env.commands.append(make_op(ROP_EXPORT_RESET, index, slot=k % 4))
+    await env.settle()
+    if exported(REASON_ACTIVE, by_timeout) != len(by_timeout):
+        raise CheckFailure(f"{exported(REASON_ACTIVE, by_timeout)} active timeout exports")
+
+    # Later passes, with both timeouts enabled, find only reset records
+    env.inactive = 100_000
+    for ptp in (3_000_000, 4_000_000):
+        env.ptp = ptp
+        for index in records:
+            env.checks.append(make_op(ROP_TIMEOUT, index))
+        await env.settle()
+    if exported(REASON_INACTIVE, records) or exported(REASON_ACTIVE, records) != len(by_timeout):
+        raise CheckFailure("a reset record was exported by a timeout check")
+
+    # A counted packet makes a record eligible again
+    counted = by_timeout[::2] + by_command[::2]
+    await offer_packets(env, [update(index, 4_100_000) for index in counted], rate=0.7)
+    await env.settle()
+    env.ptp = 4_300_000
+    for index in records:
+        env.checks.append(make_op(ROP_TIMEOUT, index))
+    await env.settle()
+    if exported(REASON_INACTIVE, records) != len(counted):
+        raise CheckFailure(f"{exported(REASON_INACTIVE, records)} inactive exports after "
+                           f"{len(counted)} records counted a packet")
+    await finish(env)
 
 
 # =============================================================================
