@@ -21,7 +21,7 @@ VERIBLE_FLAGS := \
 
 export NFM_BUILD_DIR := $(BUILD)
 
-.PHONY: all ci lint format format-fix elab test targets formal mutants model synth clean
+.PHONY: all ci lint format format-fix elab test targets formal mutants model synth pnr clean
 
 all: ci
 
@@ -100,7 +100,14 @@ model:
 UNIT ?= $(TOP)
 
 synth:
-	bash syn/run.sh $(UNIT) $(BUILD)/syn
+	bash syn/run.sh $(UNIT) $(BUILD)/syn/$(UNIT)
+
+# -----------------------------------------------------------------------------
+# Layout: one unit at the reduced size through routing (outside CI)
+# -----------------------------------------------------------------------------
+
+pnr:
+	bash syn/pnr.sh $(UNIT) $(BUILD)/pnr/$(UNIT)
 
 clean:
 	rm -rf $(BUILD)

@@ -4,7 +4,15 @@
 
 module nfm_top
   import nfm_pkg::*;
-(
+#(
+    parameter int unsigned EXACT_WAY_DEPTH   = EXACT_WAY_ENTRIES,
+    parameter int unsigned EXACT_STASH_DEPTH = STASH_ENTRIES,
+    parameter int unsigned CACHE_SET_COUNT   = CACHE_SETS,
+    parameter int unsigned CACHE_WAY_COUNT   = CACHE_WAYS,
+    parameter int unsigned TRACKER_COUNT     = TRACKERS,
+    parameter int unsigned CELL_COUNT        = CELLS,
+    parameter int unsigned RECORD_COUNT      = RECORDS
+) (
     input logic clk,
     input logic rst_n,
     input logic por_n,
@@ -126,6 +134,21 @@ module nfm_top
     // Interrupt requests, one per ring
     output logic [RINGS-1:0] irq
 );
+
+  // ===========================================================================
+  // Sizes
+  // ===========================================================================
+
+  // Interface fields keep their full-size widths, so a size may shrink by a
+  // power of two but never exceed its package value.
+  localparam bit SizesFit = EXACT_WAY_DEPTH <= EXACT_WAY_ENTRIES
+      && EXACT_STASH_DEPTH <= STASH_ENTRIES && CACHE_SET_COUNT <= CACHE_SETS
+      && CACHE_WAY_COUNT <= CACHE_WAYS && TRACKER_COUNT <= TRACKERS && CELL_COUNT <= CELLS
+      && RECORD_COUNT <= RECORDS && CACHE_SET_COUNT <= RECORD_COUNT;
+
+  if (!SizesFit) begin : g_size_error
+    $error("nfm_top: size parameter above its nfm_pkg value");
+  end
 
   // ===========================================================================
   // Reset

@@ -18,8 +18,20 @@ export DESIGN_NICKNAME    = $(UNIT)
 export VERILOG_FILES      = $(addprefix $(NFM_ROOT)/rtl/,$(shell grep -v '^ *//' $(NFM_FILELIST)))
 export SDC_FILE           = $(NFM_ROOT)/syn/constraint.sdc
 
-# Reduced sizes, as top parameter names and values in pairs
-export VERILOG_TOP_PARAMS = $(NFM_PARAMS)
+# Layout runs at the reduced size. A unit takes the sizes it has as
+# parameters and ignores the others.
+NFM_SIZE           ?= full
+NFM_REDUCED_PARAMS  = EXACT_WAY_DEPTH   256   \
+                      EXACT_STASH_DEPTH 4     \
+                      CACHE_SET_COUNT   64    \
+                      CACHE_WAY_COUNT   8     \
+                      TRACKER_COUNT     16    \
+                      CELL_COUNT        256   \
+                      RECORD_COUNT      65536
+
+ifeq ($(NFM_SIZE),reduced)
+export VERILOG_TOP_PARAMS = $(NFM_REDUCED_PARAMS)
+endif
 
 # -----------------------------------------------------------------------------
 # Synthesis
