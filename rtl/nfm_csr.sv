@@ -52,7 +52,6 @@ module nfm_csr
     input logic [COUNTERS-1:0] cmd_csr_counter_inc,
     input logic [COUNTERS-1:0] rcache_csr_counter_inc,
     input logic [COUNTERS-1:0] out_csr_counter_inc,
-    input logic [COUNTERS-1:0] export_csr_counter_inc,
 
     // Errors and status
     input logic                   rcache_csr_dram_read_error,
@@ -431,7 +430,6 @@ module nfm_csr
       .cmd_csr_counter_inc   (cmd_csr_counter_inc),
       .rcache_csr_counter_inc(rcache_csr_counter_inc),
       .out_csr_counter_inc   (out_csr_counter_inc),
-      .export_csr_counter_inc(export_csr_counter_inc),
       .counters_low_q        (counters_low_q),
       .counters_high_q       (counters_high_q)
   );

@@ -16,7 +16,6 @@ module nfm_csr_counters
     input logic [COUNTERS-1:0] cmd_csr_counter_inc,
     input logic [COUNTERS-1:0] rcache_csr_counter_inc,
     input logic [COUNTERS-1:0] out_csr_counter_inc,
-    input logic [COUNTERS-1:0] export_csr_counter_inc,
 
     // Counter halves
     output logic [COUNTERS-1:0][HALF_W-1:0] counters_low_q,
@@ -27,7 +26,7 @@ module nfm_csr_counters
   // Sizes
   // ===========================================================================
 
-  localparam int unsigned SOURCES = 6;
+  localparam int unsigned SOURCES = 5;
   localparam int unsigned SUM_W = $clog2(SOURCES + 1);
 
   // ===========================================================================
@@ -41,7 +40,7 @@ module nfm_csr_counters
     for (int i = 0; i < COUNTERS; i++) begin
       increment_sum_s0[i] = SUM_W'(rx_csr_counter_inc[i]) + SUM_W'(exact_csr_counter_inc[i])
           + SUM_W'(cmd_csr_counter_inc[i]) + SUM_W'(rcache_csr_counter_inc[i])
-          + SUM_W'(out_csr_counter_inc[i]) + SUM_W'(export_csr_counter_inc[i]);
+          + SUM_W'(out_csr_counter_inc[i]);
     end
   end
 

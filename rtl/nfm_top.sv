@@ -254,7 +254,6 @@ module nfm_top
       .cmd_csr_counter_inc        (cmd_csr_counter_inc),
       .rcache_csr_counter_inc     (rcache_csr_counter_inc),
       .out_csr_counter_inc        (out_csr_counter_inc),
-      .export_csr_counter_inc     ('0),
       .rcache_csr_dram_read_error (rcache_csr_dram_read_error),
       .rcache_csr_dram_write_error(rcache_csr_dram_write_error),
       .out_csr_host_write_error   (out_csr_host_write_error),

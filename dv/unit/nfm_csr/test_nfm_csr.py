@@ -24,7 +24,7 @@ SEED = 20261220
 
 RINGS = 17
 COUNTERS = 64
-SOURCES = ["rx", "exact", "cmd", "rcache", "out", "export"]
+SOURCES = ["rx", "exact", "cmd", "rcache", "out"]
 
 
 # =============================================================================
