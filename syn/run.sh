@@ -10,32 +10,131 @@ root=$(cd "$(dirname "${BASH_SOURCE[0]}")/.." && pwd)
 build=$(realpath -m "${2:-$root/build/syn}")
 flow_home=${FLOW_HOME:-/opt/orfs/flow}
 
-if [[ ! -f $root/rtl/$unit.f ]]; then
-  echo "run.sh: no file list rtl/$unit.f" >&2
+fail() {
+  echo "run.sh: $*" >&2
   exit 1
-fi
+}
+
+[[ -f $root/rtl/$unit.f ]] || fail "no file list rtl/$unit.f"
 
 flow=(make --no-print-directory -C "$flow_home"
   DESIGN_CONFIG="$root/syn/config.mk"
   UNIT="$unit"
+  NFM_SIZE="${NFM_SIZE:-full}"
   WORK_HOME="$build"
   NUM_CORES="${NUM_CORES:-4}")
 
-# Synthesis from scratch, then both corners on the netlist
-"${flow[@]}" clean_synth
-"${flow[@]}" synth
-"${flow[@]}" run RUN_SCRIPT="$root/syn/sta.tcl" RUN_LOG_NAME_STEM=nfm_sta > /dev/null
-
 reports=$build/reports/asap7/$unit/base
 
+# Synthesis from scratch, then both corners on the netlist. SKIP_SYNTH=1
+# times and reports a netlist already in the build directory.
+if [[ ${SKIP_SYNTH:-0} != 1 ]]; then
+  "${flow[@]}" clean_synth
+  "${flow[@]}" synth
+fi
+rm -f "$reports/nfm_sta.txt"
+"${flow[@]}" run RUN_SCRIPT="$root/syn/sta.tcl" RUN_LOG_NAME_STEM=nfm_sta > /dev/null
+
+# The arrays report is empty for a unit without large arrays.
+for file in synth_stat.txt nfm_sta.txt; do
+  [[ -s $reports/$file ]] || fail "missing report $reports/$file"
+done
+[[ -f $reports/synth_ram_arrays.txt ]] || fail "missing report $reports/synth_ram_arrays.txt"
+
+# -----------------------------------------------------------------------------
+# Cells and area
+# -----------------------------------------------------------------------------
+
+# Only the statistics of the flat top module are read, and every line of
+# them must be understood.
+declare -A macro_count
+logic=0
+flops=0
+latches=0
+macros=0
+cells=""
+area=""
+in_top=0
+while IFS= read -r line; do
+  if [[ $line =~ ^===\ (.*)\ ===$ ]]; then
+    [[ ${BASH_REMATCH[1]} == "$unit" ]] && in_top=1 || in_top=0
+    continue
+  fi
+  ((in_top)) || continue
+  if [[ $line =~ ^\ +([0-9]+)\ +([0-9.]+)\ +cells$ ]]; then
+    cells=${BASH_REMATCH[1]}
+  elif [[ $line =~ ^\ +([0-9]+)\ +[0-9.]+\ +([A-Za-z0-9_]+)$ ]]; then
+    count=${BASH_REMATCH[1]}
+    type=${BASH_REMATCH[2]}
+    case $type in
+      fake*) macro_count[$type]=$((${macro_count[$type]:-0} + count)); macros=$((macros + count)) ;;
+      DFF* | ASYNC_DFF* | SDF*) flops=$((flops + count)) ;;
+      DHL* | DLL*) latches=$((latches + count)) ;;
+      *) logic=$((logic + count)) ;;
+    esac
+  elif [[ $line =~ ^\ +Chip\ area\ for\ (top\ )?module\ .*:\ ([0-9.]+)$ ]]; then
+    area=${BASH_REMATCH[2]}
+  elif [[ $line =~ ^\ +[0-9]+\ +-\ +(wires|wire\ bits|public\ wires|public\ wire\ bits|ports|port\ bits)$ ]] \
+    || [[ $line =~ ^\ +of\ which\ used\ for\ sequential\ elements: ]] \
+    || [[ $line =~ ^\ +[+|] ]] || [[ $line =~ ^\ *$ ]]; then
+    :
+  else
+    fail "cannot parse synth_stat.txt line '$line'"
+  fi
+done < "$reports/synth_stat.txt"
+
+[[ -n $cells && -n $area ]] || fail "no cell count or area for $unit in synth_stat.txt"
+((logic + flops + latches + macros == cells)) || fail "cell classes do not add up to $cells"
+
+# -----------------------------------------------------------------------------
+# Arrays on macros
+# -----------------------------------------------------------------------------
+
+# Each line is an array, its shape, its bits, its macro and the macro count.
+array_macros=0
+arrays=0
+while read -r name depth by width bits macro count rest; do
+  [[ -z $name ]] && continue
+  [[ $by == x && $depth =~ ^[0-9]+$ && $width =~ ^[0-9]+$ && $bits =~ ^[0-9]+$ \
+    && $macro == fake* && $count =~ ^[0-9]+$ && -z $rest ]] \
+    || fail "cannot parse synth_ram_arrays.txt line '$name $depth $by $width $bits $macro $count $rest'"
+  ((bits > 4096 && count > 0)) || fail "array $name is not a large array on macros"
+  array_macros=$((array_macros + count))
+  arrays=$((arrays + 1))
+done < "$reports/synth_ram_arrays.txt"
+((array_macros == macros)) || fail "$macros macros in the netlist, $array_macros placed for arrays"
+
+# -----------------------------------------------------------------------------
+# Timing
+# -----------------------------------------------------------------------------
+
+timing() {
+  awk -v name="$1" '$1 == name && NF == 2 && $2 ~ /^-?[0-9]+(\.[0-9]+)?$/ { print $2; found = 1; exit }
+    END { exit !found }' "$reports/nfm_sta.txt" || fail "no $1 in nfm_sta.txt"
+}
+setup_wc=$(timing setup_slack_WC)
+hold_bc=$(timing hold_slack_BC)
+unit_lines=$(grep -E '^unit ' "$reports/nfm_sta.txt") || fail "no unit paths in nfm_sta.txt"
+while read -r _ name check corner slack count rest; do
+  [[ $check =~ ^(setup|hold)$ && $corner =~ ^(WC|BC)$ && $count =~ ^[0-9]+$ \
+    && ($slack == - || $slack =~ ^-?[0-9]+\.[0-9]$) ]] \
+    || fail "cannot parse unit line '$name $check $corner $slack $count $rest'"
+done <<< "$unit_lines"
+
+# -----------------------------------------------------------------------------
 # Summary
-cells=$(awk '$NF == "cells" { print $1; exit }' "$reports/synth_stat.txt")
-area=$(awk '/Chip area for (top )?module/ { print $NF }' "$reports/synth_stat.txt" | tail -1)
-macro_area=$(awk '$3 ~ /^fake/ { sum += $2 } END { printf "%.1f", sum }' "$reports/synth_stat.txt")
+# -----------------------------------------------------------------------------
 
 echo
-echo "unit             $unit"
-echo "cells            $cells"
-echo "area_um2         $area"
-echo "macro_area_um2   $macro_area"
-cat "$reports/nfm_sta.txt"
+printf '%-20s %s\n' unit "$unit" cells "$cells" cells_logic "$logic" cells_flop "$flops" \
+  cells_latch "$latches" cells_macro "$macros"
+for type in $(printf '%s\n' "${!macro_count[@]}" | sort); do
+  printf '%-20s %s\n' "macro $type" "${macro_count[$type]}"
+done
+printf '%-20s %s\n' area_um2 "$area" setup_slack_WC "$setup_wc" hold_slack_BC "$hold_bc"
+echo
+echo "# worst path and failing endpoints per unit (slack ps, count)"
+echo "$unit_lines"
+echo
+echo "# arrays over 4096 bits ($arrays arrays, $array_macros macros)"
+cat "$reports/synth_ram_arrays.txt"

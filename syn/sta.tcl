@@ -19,26 +19,71 @@ set fields {input_pin fanout slew capacitance}
 set unbuffered_setup [sta::worst_slack_scene [sta::find_scene WC] max]
 repair_design -pre_placement
 
+# Unit of a pin or instance
+# The netlist is flat, and each name starts with the unit instance and a dot.
+# A name without a dot belongs to the top module itself.
+proc unit_of { name } {
+  set dot [string first "." $name]
+  set slash [string first "/" $name]
+  if { $dot < 0 || ($slash >= 0 && $slash < $dot) } {
+    return $::env(DESIGN_NAME)
+  }
+  return [string range $name 0 [expr { $dot - 1 }]]
+}
+
+proc picoseconds { seconds } {
+  return [format "%.1f" [expr { $seconds * 1e12 }]]
+}
+
 # -----------------------------------------------------------------------------
 # Summary
 # -----------------------------------------------------------------------------
 
-set instances [get_cells *]
+set endpoints [dict create $::env(DESIGN_NAME) [all_outputs]]
 set macros 0
+set instances [get_cells *]
 foreach instance $instances {
+  dict lappend endpoints [unit_of [get_full_name $instance]] $instance
   if { [string match "fake*" [get_property $instance ref_name]] } {
     incr macros
   }
 }
 
 set report [open $report_file w]
-puts $report [format "%-16s %d" instances [llength $instances]]
-puts $report [format "%-16s %d" macros $macros]
-puts $report [format "%-16s %.1f" setup_unbuffered [expr { $unbuffered_setup * 1e12 }]]
+puts $report [format "%-20s %d" instances [llength $instances]]
+puts $report [format "%-20s %d" macros $macros]
+puts $report [format "%-20s %s" setup_unbuffered [picoseconds $unbuffered_setup]]
 foreach scene $::env(CORNERS) {
   foreach {check kind} {setup max hold min} {
     set slack [sta::worst_slack_scene [sta::find_scene $scene] $kind]
-    puts $report [format "%-16s %.1f" ${check}_slack_$scene [expr { $slack * 1e12 }]]
+    puts $report [format "%-20s %s" ${check}_slack_$scene [picoseconds $slack]]
+  }
+}
+
+# -----------------------------------------------------------------------------
+# Worst path and failing endpoints per unit
+# -----------------------------------------------------------------------------
+
+# Setup is reported at WC and hold at BC, the corners that limit each.
+foreach {check kind scene} {setup max WC hold min BC} {
+  set failing {}
+  foreach path [find_timing_paths -path_delay $kind -scenes $scene -slack_max 0 \
+      -group_path_count 1000000 -endpoint_path_count 1] {
+    dict incr failing [unit_of [get_full_name [get_property $path endpoint]]]
+  }
+
+  foreach unit [lsort [dict keys $endpoints]] {
+    set path [lindex [find_timing_paths -path_delay $kind -scenes $scene \
+      -to [dict get $endpoints $unit] -group_path_count 1] 0]
+    set count [expr { [dict exists $failing $unit] ? [dict get $failing $unit] : 0 }]
+    if { $path eq "" } {
+      puts $report [format "unit %-18s %-5s %-2s %10s %6d  none" $unit $check $scene - $count]
+      continue
+    }
+    puts $report [format "unit %-18s %-5s %-2s %10s %6d  %s -> %s" $unit $check $scene \
+      [format "%.1f" [get_property $path slack]] $count \
+      [get_full_name [get_property $path startpoint]] \
+      [get_full_name [get_property $path endpoint]]]
   }
 }
 close $report
@@ -88,6 +133,6 @@ close $electrical
 
 set report [open $report_file a]
 puts $report "\n# electrical violations left"
-puts $report [format "%-16s %d" reset_net $reset_violations]
-puts $report [format "%-16s %d" other $other_violations]
+puts $report [format "%-20s %d" reset_net $reset_violations]
+puts $report [format "%-20s %d" other $other_violations]
 close $report
