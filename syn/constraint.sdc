@@ -29,10 +29,26 @@ create_clock -name clk -period $clk_period [get_ports $clk_port_name]
 # output delay is the hold time that the receiving flop needs.
 set data_inputs [all_inputs -no_clocks]
 
-set_input_delay  -max $input_delay_max  -clock clk $data_inputs
-set_input_delay  -min $input_delay_min  -clock clk $data_inputs
-set_output_delay -max $output_delay_max -clock clk [all_outputs]
-set_output_delay -min $output_delay_min -clock clk [all_outputs]
+# The neighbors' flops hang on the same balanced clock tree as this block's,
+# so port delays are measured from the clock at one of its own flops. Before
+# clock tree synthesis that is the ideal edge. Measured from the ideal edge
+# after it, every input would fail hold by the whole insertion delay.
+set reference_pin ""
+foreach pin [all_registers -edge_triggered -clock_pins] {
+  if { [string match "DFF*" [get_property [get_cells -of_objects $pin] ref_name]] } {
+    set reference_pin $pin
+    break
+  }
+}
+if { $reference_pin eq "" } {
+  error "constraint.sdc: no flip-flop to take the port clock from"
+}
+set reference [list -clock clk -reference_pin $reference_pin]
+
+set_input_delay  -max $input_delay_max  {*}$reference $data_inputs
+set_input_delay  -min $input_delay_min  {*}$reference $data_inputs
+set_output_delay -max $output_delay_max {*}$reference [all_outputs]
+set_output_delay -min $output_delay_min {*}$reference [all_outputs]
 
 set_driving_cell -lib_cell $port_driver $data_inputs
 set_load $port_load [all_outputs]
