@@ -345,6 +345,11 @@ write per cycle. A trimmed read returns the first N bytes and frees all cells
 of the frame. A free by handle (drops, aggregated frames and ring-full drops)
 returns all cells of the frame to their free lists.
 
+A cell index is {slot, bank}, with the bank in the low three bits, so the bank
+field keeps its place when the ``CELL_COUNT`` parameter reduces the buffer. A
+reduced buffer holds ``CELL_COUNT`` cells (a power of two from 16 to 2,048),
+and the upper bits of every handle are then zero.
+
 
 8 Classification
 ================

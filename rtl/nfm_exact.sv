@@ -5,7 +5,10 @@
 module nfm_exact
   import nfm_pkg::*;
   import nfm_exact_pkg::*;
-(
+#(
+    parameter int unsigned EXACT_WAY_DEPTH   = EXACT_WAY_ENTRIES,
+    parameter int unsigned EXACT_STASH_DEPTH = STASH_ENTRIES
+) (
     input logic clk,
     input logic rst_n,
 
@@ -42,75 +45,86 @@ module nfm_exact
     output logic [COUNTERS-1:0] exact_csr_count
 );
 
-  localparam logic [EXACT_INDEX_W-1:0] CLEAR_LAST = EXACT_INDEX_W'(EXACT_WAY_ENTRIES - 1);
+  localparam int unsigned WAY_ADDR_W = $clog2(EXACT_WAY_DEPTH);
+  localparam logic [EXACT_INDEX_W-1:0] CLEAR_LAST = EXACT_INDEX_W'(EXACT_WAY_DEPTH - 1);
+
+  if (EXACT_WAY_DEPTH != EXACT_WAY_ENTRIES && (EXACT_WAY_DEPTH < 2 || EXACT_WAY_DEPTH >= (1 << EXACT_HASH_W)
+      || (EXACT_WAY_DEPTH & (EXACT_WAY_DEPTH - 1)) != 0)) begin : g_way_size_check
+    $error("EXACT_WAY_DEPTH must be %0d or a smaller power of two", EXACT_WAY_ENTRIES);
+  end
+
+  if (EXACT_STASH_DEPTH > STASH_ENTRIES || EXACT_STASH_DEPTH < 2
+      || (EXACT_STASH_DEPTH & (EXACT_STASH_DEPTH - 1)) != 0) begin : g_stash_size_check
+    $error("EXACT_STASH_DEPTH must be a power of two from 2 to %0d", STASH_ENTRIES);
+  end
 
   typedef logic [EXACT_WAYS-1:0][EXACT_INDEX_W-1:0] way_index_t;
 
-  logic                               stage_advance;
+  logic                                   stage_advance;
 
   // Table clear after reset
-  logic                               clear_active_q;
-  logic           [EXACT_INDEX_W-1:0] clear_index_q;
+  logic                                   clear_active_q;
+  logic           [    EXACT_INDEX_W-1:0] clear_index_q;
 
   // Stage 0 to 3
-  logic                               item_valid_s0;
-  lookup_item_t                       item_s0;
-  table_write_t                       write_s0;
-  logic                               item_valid_s1_q;
-  lookup_item_t                       item_s1_q;
-  table_write_t                       write_s1_q;
-  logic                               item_valid_s2_q;
-  lookup_item_t                       item_s2_q;
-  table_write_t                       write_s2_q;
-  logic                               item_valid_s3_q;
-  lookup_item_t                       item_s3_q;
-  table_write_t                       write_s3_q;
-  way_index_t                         hash_index_s3;
+  logic                                   item_valid_s0;
+  lookup_item_t                           item_s0;
+  table_write_t                           write_s0;
+  logic                                   item_valid_s1_q;
+  lookup_item_t                           item_s1_q;
+  table_write_t                           write_s1_q;
+  logic                                   item_valid_s2_q;
+  lookup_item_t                           item_s2_q;
+  table_write_t                           write_s2_q;
+  logic                                   item_valid_s3_q;
+  lookup_item_t                           item_s3_q;
+  table_write_t                           write_s3_q;
+  way_index_t                             hash_index_s3;
 
   // Read point
-  logic                               read_s3;
-  logic                               slot_write_s3;
-  logic                               stash_write_s3;
-  logic                               wild_write_s3;
-  logic           [   EXACT_WAYS-1:0] way_enable_s3;
-  logic           [   EXACT_WAYS-1:0] way_write_enable_s3;
-  way_index_t                         way_address_s3;
-  exact_entry_t                       way_write_data_s3;
-  exact_entry_t   [   EXACT_WAYS-1:0] way_read_data_s4;
+  logic                                   read_s3;
+  logic                                   slot_write_s3;
+  logic                                   stash_write_s3;
+  logic                                   wild_write_s3;
+  logic           [       EXACT_WAYS-1:0] way_enable_s3;
+  logic           [       EXACT_WAYS-1:0] way_write_enable_s3;
+  way_index_t                             way_address_s3;
+  exact_entry_t                           way_write_data_s3;
+  exact_entry_t   [       EXACT_WAYS-1:0] way_read_data_s4;
 
-  logic           [STASH_ENTRIES-1:0] stash_valid_q;
-  flow_key_t      [STASH_ENTRIES-1:0] stash_key_q;
-  action_t        [STASH_ENTRIES-1:0] stash_action_q;
-  logic           [STASH_ENTRIES-1:0] stash_match_s3;
-  stash_result_t                      stash_s3;
+  logic           [EXACT_STASH_DEPTH-1:0] stash_valid_q;
+  flow_key_t      [EXACT_STASH_DEPTH-1:0] stash_key_q;
+  action_t        [EXACT_STASH_DEPTH-1:0] stash_action_q;
+  logic           [EXACT_STASH_DEPTH-1:0] stash_match_s3;
+  stash_result_t                          stash_s3;
 
   // Stage 4 to 6
-  logic                               item_valid_s4_q;
-  lookup_item_t                       item_s4_q;
-  way_index_t                         index_s4_q;
-  stash_result_t                      stash_s4_q;
-  logic                               table_empty_s4_q;
+  logic                                   item_valid_s4_q;
+  lookup_item_t                           item_s4_q;
+  way_index_t                             index_s4_q;
+  stash_result_t                          stash_s4_q;
+  logic                                   table_empty_s4_q;
 
-  logic                               item_valid_s5_q;
-  lookup_item_t                       item_s5_q;
-  way_index_t                         index_s5_q;
-  stash_result_t                      stash_s5_q;
-  exact_entry_t   [   EXACT_WAYS-1:0] entry_s5_q;
-  logic           [   EXACT_WAYS-1:0] way_hit_s5;
+  logic                                   item_valid_s5_q;
+  lookup_item_t                           item_s5_q;
+  way_index_t                             index_s5_q;
+  stash_result_t                          stash_s5_q;
+  exact_entry_t   [       EXACT_WAYS-1:0] entry_s5_q;
+  logic           [       EXACT_WAYS-1:0] way_hit_s5;
 
-  logic                               item_valid_s6_q;
-  tail_item_t                         item_s6_q;
-  way_index_t                         index_s6_q;
-  stash_result_t                      stash_s6_q;
-  exact_entry_t   [   EXACT_WAYS-1:0] entry_s6_q;
-  logic           [   EXACT_WAYS-1:0] way_hit_s6_q;
+  logic                                   item_valid_s6_q;
+  tail_item_t                             item_s6_q;
+  way_index_t                             index_s6_q;
+  stash_result_t                          stash_s6_q;
+  exact_entry_t   [       EXACT_WAYS-1:0] entry_s6_q;
+  logic           [       EXACT_WAYS-1:0] way_hit_s6_q;
 
-  logic                               wild_hit_s6;
-  action_t                            wild_action_s6;
-  action_t                            default_action_q;
-  logic                               exact_hit_s6;
-  action_t                            exact_action_s6;
-  resolved_item_t                     resolved_s6;
+  logic                                   wild_hit_s6;
+  action_t                                wild_action_s6;
+  action_t                                default_action_q;
+  logic                                   exact_hit_s6;
+  action_t                                exact_action_s6;
+  resolved_item_t                         resolved_s6;
 
   // ===========================================================================
   // Lookup arbiter
@@ -159,7 +173,9 @@ module nfm_exact
     end
   end
 
-  nfm_exact_hash u_hash (
+  nfm_exact_hash #(
+      .EXACT_WAY_DEPTH(EXACT_WAY_DEPTH)
+  ) u_hash (
       .clk          (clk),
       .stage_advance(stage_advance),
       .item_key_s1  (item_s1_q.key),
@@ -171,7 +187,7 @@ module nfm_exact
   // ===========================================================================
 
   // The way RAMs hold random words after power-up. All four are cleared in
-  // EXACT_WAY_ENTRIES cycles; packets miss the ways meanwhile and table
+  // EXACT_WAY_DEPTH cycles; packets miss the ways meanwhile and table
   // operations wait, so the table reads as empty from the first cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -218,19 +234,19 @@ module nfm_exact
 
     nfm_ram_1rw #(
         .WIDTH(EXACT_ENTRY_W),
-        .DEPTH(EXACT_WAY_ENTRIES)
+        .DEPTH(EXACT_WAY_DEPTH)
     ) u_way (
         .clk         (clk),
         .enable      (way_enable_s3[way]),
         .write_enable(way_write_enable_s3[way]),
-        .address     (way_address_s3[way]),
+        .address     (WAY_ADDR_W'(way_address_s3[way])),
         .write_data  (way_write_data_s3),
         .read_data   (way_read_data_s4[way])
     );
   end
 
   // Stash
-  for (genvar entry = 0; entry < STASH_ENTRIES; entry++) begin : g_stash
+  for (genvar entry = 0; entry < EXACT_STASH_DEPTH; entry++) begin : g_stash
     logic stash_write_entry_s3;
 
     assign stash_write_entry_s3  = stash_write_s3 && write_s3_q.stash_index == STASH_W'(entry);
@@ -254,19 +270,21 @@ module nfm_exact
 
   // Lowest matching stash entry
   always_comb begin
-    logic [STASH_ENTRIES-1:0] lower_hit;
-    logic [STASH_ENTRIES-1:0] first_hit;
+    logic [EXACT_STASH_DEPTH-1:0] lower_hit;
+    logic [EXACT_STASH_DEPTH-1:0] first_hit;
+    logic [EXACT_STASH_DEPTH-1:0] free_entries;
 
-    for (int entry = 0; entry < STASH_ENTRIES; entry++) begin
-      lower_hit[entry] = |(stash_match_s3 & STASH_ENTRIES'((1 << entry) - 1));
+    for (int entry = 0; entry < EXACT_STASH_DEPTH; entry++) begin
+      lower_hit[entry] = |(stash_match_s3 & EXACT_STASH_DEPTH'((1 << entry) - 1));
     end
     first_hit          = stash_match_s3 & ~lower_hit;
 
     stash_s3.hit       = |first_hit;
     stash_s3.hit_index = '0;
     stash_s3.action    = '0;
-    stash_s3.free      = ~stash_valid_q;
-    for (int entry = 0; entry < STASH_ENTRIES; entry++) begin
+    free_entries       = ~stash_valid_q;
+    stash_s3.free      = STASH_ENTRIES'(free_entries);
+    for (int entry = 0; entry < EXACT_STASH_DEPTH; entry++) begin
       if (first_hit[entry]) begin
         stash_s3.hit_index |= STASH_W'(entry);
       end

@@ -5,7 +5,9 @@
 module nfm_exact_hash
   import nfm_pkg::*;
   import nfm_hash_table::*;
-(
+#(
+    parameter int unsigned EXACT_WAY_DEPTH = EXACT_WAY_ENTRIES
+) (
     input logic clk,
 
     input logic      stage_advance,
@@ -41,9 +43,7 @@ module nfm_exact_hash
   way_hash_t                                     hash_s2;
   logic      [EXACT_WAYS-1:0][EXACT_INDEX_W-1:0] index_s2;
 
-  // ===========================================================================
   // Stage 1: XOR over 64-bit key chunks
-  // ===========================================================================
 
   assign key_padded_s1 = PADDED_W'(item_key_s1);
 
@@ -64,9 +64,7 @@ module nfm_exact_hash
     end
   end
 
-  // ===========================================================================
-  // Stage 2: combine chunks, index = (5 * h) >> 3
-  // ===========================================================================
+  // Stage 2: combine chunks and scale to the way depth
 
   always_comb begin
     hash_s2 = '0;
@@ -75,14 +73,22 @@ module nfm_exact_hash
     end
   end
 
+  // A full-size way takes (5 * h) >> 3. A reduced way of 2^n slots takes the
+  // top n bits of h, so the index rule stays a shift that nfm_cmd can share.
   for (genvar way = 0; way < EXACT_WAYS; way++) begin : g_index
-    // The low three bits fall away in the shift
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic [PRODUCT_W-1:0] product_s2;
-    /* verilator lint_on UNUSEDSIGNAL */
+    if (EXACT_WAY_DEPTH == EXACT_WAY_ENTRIES) begin : g_full
+      // The low three bits fall away in the shift
+      /* verilator lint_off UNUSEDSIGNAL */
+      logic [PRODUCT_W-1:0] product_s2;
+      /* verilator lint_on UNUSEDSIGNAL */
 
-    assign product_s2    = {1'b0, hash_s2[way], 2'b00} + PRODUCT_W'(hash_s2[way]);
-    assign index_s2[way] = product_s2[PRODUCT_W-1:3];
+      assign product_s2    = {1'b0, hash_s2[way], 2'b00} + PRODUCT_W'(hash_s2[way]);
+      assign index_s2[way] = product_s2[PRODUCT_W-1:3];
+    end else begin : g_reduced
+      localparam int unsigned WAY_ADDR_W = $clog2(EXACT_WAY_DEPTH);
+
+      assign index_s2[way] = EXACT_INDEX_W'(hash_s2[way][EXACT_HASH_W-1-:WAY_ADDR_W]);
+    end
   end
 
   always_ff @(posedge clk) begin

@@ -5,7 +5,9 @@
 module nfm_pbuf
   import nfm_pkg::*;
   import nfm_pbuf_pkg::*;
-(
+#(
+    parameter int unsigned CELL_COUNT = CELLS
+) (
     input  logic                                      clk,
     input  logic                                      rst_n,
     input  logic        [  NFM_PORTS-1:0]             rx_pbuf_cell_request,
@@ -35,6 +37,15 @@ module nfm_pbuf
     output logic                                      pbuf_out_data_last,
     output logic                                      pbuf_ready
 );
+
+  localparam int unsigned INDEX_W = $clog2(CELL_COUNT);
+  localparam int unsigned SLOT_W = INDEX_W - BANK_W;
+  localparam int unsigned BANK_CELLS = CELL_COUNT / BANKS;
+  localparam int unsigned BANK_ADDR_W = SLOT_W + BEAT_W;
+
+  if (CELL_COUNT > CELLS || CELL_COUNT < 2 * BANKS || (CELL_COUNT & (CELL_COUNT - 1)) != 0) begin : g_size_check
+    $error("CELL_COUNT must be a power of two from %0d to %0d", 2 * BANKS, CELLS);
+  end
 
   // ===========================================================================
   // Initialization
@@ -71,7 +82,9 @@ module nfm_pbuf
   logic [BANKS-1:0]             free_push_valid;
   logic [BANKS-1:0][SLOT_W-1:0] free_push_slot;
 
-  nfm_pbuf_alloc u_alloc (
+  nfm_pbuf_alloc #(
+      .CELL_COUNT(CELL_COUNT)
+  ) u_alloc (
       .clk                 (clk),
       .rst_n               (rst_n),
       .rx_pbuf_cell_request(rx_pbuf_cell_request),
@@ -88,15 +101,15 @@ module nfm_pbuf
 
   // A cell is marked last when it is handed to a port and cleared when a link
   // to the next cell is written. The flags are written before they are read.
-  logic [CELLS-1:0] cell_last_q;
+  logic [CELL_COUNT-1:0] cell_last_q;
 
   always_ff @(posedge clk) begin
     for (int port = 0; port < NFM_PORTS; port++) begin
       if (pbuf_rx_cell_valid[port]) begin
-        cell_last_q[pbuf_rx_cell[port]] <= 1'b1;
+        cell_last_q[INDEX_W'(pbuf_rx_cell[port])] <= 1'b1;
       end
       if (rx_pbuf_link_valid[port]) begin
-        cell_last_q[rx_pbuf_link[port].cell_index] <= 1'b0;
+        cell_last_q[INDEX_W'(rx_pbuf_link[port].cell_index)] <= 1'b0;
       end
     end
   end
@@ -135,13 +148,13 @@ module nfm_pbuf
       if (rx_pbuf_write_valid[port]) begin
         data_write_enable[cell_bank(rx_pbuf_write[port].cell_index)] = 1'b1;
         data_write_address[cell_bank(rx_pbuf_write[port].cell_index)] = {
-            cell_slot(rx_pbuf_write[port].cell_index), rx_pbuf_write[port].beat};
+            SLOT_W'(cell_slot(rx_pbuf_write[port].cell_index)), rx_pbuf_write[port].beat};
         data_write_data[cell_bank(rx_pbuf_write[port].cell_index)] = rx_pbuf_write[port].data;
       end
       if (rx_pbuf_link_valid[port]) begin
         link_write_enable[cell_bank(rx_pbuf_link[port].cell_index)] = 1'b1;
         link_write_slot[cell_bank(rx_pbuf_link[port].cell_index)] =
-            cell_slot(rx_pbuf_link[port].cell_index);
+            SLOT_W'(cell_slot(rx_pbuf_link[port].cell_index));
         link_write_next[cell_bank(rx_pbuf_link[port].cell_index)] = rx_pbuf_link[port].next;
       end
     end
@@ -151,7 +164,7 @@ module nfm_pbuf
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
     nfm_ram_1r1w #(
         .WIDTH(DATA_W),
-        .DEPTH(BANK_WORDS)
+        .DEPTH(BANK_CELLS * CELL_BEATS)
     ) u_data_ram (
         .clk          (clk),
         .write_enable (data_write_enable[bank]),
@@ -164,7 +177,7 @@ module nfm_pbuf
 
     nfm_ram_1r1w #(
         .WIDTH(CELL_W),
-        .DEPTH(CELLS_PER_BANK)
+        .DEPTH(BANK_CELLS)
     ) u_read_link_ram (
         .clk          (clk),
         .write_enable (link_write_enable[bank]),
@@ -177,7 +190,7 @@ module nfm_pbuf
 
     nfm_ram_1r1w #(
         .WIDTH(CELL_W),
-        .DEPTH(CELLS_PER_BANK)
+        .DEPTH(BANK_CELLS)
     ) u_walk_link_ram (
         .clk          (clk),
         .write_enable (link_write_enable[bank]),
@@ -197,7 +210,9 @@ module nfm_pbuf
   logic              read_free_ready;
   logic [CELL_W-1:0] read_free_handle;
 
-  nfm_pbuf_read u_read (
+  nfm_pbuf_read #(
+      .CELL_COUNT(CELL_COUNT)
+  ) u_read (
       .clk                     (clk),
       .rst_n                   (rst_n),
       .out_pbuf_read_valid     (read_valid_gated),
@@ -224,7 +239,9 @@ module nfm_pbuf
   // Frees
   // ===========================================================================
 
-  nfm_pbuf_free u_free (
+  nfm_pbuf_free #(
+      .CELL_COUNT(CELL_COUNT)
+  ) u_free (
       .clk                   (clk),
       .rst_n                 (rst_n),
       .rx_pbuf_free_valid    (rx_pbuf_free_valid),

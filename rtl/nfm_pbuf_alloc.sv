@@ -5,7 +5,10 @@
 module nfm_pbuf_alloc
   import nfm_pkg::*;
   import nfm_pbuf_pkg::*;
-(
+#(
+    parameter  int unsigned CELL_COUNT = CELLS,
+    localparam int unsigned SLOT_W     = $clog2(CELL_COUNT) - BANK_W
+) (
     input  logic                             clk,
     input  logic                             rst_n,
     input  logic [NFM_PORTS-1:0]             rx_pbuf_cell_request,
@@ -16,16 +19,15 @@ module nfm_pbuf_alloc
     input  logic [    BANKS-1:0][SLOT_W-1:0] free_push_slot
 );
 
-  // ===========================================================================
   // Free lists
-  // ===========================================================================
-
   logic [BANKS-1:0]             head_valid;
   logic [BANKS-1:0][SLOT_W-1:0] head_slot;
   logic [BANKS-1:0]             head_pop;
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
-    nfm_pbuf_freelist u_freelist (
+    nfm_pbuf_freelist #(
+        .CELL_COUNT(CELL_COUNT)
+    ) u_freelist (
         .clk       (clk),
         .rst_n     (rst_n),
         .push_valid(free_push_valid[bank]),
@@ -40,9 +42,7 @@ module nfm_pbuf_alloc
   // Banks held by each port
   // ===========================================================================
 
-  // A port holds the bank of the cell offered to it this cycle and the bank of
-  // its current cell while that cell can still take beats. The other port never
-  // allocates from a held bank, so the two writers never meet on one bank.
+  // A port holds the banks of its offered and open cells, and the other port avoids them.
   logic [NFM_PORTS-1:0]             offer_valid_q;
   logic [NFM_PORTS-1:0][CELL_W-1:0] offer_cell_q;
   logic [NFM_PORTS-1:0][BANK_W-1:0] current_bank_q;
@@ -164,10 +164,10 @@ module nfm_pbuf_alloc
 
   always_ff @(posedge clk) begin
     if (rx_pbuf_cell_request[0] && found_0) begin
-      offer_cell_q[0] <= {choice_0, head_slot[choice_0]};
+      offer_cell_q[0] <= CELL_W'({head_slot[choice_0], choice_0});
     end
     if (rx_pbuf_cell_request[1] && found_1) begin
-      offer_cell_q[1] <= {choice_1, head_slot[choice_1]};
+      offer_cell_q[1] <= CELL_W'({head_slot[choice_1], choice_1});
     end
   end
 

@@ -6,27 +6,29 @@ module nfm_pbuf_free
   import nfm_pkg::*;
   import nfm_pbuf_pkg::*;
 #(
-    parameter int unsigned RX_QUEUE_DEPTH = 16
+    parameter  int unsigned CELL_COUNT     = CELLS,
+    parameter  int unsigned RX_QUEUE_DEPTH = 16,
+    localparam int unsigned SLOT_W         = $clog2(CELL_COUNT) - BANK_W
 ) (
-    input  logic                                   clk,
-    input  logic                                   rst_n,
-    input  logic       [NFM_PORTS-1:0]             rx_pbuf_free_valid,
-    input  cell_free_t [NFM_PORTS-1:0]             rx_pbuf_free,
-    input  logic                                   exact_pbuf_free_valid,
-    output logic                                   exact_pbuf_free_ready,
-    input  logic       [   CELL_W-1:0]             exact_pbuf_free_handle,
-    input  logic                                   out_pbuf_free_valid,
-    output logic                                   out_pbuf_free_ready,
-    input  logic       [   CELL_W-1:0]             out_pbuf_free_handle,
-    input  logic                                   read_free_valid,
-    output logic                                   read_free_ready,
-    input  logic       [   CELL_W-1:0]             read_free_handle,
-    input  logic       [    CELLS-1:0]             cell_last,
-    output logic       [    BANKS-1:0]             link_read_enable,
-    output logic       [   SLOT_W-1:0]             link_read_slot,
-    input  logic       [    BANKS-1:0][CELL_W-1:0] link_read_data,
-    output logic       [    BANKS-1:0]             free_push_valid,
-    output logic       [    BANKS-1:0][SLOT_W-1:0] free_push_slot
+    input  logic                                    clk,
+    input  logic                                    rst_n,
+    input  logic       [ NFM_PORTS-1:0]             rx_pbuf_free_valid,
+    input  cell_free_t [ NFM_PORTS-1:0]             rx_pbuf_free,
+    input  logic                                    exact_pbuf_free_valid,
+    output logic                                    exact_pbuf_free_ready,
+    input  logic       [    CELL_W-1:0]             exact_pbuf_free_handle,
+    input  logic                                    out_pbuf_free_valid,
+    output logic                                    out_pbuf_free_ready,
+    input  logic       [    CELL_W-1:0]             out_pbuf_free_handle,
+    input  logic                                    read_free_valid,
+    output logic                                    read_free_ready,
+    input  logic       [    CELL_W-1:0]             read_free_handle,
+    input  logic       [CELL_COUNT-1:0]             cell_last,
+    output logic       [     BANKS-1:0]             link_read_enable,
+    output logic       [    SLOT_W-1:0]             link_read_slot,
+    input  logic       [     BANKS-1:0][CELL_W-1:0] link_read_data,
+    output logic       [     BANKS-1:0]             free_push_valid,
+    output logic       [     BANKS-1:0][SLOT_W-1:0] free_push_slot
 );
 
   typedef enum logic [1:0] {
@@ -199,7 +201,7 @@ module nfm_pbuf_free
   assign walk_cell_valid = chain_q || walk_valid_q;
   assign walk_cell       = chain_q ? link_read_data[chain_bank_q] : walk_handle_q;
   assign walk_step       = walk_cell_valid && !walk_stall_bank;
-  assign walk_more       = !cell_last[walk_cell];
+  assign walk_more       = !cell_last[$clog2(CELL_COUNT)'(walk_cell)];
 
   // The input stage is consumed by a rule on its own register, so the ready
   // signals of the sources do not wait for the link RAM.
@@ -228,7 +230,7 @@ module nfm_pbuf_free
     end
   end
 
-  assign link_read_slot = cell_slot(walk_cell);
+  assign link_read_slot = SLOT_W'(cell_slot(walk_cell));
 
   // ===========================================================================
   // Bank list pushes
@@ -264,7 +266,7 @@ module nfm_pbuf_free
       if (single_request[port] && !free_push_valid[single_bank[port]]) begin
         single_grant[port]                 = 1'b1;
         free_push_valid[single_bank[port]] = 1'b1;
-        free_push_slot[single_bank[port]]  = cell_slot(single_handle[port]);
+        free_push_slot[single_bank[port]]  = SLOT_W'(cell_slot(single_handle[port]));
       end
     end
     handle_stall_bank = free_push_valid[cell_bank(walk_handle_q)];
@@ -273,7 +275,7 @@ module nfm_pbuf_free
         walk_stall_bank = 1'b1;
       end else begin
         free_push_valid[cell_bank(walk_cell)] = 1'b1;
-        free_push_slot[cell_bank(walk_cell)]  = cell_slot(walk_cell);
+        free_push_slot[cell_bank(walk_cell)]  = SLOT_W'(cell_slot(walk_cell));
       end
     end
   end

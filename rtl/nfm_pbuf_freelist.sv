@@ -4,8 +4,10 @@
 
 module nfm_pbuf_freelist
   import nfm_pkg::*;
-  import nfm_pbuf_pkg::*;
-(
+#(
+    parameter  int unsigned CELL_COUNT = CELLS,
+    localparam int unsigned SLOT_W     = $clog2(CELL_COUNT) - BANK_W
+) (
     input  logic              clk,
     input  logic              rst_n,
     input  logic              push_valid,
@@ -15,7 +17,7 @@ module nfm_pbuf_freelist
     output logic [SLOT_W-1:0] head_slot
 );
 
-  localparam logic [SLOT_W:0] SLOTS = (SLOT_W + 1)'(CELLS_PER_BANK);
+  localparam logic [SLOT_W:0] SLOTS = (SLOT_W + 1)'(CELL_COUNT / BANKS);
 
   // ===========================================================================
   // State
@@ -98,7 +100,7 @@ module nfm_pbuf_freelist
 
   nfm_ram_1r1w #(
       .WIDTH(SLOT_W),
-      .DEPTH(CELLS_PER_BANK)
+      .DEPTH(CELL_COUNT / BANKS)
   ) u_list_ram (
       .clk          (clk),
       .write_enable (push_valid),

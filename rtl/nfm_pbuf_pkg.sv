@@ -13,19 +13,19 @@ package nfm_pbuf_pkg;
   // Cell index
   // ===========================================================================
 
-  // A cell index is {bank, slot}, and a bank word address is {slot, beat}.
-  localparam int unsigned SLOT_W = CELL_W - BANK_W;
+  // A cell index is {slot, bank}, so the bank field does not move with the
+  // cell count. A bank word address is {slot, beat}.
   localparam int unsigned BEAT_W = $clog2(CELL_BEATS);
-  localparam int unsigned BANK_ADDR_W = SLOT_W + BEAT_W;
+  localparam int unsigned FULL_SLOT_W = CELL_W - BANK_W;
 
   // Each helper returns one field, so the other bits of its argument are unused.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [BANK_W-1:0] cell_bank(input logic [CELL_W-1:0] index);
-    return index[CELL_W-1-:BANK_W];
+    return index[BANK_W-1:0];
   endfunction
 
-  function automatic logic [SLOT_W-1:0] cell_slot(input logic [CELL_W-1:0] index);
-    return index[SLOT_W-1:0];
+  function automatic logic [FULL_SLOT_W-1:0] cell_slot(input logic [CELL_W-1:0] index);
+    return index[CELL_W-1:BANK_W];
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 

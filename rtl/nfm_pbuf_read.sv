@@ -6,28 +6,30 @@ module nfm_pbuf_read
   import nfm_pkg::*;
   import nfm_pbuf_pkg::*;
 #(
-    parameter int unsigned OUT_DEPTH = 4
+    parameter  int unsigned CELL_COUNT = CELLS,
+    parameter  int unsigned OUT_DEPTH  = 4,
+    localparam int unsigned SLOT_W     = $clog2(CELL_COUNT) - BANK_W
 ) (
-    input  logic                               clk,
-    input  logic                               rst_n,
-    input  logic                               out_pbuf_read_valid,
-    output logic                               out_pbuf_read_ready,
-    input  logic [     CELL_W-1:0]             out_pbuf_read_handle,
-    input  logic [FRAME_LEN_W-1:0]             out_pbuf_read_byte_count,
-    output logic                               pbuf_out_data_valid,
-    input  logic                               pbuf_out_data_ready,
-    output logic [     DATA_W-1:0]             pbuf_out_data_data,
-    output logic [     KEEP_W-1:0]             pbuf_out_data_keep,
-    output logic                               pbuf_out_data_last,
-    output logic [      BANKS-1:0]             data_read_enable,
-    output logic [BANK_ADDR_W-1:0]             data_read_address,
-    input  logic [      BANKS-1:0][DATA_W-1:0] data_read_data,
-    output logic [      BANKS-1:0]             link_read_enable,
-    output logic [     SLOT_W-1:0]             link_read_slot,
-    input  logic [      BANKS-1:0][CELL_W-1:0] link_read_data,
-    output logic                               read_free_valid,
-    input  logic                               read_free_ready,
-    output logic [     CELL_W-1:0]             read_free_handle
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+    input  logic                                 out_pbuf_read_valid,
+    output logic                                 out_pbuf_read_ready,
+    input  logic [       CELL_W-1:0]             out_pbuf_read_handle,
+    input  logic [  FRAME_LEN_W-1:0]             out_pbuf_read_byte_count,
+    output logic                                 pbuf_out_data_valid,
+    input  logic                                 pbuf_out_data_ready,
+    output logic [       DATA_W-1:0]             pbuf_out_data_data,
+    output logic [       KEEP_W-1:0]             pbuf_out_data_keep,
+    output logic                                 pbuf_out_data_last,
+    output logic [        BANKS-1:0]             data_read_enable,
+    output logic [SLOT_W+BEAT_W-1:0]             data_read_address,
+    input  logic [        BANKS-1:0][DATA_W-1:0] data_read_data,
+    output logic [        BANKS-1:0]             link_read_enable,
+    output logic [       SLOT_W-1:0]             link_read_slot,
+    input  logic [        BANKS-1:0][CELL_W-1:0] link_read_data,
+    output logic                                 read_free_valid,
+    input  logic                                 read_free_ready,
+    output logic [       CELL_W-1:0]             read_free_handle
 );
 
   localparam int unsigned BEATS_W = FRAME_LEN_W - $clog2(BEAT_BYTES) + 1;
@@ -46,18 +48,16 @@ module nfm_pbuf_read
   // Request stage
   // ===========================================================================
 
-  logic                 request_valid_q;
-  logic [   CELL_W-1:0] request_handle_q;
-  logic [  BEATS_W-1:0] request_beats_q;
-  logic [  BYTES_W-1:0] request_last_bytes_q;
-  logic                 request_take;
-  // Only the beat part of the rounded count is used.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [FRAME_LEN_W:0] rounded_count;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic               request_valid_q;
+  logic [ CELL_W-1:0] request_handle_q;
+  logic [BEATS_W-1:0] request_beats_q;
+  logic [BYTES_W-1:0] request_last_bytes_q;
+  logic               request_take;
+  logic [BEATS_W-1:0] rounded_beats;
 
   assign out_pbuf_read_ready = !request_valid_q || request_take;
-  assign rounded_count = {1'b0, out_pbuf_read_byte_count} + (FRAME_LEN_W + 1)'(BEAT_BYTES - 1);
+  assign rounded_beats = BEATS_W'(((FRAME_LEN_W + 1)'(out_pbuf_read_byte_count)
+                                   + (FRAME_LEN_W + 1)'(BEAT_BYTES - 1)) >> LANE_W);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -71,7 +71,7 @@ module nfm_pbuf_read
   always_ff @(posedge clk) begin
     if (out_pbuf_read_ready && out_pbuf_read_valid) begin
       request_handle_q <= out_pbuf_read_handle;
-      request_beats_q <= rounded_count[FRAME_LEN_W:LANE_W];
+      request_beats_q <= rounded_beats;
       request_last_bytes_q <= (out_pbuf_read_byte_count[LANE_W-1:0] == '0) ?
           BYTES_W'(BEAT_BYTES) : BYTES_W'(out_pbuf_read_byte_count[LANE_W-1:0]);
     end
@@ -160,8 +160,8 @@ module nfm_pbuf_read
     end
   end
 
-  assign data_read_address = {cell_slot(active_cell_q), active_beat_q};
-  assign link_read_slot    = cell_slot(active_cell_q);
+  assign data_read_address = {SLOT_W'(cell_slot(active_cell_q)), active_beat_q};
+  assign link_read_slot    = SLOT_W'(cell_slot(active_cell_q));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

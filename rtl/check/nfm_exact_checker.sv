@@ -4,7 +4,10 @@
 
 module nfm_exact_checker
   import nfm_pkg::*;
-(
+#(
+    parameter int unsigned EXACT_WAY_DEPTH   = EXACT_WAY_ENTRIES,
+    parameter int unsigned EXACT_STASH_DEPTH = STASH_ENTRIES
+) (
     input logic clk,
     input logic rst_n,
 
@@ -42,7 +45,7 @@ module nfm_exact_checker
     input logic                                     free_full
 );
 
-  localparam logic [EXACT_INDEX_W-1:0] INDEX_END = EXACT_INDEX_W'(EXACT_WAY_ENTRIES);
+  localparam logic [EXACT_INDEX_W-1:0] INDEX_END = EXACT_INDEX_W'(EXACT_WAY_DEPTH);
 
   default clocking cb @(posedge clk);
   endclocking
@@ -63,7 +66,11 @@ module nfm_exact_checker
 
   a_op_slot_in_range :
   assert property (cmd_exact_op_valid && cmd_exact_op.kind == TOP_WRITE_SLOT |->
-                   cmd_exact_op.index < EXACT_INDEX_W'(EXACT_WAY_ENTRIES));
+                   cmd_exact_op.index < INDEX_END);
+
+  a_op_stash_in_range :
+  assert property (cmd_exact_op_valid && cmd_exact_op.kind == TOP_WRITE_STASH |->
+                   32'(cmd_exact_op.stash_index) < EXACT_STASH_DEPTH);
 
   a_op_hold :
   assert property (cmd_exact_op_valid && !cmd_exact_op_ready |=> cmd_exact_op_valid && $stable(
@@ -149,7 +156,10 @@ module nfm_exact_checker
 
 endmodule
 
-bind nfm_exact nfm_exact_checker u_nfm_exact_checker (
+bind nfm_exact nfm_exact_checker #(
+    .EXACT_WAY_DEPTH  (EXACT_WAY_DEPTH),
+    .EXACT_STASH_DEPTH(EXACT_STASH_DEPTH)
+) u_nfm_exact_checker (
     .clk                     (clk),
     .rst_n                   (rst_n),
     .parse_exact_valid       (parse_exact_valid),

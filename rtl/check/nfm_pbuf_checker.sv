@@ -5,7 +5,11 @@
 module nfm_pbuf_checker
   import nfm_pkg::*;
   import nfm_pbuf_pkg::*;
-(
+#(
+    parameter  int unsigned CELL_COUNT = CELLS,
+    localparam int unsigned INDEX_W    = $clog2(CELL_COUNT),
+    localparam int unsigned SLOT_W     = INDEX_W - BANK_W
+) (
     input logic                                      clk,
     input logic                                      rst_n,
     input logic        [  NFM_PORTS-1:0]             rx_pbuf_cell_request,
@@ -134,7 +138,7 @@ module nfm_pbuf_checker
 
   // Shadow of the allocated cells: a cell is never handed out twice and never
   // returned to a list while it is free.
-  logic [CELLS-1:0] allocated_q;
+  logic [CELL_COUNT-1:0] allocated_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -142,12 +146,12 @@ module nfm_pbuf_checker
     end else begin
       for (int port = 0; port < NFM_PORTS; port++) begin
         if (pbuf_rx_cell_valid[port]) begin
-          allocated_q[pbuf_rx_cell[port]] <= 1'b1;
+          allocated_q[INDEX_W'(pbuf_rx_cell[port])] <= 1'b1;
         end
       end
       for (int bank = 0; bank < BANKS; bank++) begin
         if (free_push_valid[bank]) begin
-          allocated_q[{BANK_W'(bank), free_push_slot[bank]}] <= 1'b0;
+          allocated_q[{free_push_slot[bank], BANK_W'(bank)}] <= 1'b0;
         end
       end
     end
@@ -155,23 +159,25 @@ module nfm_pbuf_checker
 
   for (genvar port = 0; port < NFM_PORTS; port++) begin : g_port
     a_offer_free :
-    assert property (pbuf_rx_cell_valid[port] |-> !allocated_q[pbuf_rx_cell[port]]);
+    assert property (pbuf_rx_cell_valid[port] |-> !allocated_q[INDEX_W'(pbuf_rx_cell[port])]);
 
     a_write_owned :
     assert property (rx_pbuf_write_valid[port] |->
-                     allocated_q[rx_pbuf_write[port].cell_index] ||
+                     allocated_q[INDEX_W'(rx_pbuf_write[port].cell_index)] ||
                      (pbuf_rx_cell_valid[port] &&
                       pbuf_rx_cell[port] == rx_pbuf_write[port].cell_index));
   end
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
     a_push_allocated :
-    assert property (free_push_valid[bank] |-> allocated_q[{BANK_W'(bank), free_push_slot[bank]}]);
+    assert property (free_push_valid[bank] |-> allocated_q[{free_push_slot[bank], BANK_W'(bank)}]);
   end
 
 endmodule
 
-bind nfm_pbuf nfm_pbuf_checker u_nfm_pbuf_checker (
+bind nfm_pbuf nfm_pbuf_checker #(
+    .CELL_COUNT(CELL_COUNT)
+) u_nfm_pbuf_checker (
     .clk(clk),
     .rst_n(rst_n),
     .rx_pbuf_cell_request(rx_pbuf_cell_request),

@@ -24,8 +24,11 @@ KEY_W = 311
 ACTION_W = 43
 ENTRY_W = 1 + KEY_W + ACTION_W
 WAYS = 4
-WAY_ENTRIES = 10240
-STASH_ENTRIES = 8
+# The small build sets the table sizes through the environment
+FULL_WAY_ENTRIES = 10240
+WAY_ENTRIES = int(os.environ.get("NFM_EXACT_WAY_DEPTH", str(FULL_WAY_ENTRIES)))
+STASH_ENTRIES = int(os.environ.get("NFM_EXACT_STASH_DEPTH", "8"))
+HASH_W = 14
 WILD_RULES = 64
 AGE_LIMIT = 32
 # Cycles from the input handshake to the output handshake with every stream ready
@@ -113,7 +116,8 @@ H3 = matrices()
 
 
 def h3_index(key, way):
-    """Way index from the H3 rows: h = XOR of rows of set key bits, index = 5h >> 3."""
+    """Way index from the H3 rows: h = XOR of rows of set key bits, then 5h >> 3 at
+    full size or the top log2(depth) bits of h at a power-of-two depth."""
     value = 0
     rows = H3[way]
     bit = 0
@@ -122,7 +126,9 @@ def h3_index(key, way):
             value ^= rows[bit]
         key >>= 1
         bit += 1
-    return (value * 5) >> 3
+    if WAY_ENTRIES == FULL_WAY_ENTRIES:
+        return (value * 5) >> 3
+    return value >> (HASH_W - WAY_ENTRIES.bit_length() + 1)
 
 
 class TableModel:
@@ -826,3 +832,17 @@ def test_nfm_exact():
     sources += [str(nfm_runner.RTL / "check" / "nfm_exact_checker.sv"),
                 str(nfm_runner.RTL / "check" / "nfm_wild_checker.sv")]
     nfm_runner.run("nfm_exact", "test_nfm_exact", sources, here)
+
+
+def test_nfm_exact_small():
+    sys.path.insert(0, str(REPO / "dv" / "common"))
+    import nfm_runner
+
+    here = Path(__file__).resolve().parent
+    sources = nfm_runner.read_file_list("nfm_exact")
+    sources += [str(nfm_runner.RTL / "check" / "nfm_exact_checker.sv"),
+                str(nfm_runner.RTL / "check" / "nfm_wild_checker.sv")]
+    nfm_runner.run("nfm_exact", "test_nfm_exact", sources, here,
+                   parameters={"EXACT_WAY_DEPTH": 256, "EXACT_STASH_DEPTH": 4},
+                   extra_env={"NFM_EXACT_WAY_DEPTH": "256", "NFM_EXACT_STASH_DEPTH": "4"},
+                   build_name="nfm_exact_small")

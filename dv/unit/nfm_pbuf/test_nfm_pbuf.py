@@ -12,7 +12,8 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly
 
-CELLS = 2048
+# The small build sets the cell count through the environment
+CELLS = int(os.environ.get("NFM_CELL_COUNT", "2048"))
 BANKS = 8
 SLOTS = CELLS // BANKS
 CELL_BEATS = 4
@@ -234,7 +235,8 @@ class Bench:
         free_valid = 0
         for port, writer in enumerate(self.writers):
             valid = (offer_valid >> port) & 1
-            cell = (offer_cells >> (CELL_W * port)) & (CELLS - 1)
+            cell = (offer_cells >> (CELL_W * port)) & ((1 << CELL_W) - 1)
+            assert not valid or cell < CELLS, f"cell {cell} out of range"
             if valid:
                 assert cell not in self.held_cells, f"cell {cell} offered twice"
                 self.held_cells.add(cell)
@@ -358,7 +360,8 @@ class Bench:
             writes = 0
             for port in range(PORTS):
                 if (valid >> port) & 1:
-                    cell = (cells >> (CELL_W * port)) & (CELLS - 1)
+                    cell = (cells >> (CELL_W * port)) & ((1 << CELL_W) - 1)
+                    assert cell < CELLS, f"cell {cell} out of range"
                     assert cell not in taken, f"cell {cell} handed out twice"
                     taken.add(cell)
                     got = True
@@ -500,7 +503,7 @@ async def test_frees_together(dut):
     pairs = []
     for frame in list(singles[0]):
         match = next((other for other in singles[1]
-                      if other.cells[0] >> 8 == frame.cells[0] >> 8), None)
+                      if other.cells[0] % BANKS == frame.cells[0] % BANKS), None)
         if match is not None:
             singles[0].remove(frame)
             singles[1].remove(match)
@@ -621,7 +624,7 @@ async def test_reset_mid_traffic(dut):
     fresh = Bench(dut, seed=5)
     writes = 0
     for port in range(PORTS):
-        cell = (first_cells >> (CELL_W * port)) & (CELLS - 1)
+        cell = (first_cells >> (CELL_W * port)) & ((1 << CELL_W) - 1)
         data = bytes(rng.getrandbits(8) for _ in range(64))
         writes |= ((cell << (2 + 512)) | int.from_bytes(data, "little")) << (WRITE_W * port)
         frame = Frame(data, 0, "read")
@@ -659,4 +662,21 @@ def test_nfm_pbuf():
         test_module="test_nfm_pbuf",
         sources=sources,
         test_dir=Path(__file__).resolve().parent,
+    )
+
+
+def test_nfm_pbuf_small():
+    sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "common"))
+    import nfm_runner
+
+    sources = nfm_runner.read_file_list("nfm_pbuf")
+    sources.append(str(nfm_runner.RTL / "check" / "nfm_pbuf_checker.sv"))
+    nfm_runner.run(
+        toplevel="nfm_pbuf",
+        test_module="test_nfm_pbuf",
+        sources=sources,
+        test_dir=Path(__file__).resolve().parent,
+        parameters={"CELL_COUNT": 256},
+        extra_env={"NFM_CELL_COUNT": "256"},
+        build_name="nfm_pbuf_small",
     )
