@@ -21,7 +21,7 @@ VERIBLE_FLAGS := \
 
 export NFM_BUILD_DIR := $(BUILD)
 
-.PHONY: all ci lint format format-fix elab test targets formal mutants model synth pnr clean
+.PHONY: all ci lint format format-fix elab test targets formal mutants model synth pnr gates clean
 
 all: ci
 
@@ -108,6 +108,13 @@ synth:
 
 pnr:
 	bash syn/pnr.sh $(UNIT) $(BUILD)/pnr/$(UNIT)
+
+# -----------------------------------------------------------------------------
+# Gate level: the reduced nfm_top netlist from reset and in one test (outside CI)
+# -----------------------------------------------------------------------------
+
+gates:
+	PYTHON=$(PYTHON) bash syn/gates.sh $(BUILD)/gates
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,49 @@
+#!/usr/bin/env bash
+# =============================================================================
+# gates.sh : reset and one top-level test on the reduced netlist
+# =============================================================================
+
+set -euo pipefail
+
+root=$(cd "$(dirname "${BASH_SOURCE[0]}")/.." && pwd)
+build=$(realpath -m "${1:-$root/build/gates}")
+flow_home=${FLOW_HOME:-/opt/orfs/flow}
+python=${PYTHON:-python3}
+stdcell=$flow_home/platforms/asap7/verilog/stdcell
+netlist=$build/syn/results/asap7/nfm_top/base/1_2_yosys.v
+
+fail() {
+  echo "gates.sh: $*" >&2
+  exit 1
+}
+
+for tool in iverilog vvp; do
+  command -v $tool > /dev/null || fail "$tool not found"
+done
+
+# Netlist of nfm_top at the layout size. SKIP_SYNTH=1 keeps a netlist
+# already in the build directory.
+NFM_SIZE=reduced "$root/syn/run.sh" nfm_top "$build/syn"
+[[ -s $netlist ]] || fail "missing netlist $netlist"
+
+models=("$stdcell"/asap7sc7p5t_*_RVT_*.v "$stdcell/empty.v" "$root/dv/gates/nfm_fakeram_models.v")
+for model in "${models[@]}"; do
+  [[ -f $model ]] || fail "missing cell model $model"
+done
+
+# -----------------------------------------------------------------------------
+# Reset from unknown state in Icarus
+# -----------------------------------------------------------------------------
+
+mkdir -p "$build/icarus"
+iverilog -g2005 -s nfm_gates_tb -o "$build/icarus/nfm_gates_tb.vvp" \
+  "${models[@]}" "$netlist" "$root/dv/gates/nfm_gates_tb.v"
+vvp -n "$build/icarus/nfm_gates_tb.vvp" | tee "$build/icarus/reset.log"
+grep -qx "GATES RESET PASS" "$build/icarus/reset.log" || fail "reset check failed"
+
+# -----------------------------------------------------------------------------
+# Top-level test on the netlist in Verilator
+# -----------------------------------------------------------------------------
+
+NFM_GATE_NETLIST=$netlist NFM_BUILD_DIR=$build \
+  "$python" -m pytest -q -s -p no:cacheprovider "$root/dv/top/test_nfm_reduced.py"
