@@ -589,6 +589,15 @@ The credit is claimed where both the channel and the need for an export are
 known, and the grant comes back in the same cycle. Without a grant the line is
 written back unchanged, so ``nfm_exec`` never waits on ``nfm_out``.
 
+An export-and-reset or a timeout check decides its result only at the credit
+claim, so an operation behind it on the same line must not take its line
+earlier. Such an operation is taken into E0 and held there while the check is
+one or two stages ahead, and the input ready drops for those cycles. The ready
+therefore depends only on registers inside ``nfm_exec``. While held, E0 takes
+every line write of its line, and when it moves on the usual forwarding covers
+the operations still ahead of it. Its time stamp (*now*) is sampled when it
+leaves E0.
+
 
 12 Timeout Scan
 ===============

@@ -102,36 +102,36 @@ module nfm_exec
   // Input selection
   // ===========================================================================
 
-  // An export-and-reset or a timeout check decides its line only in E3, so a
-  // later operation on the line waits until it has passed E1.
-  logic           [LINE_W-1:0] e0_reset_line;
-  logic                        e0_reset;
-  logic           [LINE_W-1:0] e1_reset_line;
-  logic                        e1_reset;
+  // An export-and-reset or a timeout check decides its line only in E3. A
+  // later operation on the line is taken into E0 and held there while the
+  // check is in E1 or E2, so that the input ready comes from flops only.
+  // While held, E0 takes each write of its line from E4, and the forwarding
+  // into E1 covers the operations still in flight when it advances.
+  logic                        e1_hazard;
+  logic                        e2_hazard;
+  logic                        e0_hazard;
+  logic                        e0_advance;
+  logic                        e0_open;
+  logic                        replay_take;
+  logic                        held_take;
 
-  assign e0_reset      = e0_valid_q && may_reset(e0_q.op.op.kind);
-  assign e0_reset_line = e0_q.line;
-  assign e1_reset      = e1_valid_q && may_reset(e1_q.op.op.kind);
-  assign e1_reset_line = e1_q.line;
-
-  function automatic logic hazard(input logic [LINE_W-1:0] line, input logic e0_hold,
-                                  input logic [LINE_W-1:0] e0_line, input logic e1_hold,
-                                  input logic [LINE_W-1:0] e1_line);
-    return (e0_hold && (e0_line == line)) || (e1_hold && (e1_line == line));
+  function automatic logic hazard(input logic valid, input record_op_kind_e kind,
+                                  input logic [LINE_W-1:0] line, input logic [LINE_W-1:0] e0_line);
+    return valid && may_reset(kind) && (line == e0_line);
   endfunction
 
-  logic replay_take;
-  logic held_take;
+  assign e1_hazard        = hazard(e1_valid_q, e1_q.op.op.kind, e1_q.line, e0_q.line);
+  assign e2_hazard        = hazard(e2_valid_q, e2_q.op.op.kind, e2_q.line, e0_q.line);
+  assign e0_hazard        = e1_hazard || e2_hazard;
+  assign e0_advance       = e0_valid_q && !e0_hazard;
+  assign e0_open          = !e0_valid_q || !e0_hazard;
 
-  assign replay_take = track_exec_valid && !hazard(
-      track_exec_op.line, e0_reset, e0_reset_line, e1_reset, e1_reset_line
-  );
-  assign held_take = data_exec_valid && !track_exec_valid && !hazard(
-      data_exec_op.line, e0_reset, e0_reset_line, e1_reset, e1_reset_line
-  );
+  assign replay_take      = track_exec_valid && e0_open;
+  assign held_take        = data_exec_valid && !track_exec_valid && e0_open;
   assign exec_track_ready = replay_take;
-  assign exec_data_ready = held_take;
+  assign exec_data_ready  = held_take;
 
+  // Stage valid bits
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       e0_valid_q <= 1'b0;
@@ -140,8 +140,8 @@ module nfm_exec
       e3_valid_q <= 1'b0;
       e4_valid_q <= 1'b0;
     end else begin
-      e0_valid_q <= replay_take || held_take;
-      e1_valid_q <= e0_valid_q;
+      e0_valid_q <= replay_take || held_take || !e0_open;
+      e1_valid_q <= e0_advance;
       e2_valid_q <= e1_valid_q;
       e3_valid_q <= e2_valid_q;
       e4_valid_q <= e3_valid_q;
@@ -161,14 +161,14 @@ module nfm_exec
       e0_q      <= data_exec_op;
       e0_own_q  <= 1'b1;
       e0_data_q <= data_exec_data;
+    end else if (e4_valid_q && (e4_q.line == e0_q.line)) begin
+      e0_data_q <= e4_data_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (e0_valid_q) begin
-      e1_q.op <= e0_q.op;
-      e1_q.line <= e0_q.line;
-      e1_q.now <= ptp_time;
+    if (e0_advance) begin
+      e1_q <= '{op: e0_q.op, line: e0_q.line, now: ptp_time};
       e1_near_q <= {
         e3_valid_q && (e3_q.line == e0_q.line),
         e2_valid_q && (e2_q.line == e0_q.line),

@@ -55,6 +55,8 @@ class ExecEnv:
         self.model = {line: bytearray(data) for line, data in self.memory.items()}
         self.cycle = 0
         self.flight = deque()
+        self.advanced = 0
+        self.e0_holds = 0
         self.in_flight = {line: 0 for line in lines}
         self.claim_last = None
         self.grant_rate = 0.7
@@ -129,13 +131,20 @@ class ExecEnv:
 
     def sample(self):
         d = self.dut
+        # An operation held in E0 behind a reset of its line takes its time
+        # stamp in the cycle it leaves E0
+        if int(d.e0_advance.value):
+            self.flight[self.advanced][2] = self.cycle
+            self.advanced += 1
+        elif int(d.e0_valid_q.value):
+            self.e0_holds += 1
         if self.replay_offer is not None and int(d.exec_track_ready.value):
             op, line, _ = self.replay_offer
-            self.flight.append((op, line, self.cycle + 1))
+            self.flight.append([op, line, None])
             self.replay_offer = None
         if self.held is not None and int(d.exec_data_ready.value):
             op, line = self.held
-            self.flight.append((op, line, self.cycle + 1))
+            self.flight.append([op, line, None])
             self.held = None
 
         claim = None
@@ -152,6 +161,7 @@ class ExecEnv:
 
         if int(d.exec_write_valid.value):
             op, line, entry_cycle = self.flight.popleft()
+            self.advanced -= 1
             if int(d.exec_write_line.value) != line:
                 raise CheckFailure(f"write of line {int(d.exec_write_line.value)}, expected {line}")
             self.in_flight[line] -= 1
@@ -251,11 +261,14 @@ async def run_random(dut, seed, count, held_rate, chain_rate):
                         env.in_flight[line] += 1
                         issued += 1
         await env.step(limit)
-    dut._log.info(f"{env.checked} line writes checked, {env.exports} exports")
+    dut._log.info(f"{env.checked} line writes checked, {env.exports} exports, "
+                  f"{env.e0_holds} cycles held in E0")
     if env.checked < count:
         raise CheckFailure(f"only {env.checked} of {count} operations written")
     if env.exports == 0:
         raise CheckFailure("no export happened")
+    if env.e0_holds == 0:
+        raise CheckFailure("no operation was held in E0 behind a reset of its line")
 
 
 @cocotb.test()
