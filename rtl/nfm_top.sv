@@ -334,7 +334,9 @@ module nfm_top
       .rx_pbuf_free          (rx_pbuf_free)
   );
 
-  nfm_pbuf u_pbuf (
+  nfm_pbuf #(
+      .CELL_COUNT(CELL_COUNT)
+  ) u_pbuf (
       .clk                     (clk),
       .rst_n                   (core_rst_n),
       .rx_pbuf_cell_request    (rx_pbuf_cell_request),
@@ -397,7 +399,10 @@ module nfm_top
       .csr_parse_key_ignore_vlan(csr_settings_snapshot.key_ignore_vlan)
   );
 
-  nfm_exact u_exact (
+  nfm_exact #(
+      .EXACT_WAY_DEPTH  (EXACT_WAY_DEPTH),
+      .EXACT_STASH_DEPTH(EXACT_STASH_DEPTH)
+  ) u_exact (
       .clk                     (clk),
       .rst_n                   (core_rst_n),
       .parse_exact_valid       (parse_exact_valid),
@@ -440,7 +445,11 @@ module nfm_top
   logic                         cmd_out_completion_ready;
   completion_t                  cmd_out_completion;
 
-  nfm_cmd u_cmd (
+  nfm_cmd #(
+      .EXACT_WAY_DEPTH  (EXACT_WAY_DEPTH),
+      .EXACT_STASH_DEPTH(EXACT_STASH_DEPTH),
+      .RECORD_COUNT     (RECORD_COUNT)
+  ) u_cmd (
       .clk                      (clk),
       .rst_n                    (core_rst_n),
       .m_host_arid              (m_host_arid),
@@ -512,7 +521,12 @@ module nfm_top
       .export_rcache_op        (export_rcache_op)
   );
 
-  nfm_rcache u_rcache (
+  nfm_rcache #(
+      .CACHE_SET_COUNT(CACHE_SET_COUNT),
+      .CACHE_WAY_COUNT(CACHE_WAY_COUNT),
+      .TRACKER_COUNT  (TRACKER_COUNT),
+      .RECORD_COUNT   (RECORD_COUNT)
+  ) u_rcache (
       .clk                        (clk),
       .rst_n                      (core_rst_n),
       .ptp_time                   (ptp_time),
