@@ -1518,12 +1518,14 @@ Exports and timeout checks of an empty record do nothing.
 
 An export entry is 80 bytes (five units) in the ring given by the record's
 channel. The block claims a credit for it at the point where the record has
-been read and its channel is known. The credit is granted when the entry fits
-in the ring by the rule of section 8.5 and the block has queue space for it.
-With a credit, the export entry is sent and the record is changed as the
-operation asks. Without one, the record is left unchanged, so no exported data
-is lost and the record path never waits for a ring. A disabled ring grants no
-credit. ``EXPORTS`` counts export entries sent.
+been read and its channel is known. The claim waits while the block has no
+queue space for the entry, and the record path waits with it. Once queue space
+is free, the credit is granted when the ring is enabled and the entry fits in
+the ring by the rule of section 8.5. With a credit, the export entry is sent
+and the record is changed as the operation asks. Without one, the ring is full
+or disabled and the record is left unchanged, so no exported data is lost. The
+record path never waits for ring space, only for queue space, which returns as
+entries are written to the host. ``EXPORTS`` counts export entries sent.
 
 Export entries of one record appear in that record's order. The order between
 export entries of different records, and between export and receive entries of

@@ -616,9 +616,18 @@ export, so the scan itself needs no reservation.
 units, checks the space of the ring (a 20-bit subtract and compare against the
 ring's write offset) and either reserves the space or drops the delivery,
 freeing its cells and counting ``RING_FULL``. The same space count gives the
-export credits of each ring, together with the space of the entry queue. A
-claim and a delivery for the same ring in one cycle are decided in favour of
-the delivery.
+export credits of each ring. A claim is refused only for ring space. It waits
+(``out_exec_claim_ready`` low) while the entry queue has no free slot and for
+one cycle when a delivery of the same ring is in the decision stage, and the
+next delivery is then held back one cycle so that a claim is never starved.
+The ready depends on ``nfm_out`` flops and the claim channel only, never on
+the claim valid.
+
+Frame beats from ``nfm_pbuf`` pass a two-entry register slice before the
+packer. The ready toward ``nfm_pbuf`` is the slice's own room and the packer
+sees the slice's registered valid, so no combinational path runs from
+``pbuf_out_data_valid`` to ``pbuf_out_data_ready``. The slice adds one cycle to
+the first beat of a frame and keeps one beat per cycle.
 
 13.2 Assembly and Bursts
 ------------------------

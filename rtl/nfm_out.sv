@@ -21,16 +21,14 @@ module nfm_out
     output logic                                  pbuf_out_data_ready,
     input  logic          [     DATA_W-1:0]       pbuf_out_data_data,
     input  logic          [     KEEP_W-1:0]       pbuf_out_data_keep,
-    // The frame length ends the read, and the checker compares it with last
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic                                  pbuf_out_data_last,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic                                  out_pbuf_free_valid,
     input  logic                                  out_pbuf_free_ready,
     output logic          [     CELL_W-1:0]       out_pbuf_free_handle,
     // Export credits and entries
     input  logic                                  exec_out_claim_valid,
     input  logic          [  CHANNEL_W-1:0]       exec_out_claim_channel,
+    output logic                                  out_exec_claim_ready,
     output logic                                  out_exec_claim_grant,
     input  logic                                  exec_out_export_valid,
     input  export_entry_t                         exec_out_export,
@@ -135,6 +133,7 @@ module nfm_out
   logic [  FRAME_LEN_W-1:0] delivery_bytes;
   logic [ENTRY_UNITS_W-1:0] delivery_units;
   logic                     delivery_room;
+  logic                     claim_wait_q;
   logic [       SLOT_W-1:0] slots_q;
   logic [ SIDE_COUNT_W-1:0] read_count;
   logic [ SIDE_COUNT_W-1:0] free_count;
@@ -153,7 +152,7 @@ module nfm_out
                         + ENTRY_UNITS_W'((15'(delivery_bytes) + 15'(ENTRY_UNIT_BYTES - 1)) >> 4);
 
   // Exports own the entry queue write port in the cycle after they arrive
-  assign delivery_room = port_enable_q && !exec_out_export_valid
+  assign delivery_room = port_enable_q && !exec_out_export_valid && !claim_wait_q
                       && (slots_q >= SLOT_W'(2))
                       && (read_count <= SIDE_COUNT_W'(SIDE_DEPTH - 2))
                       && (free_count <= SIDE_COUNT_W'(SIDE_DEPTH - 2));
@@ -218,12 +217,12 @@ module nfm_out
   assign d1_deliver = d1_valid_q && d1_fits;
   assign d1_drop = d1_valid_q && !d1_fits;
 
-  // A claim loses to a delivery of the same channel in the decision stage
+  // Claims wait for a queue slot and for a delivery decision on their channel
   assign claim_ring = RING_W'(exec_out_claim_channel);
-  assign grant = exec_out_claim_valid && port_enable_q
-              && space_ok_q[claim_ring] && ring_enable[claim_ring]
-              && (slots_q >= SLOT_W'(1))
-              && !(d1_valid_q && (d1_delivery_q.channel == exec_out_claim_channel));
+  assign out_exec_claim_ready = port_enable_q && (slots_q != '0)
+                             && !(d1_valid_q && (d1_delivery_q.channel == exec_out_claim_channel));
+  assign grant = exec_out_claim_valid && out_exec_claim_ready && space_ok_q[claim_ring]
+              && ring_enable[claim_ring];
   assign out_exec_claim_grant = grant;
 
   logic [RINGS-1:0][   UNIT_W-1:0] free_next;
@@ -245,9 +244,10 @@ module nfm_out
       after_grant      = free_q[r] + head_delta_q[r] - UNIT_W'(EXPORT_UNITS);
       after_completion = free_q[r] + head_delta_q[r] - UNIT_W'(1);
       needed           = (r == COMPLETION_RING) ? UNIT_W'(1) : UNIT_W'(EXPORT_UNITS);
+      // A reloaded ring is empty, so its space is right in the cycle it is enabled
       if (ring_reload[r]) begin
         free_next[r]     = unit_mask_q[r];
-        space_ok_next[r] = 1'b0;
+        space_ok_next[r] = 1'b1;
       end else if (d1_deliver && (d1_ring == RING_W'(r))) begin
         free_next[r]     = after_delivery;
         space_ok_next[r] = (after_delivery >= needed);
@@ -327,6 +327,15 @@ module nfm_out
     end
     if (completion_count != '0) begin
       ring_reload[COMPLETION_RING] = 1'b0;
+    end
+  end
+
+  // A waiting claim holds back the next delivery, so deliveries never starve it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      claim_wait_q <= 1'b0;
+    end else begin
+      claim_wait_q <= exec_out_claim_valid && !out_exec_claim_ready;
     end
   end
 
@@ -464,6 +473,44 @@ module nfm_out
   assign out_pbuf_free_valid = free_head_valid;
 
   // ===========================================================================
+  // Frame data slice
+  // ===========================================================================
+
+  // Frame beats pass a two-entry slice, so that neither the packet buffer's
+  // ready nor the packer's valid depends on the other unit in the same cycle.
+  localparam int unsigned SLICE_DEPTH = 2;
+
+  frame_beat_t       frame_push;
+  // The checker compares last with the packer's own end of frame
+  /* verilator lint_off UNUSEDSIGNAL */
+  frame_beat_t       frame_head;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic              frame_head_valid;
+  logic              frame_pop;
+  logic        [1:0] frame_count;
+
+  assign frame_push = '{
+          data: pbuf_out_data_data,
+          keep: pbuf_out_data_keep,
+          last: pbuf_out_data_last
+      };
+  assign pbuf_out_data_ready = port_enable_q && (frame_count != 2'(SLICE_DEPTH));
+
+  nfm_out_regfifo #(
+      .WIDTH($bits(frame_beat_t)),
+      .DEPTH(SLICE_DEPTH)
+  ) u_frame_slice (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(pbuf_out_data_valid && pbuf_out_data_ready),
+      .push_data (frame_push),
+      .pop       (frame_pop),
+      .head_valid(frame_head_valid),
+      .head_data (frame_head),
+      .count     (frame_count)
+  );
+
+  // ===========================================================================
   // Completions
   // ===========================================================================
 
@@ -525,10 +572,10 @@ module nfm_out
       .completion_more    (completion_count > COMP_COUNT_W'(1)),
       .completion_header  (completion_head),
       .completion_pop     (completion_pop),
-      .pbuf_out_data_valid(pbuf_out_data_valid),
-      .pbuf_out_data_ready(pbuf_out_data_ready),
-      .pbuf_out_data_data (pbuf_out_data_data),
-      .pbuf_out_data_keep (pbuf_out_data_keep),
+      .pbuf_out_data_valid(frame_head_valid),
+      .pbuf_out_data_ready(frame_pop),
+      .pbuf_out_data_data (frame_head.data),
+      .pbuf_out_data_keep (frame_head.keep),
       .ring_unit_mask     (unit_mask_q),
       .ring_pending       (ring_pending),
       .ring_reload        (ring_reload),

@@ -114,6 +114,12 @@ package nfm_out_pkg;
     logic [FRAME_LEN_W-1:0] byte_count;
   } frame_read_t;
 
+  typedef struct packed {
+    logic [DATA_W-1:0] data;
+    logic [KEEP_W-1:0] keep;
+    logic              last;
+  } frame_beat_t;
+
   // Tail checkpoint, the tail that the B response of burst seq allows
   typedef struct packed {
     logic [SEQ_W-1:0]  seq;

@@ -583,6 +583,10 @@ module nfm_top
       .out_pbuf_free_handle    (out_pbuf_free_handle),
       .exec_out_claim_valid    (exec_out_claim_valid),
       .exec_out_claim_channel  (exec_out_claim_channel),
+      // nfm_exec does not hold a claim, so a claim without queue room is refused
+      /* verilator lint_off PINCONNECTEMPTY */
+      .out_exec_claim_ready    (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .out_exec_claim_grant    (out_exec_claim_grant),
       .exec_out_export_valid   (exec_out_export_valid),
       .exec_out_export         (exec_out_export),

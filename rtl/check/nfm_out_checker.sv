@@ -17,11 +17,14 @@ module nfm_out_checker
     input logic      [  FRAME_LEN_W-1:0]                  out_pbuf_read_byte_count,
     input logic                                           pbuf_out_data_valid,
     input logic                                           pbuf_out_data_ready,
-    input logic                                           pbuf_out_data_last,
+    input logic                                           frame_pop,
+    input logic                                           frame_last,
+    input logic      [              1:0]                  frame_count,
     input logic                                           out_pbuf_free_valid,
     input logic                                           out_pbuf_free_ready,
     input logic      [       CELL_W-1:0]                  out_pbuf_free_handle,
     input logic                                           exec_out_claim_valid,
+    input logic                                           out_exec_claim_ready,
     input logic                                           out_exec_claim_grant,
     input logic                                           exec_out_export_valid,
     input logic                                           cmd_out_completion_valid,
@@ -157,8 +160,23 @@ module nfm_out_checker
   // ===========================================================================
 
   frame_last_agrees :
-  assert property (pbuf_out_data_valid && pbuf_out_data_ready |->
-                   pbuf_out_data_last == writer_last_chunk);
+  assert property (frame_pop |-> frame_last == writer_last_chunk);
+
+  frame_slice_no_overflow :
+  assert property (pbuf_out_data_valid && pbuf_out_data_ready |-> frame_count < 2'd2 || frame_pop);
+
+  frame_pop_valid :
+  assert property (frame_pop |-> frame_count != '0);
+
+  // ===========================================================================
+  // Export claims
+  // ===========================================================================
+
+  claim_grant_ready :
+  assert property (out_exec_claim_grant |-> out_exec_claim_ready);
+
+  claim_ready_port_open :
+  assert property (out_exec_claim_ready |-> port_enable);
 
 endmodule
 
@@ -174,11 +192,14 @@ bind nfm_out nfm_out_checker u_nfm_out_checker (
     .out_pbuf_read_byte_count(out_pbuf_read_byte_count),
     .pbuf_out_data_valid(pbuf_out_data_valid),
     .pbuf_out_data_ready(pbuf_out_data_ready),
-    .pbuf_out_data_last(pbuf_out_data_last),
+    .frame_pop(frame_pop),
+    .frame_last(frame_head.last),
+    .frame_count(frame_count),
     .out_pbuf_free_valid(out_pbuf_free_valid),
     .out_pbuf_free_ready(out_pbuf_free_ready),
     .out_pbuf_free_handle(out_pbuf_free_handle),
     .exec_out_claim_valid(exec_out_claim_valid),
+    .out_exec_claim_ready(out_exec_claim_ready),
     .out_exec_claim_grant(out_exec_claim_grant),
     .exec_out_export_valid(exec_out_export_valid),
     .cmd_out_completion_valid(cmd_out_completion_valid),

@@ -171,7 +171,11 @@ class Env:
         self.completion_sent = []
         self.completion_latency = []
         self.claim_channel = None
+        self.claim_held = None
         self.claim_rate = 0.0
+        self.claim_channels = list(range(CHANNELS))
+        self.claim_waits = 0
+        self.waits_with_room = 0
         self.counters = [0] * 64
         self.expected_counters = [0] * 64
         self.accepted = 0
@@ -254,9 +258,10 @@ class Env:
 
     def drive_claim_and_export(self):
         dut = self.dut
-        self.claim_channel = None
-        if self.claim_rate and self.rng.random() < self.claim_rate:
-            self.claim_channel = self.rng.randrange(CHANNELS)
+        # A claim that was told to wait is held, as the record path holds it
+        self.claim_channel = self.claim_held
+        if self.claim_channel is None and self.claim_rate and self.rng.random() < self.claim_rate:
+            self.claim_channel = self.rng.choice(self.claim_channels)
         dut.exec_out_claim_valid.value = int(self.claim_channel is not None)
         dut.exec_out_claim_channel.value = self.claim_channel or 0
         self.export_now = None
@@ -372,8 +377,8 @@ class Env:
         # Claims
         claim_valid = int(dut.exec_out_claim_valid.value)
         if claim_valid:
-            self.check_claim(int(dut.exec_out_claim_channel.value), int(dut.out_exec_claim_grant.value),
-                             cycle, decided)
+            self.check_claim(int(dut.exec_out_claim_channel.value), int(dut.out_exec_claim_ready.value),
+                             int(dut.out_exec_claim_grant.value), cycle, decided)
         else:
             assert int(dut.out_exec_claim_grant.value) == 0, "grant without claim"
 
@@ -473,13 +478,26 @@ class Env:
     def expect_fate(self, owner, fate):
         self.fates_expected[owner] = fate
 
-    def check_claim(self, channel, granted, cycle, decided):
+    def check_claim(self, channel, ready, granted, cycle, decided):
         ring = self.rings[channel]
+        self.claim_held = None
         if cycle < self.ports_open:
-            assert not granted, "grant before the ports open"
+            assert not granted and not ready, "claim taken before the ports open"
+            self.claim_held = channel
             return
         space = ring.enable and ring.free_units(cycle) >= EXPORT_UNITS
         blocked = decided is not None and decided["channel"] == channel
+        queued = sum(len(r.expected) + r.credits for r in self.rings[:CHANNELS])
+        if not ready:
+            # The queue count of the model includes entries already sent to the
+            # host, so it is never below the queue occupancy of the design.
+            assert not granted, f"channel {channel}: grant while the claim waits"
+            self.claim_held = channel
+            self.claim_waits += 1
+            if not blocked and queued + 3 < ENTRY_DEPTH:
+                self.waits_with_room += 1
+            return
+        assert not blocked, f"channel {channel}: claim taken beside a delivery of its channel"
         if granted:
             assert space and not blocked, f"channel {channel}: grant without space"
             ring.reserve += EXPORT_UNITS
@@ -488,12 +506,10 @@ class Env:
                 "due": self.cycle + self.rng.randint(1, 40), "channel": channel,
                 "record": self.rng.getrandbits(20), "reason": self.rng.randint(0, 3),
                 "timestamp": self.rng.getrandbits(64), "image": self.rng.getrandbits(512)})
-        elif space and not blocked:
-            queued = sum(len(r.expected) + r.credits for r in self.rings[:CHANNELS])
-            if queued + 3 < ENTRY_DEPTH:
-                self.grants_missed += 1
-                self.dut._log.info("missed grant cycle %d ch %d free %d queued %d dbg %s", cycle, channel,
-                                   ring.free_units(cycle), queued, self.debug())
+        elif space:
+            self.grants_missed += 1
+            self.dut._log.info("missed grant cycle %d ch %d free %d queued %d dbg %s", cycle, channel,
+                               ring.free_units(cycle), queued, self.debug())
 
     def check_burst(self, awid, address, length, size, burst):
         self.bursts += 1
@@ -532,6 +548,7 @@ class Env:
         self.claim_rate = 0.0
         while True:
             busy = (self.deliveries or self.delivery_valid or self.decision or self.exports
+                    or self.claim_held is not None
                     or self.completions or self.completion_valid
                     or any(ring.expected or ring.credits for ring in self.rings))
             if not busy:
@@ -589,6 +606,7 @@ class Env:
             image = self.ram.read(ring.base, ring.size)
             assert image == bytes(ring.image), f"ring {ring.index}: memory differs from the model"
         assert self.grants_missed == 0, f"{self.grants_missed} claims refused with space"
+        assert self.waits_with_room == 0, f"{self.waits_with_room} claims waited with queue room"
 
 
 # =============================================================================
@@ -623,7 +641,8 @@ async def start(dut, seed, ring_sizes=None, backpressure=0.0, b_delay=0.0, frame
 
 def check_idle_in_reset(dut):
     for name in ("m_host_awvalid", "m_host_wvalid", "m_host_bready", "exact_out_delivery_ready",
-                 "cmd_out_completion_ready", "out_exec_claim_grant", "out_pbuf_read_valid",
+                 "cmd_out_completion_ready", "out_exec_claim_ready", "out_exec_claim_grant",
+                 "out_pbuf_read_valid",
                  "out_pbuf_free_valid", "pbuf_out_data_ready"):
         assert int(getattr(dut, name).value) == 0, f"{name} active in reset"
 
@@ -713,6 +732,31 @@ async def test_claims_race_deliveries(dut):
     env.check_final()
     await env.quiesce()
     assert sum(env.expected_counters[CNT_RING_FULL + c] for c in range(3)) > 0, "no ring filled"
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def test_claim_waits_for_queue(dut):
+    """Claims on rings with room wait while the entry queue is full, and none is refused."""
+    env = await start(dut, 17, ring_sizes=[16] * RINGS, reorder_latency=8)
+    env.enable_rings(list(range(RINGS)))
+    env.claim_channels = [0, 1]
+    env.claim_rate = 0.2
+    offer = offer_paced([2, 3], 0.2, 60)
+    await env.run(300, offer)
+    assert env.claim_waits == 0, "claims waited before the queue filled"
+    # The host takes no write for a while, so the packer stops and the queue fills.
+    env.host.backpressure = 1.0
+    await env.run(400, offer)
+    waits = env.claim_waits
+    env.host.backpressure = 0.0
+    await env.run(600, offer)
+    await env.drain(20000)
+    env.check_final()
+    refused = sum(env.expected_counters[CNT_RING_FULL + c] for c in range(CHANNELS))
+    dut._log.info("claims waited %d cycles, %d refused with space, %d deliveries dropped",
+                  waits, env.grants_missed, refused)
+    assert waits > 0, "the entry queue never filled"
+    assert refused == 0
 
 
 @cocotb.test(timeout_time=2, timeout_unit="ms")
