@@ -54,9 +54,6 @@ module nfm_pbuf_alloc
       if (offer_valid_q[port]) begin
         held_banks[port][cell_bank(offer_cell_q[port])] = 1'b1;
       end
-      if (rx_pbuf_cell_open[port]) begin
-        held_banks[port][current_bank_q[port]] = 1'b1;
-      end
     end
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -68,20 +65,29 @@ module nfm_pbuf_alloc
     end
   end
 
+  // A port also holds the bank of its current cell while the cell is open
+  logic [NFM_PORTS-1:0][BANKS-1:0] current_banks;
+
+  always_comb begin
+    current_banks = '0;
+    for (int port = 0; port < NFM_PORTS; port++) begin
+      current_banks[port][current_bank_q[port]] = 1'b1;
+    end
+  end
+
   // ===========================================================================
   // Bank choice
   // ===========================================================================
 
   // Each port searches from the bank after its last choice, so cells spread
-  // over the banks. Port 1 skips the bank that port 0 takes in the same cycle.
+  // over the banks, and port 1 skips the bank that port 0 takes. The searches
+  // run on flops for every value of the open flags and of the port 0 request,
+  // and those inputs only pick the result, to keep them off the search path.
   logic [NFM_PORTS-1:0][BANK_W-1:0] search_start_q;
-  logic [    BANKS-1:0]             candidates_0;
-  logic [    BANKS-1:0]             candidates_1;
   logic                             found_0;
   logic                             found_1;
   logic [   BANK_W-1:0]             choice_0;
   logic [   BANK_W-1:0]             choice_1;
-  logic [    BANKS-1:0]             taken_by_0;
 
   function automatic logic [BANK_W:0] first_from(input logic [BANKS-1:0] candidates,
                                                  input logic [BANK_W-1:0] start);
@@ -97,39 +103,53 @@ module nfm_pbuf_alloc
     return result;
   endfunction
 
-  assign candidates_0        = head_valid & ~held_banks[1];
-  assign {found_0, choice_0} = first_from(candidates_0, search_start_q[0]);
+  // Port 0, by the open flag of port 1
+  logic [1:0][ BANKS-1:0] candidates_0;
+  logic [1:0]             found_0_case;
+  logic [1:0][BANK_W-1:0] choice_0_case;
+  logic [1:0][ BANKS-1:0] taken_0_case;
 
-  always_comb begin
-    taken_by_0 = '0;
-    if (rx_pbuf_cell_request[0] && found_0) begin
-      taken_by_0[choice_0] = 1'b1;
+  for (genvar open = 0; open < 2; open++) begin : g_search_0
+    assign candidates_0[open] = head_valid & ~held_banks[1] & ~((open != 0) ? current_banks[1] : '0);
+    assign {found_0_case[open], choice_0_case[open]} = first_from(
+        candidates_0[open], search_start_q[0]
+    );
+
+    always_comb begin
+      taken_0_case[open]                      = '0;
+      taken_0_case[open][choice_0_case[open]] = found_0_case[open];
     end
   end
 
-  // Port 1 is searched both with and without the bank of port 0, and the
-  // request of port 0 only picks the result, to keep it off the search path.
-  logic [ BANKS-1:0] candidates_1_apart;
-  logic              found_1_apart;
-  logic              found_1_alone;
-  logic [BANK_W-1:0] choice_1_apart;
-  logic [BANK_W-1:0] choice_1_alone;
-  logic [ BANKS-1:0] choice_0_onehot;
+  // Port 1, by its own open flag and by what port 0 takes: nothing, or the
+  // choice of port 0 with port 1 shut or open
+  logic [1:0][2:0][ BANKS-1:0] candidates_1;
+  logic [1:0][2:0]             found_1_case;
+  logic [1:0][2:0][BANK_W-1:0] choice_1_case;
+  logic [1:0]                  taken_case;
 
-  always_comb begin
-    choice_0_onehot           = '0;
-    choice_0_onehot[choice_0] = found_0;
+  for (genvar open = 0; open < 2; open++) begin : g_search_1
+    for (genvar taken = 0; taken < 3; taken++) begin : g_taken
+      assign candidates_1[open][taken] = head_valid & ~held_banks[0]
+          & ~((open != 0) ? current_banks[0] : '0)
+          & ~((taken != 0) ? taken_0_case[taken-1] : '0);
+      assign {found_1_case[open][taken], choice_1_case[open][taken]} = first_from(
+          candidates_1[open][taken], search_start_q[1]
+      );
+    end
   end
 
-  assign candidates_1 = head_valid & ~held_banks[0];
-  assign candidates_1_apart = candidates_1 & ~choice_0_onehot;
-  assign {found_1_alone, choice_1_alone} = first_from(candidates_1, search_start_q[1]);
-  assign {found_1_apart, choice_1_apart} = first_from(candidates_1_apart, search_start_q[1]);
-  assign found_1 = rx_pbuf_cell_request[0] ? found_1_apart : found_1_alone;
-  assign choice_1 = rx_pbuf_cell_request[0] ? choice_1_apart : choice_1_alone;
+  assign taken_case = rx_pbuf_cell_request[0] ? 2'd1 + 2'(rx_pbuf_cell_open[1]) : 2'd0;
+  assign found_0    = found_0_case[rx_pbuf_cell_open[1]];
+  assign choice_0   = choice_0_case[rx_pbuf_cell_open[1]];
+  assign found_1    = found_1_case[rx_pbuf_cell_open[0]][taken_case];
+  assign choice_1   = choice_1_case[rx_pbuf_cell_open[0]][taken_case];
 
   always_comb begin
-    head_pop = taken_by_0;
+    head_pop = '0;
+    if (rx_pbuf_cell_request[0] && found_0) begin
+      head_pop[choice_0] = 1'b1;
+    end
     if (rx_pbuf_cell_request[1] && found_1) begin
       head_pop[choice_1] = 1'b1;
     end

@@ -90,11 +90,18 @@ module nfm_pbuf_freelist
     end
   end
 
+  // Both counts are formed ahead and the late pop only picks one
+  logic [SLOT_W:0] stored_after_push;
+  logic [SLOT_W:0] stored_after_both;
+
+  assign stored_after_push = stored_count_q + (SLOT_W + 1)'(push_valid);
+  assign stored_after_both = stored_after_push - 1'b1;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stored_count_q <= '0;
     end else if (push_valid || take_ram) begin
-      stored_count_q <= stored_count_q + (SLOT_W + 1)'(push_valid) - (SLOT_W + 1)'(take_ram);
+      stored_count_q <= take_ram ? stored_after_both : stored_after_push;
     end
   end
 
