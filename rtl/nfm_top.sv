@@ -334,7 +334,9 @@ module nfm_top
       .rx_pbuf_free          (rx_pbuf_free)
   );
 
-  nfm_pbuf u_pbuf (
+  nfm_pbuf #(
+      .CELL_COUNT(CELL_COUNT)
+  ) u_pbuf (
       .clk                     (clk),
       .rst_n                   (core_rst_n),
       .rx_pbuf_cell_request    (rx_pbuf_cell_request),
@@ -397,7 +399,10 @@ module nfm_top
       .csr_parse_key_ignore_vlan(csr_settings_snapshot.key_ignore_vlan)
   );
 
-  nfm_exact u_exact (
+  nfm_exact #(
+      .EXACT_WAY_DEPTH  (EXACT_WAY_DEPTH),
+      .EXACT_STASH_DEPTH(EXACT_STASH_DEPTH)
+  ) u_exact (
       .clk                     (clk),
       .rst_n                   (core_rst_n),
       .parse_exact_valid       (parse_exact_valid),
