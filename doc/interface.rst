@@ -1495,6 +1495,14 @@ record's times, as listed below. A difference that would be negative counts as
      - *now* - first time > ``ACTIVE_TIMEOUT``
      - Export with reason 3, then reset.
 
+A timeout check leaves a record unchanged, and exports nothing, when the
+record has counted no packet since its last reset. This is the case when the
+packet count (bytes 24-31) is 0, or for inter-arrival the sample count (bytes
+2-3). A reset keeps the code and sets both times to 0, so without this rule
+every later pass would export the zero body again. A record reset by an active
+timeout or by export-and-reset is therefore exported once, and it is checked
+normally again after its next update.
+
 A check that needs an export and finds no credit leaves the record unchanged
 and increments ``EXPORT_RETRY``. The record is checked again on the next pass.
 
@@ -1521,19 +1529,23 @@ them take their place in the record's order. Their effects are listed below.
    * - Timeout check
      - Section 9.4.
 
-Exports and timeout checks of an empty record do nothing.
+Exports and timeout checks of an empty record do nothing, and so do timeout
+checks of a record that has counted no packet since its last reset (section
+9.4).
 
 9.6 Export Credits
 ------------------
 
 An export entry is 80 bytes (five units) in the ring given by the record's
 channel. The block claims a credit for it at the point where the record has
-been read and its channel is known. The credit is granted when the entry fits
-in the ring by the rule of section 8.5 and the block has queue space for it.
-With a credit, the export entry is sent and the record is changed as the
-operation asks. Without one, the record is left unchanged, so no exported data
-is lost and the record path never waits for a ring. A disabled ring grants no
-credit. ``EXPORTS`` counts export entries sent.
+been read and its channel is known. The claim waits while the block has no
+queue space for the entry, and the record path waits with it. Once queue space
+is free, the credit is granted when the ring is enabled and the entry fits in
+the ring by the rule of section 8.5. With a credit, the export entry is sent
+and the record is changed as the operation asks. Without one, the ring is full
+or disabled and the record is left unchanged, so no exported data is lost. The
+record path never waits for ring space, only for queue space, which returns as
+entries are written to the host. ``EXPORTS`` counts export entries sent.
 
 Export entries of one record appear in that record's order. The order between
 export entries of different records, and between export and receive entries of

@@ -345,6 +345,17 @@ write per cycle. A trimmed read returns the first N bytes and frees all cells
 of the frame. A free by handle (drops, aggregated frames and ring-full drops)
 returns all cells of the frame to their free lists.
 
+The bank choice for the two ports runs on flops only. For each value of the
+two open flags and of the port 0 request, the banks each port may take are
+searched in advance (eight 8-bit searches), and those inputs only select among
+the results, so a request is still answered with a cell in the next cycle.
+The free-list counters form both their next values ahead of the pop.
+
+A cell index is {slot, bank}, with the bank in the low three bits, so the bank
+field keeps its place when the ``CELL_COUNT`` parameter reduces the buffer. A
+reduced buffer holds ``CELL_COUNT`` cells (a power of two from 16 to 2,048),
+and the upper bits of every handle are then zero.
+
 
 8 Classification
 ================
@@ -612,6 +623,15 @@ The credit is claimed where both the channel and the need for an export are
 known, and the grant comes back in the same cycle. Without a grant the line is
 written back unchanged, so ``nfm_exec`` never waits on ``nfm_out``.
 
+An export-and-reset or a timeout check decides its result only at the credit
+claim, so an operation behind it on the same line must not take its line
+earlier. Such an operation is taken into E0 and held there while the check is
+one or two stages ahead, and the input ready drops for those cycles. The ready
+therefore depends only on registers inside ``nfm_exec``. While held, E0 takes
+every line write of its line, and when it moves on the usual forwarding covers
+the operations still ahead of it. Its time stamp (*now*) is sampled when it
+leaves E0.
+
 
 12 Timeout Scan
 ===============
@@ -634,9 +654,18 @@ export, so the scan itself needs no reservation.
 units, checks the space of the ring (a 20-bit subtract and compare against the
 ring's write offset) and either reserves the space or drops the delivery,
 freeing its cells and counting ``RING_FULL``. The same space count gives the
-export credits of each ring, together with the space of the entry queue. A
-claim and a delivery for the same ring in one cycle are decided in favour of
-the delivery.
+export credits of each ring. A claim is refused only for ring space. It waits
+(``out_exec_claim_ready`` low) while the entry queue has no free slot and for
+one cycle when a delivery of the same ring is in the decision stage, and the
+next delivery is then held back one cycle so that a claim is never starved.
+The ready depends on ``nfm_out`` flops and the claim channel only, never on
+the claim valid.
+
+Frame beats from ``nfm_pbuf`` pass a two-entry register slice before the
+packer. The ready toward ``nfm_pbuf`` is the slice's own room and the packer
+sees the slice's registered valid, so no combinational path runs from
+``pbuf_out_data_valid`` to ``pbuf_out_data_ready``. The slice adds one cycle to
+the first beat of a frame and keeps one beat per cycle.
 
 13.2 Assembly and Bursts
 ------------------------

@@ -4,7 +4,15 @@
 
 module nfm_top
   import nfm_pkg::*;
-(
+#(
+    parameter int unsigned EXACT_WAY_DEPTH   = EXACT_WAY_ENTRIES,
+    parameter int unsigned EXACT_STASH_DEPTH = STASH_ENTRIES,
+    parameter int unsigned CACHE_SET_COUNT   = CACHE_SETS,
+    parameter int unsigned CACHE_WAY_COUNT   = CACHE_WAYS,
+    parameter int unsigned TRACKER_COUNT     = TRACKERS,
+    parameter int unsigned CELL_COUNT        = CELLS,
+    parameter int unsigned RECORD_COUNT      = RECORDS
+) (
     input logic clk,
     input logic rst_n,
     input logic por_n,
@@ -128,6 +136,21 @@ module nfm_top
 );
 
   // ===========================================================================
+  // Sizes
+  // ===========================================================================
+
+  // Interface fields keep their full-size widths, so a size may shrink by a
+  // power of two but never exceed its package value.
+  localparam bit SizesFit = EXACT_WAY_DEPTH <= EXACT_WAY_ENTRIES
+      && EXACT_STASH_DEPTH <= STASH_ENTRIES && CACHE_SET_COUNT <= CACHE_SETS
+      && CACHE_WAY_COUNT <= CACHE_WAYS && TRACKER_COUNT <= TRACKERS && CELL_COUNT <= CELLS
+      && RECORD_COUNT <= RECORDS && CACHE_SET_COUNT <= RECORD_COUNT;
+
+  if (!SizesFit) begin : g_size_error
+    $error("nfm_top: size parameter above its nfm_pkg value");
+  end
+
+  // ===========================================================================
   // Reset
   // ===========================================================================
 
@@ -231,7 +254,6 @@ module nfm_top
       .cmd_csr_counter_inc        (cmd_csr_counter_inc),
       .rcache_csr_counter_inc     (rcache_csr_counter_inc),
       .out_csr_counter_inc        (out_csr_counter_inc),
-      .export_csr_counter_inc     ('0),
       .rcache_csr_dram_read_error (rcache_csr_dram_read_error),
       .rcache_csr_dram_write_error(rcache_csr_dram_write_error),
       .out_csr_host_write_error   (out_csr_host_write_error),
@@ -312,7 +334,9 @@ module nfm_top
       .rx_pbuf_free          (rx_pbuf_free)
   );
 
-  nfm_pbuf u_pbuf (
+  nfm_pbuf #(
+      .CELL_COUNT(CELL_COUNT)
+  ) u_pbuf (
       .clk                     (clk),
       .rst_n                   (core_rst_n),
       .rx_pbuf_cell_request    (rx_pbuf_cell_request),
@@ -375,7 +399,10 @@ module nfm_top
       .csr_parse_key_ignore_vlan(csr_settings_snapshot.key_ignore_vlan)
   );
 
-  nfm_exact u_exact (
+  nfm_exact #(
+      .EXACT_WAY_DEPTH  (EXACT_WAY_DEPTH),
+      .EXACT_STASH_DEPTH(EXACT_STASH_DEPTH)
+  ) u_exact (
       .clk                     (clk),
       .rst_n                   (core_rst_n),
       .parse_exact_valid       (parse_exact_valid),
@@ -418,7 +445,11 @@ module nfm_top
   logic                         cmd_out_completion_ready;
   completion_t                  cmd_out_completion;
 
-  nfm_cmd u_cmd (
+  nfm_cmd #(
+      .EXACT_WAY_DEPTH  (EXACT_WAY_DEPTH),
+      .EXACT_STASH_DEPTH(EXACT_STASH_DEPTH),
+      .RECORD_COUNT     (RECORD_COUNT)
+  ) u_cmd (
       .clk                      (clk),
       .rst_n                    (core_rst_n),
       .m_host_arid              (m_host_arid),
@@ -490,7 +521,12 @@ module nfm_top
       .export_rcache_op        (export_rcache_op)
   );
 
-  nfm_rcache u_rcache (
+  nfm_rcache #(
+      .CACHE_SET_COUNT(CACHE_SET_COUNT),
+      .CACHE_WAY_COUNT(CACHE_WAY_COUNT),
+      .TRACKER_COUNT  (TRACKER_COUNT),
+      .RECORD_COUNT   (RECORD_COUNT)
+  ) u_rcache (
       .clk                        (clk),
       .rst_n                      (core_rst_n),
       .ptp_time                   (ptp_time),
@@ -583,6 +619,10 @@ module nfm_top
       .out_pbuf_free_handle    (out_pbuf_free_handle),
       .exec_out_claim_valid    (exec_out_claim_valid),
       .exec_out_claim_channel  (exec_out_claim_channel),
+      // nfm_exec does not hold a claim, so a claim without queue room is refused
+      /* verilator lint_off PINCONNECTEMPTY */
+      .out_exec_claim_ready    (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .out_exec_claim_grant    (out_exec_claim_grant),
       .exec_out_export_valid   (exec_out_export_valid),
       .exec_out_export         (exec_out_export),
