@@ -425,7 +425,9 @@ A fence marker is passed to the record FIFO behind every earlier packet.
 ---------------------
 
 ``nfm_cmd`` reads the command ring in bursts of up to 16 commands into its
-command FIFO (32 entries of 64 bytes). Up to four commands are in flight, one
+command FIFO (32 entries of 64 bytes). The read data is registered before the
+FIFO RAM, whose hold time a path straight from the port cannot meet at the fast
+corner. Up to four commands are in flight, one
 per command slot (``cmd_slot``). A command takes the lowest free slot, and an
 age matrix of the slots keeps their ring order. The fetch, decode and table
 reads of all slots overlap the writes of the one that commits.

@@ -929,49 +929,58 @@ async def test_cuckoo(dut):
     assert env.exact.moves > 0 and displacements > 0
 
 
-@cocotb.test()
-async def test_cuckoo_depth_limit(dut):
-    """Adds whose shortest path is longer than a small depth setting."""
-    env = Env(dut, seed=65)
-    stress(env, 1)
-    stim = Stimulus(env.rng, keys=0)
-    mapping = {}
-    fixed = env.hash.index
-    env.hash.index = lambda key, way: mapping.get((key, way)) or fixed(key, way)
+class PathRows:
+    """Table contents whose only way out of a new key's set is a path of a chosen length."""
 
-    def rule(own_way, own_row, other_row):
-        key = random_key(env.rng)
+    def __init__(self, env):
+        self.env = env
+        self.mapping = {}
+        fixed = env.hash.index
+        env.hash.index = lambda key, way: self.mapping.get((key, way)) or fixed(key, way)
+
+    def rule(self, own_way, own_row, other_row):
+        key = random_key(self.env.rng)
         for way in range(WAYS):
-            mapping[(key_int(key), way)] = own_row if way == own_way else other_row
+            self.mapping[(key_int(key), way)] = own_row if way == own_way else other_row
         return key
 
-    def entry(key):
-        action = random_action(env.rng)
+    def entry(self, key):
+        action = random_action(self.env.rng)
         word = EXACT_ENTRY.pack({"valid": 1, "key": key_int(key),
                                  "action": ACTION.pack(action_fields(action))})
         return (key_int(key), action), word
 
-    def place(key, slot):
-        env.model.ways[slot], env.exact.ways[slot] = entry(key)
+    def place(self, key, slot):
+        self.env.model.ways[slot], self.env.exact.ways[slot] = self.entry(key)
 
-    def build(base, moves, stash_full):
+    def build(self, base, moves, stash_full):
         """Rows of full sets, one per move, then a row with only way 3 free.
 
         The rule at way w of row k has its other candidates in row k + 1, so
         the only way out of the new key's set is a path of exactly this many
         moves. The rules of the last row lead back to the new key's row.
         """
+        env = self.env
         rows = [base + 16 * level for level in range(moves + 1)]
-        new_key = rule(0, rows[0], rows[0])
+        new_key = self.rule(0, rows[0], rows[0])
         for level in range(moves):
             for way in range(WAYS):
-                place(rule(way, rows[level], rows[level + 1]), (way, rows[level]))
+                self.place(self.rule(way, rows[level], rows[level + 1]), (way, rows[level]))
         for way in range(WAYS - 1):
-            place(rule(way, rows[moves], rows[0]), (way, rows[moves]))
+            self.place(self.rule(way, rows[moves], rows[0]), (way, rows[moves]))
         if stash_full:
             for i in range(STASH):
-                env.model.stash[i], env.exact.stash[i] = entry(random_key(env.rng))
+                env.model.stash[i], env.exact.stash[i] = self.entry(random_key(env.rng))
         return new_key
+
+
+@cocotb.test()
+async def test_cuckoo_depth_limit(dut):
+    """Adds whose shortest path is longer than a small depth setting."""
+    env = Env(dut, seed=65)
+    stress(env, 1)
+    stim = Stimulus(env.rng, keys=0)
+    rows = PathRows(env)
 
     await env.start()
     cocotb.start_soon(env.producer())
@@ -984,7 +993,7 @@ async def test_cuckoo_depth_limit(dut):
         dut.csr_cmd_cuckoo_depth.value = depth
         await env.reset_block()
         moves_before = env.exact.moves
-        new_key = build(2000 + 256 * number, moves, stash_full)
+        new_key = rows.build(2000 + 256 * number, moves, stash_full)
         cmd = stim.exact(OP_EXACT_ADD, new_key)
         env.add_commands([cmd])
         await env.wait_all(4000)
@@ -1102,6 +1111,29 @@ async def test_completion_latency(dut, seed):
     dut._log.info(f"seed {seed}: {len(late)} of {len(env.commands)} completions late, worst "
                   f"{worst} cycles past 64 + 64 per move, {moved} moves")
     assert not late, f"late completions (index, cycles, moves): {late[:5]}"
+
+
+@cocotb.test()
+async def test_stash_add_latency(dut):
+    """An add whose search ends without a path at depth 8 goes to the stash within 64 cycles."""
+    env = Env(dut, seed=66)
+    env.exact.ready_chance = 0.48
+    env.exact.delay = (8, 12)
+    stim = Stimulus(env.rng, keys=0)
+    rows = PathRows(env)
+    await env.start()
+    commands = []
+    for number in range(4):
+        commands.append(stim.exact(OP_EXACT_ADD, rows.build(2000 + 256 * number, 9, False)))
+    env.add_commands(commands)
+    cocotb.start_soon(env.producer(burst=(1, 1), gap=(63, 63)))
+    await env.wait_all(20000)
+    env.final_checks()
+    assert all(c.result[0] == DONE and c.result[1] & 0xF >= WAYS for c in commands), \
+        [c.result for c in commands]
+    late, worst = late_completions(env, commands)
+    dut._log.info(f"adds placed in the stash after a failed search: worst {worst} cycles past 64")
+    assert not late, f"late completions (index, cycles, moves): {late}"
 
 
 @cocotb.test()
