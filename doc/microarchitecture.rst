@@ -472,9 +472,11 @@ check and the stash entry it chose. If any of them has been written by another
 command since the read, the command reads and plans again before it writes. A write log holds the last 16
 table writes, and each read notes how many writes the log had taken when it
 passed the read point. At commit the command's read addresses are compared with
-the writes made since. A stash write counts as a hit for every command, because
-it changes the stash free map that each read returned, and more writes than the
-log holds also count as a hit.
+the writes made since, and more writes than the log holds count as a hit. A
+stash write counts as a hit for an add that found no match, no free slot and
+no path, because such a plan relies on the stash free map that its read
+returned. A command reads only after every older command on the same key has
+committed, so no other command can change the stash match of a read.
 
 9.3 Fence, Flush and Completions
 --------------------------------

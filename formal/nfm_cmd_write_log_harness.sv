@@ -2,8 +2,8 @@
 // nfm_cmd_write_log_harness.sv : stale-read check of the write log
 // =============================================================================
 
-// A write to a slot of a read set, or any stash write, made since the read
-// must be reported as a hit. The log moves only on a write, so a write every
+// A write to a slot of a read set made since the read must be reported as a
+// hit, and any stash write made since the read as a stash hit. The log moves only on a write, so a write every
 // cycle gives every sequence of log states, and the proof closes by induction
 // once the log has been refilled. The log treats all ways, sets and index
 // values alike, so way 0, index 0 of set 0 stands for every slot and set.
@@ -64,6 +64,7 @@ module nfm_cmd_write_log_harness
   // ===========================================================================
 
   logic check_hit;
+  logic check_stash_hit;
 
   nfm_cmd_write_log u_write_log (
       .clk            (clk),
@@ -76,7 +77,8 @@ module nfm_cmd_write_log_harness
       .check_sets     (check_sets),
       .check_set_valid(check_set_valid),
       .check_writes   (check_writes),
-      .check_hit      (check_hit)
+      .check_hit      (check_hit),
+      .check_stash_hit(check_stash_hit)
   );
 
   // ===========================================================================
@@ -116,7 +118,7 @@ module nfm_cmd_write_log_harness
         a_slot_write_seen : assert (check_hit);
       end
       if (AGE_W'(stash_age_q) < AGE_W'(check_writes)) begin
-        a_stash_write_seen : assert (check_hit);
+        a_stash_write_seen : assert (check_stash_hit);
       end
       if (check_writes > WRITE_COUNT_W'(WRITE_LOG_DEPTH)) begin
         a_overflow_seen : assert (check_hit);

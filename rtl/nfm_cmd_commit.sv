@@ -144,6 +144,8 @@ module nfm_cmd_commit
 
   // Stale read check against the writes made since the read
   logic check_hit;
+  logic check_stash_hit;
+  logic stash_planned;
 
   nfm_cmd_write_log #(
       .EXACT_WAY_DEPTH(EXACT_WAY_DEPTH)
@@ -158,8 +160,15 @@ module nfm_cmd_commit
       .check_sets     (commit_sets),
       .check_set_valid(commit_set_valid),
       .check_writes   (commit_writes),
-      .check_hit      (check_hit)
+      .check_hit      (check_hit),
+      .check_stash_hit(check_stash_hit)
   );
+
+  // A stash write matters only to an add that falls back on the stash free
+  // map. Commands on one key read only after the older ones have committed, so
+  // no other command can change the stash match that a read returned.
+  assign stash_planned = commit_cmd.kind == KIND_EXACT_ADD && !commit_found && !read.stash_hit
+      && !free_found && !commit_path_found;
 
   assign commit_write_load = commit_op_taken && (op_q.kind inside {TOP_WRITE_SLOT, TOP_WRITE_STASH});
 
@@ -167,7 +176,7 @@ module nfm_cmd_commit
     if (!rst_n) begin
       stale_q <= 1'b0;
     end else if (commit_state_q == COMMIT_IDLE) begin
-      stale_q <= check_hit;
+      stale_q <= check_hit || (check_stash_hit && stash_planned);
     end
   end
 

@@ -206,6 +206,8 @@ module nfm_cmd_engine
   table_op_t                              read_op;
   logic      [     SLOTS-1:0]             slot_walk_want;
   logic      [     SLOTS-1:0]             slot_read_want;
+  logic      [     SLOTS-1:0]             slot_candidate_want;
+  logic      [     SLOTS-1:0]             slot_blocked;
   logic      [     SLOTS-1:0][WALK_W-1:0] slot_read_walk;
 
   // Lowest walk of each slot that needs a read
@@ -224,12 +226,14 @@ module nfm_cmd_engine
   // Oldest slot first among those waiting to read. A slot has either its
   // candidate read or walk reads to make, never both. Candidate reads go
   // ahead of walk reads, so a short command is not held behind a long search.
-  assign slot_read_want = (slot_need_read_q != '0) ? slot_need_read_q : slot_walk_want;
-  assign read_request   = slot_read_want != '0;
+  // A command reads only once every older command on its rule has committed.
+  assign slot_candidate_want = slot_need_read_q & ~slot_blocked;
+  assign slot_read_want      = (slot_candidate_want != '0) ? slot_candidate_want : slot_walk_want;
+  assign read_request        = slot_read_want != '0;
 
 
-  assign read_candidate = slot_need_read_q[read_slot];
-  assign read_walk      = slot_read_walk[read_slot];
+  assign read_candidate      = slot_need_read_q[read_slot];
+  assign read_walk           = slot_read_walk[read_slot];
 
   // Lowest free read tag
   always_comb begin
@@ -545,6 +549,7 @@ module nfm_cmd_engine
       .order_read_slot        (read_slot),
       .order_commit_pointer   (commit_pointer),
       .order_commit_ready     (commit_ready),
+      .order_blocked          (slot_blocked),
       .order_commit_next_valid(commit_next_valid),
       .order_commit_next_slot (commit_next_slot),
       .order_finish           (commit_finish),

@@ -38,6 +38,7 @@ module nfm_cmd_order
     // Commit choice
     input  logic [CMD_SLOT_W-1:0] order_commit_pointer,
     output logic [     SLOTS-1:0] order_commit_ready,
+    output logic [     SLOTS-1:0] order_blocked,
     output logic                  order_commit_next_valid,
     output logic [CMD_SLOT_W-1:0] order_commit_next_slot,
 
@@ -145,6 +146,7 @@ module nfm_cmd_order
   logic [SLOTS-1:0] pending;
   logic [SLOTS-1:0] record_kind;
   logic [SLOTS-1:0] ready;
+  logic [SLOTS-1:0] blocked_by;
   logic [SLOTS-1:0] others;
   logic [SLOTS-1:0] next_pick;
 
@@ -192,7 +194,8 @@ module nfm_cmd_order
           ready[s] = 1'b1;
         end
       endcase
-      ready[s] = ready[s] && pending[s];
+      ready[s]      = ready[s] && pending[s];
+      blocked_by[s] = blocked;
     end
   end
 
@@ -204,6 +207,7 @@ module nfm_cmd_order
 
   assign next_pick               = oldest(ready & others, older_q);
   assign order_commit_ready      = ready;
+  assign order_blocked           = blocked_by;
   assign order_commit_next_valid = next_pick != '0;
   assign order_commit_next_slot  = encode(next_pick);
 

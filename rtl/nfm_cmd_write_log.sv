@@ -21,7 +21,8 @@ module nfm_cmd_write_log
     input  logic [  SEARCH_SETS-1:0][EXACT_WAYS-1:0][INDEX_W-1:0] check_sets,
     input  logic [  SEARCH_SETS-1:0]                              check_set_valid,
     input  logic [WRITE_COUNT_W-1:0]                              check_writes,
-    output logic                                                  check_hit
+    output logic                                                  check_hit,
+    output logic                                                  check_stash_hit
 );
 
   typedef struct packed {
@@ -33,6 +34,7 @@ module nfm_cmd_write_log
 
   write_log_t [WRITE_LOG_DEPTH-1:0] log_q;
   logic       [WRITE_LOG_DEPTH-1:0] entry_hit;
+  logic       [WRITE_LOG_DEPTH-1:0] stash_hit;
 
   // Newest write in entry 0
   always_ff @(posedge clk or negedge rst_n) begin
@@ -47,10 +49,11 @@ module nfm_cmd_write_log
 
   // Only the writes made since the candidate read count. A candidate set has
   // one slot per way, so each entry needs one compare per set. A stash write
-  // changes the free map and the stash match of every read, so it hits all.
+  // changes the free map of every read and is reported on its own.
   always_comb begin
     for (int e = 0; e < WRITE_LOG_DEPTH; e++) begin
-      entry_hit[e] = log_q[e].stash_write;
+      stash_hit[e] = log_q[e].stash_write && (WRITE_COUNT_W'(e) < check_writes);
+      entry_hit[e] = 1'b0;
       for (int k = 0; k < SEARCH_SETS; k++) begin
         if (check_set_valid[k] && log_q[e].slot_write
             && log_q[e].index == check_sets[k][log_q[e].way]) begin
@@ -61,6 +64,11 @@ module nfm_cmd_write_log
     end
   end
 
-  assign check_hit = (check_writes > WRITE_COUNT_W'(WRITE_LOG_DEPTH)) || (entry_hit != '0);
+  logic overflow;
+
+  // The writes that no longer fit in the log could be of any kind
+  assign overflow        = check_writes > WRITE_COUNT_W'(WRITE_LOG_DEPTH);
+  assign check_hit       = overflow || (entry_hit != '0);
+  assign check_stash_hit = overflow || (stash_hit != '0);
 
 endmodule

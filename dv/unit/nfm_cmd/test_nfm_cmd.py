@@ -411,8 +411,9 @@ class Env:
         self.fence_passed = 0
 
     def next_fence_index(self):
+        # A fence is done once its completion shows, before software takes it
         for cmd in self.commands:
-            if self.is_fence(cmd.index) and cmd.result is None:
+            if self.is_fence(cmd.index) and cmd.index not in self.completion_cycles:
                 return cmd.index
         self.fail("fence operation with no fence command pending")
         return None
