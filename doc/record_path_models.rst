@@ -232,7 +232,8 @@ The pipeline model also leaves out the following:
 - the clean-line invariant of the message model,
 - a third chain buffer entry (cut from three to two to stay within the limit),
 - separate packet and command inputs to the arbiter, which are one input register here,
-- the two 32-bit halves of nfm_exec.
+- the two 32-bit halves of nfm_exec,
+- the hold of an operation in the first nfm_exec stage behind an export-and-reset or timeout check of its line, because the model applies every result in E1 and has no late reset decision.
 
 6 Directed tests
 ================

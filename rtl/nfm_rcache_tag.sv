@@ -439,16 +439,19 @@ module nfm_rcache_tag
   // ===========================================================================
 
   // The op in T1 may allocate a tracker or a write-back slot in the cycle of
-  // this compare, so its allocation is added when the records agree.
+  // this compare, so its allocation is added when the records agree. The late
+  // allocation only selects at the register inputs, after the compares.
   logic [  TRACKER_COUNT-1:0] t0_tracker_vector;
   logic [TRACKER_INDEX_W-1:0] t0_tracker_id;
+  logic                       t0_tracker_follow;
   logic [     SLOT_COUNT-1:0] t0_wb_vector;
   logic [        INDEX_W-1:0] t0_index;
   logic                       t0_same_record;
   logic [CACHE_WAY_COUNT-1:0] t0_way_record;
 
-  assign t0_index       = t0_op_q.op.record_index[INDEX_W-1:0];
-  assign t0_same_record = t0_op_q.op.record_index == t1_op_q.op.record_index;
+  assign t0_index          = t0_op_q.op.record_index[INDEX_W-1:0];
+  assign t0_same_record    = t0_op_q.op.record_index == t1_op_q.op.record_index;
+  assign t0_tracker_follow = tag_track_alloc_valid && t0_same_record;
 
   always_comb begin
     for (int w = 0; w < CACHE_WAY_COUNT; w++) begin
@@ -459,9 +462,6 @@ module nfm_rcache_tag
   always_comb begin
     for (int t = 0; t < TRACKER_COUNT; t++) begin
       t0_tracker_vector[t] = track_tag_valid[t] && (track_tag_record[t] == t0_index);
-    end
-    if (tag_track_alloc_valid && t0_same_record) begin
-      t0_tracker_vector[track_tag_free_id] = 1'b1;
     end
     t0_tracker_id = '0;
     for (int t = TRACKER_COUNT - 1; t >= 0; t--) begin
@@ -507,10 +507,15 @@ module nfm_rcache_tag
 
   always_ff @(posedge clk) begin
     if (t0_advance) begin
-      t1_op_q             <= t0_op_q;
-      t1_tracker_vector_q <= t0_tracker_vector;
-      t1_tracker_id_q     <= t0_tracker_id;
-      t1_wb_vector_q      <= t0_wb_vector;
+      t1_op_q        <= t0_op_q;
+      t1_wb_vector_q <= t0_wb_vector;
+      if (t0_tracker_follow) begin
+        t1_tracker_vector_q <= TRACKER_COUNT'(1) << track_tag_free_id;
+        t1_tracker_id_q     <= track_tag_free_id;
+      end else begin
+        t1_tracker_vector_q <= t0_tracker_vector;
+        t1_tracker_id_q     <= t0_tracker_id;
+      end
     end
     if (t1_valid_q) begin
       t1_word_q <= word;
@@ -557,7 +562,7 @@ module nfm_rcache_tag
       .write_enable (tag_write),
       .write_address(set),
       .write_data   (tag_write_word),
-      .read_enable  (t0_advance),
+      .read_enable  (t0_valid_q),
       .read_address (t0_op_q.op.record_index[SET_W-1:0]),
       .read_data    (tag_read_word)
   );

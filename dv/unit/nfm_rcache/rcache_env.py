@@ -437,10 +437,19 @@ class Env:
         if int(self.dut.rcache_csr_flush_busy.value):
             raise CheckFailure("flush busy after its completion")
 
+    def drained(self):
+        d = self.dut
+        busy = (d.u_tag.skid_valid_q, d.u_tag.t0_valid_q, d.u_tag.t1_valid_q,
+                d.data_tag_flight_valid, d.exec_tag_flight_valid, d.track_tag_valid)
+        return not any(int(signal.value) for signal in busy)
+
     async def settle(self, cycles=200):
-        """Let the operations past the arbiter finish."""
+        """Let the operations past the arbiter finish. At small sizes misses
+        can queue for several DRAM round trips, so the stages are watched too."""
         await self.wait_idle()
         await self.run(cycles)
+        while not self.drained():
+            await self.step()
 
     def check_records(self):
         """Every record in DRAM after a flush equals the model."""

@@ -737,6 +737,7 @@ if "COCOTB_TEST_MODULES" not in os.environ:
         "test_writeback_buffer_full",
         "test_flush_point_exact",
         "test_timeouts",
+        "test_timeout_after_reset",
     ]
 
     def test_nfm_rcache_small():
