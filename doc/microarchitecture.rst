@@ -338,8 +338,10 @@ per cycle whatever the writers do.
 
 The link of a cell is read early enough to be known before the cell's last beat
 leaves, because a link lookup of several cycles would otherwise stall the read
-after each cell. The links are kept per bank (256 words of 11 bits), in two
-copies so that the reader and the free walker each have a read port. Because
+after each cell. The links are kept per bank (256 words of 11 bits) in one
+RAM that the reader and the free walker share. The reader reads a link once
+per cell and has the port first, and the walker waits a cycle when both want
+one bank. Each side captures its link in the cycle after the read. Because
 the two ports write into different banks, each bank takes at most one link
 write per cycle. A trimmed read returns the first N bytes and frees all cells
 of the frame. A free by handle (drops, aggregated frames and ring-full drops)
@@ -760,6 +762,18 @@ and their tiling intent are listed below.
      - 1R1W
      - fakeregfile_128x64, 1 deep x 6 wide
      - 6
+   * - Entry queue
+     - ``nfm_out``
+     - 32 x 660
+     - 1R1W
+     - fakeregfile_32x46, 1 deep x 15 wide
+     - 15
+   * - Host write data
+     - ``nfm_out``
+     - 32 x 577
+     - 1R1W
+     - fakeregfile_32x46, 1 deep x 13 wide
+     - 13
 
 The cache tag RAM holds the eight 10-bit tags of a set. The valid, dirty and
 pseudo-LRU bits of the sets (23 bits per set) are flops, because they must be
@@ -767,4 +781,8 @@ clear after reset. The chain buffer word is a ``record_op_t`` and a 7-bit link.
 The write-back buffer word is a line and its 20-bit record index. The
 descriptor queues keep one 512-bit RAM per window beat, and their metadata
 (below 4,096 bits) in flops. The stash, the wildcard rules, the record FIFO,
-the per-bank links and the ring state are flops.
+the per-bank links and the ring state are flops. Two arrays above 4,096 bits
+are flops as well. The 64 wildcard rules (64 x 622 bits) are all compared in
+every cycle, so no RAM can hold them. The ring assembly registers of
+``nfm_out`` (17 x 512 bits) are read and written for one ring per cycle, and
+moving them to a RAM needs the ring of the next entry a cycle ahead.

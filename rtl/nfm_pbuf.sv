@@ -130,10 +130,9 @@ module nfm_pbuf
   logic [      BANKS-1:0][     CELL_W-1:0] link_write_next;
   logic [      BANKS-1:0]                  walk_link_read_enable;
   logic [     SLOT_W-1:0]                  walk_link_read_slot;
-  logic [      BANKS-1:0][     CELL_W-1:0] walk_link_read_data;
   logic [      BANKS-1:0]                  read_link_read_enable;
   logic [     SLOT_W-1:0]                  read_link_read_slot;
-  logic [      BANKS-1:0][     CELL_W-1:0] read_link_read_data;
+  logic [      BANKS-1:0][     CELL_W-1:0] link_read_data;
 
   // The ports never write one bank in the same cycle, so each bank takes the
   // write of the port that holds it.
@@ -160,7 +159,8 @@ module nfm_pbuf
     end
   end
 
-  // Links are kept twice, one copy for the reader and one for the free walker.
+  // The reader and the free walker share one link RAM per bank. The reader
+  // reads a link once per cell and goes first, and the walker waits a cycle.
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
     nfm_ram_1r1w #(
         .WIDTH(DATA_W),
@@ -178,27 +178,14 @@ module nfm_pbuf
     nfm_ram_1r1w #(
         .WIDTH(CELL_W),
         .DEPTH(BANK_CELLS)
-    ) u_read_link_ram (
+    ) u_link_ram (
         .clk          (clk),
         .write_enable (link_write_enable[bank]),
         .write_address(link_write_slot[bank]),
         .write_data   (link_write_next[bank]),
-        .read_enable  (read_link_read_enable[bank]),
-        .read_address (read_link_read_slot),
-        .read_data    (read_link_read_data[bank])
-    );
-
-    nfm_ram_1r1w #(
-        .WIDTH(CELL_W),
-        .DEPTH(BANK_CELLS)
-    ) u_walk_link_ram (
-        .clk          (clk),
-        .write_enable (link_write_enable[bank]),
-        .write_address(link_write_slot[bank]),
-        .write_data   (link_write_next[bank]),
-        .read_enable  (walk_link_read_enable[bank]),
-        .read_address (walk_link_read_slot),
-        .read_data    (walk_link_read_data[bank])
+        .read_enable  (read_link_read_enable[bank] || walk_link_read_enable[bank]),
+        .read_address (read_link_read_enable[bank] ? read_link_read_slot : walk_link_read_slot),
+        .read_data    (link_read_data[bank])
     );
   end
 
@@ -229,7 +216,7 @@ module nfm_pbuf
       .data_read_data          (data_read_data),
       .link_read_enable        (read_link_read_enable),
       .link_read_slot          (read_link_read_slot),
-      .link_read_data          (read_link_read_data),
+      .link_read_data          (link_read_data),
       .read_free_valid         (read_free_valid),
       .read_free_ready         (read_free_ready),
       .read_free_handle        (read_free_handle)
@@ -256,9 +243,10 @@ module nfm_pbuf
       .read_free_ready       (read_free_ready),
       .read_free_handle      (read_free_handle),
       .cell_last             (cell_last_q),
+      .reader_link_enable    (read_link_read_enable),
       .link_read_enable      (walk_link_read_enable),
       .link_read_slot        (walk_link_read_slot),
-      .link_read_data        (walk_link_read_data),
+      .link_read_data        (link_read_data),
       .free_push_valid       (free_push_valid),
       .free_push_slot        (free_push_slot)
   );

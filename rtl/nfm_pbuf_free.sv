@@ -24,6 +24,7 @@ module nfm_pbuf_free
     output logic                                    read_free_ready,
     input  logic       [    CELL_W-1:0]             read_free_handle,
     input  logic       [CELL_COUNT-1:0]             cell_last,
+    input  logic       [     BANKS-1:0]             reader_link_enable,
     output logic       [     BANKS-1:0]             link_read_enable,
     output logic       [    SLOT_W-1:0]             link_read_slot,
     input  logic       [     BANKS-1:0][CELL_W-1:0] link_read_data,
@@ -197,21 +198,40 @@ module nfm_pbuf_free
   logic              handle_stall_bank;
   logic              walk_step;
   logic              walk_more;
+  logic              walk_hold_valid_q;
+  logic [CELL_W-1:0] walk_hold_q;
 
   assign walk_cell_valid = chain_q || walk_valid_q;
-  assign walk_cell       = chain_q ? link_read_data[chain_bank_q] : walk_handle_q;
-  assign walk_step       = walk_cell_valid && !walk_stall_bank;
-  assign walk_more       = !cell_last[$clog2(CELL_COUNT)'(walk_cell)];
+  assign walk_cell       = !chain_q ? walk_handle_q
+                         : walk_hold_valid_q ? walk_hold_q : link_read_data[chain_bank_q];
+  assign walk_step = walk_cell_valid && !walk_stall_bank;
+  assign walk_more = !cell_last[$clog2(CELL_COUNT)'(walk_cell)];
 
   // The input stage is consumed by a rule on its own register, so the ready
   // signals of the sources do not wait for the link RAM.
-  assign walk_consume    = walk_valid_q && !chain_q && !handle_stall_bank;
+  assign walk_consume = walk_valid_q && !chain_q && !handle_stall_bank;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       chain_q <= 1'b0;
     end else if (walk_step) begin
       chain_q <= walk_more;
+    end
+  end
+
+  // The reader shares the link RAMs and may read the bank of a stalled walk,
+  // so a link that waits is held here.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_hold_valid_q <= 1'b0;
+    end else begin
+      walk_hold_valid_q <= chain_q && !walk_step;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (chain_q && !walk_step) begin
+      walk_hold_q <= walk_cell;
     end
   end
 
@@ -269,9 +289,11 @@ module nfm_pbuf_free
         free_push_slot[single_bank[port]]  = SLOT_W'(cell_slot(single_handle[port]));
       end
     end
-    handle_stall_bank = free_push_valid[cell_bank(walk_handle_q)];
+    // The reader has the link RAM of its bank first
+    handle_stall_bank = free_push_valid[cell_bank(walk_handle_q)] ||
+        reader_link_enable[cell_bank(walk_handle_q)];
     if (walk_cell_valid) begin
-      if (free_push_valid[cell_bank(walk_cell)]) begin
+      if (free_push_valid[cell_bank(walk_cell)] || reader_link_enable[cell_bank(walk_cell)]) begin
         walk_stall_bank = 1'b1;
       end else begin
         free_push_valid[cell_bank(walk_cell)] = 1'b1;

@@ -95,8 +95,8 @@ module nfm_pbuf_read
   logic                              active_done;
   logic                              active_load;
   logic                              request_empty;
-  logic                              free_push;
-  logic [    CELL_W-1:0]             free_push_handle;
+  logic                              link_pending_q;
+  logic [    CELL_W-1:0]             link_next_q;
 
   logic [       OUT_W:0]             out_count_q;
   logic                              pipe_valid_q;
@@ -138,7 +138,7 @@ module nfm_pbuf_read
       active_beat_q <= active_beat_q + 1'b1;
       active_left_q <= active_left_q - 1'b1;
       if (active_beat_q == '1) begin
-        active_cell_q <= link_read_data[link_bank_q];
+        active_cell_q <= link_next_q;
       end
     end
   end
@@ -148,7 +148,8 @@ module nfm_pbuf_read
   // ===========================================================================
 
   // The link of a cell is read with its first beat, three cycles before the
-  // reader moves on, and the link RAM holds it until the next link read.
+  // reader moves on. The free walker shares the link RAMs, so the link is
+  // captured in the cycle after the read.
   always_comb begin
     data_read_enable = '0;
     link_read_enable = '0;
@@ -165,9 +166,19 @@ module nfm_pbuf_read
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      link_bank_q <= '0;
-    end else if (issue && (active_beat_q == '0)) begin
-      link_bank_q <= cell_bank(active_cell_q);
+      link_bank_q    <= '0;
+      link_pending_q <= 1'b0;
+    end else begin
+      link_pending_q <= issue && (active_beat_q == '0);
+      if (issue && (active_beat_q == '0)) begin
+        link_bank_q <= cell_bank(active_cell_q);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (link_pending_q) begin
+      link_next_q <= link_read_data[link_bank_q];
     end
   end
 
@@ -177,6 +188,8 @@ module nfm_pbuf_read
 
   // Two entries, so the space check uses only the stored count and the walker
   // grant stays off the read issue path.
+  logic              free_push;
+  logic [CELL_W-1:0] free_push_handle;
 
   assign free_push        = active_done || (request_take && request_empty);
   assign free_push_handle = active_done ? active_handle_q : request_handle_q;
