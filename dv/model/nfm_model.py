@@ -998,6 +998,25 @@ def record_channel(image):
     return image[1] & 15
 
 
+def record_packets(image):
+    """Packets counted since the last reset, the sample count for inter-arrival."""
+    if image[0] == INSTR_INTERARRIVAL + 1:
+        return le(image, 2, 2)
+    return le(image, 24, 8)
+
+
+def timeout_due(image, now, inactive, active):
+    """Export reason a timeout check at time now gives, or None."""
+    # A record reset by an earlier export holds zero times, so it would time out at once
+    if record_empty(image) or record_packets(image) == 0:
+        return None
+    if inactive and max(now - le(image, 16, 8), 0) > inactive:
+        return REASON_INACTIVE
+    if active and max(now - le(image, 8, 8), 0) > active:
+        return REASON_ACTIVE
+    return None
+
+
 class RecordStore:
     """Record images by index; records never written read as their DRAM contents."""
 
@@ -1337,14 +1356,7 @@ class NfmModel:
     def timeout_check(self, index, now, inactive, active, credit=None):
         """Timeout check of section 9.4. Returns the export entry, None, or 'retry'."""
         image = self.records.get(index)
-        if record_empty(image):
-            return None
-        first, last = le(image, 8, 8), le(image, 16, 8)
-        reason = None
-        if inactive and max(now - last, 0) > inactive:
-            reason = REASON_INACTIVE
-        elif active and max(now - first, 0) > active:
-            reason = REASON_ACTIVE
+        reason = timeout_due(image, now, inactive, active)
         if reason is None:
             return None
         granted = self.export_credit(record_channel(image)) if credit is None else credit

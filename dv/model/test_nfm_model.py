@@ -321,6 +321,29 @@ def test_export_ring_full_and_timeout_retry():
     assert exported.data[1] == m.REASON_ACTIVE and m.le(model.records.get(11), 24, 8) == 0
 
 
+def test_timeout_skips_record_without_packets():
+    model = m.NfmModel()
+    model.rings[2].configure(0, 16, True)
+
+    # Active reset, then no packet: neither check exports it again
+    model.records.set(11, m.record_update(bytes(64), 0, 2, 60, 4000, 0))
+    assert model.timeout_check(11, 5000, 0, 500).data[1] == m.REASON_ACTIVE
+    reset = model.records.get(11)
+    assert model.timeout_check(11, 90000, 100, 500) is None
+    assert model.records.get(11) == reset
+
+    # One packet after the reset makes it eligible again
+    model.records.set(11, m.record_update(reset, 0, 2, 60, 80000, 0))
+    assert model.timeout_check(11, 90000, 100, 0).data[1] == m.REASON_INACTIVE
+
+    # Inter-arrival counts samples, and a code without packets from DRAM stays put
+    model.records.set(12, m.record_update(bytes(64), m.INSTR_INTERARRIVAL, 2, 60, 100, 0))
+    assert model.timeout_check(12, 9000, 100, 0).data[1] == m.REASON_INACTIVE
+    model.records.set(13, bytes([1, 2]) + bytes(62))
+    assert model.timeout_check(13, 9000, 100, 100) is None
+    assert model.counters[m.CNT_EXPORTS] == 3
+
+
 def test_export_split():
     updates = [(0, 1, 60 + n, 100 * n, 0) for n in range(1, 6)]
     image = m.fold_records(updates[:3], bytes(64))
