@@ -78,6 +78,7 @@ class SentFrame:
     last_cycle: int = -1
     timestamp: int = 0
     cut: bool = False
+    first_beat: int = 0
 
     def beats(self):
         return m.frame_beats(self.data, self.keeps)
@@ -197,12 +198,14 @@ class DelayedWrite(AxiRamWrite):
         self.rng = random.Random(zlib.crc32(name.encode()))
         self.epoch = 0
         self.last_due = defaultdict(int)
+        self.outstanding = 0
         super().__init__(bus, clock, reset, reset_active_level=False, mem=memory)
 
     def _handle_reset(self, state):
         if state:
             self.epoch += 1
             self.last_due.clear()
+            self.outstanding = 0
         super()._handle_reset(state)
 
     def _check(self, condition, message):
@@ -222,6 +225,7 @@ class DelayedWrite(AxiRamWrite):
             self._check(self.id_range[0] <= awid <= self.id_range[1], f"awid {awid}")
             if self.on_address:
                 self.on_address(awid, address, length)
+            self.outstanding += 1
             failed = False
             for beat in range(length + 1):
                 w = await self.w_channel.recv()
@@ -262,6 +266,7 @@ class DelayedWrite(AxiRamWrite):
         b.bid = awid
         b.bresp = resp
         await self.b_channel.send(b)
+        self.outstanding -= 1
         if self.on_response:
             self.on_response(awid, address, resp)
 
@@ -608,6 +613,15 @@ class RingReader(uvm_component):
     def units(self, ring):
         return (1 << self.size_log2[ring]) // m.UNIT_BYTES
 
+    def reset(self):
+        """Rings are disabled with zero pointers after rst_n."""
+        self.stop()
+        self.read_unit = [0] * m.RINGS
+        self.enabled = [False] * m.RINGS
+        self.broken = [False] * m.RINGS
+        self.last_padding = [[] for _ in range(m.RINGS)]
+        self.watched = set()
+
     async def configure(self, ring, size_log2=16, enable=True, drain=True):
         csr = self.env.csr
         base = ring_base(ring)
@@ -942,7 +956,12 @@ class NfmEnv(uvm_env):
         self.frames_done = [0, 0]
         self.results = []
         self.in_frame = [False, False]
+        self.beats_taken = [0, 0]
         self.first_ready = {}
+        self.first_transfer = {}
+        self.first_valid = {}
+        self.por_alone = False
+        self.por_ready_low = [0, 0]
         self.release_cycle = 0
         self.first_cycle = [0, 0]
         self.max_frame_at_start = [1518, 1518]
@@ -995,12 +1014,25 @@ class NfmEnv(uvm_env):
         quiet = self.quiet_outputs()
         reported = set()
         lasts = [dut.mac0_rx_tlast, dut.mac1_rx_tlast]
+        handshakes = {name: (getattr(dut, f"s_csr_{name}valid"), getattr(dut, f"s_csr_{name}ready"))
+                      for name in ("aw", "w", "ar")}
+        handshakes.update({f"rx{port}": (valids[port], readies[port]) for port in range(m.PORTS)})
         while True:
             await RisingEdge(dut.clk)
             for port in range(m.PORTS):
                 if int(valids[port].value) and int(readies[port].value):
                     self._beat(port, int(lasts[port].value))
-            if self.in_reset or not int(readies[0].value):
+            if not self.in_reset:
+                for name, (valid, ready) in handshakes.items():
+                    if name not in self.first_valid and int(valid.value):
+                        self.first_valid[name] = self.cycle
+                    if name not in self.first_transfer and int(valid.value) and int(ready.value):
+                        self.first_transfer[name] = self.cycle
+            if self.por_alone:
+                # por_n alone resets no port, so the quiet check does not apply
+                for port in range(m.PORTS):
+                    self.por_ready_low[port] += not int(readies[port].value)
+            elif self.in_reset or not int(readies[0].value):
                 for name, signal in quiet:
                     if name.startswith("s_csr_b") or name.startswith("s_csr_r") or name == "irq":
                         # bvalid, rvalid and irq are low in reset only
@@ -1030,8 +1062,12 @@ class NfmEnv(uvm_env):
             frame.first_cycle = self.cycle
             frame.timestamp = self.ptp_value
             frame.max_frame = self.model.max_frame
+            # A flag cleared by por_n in mid-frame makes the rest of the frame a frame of its own
+            frame.first_beat = self.beats_taken[port]
+        self.beats_taken[port] += 1
         self.in_frame[port] = not last
         if last:
+            self.beats_taken[port] = 0
             agent.sent.popleft()
             frame.last_cycle = self.cycle
             agent.ap.write(frame)
@@ -1040,7 +1076,8 @@ class NfmEnv(uvm_env):
         self.frames_done[frame.port] += 1
         if self.frame_hook and self.frame_hook(frame):
             return
-        result = self.model.receive(frame.port, frame.beats(), frame.tuser, frame.timestamp,
+        beats = frame.beats()[frame.first_beat:]
+        result = self.model.receive(frame.port, beats, frame.tuser, frame.timestamp,
                                     reset_cut=frame.cut, max_frame=getattr(frame, "max_frame", None))
         frame.result = result
         self.results.append(result)
@@ -1146,27 +1183,54 @@ class NfmEnv(uvm_env):
         self.rings.stop()
         await ClockCycles(self.dut.clk, 64)
 
-    async def reset_block(self, cycles=10):
-        """rst_n alone in mid-traffic. Frames in mid-transfer are cut."""
+    async def reset_block(self, cycles=10, por=False):
+        """rst_n in mid-traffic, alone or with por_n. Alone, it cuts the frames in mid-transfer.
+        With por_n, the in-frame flags clear and the rest of each frame arrives as a new one."""
         dut = self.dut
         self.rings.stop()
         dut.rst_n.value = 0
+        if por:
+            dut.por_n.value = 0
         self.in_reset = True
         await RisingEdge(dut.clk)
         for port in range(m.PORTS):
-            if self.in_frame[port] and self.rx[port].sent:
+            if por:
+                self.in_frame[port] = False
+            elif self.in_frame[port] and self.rx[port].sent:
                 self.rx[port].sent[0].cut = True
         self.model = m.NfmModel(dram=self.dram_image)
+        self.rings.reset()
         self.scoreboard.reset()
         self.commands.pending.clear()
         self.host.write_count.clear()
         self.dram.reset_state()
         self.results = []
         await ClockCycles(self.dut.clk, cycles)
+        dut.por_n.value = 1
         dut.rst_n.value = 1
         self.first_ready = {}
+        self.first_transfer = {}
+        self.first_valid = {}
         self.release_cycle = self.cycle
         self.in_reset = False
+
+    async def por_pulse(self, cycles=6):
+        """por_n alone, which clears the in-frame flags and leaves frames in transfer whole."""
+        dut = self.dut
+        self.por_alone = True
+        self.por_ready_low = [0, 0]
+        dut.por_n.value = 0
+        await ClockCycles(dut.clk, cycles)
+        dut.por_n.value = 1
+        self.first_transfer = {}
+        self.first_valid = {}
+        self.release_cycle = self.cycle
+        cocotb.start_soon(self._por_released())
+
+    async def _por_released(self):
+        # The release passes a two-stage synchronizer
+        await ClockCycles(self.dut.clk, 4)
+        self.por_alone = False
 
     # -------------------------------------------------------------------------
     # Configuration

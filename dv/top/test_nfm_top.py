@@ -550,7 +550,7 @@ class TimeoutExports(NfmBaseTest):
         await ClockCycles(env.dut.clk, 500)
         await env.rings.poll([channel])
         tb.report(env, [f"timeouts: {len(tracker.images)} inactive exports with {retries} retries, "
-                        f"{active.repeats} repeated active exports of reset records"])
+                        f"{len(active.images)} active exports"])
         env.scoreboard.export_hooks.remove(active.export)
         await env.fence()
         await env.export_records(first, count)
@@ -565,17 +565,13 @@ class TimeoutTracker:
         self.reason = reason
         self.timeout = timeout
         self.images = {}
-        self.repeats = 0
 
     def export(self, ring, data, header):
         env = self.env
         index, image = header["info"], data[16:]
         env.model.counters[m.CNT_EXPORTS] += 1
         if index in self.images:
-            # A reset record keeps its code, so a later pass may export it again
-            env.check(image == m.record_reset(self.images[index]) and data[1] == self.reason,
-                      f"record {index}: repeated timeout export is not the reset image")
-            self.repeats += 1
+            env.fail(f"record {index}: exported again by a timeout with no packet since its reset")
             return True
         expected = env.model.records.get(index)
         env.check(image == expected, f"record {index}: timeout export differs from the model\n"
