@@ -232,6 +232,124 @@ class FullSetFlows(NfmBaseTest):
                      f"{aggregated} aggregated, overload drops {overload}"])
 
 
+@pyuvm.test(skip=not LONG)
+class HotSetMixed(NfmBaseTest):
+    """Sixteen flows whose records share one cache set carry a tenth of a line-rate load of
+    60-byte frames on both ports, and every other frame updates a record of its own spread
+    over 65,536 indices. Overload drops are measured and reported, and every record must be a
+    NetFlow fold of frames that reached it."""
+
+    hot_set = 7
+    hot_share = 10
+
+    async def body(self):
+        env = self.env
+        cycles = target_cycles()
+        per_port = int(cycles / tb.wire_cycles(60))
+        env.cycle_limit = 4_000_000
+        await env.configure(size_log2=20)
+        await env.commands.configure(size_log2=12)
+        rng = random.Random(SEED + 7)
+        channel = 4
+
+        # Hot records above the spread range, all on one set (record index bits 9:0)
+        hot_flows = [Flow(number % 2, 60000 + number, kind=1) for number in range(16)]
+        hot_records = {flow: self.hot_set + 1024 * (64 + number) for number, flow in enumerate(hot_flows)}
+        rules = [(flow.key(), record_action(record, channel)) for flow, record in hot_records.items()]
+        traffic, cold_records = [], {}
+        for port in range(2):
+            slots = [True] * (per_port // self.hot_share) + [False] * (per_port - per_port // self.hot_share)
+            rng.shuffle(slots)
+            frames = []
+            for number, hot in enumerate(slots):
+                if hot:
+                    frames.append(rng.choice(hot_flows[port::2]).sent(60))
+                    continue
+                flow = Flow(port, number, kind=1)
+                cold_records[flow] = spread_record(port * per_port + number)
+                rules.append((flow.key(), record_action(cold_records[flow], channel)))
+                frames.append(flow.sent(60))
+            traffic.append(frames)
+        adds = await add_rules(env, rules)
+        failed = sum(1 for command in adds if command.completion["flags"] != m.DONE)
+        env.check(failed == 0, f"{failed} of {len(adds)} rule adds failed")
+
+        # Frames are resolved from DRAM afterwards, because drops depend on timing
+        hot_times = {flow: [] for flow in hot_flows}
+        cold_frames = {}
+
+        def capture(frame):
+            if frame.tag in hot_times:
+                hot_times[frame.tag].append(frame.timestamp)
+                return True
+            if frame.tag in cold_records:
+                cold_frames[frame.tag] = frame
+                return True
+            return False
+
+        env.frame_hook = capture
+        start = env.cycle
+        senders = [cocotb.start_soon(env.rx[port].send_paced(traffic[port], env)) for port in range(2)]
+        for sender in senders:
+            await sender
+        sent_cycles = env.cycle - start
+        await env.drain(100000)
+        await env.fence(100000)
+        await env.commands.run(m.simple_command(m.OP_CACHE_FLUSH, 0), timeout=200000)
+        env.frame_hook = None
+
+        # Hot records: a NetFlow fold of some of their flow's frames
+        hot_aggregated = 0
+        for flow, record in hot_records.items():
+            image = env.dram.read_record(record)
+            count = m.le(image, 24, 8)
+            times = hot_times[flow]
+            first, last = m.le(image, 8, 8), m.le(image, 16, 8)
+            consistent = (image[0] == 1 and image[1] == channel and m.le(image, 32, 8) == 60 * count
+                          and image[40] == 0 and first in times and last in times
+                          and sum(1 for time in times if first <= time <= last) >= count)
+            env.check(consistent if count else image == bytes(64),
+                      f"hot record {record} is no NetFlow fold of its frames: {image.hex()}")
+            hot_aggregated += count
+            env.model.records.set(record, image)
+
+        # Other records: exactly one update or none
+        cold_aggregated, wrong = 0, []
+        for flow, record in cold_records.items():
+            image = env.dram.read_record(record)
+            frame = cold_frames.get(flow)
+            expected = (m.record_update(bytes(64), m.INSTR_NETFLOW, channel, 60, frame.timestamp, 0)
+                        if frame is not None else None)
+            if image == expected:
+                cold_aggregated += 1
+            elif image != bytes(64):
+                wrong.append(record)
+            env.model.records.set(record, image)
+        env.check(not wrong, f"{len(wrong)} records differ from one NetFlow update, first {wrong[:4]}")
+
+        # Which frames found room depends on timing, so the design's overload counters set the split
+        counters = await env.csr.counters()
+        model = env.model.counters
+        for port in range(2):
+            model[m.CNT_RX_FRAMES + port] += per_port
+            for base in (m.CNT_OVERLOAD_NO_CELL, m.CNT_OVERLOAD_FIFO):
+                model[base + port] = counters[base + port]
+        model[m.CNT_AGGREGATED] += hot_aggregated + cold_aggregated
+        model[m.CNT_EXACT_HIT] += hot_aggregated + cold_aggregated
+        for record in list(hot_records.values())[:4]:
+            await env.export_records(record, 1)
+        counters = await env.finish()
+        overload = sum(counters[base + port] for base in (m.CNT_OVERLOAD_NO_CELL, m.CNT_OVERLOAD_FIFO)
+                       for port in range(2))
+        hot_sent = sum(len(times) for times in hot_times.values())
+        cold_dropped = len(cold_records) - cold_aggregated
+        report(env, [
+            f"hot set mixed: {2 * per_port} frames of 60 bytes in {sent_cycles} cycles, {hot_sent} on "
+            f"16 records of set {self.hot_set}, {len(cold_records)} on records of their own",
+            f"  overload drops {overload}, hot frames dropped {hot_sent - hot_aggregated}, "
+            f"other frames dropped {cold_dropped} ({100 * cold_dropped / max(len(cold_records), 1):.2f} %), "
+            f"records differing {len(wrong)}"])
+
 # =============================================================================
 # 6. Rule updates under traffic at high table load
 # =============================================================================
