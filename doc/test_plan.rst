@@ -47,7 +47,9 @@ The parts of the testbench are listed below.
      - Samples every accepted beat, stamps each frame with the ``ptp_time``
        of its first beat and hands the frame to the model at its last beat.
        It keeps the in-frame state across ``rst_n``, so a cut frame is
-       predicted as a reset cut.
+       predicted as a reset cut. ``por_n`` clears that state, so after a
+       reset with ``por_n`` the rest of an open frame is predicted as a frame
+       of its own, built from the beats that are still to come.
    * - PTP driver
      - Drives ``ptp_time`` from the cycle count at 1.739 ns per cycle, with
        forward jumps on request.
@@ -85,6 +87,14 @@ The parts of the testbench are listed below.
    * - Watchdogs
      - A cycle limit per test, timeouts in cycles on every wait, and a check
        that all valid and ready outputs are low in reset and initialization.
+       The cycle of the first valid and of the first transfer on each
+       receive port and register channel is logged after every release.
+   * - Resets
+     - The AXI slave models and the register master are reset by ``rst_n``
+       with the block. The write slave drops the B response of every write
+       taken before the reset, and the DRAM read slave drops its pending
+       reads. The model, the scoreboard, the command agent and the ring
+       reader start again from the reset state.
 
 The model decides every outcome where the specification fixes it. Where the
 specification leaves the order free, the test resolves the outcome from what
@@ -142,8 +152,50 @@ below with the design-review findings and requirements they cover.
    * - ``TimeoutExports``
      - Inactive timeouts over 64 records into a 4 KB ring that fills during
        the burst, retries, then one export per record. Active timeouts with
-       reset.
+       reset, and no second export of a reset record by later passes.
      - export-credit, corner case of a ring filling during a timeout burst.
+   * - ``TimeoutRepeatedPasses``
+     - Inactive and active timeouts together over four rounds of 40
+       records with all four instructions. In each round some records get
+       packets before the first time jump, some after it, some both and some
+       none, and every jump is followed by three scan passes. Each timeout
+       export must be the one the model makes at the time the entry carries,
+       and after three passes no record may still be due. Records with a
+       code and no packet (reset records, and records written so in DRAM)
+       are never exported by a timeout.
+     - Timeout rule of section 9.4 for records without a packet since
+       their reset.
+   * - ``ScanUnderTraffic``
+     - Timeout checks every cycle over eight records while packets update
+       them, with timeouts that never expire. After a flush every record
+       in DRAM equals the model.
+     - Timeout checks and updates of one record in the record order.
+   * - ``PorAloneMidFrame``
+     - ``por_n`` alone for 6, 1 and 20 cycles while both ports are in
+       mid-frame with whole delivery traffic. The open frames are delivered
+       whole, no reset cut is counted and no counter, setting or ring is
+       reset. A command doorbell, a register write and a register read are
+       offered from the release on, and no receive port waits.
+     - Sections 2.2 and 4.4 for ``por_n`` alone.
+   * - ``ResetFullTraffic``
+     - ``rst_n`` with both ports at line rate and in mid-frame, while DRAM
+       fills, write-backs, ring writes, a flush and a long export are in
+       flight. Both tails are counted as reset cuts. A doorbell, a register
+       write and a register read wait from the release. DRAM takes no write
+       after the reset until a flush of the one record invalidated since,
+       and the records written back before the reset are exported from DRAM
+       unchanged.
+     - Sections 2.2, 2.3 and 13.10, reset under traffic.
+   * - ``ResetWithPorMidFrame``
+     - ``rst_n`` and ``por_n`` together while both ports are in mid-frame.
+       The rest of each open frame is taken as a new frame and ends in the
+       fate the model gives it, with no reset cut.
+     - Sections 2.2 and 4.4 for both resets.
+   * - ``FirstCycleAccesses``
+     - After ``rst_n`` alone and after ``rst_n`` with ``por_n``, a beat on
+       each port, a register write and a register read offered before
+       initialization ends must all be taken in its first cycle.
+     - Section 2.3, first cycle after initialization.
    * - ``WholeDelivery64``
      - Whole delivery of 60-byte frames on both ports at line rate, 2,000
        cycles, every entry checked, no overload drop.
@@ -192,11 +244,19 @@ The long runs are enabled by ``NFM_LONG=1`` and carry the pytest marker
    * - Run
      - Size
    * - ``test_nfm_targets_long``
-     - ``NoOverloadAllMiss``, ``NoOverloadSweep``, ``HeavyFlows`` and
-       ``FullSetFlows`` over 20,000 cycles, and ``RuleUpdateRate`` at 34,816
-       rules (85 % of 40,960 slots) over 20,000 cycles.
+     - ``NoOverloadAllMiss``, ``NoOverloadSweep``, ``HeavyFlows``,
+       ``FullSetFlows`` and ``HotSetMixed`` over 20,000 cycles, and
+       ``RuleUpdateRate`` at 34,816 rules (85 % of 40,960 slots) over 20,000
+       cycles.
    * - ``test_nfm_whole_delivery_long``
      - ``WholeDelivery64`` and ``WholeDelivery69`` over 20,000 cycles.
+
+``HotSetMixed`` sends 60-byte frames at line rate on both ports. A tenth of
+them belong to sixteen flows whose records share cache set 7, and every other
+frame updates a record of its own, spread over 65,536 indices. It reports the
+overload drops, how many frames outside the hot set were dropped, and whether
+every record is a NetFlow fold of frames that reached it. Its drops are a
+measurement and do not fail the run.
 
 A target is met when the test reports no overload drop, insertion failures
 below 1 % of adds, delete completions within 64 cycles of fetch and add
@@ -271,10 +331,12 @@ listed below.
 =========
 
 ``nfm_top`` is built with all its units and every bound checker. The tests of
-section 2 pass in ``make test``, and the 20,000-cycle runs pass in
-``make targets``. The checkers ignore their evaluation at time zero, which sees
-the random initial state before any reset. The measured figures of
-``make targets`` are listed below.
+section 2 pass in ``make test`` except ``FirstCycleAccesses``,
+``TimeoutRepeatedPasses`` and ``TimeoutExports``, which fail on the design and
+are listed in ``dv/known_failures.txt`` with their reasons. The 20,000-cycle
+runs pass in ``make targets``. The checkers ignore their evaluation at time
+zero, which sees the random initial state before any reset. The measured
+figures of ``make targets`` are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -309,3 +371,10 @@ the random initial state before any reset. The measured figures of
      - 10,350 frames on 16 records of one set, 1,818 aggregated, 8,532
        overload drops, every record consistent, fence and flush complete.
      - No stop of the record path. The rate is not a target.
+   * - ``HotSetMixed``, 20,000 cycles
+     - 10,350 frames in 19,993 cycles, 1,034 of them on 16 records of set 7.
+       534 overload drops, 64 of them hot-set frames and 470 (5.05 % of
+       9,316) frames of records outside the hot set. Every record
+       consistent with the model.
+     - No overload drop is the target of the all-miss load only. The drops
+       outside the hot set are a known weakness.
