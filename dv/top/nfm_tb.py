@@ -962,6 +962,7 @@ class NfmEnv(uvm_env):
         self.first_valid = {}
         self.por_alone = False
         self.por_ready_low = [0, 0]
+        self.master_ready_quiet = False
         self.release_cycle = 0
         self.first_cycle = [0, 0]
         self.max_frame_at_start = [1518, 1518]
@@ -1164,6 +1165,8 @@ class NfmEnv(uvm_env):
                  "rx_mac0_tready", "rx_mac1_tready", "irq"]
         for master in ("m_host", "m_dram"):
             names += [f"{master}_{name}" for name in ("awvalid", "wvalid", "arvalid")]
+            if self.master_ready_quiet:
+                names += [f"{master}_{name}" for name in ("bready", "rready")]
         return [(name, getattr(dut, name)) for name in names]
 
     async def wait_initialized(self):
@@ -1345,6 +1348,7 @@ class NfmBaseTest(uvm_test):
 
     cycle_limit = 200_000
     ring_size_log2 = 16
+    master_ready_quiet = False
 
     def build_phase(self):
         self.env = NfmEnv("env", self)
@@ -1354,6 +1358,7 @@ class NfmBaseTest(uvm_test):
         try:
             env = self.env
             env.cycle_limit = self.cycle_limit
+            env.master_ready_quiet = self.master_ready_quiet
             init_cycles = await env.start()
             env.check(init_cycles <= INIT_BOUND + 2, f"initialization took {init_cycles} cycles")
             await ClockCycles(env.dut.clk, 2)

@@ -357,6 +357,23 @@ class FirstCycleAccesses(NfmBaseTest):
             await env.configure()
             await env.finish()
 
+@pyuvm.test()
+class MasterReadyInReset(NfmBaseTest):
+    """bready and rready of both AXI masters stay low in reset and initialization, at power-up,
+    after rst_n alone and after rst_n with por_n."""
+
+    master_ready_quiet = True
+
+    async def body(self):
+        env = self.env
+        await env.configure()
+        for por in (False, True):
+            await quiet_register_port(env)
+            await env.reset_block(por=por)
+            await env.wait_initialized()
+            await env.configure()
+        await env.finish()
+
 # =============================================================================
 # pytest entry
 # =============================================================================
