@@ -196,6 +196,11 @@ below with the design-review findings and requirements they cover.
        each port, a register write and a register read offered before
        initialization ends must all be taken in its first cycle.
      - Section 2.3, first cycle after initialization.
+   * - ``MasterReadyInReset``
+     - The reset check of the watchdog also covers ``bready`` and ``rready``
+       of both masters, at power-up, after ``rst_n`` alone and after
+       ``rst_n`` with ``por_n``.
+     - Section 3.4, outputs in reset and initialization.
    * - ``WholeDelivery64``
      - Whole delivery of 60-byte frames on both ports at line rate, 2,000
        cycles, every entry checked, no overload drop.
@@ -331,9 +336,9 @@ listed below.
 =========
 
 ``nfm_top`` is built with all its units and every bound checker. The tests of
-section 2 pass in ``make test`` except ``FirstCycleAccesses``,
-``TimeoutRepeatedPasses`` and ``TimeoutExports``, which fail on the design and
-are listed in ``dv/known_failures.txt`` with their reasons. The 20,000-cycle
+section 2 pass in ``make test`` except ``FirstCycleAccesses`` and
+``MasterReadyInReset``, which fail on the design and are listed in
+``dv/known_failures.txt`` with their reasons. The 20,000-cycle
 runs pass in ``make targets``. The checkers ignore their evaluation at time
 zero, which sees the random initial state before any reset. The measured
 figures of ``make targets`` are listed below.
@@ -373,8 +378,8 @@ figures of ``make targets`` are listed below.
      - No stop of the record path. The rate is not a target.
    * - ``HotSetMixed``, 20,000 cycles
      - 10,350 frames in 19,993 cycles, 1,034 of them on 16 records of set 7.
-       534 overload drops, 64 of them hot-set frames and 470 (5.05 % of
-       9,316) frames of records outside the hot set. Every record
-       consistent with the model.
+       534 overload drops, all at a full descriptor queue, 64 of them
+       hot-set frames and 470 (5.05 % of 9,316) frames of records outside
+       the hot set. Every record consistent with the model.
      - No overload drop is the target of the all-miss load only. The drops
        outside the hot set are a known weakness.

@@ -341,12 +341,14 @@ class HotSetMixed(NfmBaseTest):
         counters = await env.finish()
         overload = sum(counters[base + port] for base in (m.CNT_OVERLOAD_NO_CELL, m.CNT_OVERLOAD_FIFO)
                        for port in range(2))
+        no_cell = sum(counters[m.CNT_OVERLOAD_NO_CELL + port] for port in range(2))
         hot_sent = sum(len(times) for times in hot_times.values())
         cold_dropped = len(cold_records) - cold_aggregated
         report(env, [
             f"hot set mixed: {2 * per_port} frames of 60 bytes in {sent_cycles} cycles, {hot_sent} on "
             f"16 records of set {self.hot_set}, {len(cold_records)} on records of their own",
-            f"  overload drops {overload}, hot frames dropped {hot_sent - hot_aggregated}, "
+            f"  overload drops {overload} (no cell {no_cell}, queue full {overload - no_cell}), "
+            f"hot frames dropped {hot_sent - hot_aggregated}, "
             f"other frames dropped {cold_dropped} ({100 * cold_dropped / max(len(cold_records), 1):.2f} %), "
             f"records differing {len(wrong)}"])
 
