@@ -777,10 +777,17 @@ class AddResult:
     displaced: int = 0
     # Places the design may report when the model cannot pick one
     allowed: tuple = ()
+    # (place, moves) pairs the design may report for an add left open
+    options: frozenset = frozenset()
+
+
+# Path enumeration gives up past this many partial paths and leaves the add open
+PATH_LIMIT = 20000
 
 
 class ExactTable:
-    """Rules by key (always exact) and a slot layout that is exact until the first displacement."""
+    """Rules by key (always exact) and a slot layout that stays exact while every add has one
+    outcome, or the design's report of an add names exactly one path."""
 
     def __init__(self):
         self.hash = exact_hash()
@@ -789,6 +796,8 @@ class ExactTable:
         self.where = {}
         self.stash = [None] * STASH_ENTRIES
         self.layout_exact = True
+        self.open_add = None
+        self.index_cache = {}
 
     def lookup(self, key_value):
         return self.rules.get(key_value)
@@ -796,10 +805,20 @@ class ExactTable:
     def _free(self, way, index):
         return index not in self.slots[way]
 
-    def _search_path(self, key_value, depth):
-        """Breadth-first displacement path search, no slot twice."""
-        start = [((way, self.hash.index(key_value, way)),) for way in range(EXACT_WAYS)]
-        frontier = start
+    def _index(self, key_value, way):
+        indices = self.index_cache.get(key_value)
+        if indices is None:
+            indices = tuple(self.hash.index(key_value, other) for other in range(EXACT_WAYS))
+            if len(self.index_cache) > 200000:
+                self.index_cache.clear()
+            self.index_cache[key_value] = indices
+        return indices[way]
+
+    def paths(self, key_value, depth, limit=PATH_LIMIT):
+        """Every displacement path of section 6.4 within the depth, or None past the limit."""
+        found = []
+        frontier = [((way, self._index(key_value, way)),) for way in range(EXACT_WAYS)]
+        visited = 0
         for _ in range(depth):
             following = []
             for path in frontier:
@@ -808,41 +827,65 @@ class ExactTable:
                 for other in range(EXACT_WAYS):
                     if other == way:
                         continue
-                    slot = (other, self.hash.index(occupant, other))
+                    slot = (other, self._index(occupant, other))
                     if slot in path:
                         continue
+                    visited += 1
+                    if visited > limit:
+                        return None
                     if self._free(*slot):
-                        return path + (slot,)
-                    following.append(path + (slot,))
+                        found.append(path + (slot,))
+                    else:
+                        following.append(path + (slot,))
             frontier = following
-        return None
+        return found
 
     def add(self, key_value, action_word, depth):
         depth = clamp_depth(depth)
+        self.open_add = None
         if key_value in self.rules:
             return AddResult(EXISTS)
-        indices = self.hash.indices(key_value)
         if self.layout_exact:
             for way in range(EXACT_WAYS):
-                if self._free(way, indices[way]):
-                    self._place(key_value, action_word, way, indices[way])
+                index = self._index(key_value, way)
+                if self._free(way, index):
+                    self._place(key_value, action_word, way, index)
                     return AddResult(DONE, place=way)
-            path = self._search_path(key_value, depth)
-            if path is not None:
-                self._move_along(path, key_value, action_word)
-                self.layout_exact = False
-                return AddResult(DONE, place=path[0][0], displaced=len(path) - 1,
-                                 allowed=tuple(range(EXACT_WAYS)))
-            for entry in range(STASH_ENTRIES):
-                if self.stash[entry] is None:
-                    self.stash[entry] = key_value
-                    self.rules[key_value] = action_word
-                    self.where[key_value] = ("stash", entry)
-                    return AddResult(DONE, place=4 + entry)
-            return AddResult(INSERT_FAIL)
+            paths = self.paths(key_value, depth)
+            if paths is not None and len(paths) == 1:
+                self._move_along(paths[0], key_value, action_word)
+                return AddResult(DONE, place=paths[0][0][0], displaced=len(paths[0]) - 1)
+            if paths == []:
+                entry = self._free_stash()
+                if entry is None:
+                    return AddResult(INSERT_FAIL)
+                self.stash[entry] = key_value
+                self.rules[key_value] = action_word
+                self.where[key_value] = ("stash", entry)
+                return AddResult(DONE, place=4 + entry)
+            # Several paths: the design picks one, and its report may still name just one
+            self.layout_exact = False
+            if paths is None:
+                options = frozenset((way, moves) for way in range(EXACT_WAYS)
+                                    for moves in range(1, depth + 1))
+            else:
+                options = frozenset((path[0][0], len(path) - 1) for path in paths)
+                self.open_add = (key_value, action_word, paths)
+            return AddResult(None, place=-1, allowed=tuple(sorted({way for way, _ in options})),
+                             options=options)
         # Loose layout: the design's report is taken and checked for sense
-        free_stash = [4 + entry for entry in range(STASH_ENTRIES) if self.stash[entry] is None]
-        return AddResult(None, place=-1, allowed=tuple(range(EXACT_WAYS)) + tuple(free_stash[:1]))
+        free_stash = self._free_stash()
+        allowed = tuple(range(EXACT_WAYS)) + (() if free_stash is None else (4 + free_stash,))
+        options = frozenset((way, moves) for way in range(EXACT_WAYS) for moves in range(depth + 1))
+        if free_stash is not None:
+            options |= {(4 + free_stash, 0)}
+        return AddResult(None, place=-1, allowed=allowed, options=options)
+
+    def _free_stash(self):
+        for entry in range(STASH_ENTRIES):
+            if self.stash[entry] is None:
+                return entry
+        return None
 
     def allowed_outcomes(self, result):
         """(status, place) pairs the design may report for an add the model left open."""
@@ -851,10 +894,17 @@ class ExactTable:
             outcomes.add((INSERT_FAIL, 0))
         return outcomes
 
-    def commit_reported(self, key_value, action_word, status, place):
+    def commit_reported(self, key_value, action_word, status, place, moves=None):
         """Take the design's outcome of an add made while the layout is loose."""
+        pending, self.open_add = self.open_add, None
         if status != DONE:
             return
+        if pending is not None and pending[0] == key_value and moves is not None:
+            chosen = [path for path in pending[2] if (path[0][0], len(path) - 1) == (place, moves)]
+            if len(chosen) == 1:
+                self._move_along(chosen[0], key_value, action_word)
+                self.layout_exact = True
+                return
         where = self.where.pop(key_value, None)
         if where and where[0] == "way" and self.slots[where[1]].get(where[2]) == key_value:
             del self.slots[where[1]][where[2]]
@@ -862,7 +912,7 @@ class ExactTable:
             self.stash[place - 4] = key_value
             self.where[key_value] = ("stash", place - 4)
         else:
-            index = self.hash.index(key_value, place)
+            index = self._index(key_value, place)
             previous = self.slots[place].get(index)
             if previous is not None and self.where.get(previous) == ("way", place, index):
                 del self.where[previous]
@@ -884,6 +934,7 @@ class ExactTable:
         self._place(key_value, action_word, *path[0])
 
     def delete(self, key_value):
+        self.open_add = None
         if key_value not in self.rules:
             return NOT_FOUND
         del self.rules[key_value]
@@ -1162,6 +1213,44 @@ def simple_command(opcode, tag):
     return bytes(command_header(opcode, tag))
 
 # =============================================================================
+# Completion fields and order
+# =============================================================================
+
+# The exact-add completion reports its own number of moves
+MOVES_REPORTED = False
+LATENCY_BASE = 64
+LATENCY_PER_MOVE = 64
+MAX_MOVES = 8
+
+
+def completion_place(opcode, status, info):
+    """Place and number of moves of an exact add from its completion info."""
+    if opcode != OP_EXACT_ADD or status != DONE:
+        return 0, 0
+    return info & 0xF, None
+
+
+def completion_info(opcode, status, place, moves):
+    """Info field of a completion the model predicts in full."""
+    return place
+
+
+def completion_bound(opcode, moves):
+    """Cycles from fetch to completion write allowed to one rule command."""
+    if opcode not in RULE_OPCODES:
+        return None
+    if moves is None:
+        moves = MAX_MOVES
+    return LATENCY_BASE + LATENCY_PER_MOVE * moves
+
+
+def completes_first(earlier, later):
+    """Whether a command must complete before a later one of the ring (section 13.9)."""
+    if OP_FENCE in (earlier[0], later[0]):
+        return True
+    return earlier[0] in RULE_OPCODES and later[0] in RULE_OPCODES
+
+# =============================================================================
 # Block model
 # =============================================================================
 
@@ -1186,6 +1275,7 @@ class CommandResult:
     exports: list = field(default_factory=list)
     allowed_places: tuple = ()
     displaced: int = 0
+    options: frozenset = frozenset()
 
 
 class NfmModel:
@@ -1394,7 +1484,8 @@ class NfmModel:
         if opcode == OP_EXACT_ADD:
             outcome = self.exact.add(key.pack(), action.word(), self.cuckoo_depth)
             if outcome.status is None:
-                return CommandResult(None, None, allowed_places=outcome.allowed)
+                return CommandResult(None, None, allowed_places=outcome.allowed,
+                                     options=outcome.options)
             if outcome.status == INSERT_FAIL:
                 self.counters[CNT_INSERT_FAIL] += 1
             info = outcome.place if outcome.status == DONE else 0
@@ -1434,10 +1525,10 @@ class NfmModel:
             return CommandResult(None, RING_FULL if refused else DONE, info, exports=exports)
         return CommandResult(None, DONE)
 
-    def settle_add(self, data, status, place):
+    def settle_add(self, data, status, place, moves=None):
         """Take the design's outcome of an exact add that the model left open."""
         key_value = FlowKey.from_command(data).pack()
-        self.exact.commit_reported(key_value, le(data, 8, 8), status, place)
+        self.exact.commit_reported(key_value, le(data, 8, 8), status, place, moves)
         if status == INSERT_FAIL:
             self.counters[CNT_INSERT_FAIL] += 1
 

@@ -174,9 +174,59 @@ def test_exact_displacement_path():
     for key in (7, 9, 10, 11, 12):
         table.add(key, key, 8)
     result = table.add(8, 8, 8)
-    assert result.status == m.DONE and result.displaced == 1 and not table.layout_exact
+    assert result.status == m.DONE and result.displaced == 1 and table.layout_exact
     assert set(table.rules) == {7, 8, 9, 10, 11, 12}
     assert result.place == 0 and table.where[7] == ("way", 1, 1)
+
+
+def test_exact_open_add_settled_by_report():
+    # Key 8 can displace key 7 to way 1 slot 1, or key 10 to way 0 slot 2
+    slots = {7: (0, 1, 0, 0), 8: (0, 0, 0, 0), 9: (1, 0, 0, 0), 10: (2, 0, 0, 0),
+             11: (1, 0, 0, 0), 12: (1, 0, 0, 0), 13: (2, 3, 3, 3)}
+
+    def build():
+        table = m.ExactTable()
+        table.hash = TinyHash(slots)
+        for key in (7, 9, 13, 10, 11, 12):
+            table.add(key, key, 8)
+        table.delete(13)
+        assert table.where[10] == ("way", 1, 0) and table.layout_exact
+        return table
+
+    table = build()
+    result = table.add(8, 8, 8)
+    assert result.status is None and not table.layout_exact
+    assert {(0, 1), (1, 1), (2, 3)} <= result.options
+    table.commit_reported(8, 8, m.DONE, 1, 1)
+    assert table.layout_exact and table.where[10] == ("way", 0, 2)
+    assert table.where[8] == ("way", 1, 0) and table.where[7] == ("way", 0, 0)
+
+    # A report without the move count leaves the layout loose
+    table = build()
+    table.add(8, 8, 8)
+    table.commit_reported(8, 8, m.DONE, 1)
+    assert not table.layout_exact and table.lookup(8) == 8
+
+
+def test_exact_path_longer_than_depth():
+    # Key 30 can only move 20 to way 1 slot 5, 21 to way 0 slot 6 and 22 to way 1 slot 7
+    slots = {20: (0, 5, 9, 9), 21: (6, 5, 9, 9), 22: (6, 7, 9, 9), 30: (0, 9, 9, 9)}
+    for key in (40, 41, 42, 43):
+        slots[key] = (9, 9, 9, 9)
+    table = m.ExactTable()
+    table.hash = TinyHash(slots)
+    for key in (40, 41, 42, 43, 22, 21, 20):
+        table.add(key, key, 8)
+    assert [table.where[key] for key in (20, 21, 22)] == [("way", 0, 0), ("way", 1, 5),
+                                                            ("way", 0, 6)]
+    assert table.paths(30, 3) == [((0, 0), (1, 5), (0, 6), (1, 7))]
+    assert table.add(30, 30, 2).place == 4
+    table.delete(30)
+    result = table.add(30, 30, 3)
+    assert result.status == m.DONE and result.displaced == 3 and result.place == 0
+    assert table.layout_exact
+    assert [table.where[key] for key in (30, 20, 21, 22)] == [("way", 0, 0), ("way", 1, 5),
+                                                                ("way", 0, 6), ("way", 1, 7)]
 
 
 def test_depth_clamp():

@@ -274,7 +274,22 @@ class HostRead(AxiRamRead):
         self.env = env
         self.error = None
         self.fetch_cycle = {}
+        self.queued = deque()
         super().__init__(bus, clock, reset, reset_active_level=False, mem=memory)
+        cocotb.start_soon(self._watch_beats())
+
+    def _handle_reset(self, state):
+        if state:
+            self.queued.clear()
+        super()._handle_reset(state)
+
+    async def _watch_beats(self):
+        # The source queues beats ahead of the handshake, so a beat is stamped when it is taken
+        dut = cocotb.top
+        while True:
+            await RisingEdge(self.clock)
+            if self.queued and int(dut.m_host_rvalid.value) and int(dut.m_host_rready.value):
+                self.fetch_cycle[self.queued.popleft()] = self.env.cycle
 
     async def _process_read(self):
         while True:
@@ -296,8 +311,8 @@ class HostRead(AxiRamRead):
                 r.rresp = AxiResp.SLVERR if self.error and self.error(beat_address) else AxiResp.OKAY
                 if r.rresp != AxiResp.OKAY:
                     self.env.cover("error.host_read")
+                self.queued.append(beat_address)
                 await self.r_channel.send(r)
-                self.fetch_cycle[beat_address] = self.env.cycle
 
 
 class DramRead(AxiRamRead):
@@ -483,6 +498,9 @@ class PendingCommand:
     check: object = None
     done_cycle: int = -1
     key: object = None
+    sequence: int = 0
+    moves: int = 0
+    bound: int = None
 
 
 class CommandAgent(uvm_component):
@@ -496,6 +514,8 @@ class CommandAgent(uvm_component):
         self.next_tag = 0x100
         self.pending = {}
         self.latencies = []
+        self.sequence = 0
+        self.unfinished = deque()
 
     @property
     def entries(self):
@@ -529,8 +549,11 @@ class CommandAgent(uvm_component):
         self.producer = (self.producer + 1) % self.entries
         expected = (self.env.model.command(bytes(data), host_read_error) if expect == "model"
                     else expect)
-        command = PendingCommand(tag, bytes(data), address, expected, check=check)
+        command = PendingCommand(tag, bytes(data), address, expected, check=check,
+                                 sequence=self.sequence)
+        self.sequence += 1
         self.pending[tag] = command
+        self.unfinished.append(command)
         if doorbell == "posted":
             # The register writes stay in order, so the doorbell need not be waited for
             cocotb.start_soon(self.env.csr.write(m.REG_CMD_TAIL, self.producer))
@@ -556,25 +579,34 @@ class CommandAgent(uvm_component):
             self.env.fail(f"completion with unknown tag {tag:#x}")
             return
         command.completion = header
+        self._check_order(command)
+        status, info = header["flags"], header["time"]
+        opcode = command.data[0]
+        place, command.moves = m.completion_place(opcode, status, info)
+        command.bound = m.completion_bound(opcode, command.moves)
         write_cycle = self.env.host.write_cycle.pop(offset_address, None)
         fetch_cycle = self.env.host.read_if.fetch_cycle.get(command.address)
         if write_cycle is not None and fetch_cycle is not None:
             command.latency = write_cycle - fetch_cycle
-            self.latencies.append((command.data[0], command.latency, command))
+            self.latencies.append((opcode, command.latency, command))
         expected = command.expected
-        status, info = header["flags"], header["time"]
         if header["length"] != 0:
             self.env.fail(f"completion {tag:#x} length {header['length']}")
         if expected is not None and expected.status is None:
             # An exact add whose place the model leaves to the design
             outcomes = self.env.model.exact.allowed_outcomes(m.AddResult(None, allowed=expected.allowed_places))
-            if (status, info) not in outcomes:
-                self.env.fail(f"exact add {tag:#x}: status {status} info {info}, allowed {sorted(outcomes)}")
-            self.env.model.settle_add(command.data, status, info)
+            if (status, place) not in outcomes:
+                self.env.fail(f"exact add {tag:#x}: status {status} place {place}, allowed {sorted(outcomes)}")
+            if status == m.DONE and m.MOVES_REPORTED and (place, command.moves) not in expected.options:
+                self.env.fail(f"exact add {tag:#x}: place {place} after {command.moves} moves, "
+                              f"allowed {sorted(expected.options)}")
+            self.env.model.settle_add(command.data, status, place,
+                                      command.moves if m.MOVES_REPORTED else None)
         elif expected is not None:
-            if (status, info) != (expected.status, expected.info):
-                self.env.fail(f"command {command.data[0]:#04x} tag {tag:#x}: status {status} info {info},"
-                              f" expected status {expected.status} info {expected.info}")
+            expected_info = m.completion_info(opcode, expected.status, expected.info, expected.displaced)
+            if (status, info) != (expected.status, expected_info):
+                self.env.fail(f"command {opcode:#04x} tag {tag:#x}: status {status} info {info:#x},"
+                              f" expected status {expected.status} info {expected_info:#x}")
         command.done_cycle = self.env.cycle
         self.env.cover(f"command.{command.data[0]:#04x}.status{status}")
         if command.data[0] == m.OP_EXACT_ADD and status == m.DONE:
@@ -582,6 +614,22 @@ class CommandAgent(uvm_component):
         if command.check:
             command.check(command, status, info)
         command.done.set()
+
+    def _check_order(self, command):
+        """Completion order against the commands still open ahead of this one in the ring."""
+        for earlier in self.unfinished:
+            if earlier.sequence >= command.sequence:
+                break
+            if earlier.completion is None and m.completes_first(earlier.data, command.data):
+                self.env.fail(f"command {command.data[0]:#04x} tag {command.tag:#x} completed "
+                              f"before command {earlier.data[0]:#04x} tag {earlier.tag:#x} ahead of it")
+        while self.unfinished and self.unfinished[0].completion is not None:
+            self.unfinished.popleft()
+
+    def late(self, commands):
+        """Commands whose completion came later than their own latency bound."""
+        return [command for command in commands
+                if command.bound is not None and command.latency > command.bound]
 
 # =============================================================================
 # Ring reader and scoreboard
@@ -1159,6 +1207,7 @@ class NfmEnv(uvm_env):
         self.model = m.NfmModel(dram=self.dram_image)
         self.scoreboard.reset()
         self.commands.pending.clear()
+        self.commands.unfinished.clear()
         self.host.write_count.clear()
         self.dram.reset_state()
         self.results = []

@@ -5,6 +5,7 @@
 import os
 import random
 import sys
+from collections import defaultdict
 from pathlib import Path
 
 import cocotb
@@ -19,6 +20,8 @@ from nfm_stimulus import Flow, m, record_action, spread_record  # noqa: E402
 from nfm_tb import NfmBaseTest, report  # noqa: E402
 
 SEED = 20261221
+# The rule update target runs again on these seeds in the long runs
+RULE_SEEDS = (20261222, 20261223)
 SHORT_CYCLES = 3000
 SHORT_RULES = 2000
 LONG = os.environ.get("NFM_LONG") == "1"
@@ -246,7 +249,8 @@ class RuleUpdateRate(NfmBaseTest):
         env = self.env
         cycles = target_cycles()
         load = int(os.environ.get("NFM_TABLE_RULES", SHORT_RULES))
-        rng = random.Random(SEED)
+        seed = int(os.environ.get("NFM_RULE_SEED", SEED))
+        rng = random.Random(seed)
         env.cycle_limit = 40_000_000
         # The rx port is removed from the key, so one rule serves a flow on both ports, and a
         # frame that misses its rule during a displacement shows up as a whole delivery
@@ -310,21 +314,27 @@ class RuleUpdateRate(NfmBaseTest):
         overload = sum(counters[m.CNT_OVERLOAD_NO_CELL + port] + counters[m.CNT_OVERLOAD_FIFO + port]
                        for port in range(2))
         latencies = [command.latency for command in updates if command.latency >= 0]
-        adds_late = [command.latency for command in added if command.latency > 64 + 64 * 8]
-        deletes_late = [command.latency for command in updates
-                        if command.data[0] == m.OP_EXACT_DELETE and command.latency > 64]
+        late = env.commands.late(updates)
+        margin = min((command.bound - command.latency for command in updates if command.latency >= 0),
+                     default=None)
+        moves = defaultdict(int)
+        for command in added:
+            if command.completion["flags"] == m.DONE:
+                moves[command.moves] += 1
         rate = len(updates) / max(update_cycles, 1)
         report(env, [
-            f"rule update target: load {len(live) + len(stable)} rules "
+            f"rule update target, seed {seed}: load {len(live) + len(stable)} rules "
             f"({100 * (len(live) + len(stable)) / 40960:.1f} % of 40,960 slots), fill failures {fill_failures}",
             f"  {len(updates)} updates in {update_cycles} cycles (one per {1 / rate:.1f} cycles), "
             f"{len(added)} adds, insertion failures {failures}, overload drops {overload}",
             f"  completion latency from fetch: max {max(latencies, default=-1)}, "
-            f"mean {sum(latencies) / max(len(latencies), 1):.1f}, deletes over 64: {len(deletes_late)}"])
+            f"mean {sum(latencies) / max(len(latencies), 1):.1f}, worst margin to 64 + 64 x moves "
+            f"{margin}, late {len(late)}, adds by moves {dict(sorted(moves.items(), key=str))}"])
         env.check(failures * 100 < len(added), f"{failures} insertion failures in {len(added)} adds")
         env.check(overload == 0, f"{overload} overload drops during rule updates")
-        env.check(not deletes_late, f"delete completions later than 64 cycles: {deletes_late[:8]}")
-        env.check(not adds_late, f"add completions later than 576 cycles: {adds_late[:8]}")
+        env.check(not late, "completions later than 64 + 64 x moves: "
+                            + ", ".join(f"{command.data[0]:#04x} {command.latency} > {command.bound}"
+                                        for command in late[:8]))
         env.check(len(latencies) == len(updates), "completion latency not measured for every update")
         env.check(rate >= 1 / 16.5, f"updates issued at one per {1 / rate:.1f} cycles")
 
@@ -343,6 +353,20 @@ if "COCOTB_TEST_MODULES" not in os.environ:
     @pytest.mark.skipif(not LONG, reason="set NFM_LONG=1 for the 20,000-cycle target runs")
     def test_nfm_targets_long():
         run_module("test_nfm_targets", {"NFM_TARGET_CYCLES": "20000", "NFM_TABLE_RULES": "34816"})
+
+    @pytest.mark.long
+    @pytest.mark.skipif(not LONG, reason="set NFM_LONG=1 for the 20,000-cycle target runs")
+    @pytest.mark.parametrize("seed", RULE_SEEDS)
+    def test_nfm_rule_update_long(seed):
+        import nfm_runner
+
+        build_root = Path(os.environ.get("NFM_BUILD_DIR", nfm_runner.REPO / "build"))
+        environment = {"NFM_TARGET_CYCLES": "20000", "NFM_TABLE_RULES": "34816",
+                       "NFM_RULE_SEED": str(seed), "NFM_REPORT_DIR": str(build_root)}
+        from test_nfm_top import sources
+        nfm_runner.run(toplevel="nfm_top", test_module="test_nfm_targets", sources=sources(),
+                       test_dir=Path(__file__).resolve().parent, build_name="nfm_top_verify",
+                       testcase=["RuleUpdateRate"], extra_env=environment)
 
     @pytest.mark.long
     @pytest.mark.skipif(not LONG, reason="set NFM_LONG=1 for the 20,000-cycle target runs")
