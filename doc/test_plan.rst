@@ -67,8 +67,11 @@ The parts of the testbench are listed below.
    * - Command agent
      - Writes commands into the command ring, rings the doorbell and matches
        each completion by tag against the model, including the place of an
-       exact add. It measures completion latency from the fetch beat to the
-       write of the completion.
+       exact add. It measures completion latency from the cycle in which the
+       command beat is taken on R to the write of the completion, and holds
+       each rule command to its own bound of 64 cycles plus 64 per move. It
+       checks the completion order of section 13.9 against every command
+       still open ahead of it in the ring.
    * - Ring reader
      - Follows each ring's ``TAIL``, reads entries across the wrap, checks
        that every entry byte was written exactly once and that the tail stops
@@ -181,6 +184,34 @@ below with the design-review findings and requirements they cover.
        so that a rule moved by a displacement is hit from both ports.
      - table-op-starvation, stale-cuckoo-path, cuckoo-path-revisit,
        completion-latency, rule update target.
+   * - ``DisplacementBothPorts``
+     - Rule sets built from the hash matrices so that one add has a single
+       displacement path, of one to eight moves at ``CUCKOO_DEPTH`` 8, with
+       a target flow's rule first, last or in the middle of it. The flow's
+       60-byte frames arrive on both ports in the same cycles at line rate
+       from before the add is fetched until after it completes. Every frame
+       must hit the exact rule (a wildcard rule and the default action would
+       deliver a miss), its record must count every frame once, and the
+       add must complete within 64 cycles plus 64 per move.
+     - Corner case of a displacement moving a flow hit from both ports,
+       completion-latency.
+   * - ``StashAddBothPorts``
+     - The same with a path of nine moves, so that the add finds no path
+       within the depth and goes to the stash without a move.
+     - Section 6.4, completion-latency.
+   * - ``RuleCommandsBehindExport``
+     - An export of 4,096 records, one in 16 of them not empty, followed in
+       one doorbell by an exact add and an exact delete, under line-rate
+       lookups on both ports that update 32 other records. Both rule
+       commands must complete within 64 cycles of their fetch.
+     - Section 13.9, completion-latency.
+   * - ``ExportCreditQueueFull``
+     - Four exports of 16 records to a 1 MB ring while a burst of 1,000-byte
+       whole deliveries to the same channel waits on host writes with 60 %
+       ready gaps and B latency of 200 to 400 cycles. The ring has room
+       throughout, so every export must complete with done and send all its
+       entries.
+     - Section 9.6.
 
 The long runs are enabled by ``NFM_LONG=1`` and carry the pytest marker
 ``long``. They are listed below.
@@ -197,12 +228,18 @@ The long runs are enabled by ``NFM_LONG=1`` and carry the pytest marker
        rules (85 % of 40,960 slots) over 20,000 cycles.
    * - ``test_nfm_whole_delivery_long``
      - ``WholeDelivery64`` and ``WholeDelivery69`` over 20,000 cycles.
+   * - ``test_nfm_rule_update_long``
+     - ``RuleUpdateRate`` at 34,816 rules over 20,000 cycles on seeds
+       20261222 and 20261223.
+   * - ``test_nfm_commands_export_long``
+     - ``RuleCommandsBehindExport`` with an export of 65,536 records.
 
 A target is met when the test reports no overload drop, insertion failures
-below 1 % of adds, delete completions within 64 cycles of fetch and add
-completions within 64 cycles plus 64 per displacement. The displacement count
-of an add is not visible at the ports, so adds are held to the bound of eight
-displacements and the measured distribution is reported.
+below 1 % of adds, and every rule command completed within 64 cycles of its
+fetch plus 64 per move of that command. While the model's slot layout is exact
+and an add has a single path, the model gives the number of moves. An add with
+several possible paths is held to the bound of eight moves, and the worst
+margin to each command's own bound is reported.
 
 
 3 Cover Points

@@ -427,3 +427,20 @@ def test_deliveries_and_fates():
     assert model.receive(0, m.frame_beats(frame), 0, 82).fate == "ring_full"
     (received, fates), (hits, classified) = model.fate_identities()
     assert received == fates == 7 and hits == classified == 6
+
+# =============================================================================
+# Completion fields and order
+# =============================================================================
+
+
+def test_completion_bound_and_order():
+    add = m.exact_command(m.OP_EXACT_ADD, 1, m.FlowKey(l3_type=1), m.Action())
+    delete = m.exact_command(m.OP_EXACT_DELETE, 2, m.FlowKey(l3_type=1))
+    export = m.record_command(m.OP_RECORD_EXPORT, 3, 0, 16)
+    fence = m.simple_command(m.OP_FENCE, 4)
+    assert m.completion_bound(m.OP_EXACT_DELETE, 0) == 64
+    assert m.completion_bound(m.OP_EXACT_ADD, 3) == 256
+    assert m.completion_bound(m.OP_RECORD_EXPORT, 0) is None
+    assert m.completes_first(add, delete)
+    assert not m.completes_first(export, add) and not m.completes_first(add, export)
+    assert m.completes_first(export, fence) and m.completes_first(fence, export)

@@ -429,8 +429,10 @@ class HostMemory(uvm_component):
             self.write_if.aw_channel.set_pause_generator(pauses())
             self.write_if.w_channel.set_pause_generator(pauses())
         else:
-            self.write_if.aw_channel.clear_pause_generator()
-            self.write_if.w_channel.clear_pause_generator()
+            # Stopping the generator keeps its last value, which may be a pause
+            for channel in (self.write_if.aw_channel, self.write_if.w_channel):
+                channel.clear_pause_generator()
+                channel.pause = False
 
 
 class DramMemory(uvm_component):
@@ -583,13 +585,16 @@ class CommandAgent(uvm_component):
         status, info = header["flags"], header["time"]
         opcode = command.data[0]
         place, command.moves = m.completion_place(opcode, status, info)
+        expected = command.expected
+        if command.moves is None and expected is not None and expected.status is not None:
+            # No move count in the completion, but the model knows the only path
+            command.moves = expected.displaced
         command.bound = m.completion_bound(opcode, command.moves)
         write_cycle = self.env.host.write_cycle.pop(offset_address, None)
         fetch_cycle = self.env.host.read_if.fetch_cycle.get(command.address)
         if write_cycle is not None and fetch_cycle is not None:
             command.latency = write_cycle - fetch_cycle
             self.latencies.append((opcode, command.latency, command))
-        expected = command.expected
         if header["length"] != 0:
             self.env.fail(f"completion {tag:#x} length {header['length']}")
         if expected is not None and expected.status is None:

@@ -21,6 +21,8 @@ from nfm_tb import CheckFailure, NfmBaseTest, report  # noqa: E402
 SEED = 20261224
 LONG = os.environ.get("NFM_LONG") == "1"
 SHORT_EXPORT_RECORDS = 4096
+PARTS = 8
+PART_RECORDS = 8
 HASH_BITS = 14
 
 # =============================================================================
@@ -186,8 +188,10 @@ def latency_lines(commands):
 
 @pyuvm.test()
 class DisplacementBothPorts(NfmBaseTest):
-    """Adds that move a flow's rule along one to eight moves, and one that goes to the stash,
-    while the flow's frames arrive on both ports in the same cycles."""
+    """Adds that move a flow's rule along paths of one to eight moves while the flow's frames
+    arrive on both ports in the same cycles."""
+
+    to_stash = False
 
     async def body(self):
         env = self.env
@@ -200,10 +204,10 @@ class DisplacementBothPorts(NfmBaseTest):
                                     m.REG_DEFAULT_ACTION_HI: default >> 32})
         await env.wait_exact_clear()
 
-        # Chains of one to eight moves, and one past the depth that ends in the stash
+        # Chains of one to eight moves, or one past the depth so that the add goes to the stash
         solver = SlotSolver(rng)
         pool = SlotPool(rng)
-        lengths = list(range(1, depth + 1)) + [depth + 1]
+        lengths = [depth + 1] if self.to_stash else list(range(1, depth + 1))
         flows = target_flows(solver, len(lengths), 3000)
         for flow in flows:
             for way, index in enumerate(solver.hash.indices(flow.key().pack())):
@@ -301,6 +305,13 @@ class DisplacementBothPorts(NfmBaseTest):
             start += tb.wire_cycles(60)
         for port in range(m.PORTS):
             env.rx[port].next_start = start
+
+@pyuvm.test()
+class StashAddBothPorts(DisplacementBothPorts):
+    """An add whose only path is one move longer than the depth, so it goes to the stash
+    without a move, while the flow on that path is hit from both ports."""
+
+    to_stash = True
 
 # =============================================================================
 # 2. Rule commands behind a long export
@@ -406,7 +417,7 @@ class ExportCreditQueueFull(NfmBaseTest):
         await env.rings.configure(channel, size_log2=20)
 
         # Records with data in DRAM, exported to the delivery channel
-        first, count = 9000, 64
+        first, count = 9000, PARTS * PART_RECORDS
         for index in range(first, first + count):
             image = m.record_update(bytes(64), m.INSTR_NETFLOW, channel, rng.randrange(60, 1519),
                                     rng.getrandbits(40), rng.randrange(256))
@@ -416,19 +427,20 @@ class ExportCreditQueueFull(NfmBaseTest):
             await env.add_exact(flow.key(), delivery_action(m.ACT_WHOLE, channel), wait=False)
         await env.wait_until(lambda: not env.commands.pending, 20000, "set-up adds")
 
-        # Slow host writes back up the channel queue behind the burst
+        # Slow host writes back up the entry queue behind the burst
         env.host.write_if.b_latency = (200, 400)
-        env.host.backpressure(0.6)
+        env.host.backpressure(0.85)
         frames = [[tb.SentFrame(port, rng.choice(flows).frame(1000)) for _ in range(48)]
                   for port in range(m.PORTS)]
         senders = [cocotb.start_soon(env.rx[port].send_paced(frames[port], env)) for port in range(m.PORTS)]
         await ClockCycles(env.dut.clk, 300)
-        exports = []
-        for part in range(4):
-            window = tb.RangeExport(env, first + 16 * part, 16)
+        exports, waiting = [], []
+        for part in range(PARTS):
+            window = tb.RangeExport(env, first + PART_RECORDS * part, PART_RECORDS)
             await window.submit()
             exports.append(window)
-            await ClockCycles(env.dut.clk, 150)
+            waiting.append(sum(len(env.scoreboard.expected[(channel, port)]) for port in range(m.PORTS)))
+            await ClockCycles(env.dut.clk, 100)
         for sender in senders:
             await sender
         for window in exports:
@@ -439,9 +451,10 @@ class ExportCreditQueueFull(NfmBaseTest):
 
         statuses = [window.status for window in exports]
         sent = [window.info for window in exports]
-        report(env, [f"export credit with the channel queue full: statuses {statuses}, "
-                     f"entries sent {sent} of 16 each, ring of 1 MB"])
-        env.check(all(status == m.DONE for status in statuses) and sent == [16] * 4,
+        report(env, [f"export credit with the entry queue full: statuses {statuses}, entries sent "
+                     f"{sent} of {PART_RECORDS} each, ring of 1 MB, deliveries not yet read at "
+                     f"each export {waiting}"])
+        env.check(all(status == m.DONE for status in statuses) and sent == [PART_RECORDS] * PARTS,
                   f"exports into a ring with room completed with statuses {statuses}, sent {sent}")
 
 # =============================================================================
