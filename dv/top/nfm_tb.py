@@ -276,20 +276,11 @@ class HostRead(AxiRamRead):
         self.fetch_cycle = {}
         self.queued = deque()
         super().__init__(bus, clock, reset, reset_active_level=False, mem=memory)
-        cocotb.start_soon(self._watch_beats())
 
     def _handle_reset(self, state):
         if state:
             self.queued.clear()
         super()._handle_reset(state)
-
-    async def _watch_beats(self):
-        # The source queues beats ahead of the handshake, so a beat is stamped when it is taken
-        dut = cocotb.top
-        while True:
-            await RisingEdge(self.clock)
-            if self.queued and int(dut.m_host_rvalid.value) and int(dut.m_host_rready.value):
-                self.fetch_cycle[self.queued.popleft()] = self.env.cycle
 
     async def _process_read(self):
         while True:
@@ -401,6 +392,43 @@ class HostMemory(uvm_component):
         self.write_count = defaultdict(int)
         self.write_cycle = {}
         self.errors_injected = 0
+        self.bursts = deque()
+        self.beats = deque()
+        cocotb.start_soon(self._watch_handshakes())
+
+    async def _watch_handshakes(self):
+        """Command beats taken on R and completion units written on W, stamped by one
+        counter so that a latency is exact to the cycle. The slave models hand over beats
+        queued ahead of the handshake, so their own cycles cannot be used."""
+        dut = cocotb.top
+        completion_base = tb_ring_base(m.COMPLETION_RING)
+        while True:
+            await RisingEdge(dut.clk)
+            cycle = self.env.cycle
+            if self.env.in_reset:
+                self.bursts.clear()
+                self.beats.clear()
+                continue
+            reader = self.read_if
+            if reader.queued and int(dut.m_host_rvalid.value) and int(dut.m_host_rready.value):
+                reader.fetch_cycle[reader.queued.popleft()] = cycle
+            if int(dut.m_host_awvalid.value) and int(dut.m_host_awready.value):
+                self.bursts.append([int(dut.m_host_awaddr.value), int(dut.m_host_awlen.value) + 1])
+            if int(dut.m_host_wvalid.value) and int(dut.m_host_wready.value):
+                self.beats.append((cycle, int(dut.m_host_wstrb.value)))
+            # Data may run ahead of its address
+            while self.bursts and self.beats:
+                beat_cycle, strobes = self.beats.popleft()
+                burst = self.bursts[0]
+                address = burst[0]
+                burst[0] += 64
+                burst[1] -= 1
+                if burst[1] == 0:
+                    self.bursts.popleft()
+                if address >= completion_base:
+                    for lane in range(4):
+                        if (strobes >> (16 * lane)) & 0xFFFF:
+                            self.write_cycle[address + 16 * lane] = beat_cycle
 
     def _on_write(self, awid, address, data):
         if address >= RING_AREA:
@@ -409,9 +437,6 @@ class HostMemory(uvm_component):
                 self.env.fail(f"host write id {awid} into ring {ring} at {address:#x}")
         for offset in range(len(data)):
             self.write_count[address + offset] += 1
-        if address >= tb_ring_base(m.COMPLETION_RING):
-            for unit in range(address // 16, (address + len(data) - 1) // 16 + 1):
-                self.write_cycle[16 * unit] = self.env.cycle
 
     def _on_response(self, awid, address, resp):
         if resp != AxiResp.OKAY:
