@@ -1218,20 +1218,26 @@ def simple_command(opcode, tag):
 
 # The exact-add completion reports its own number of moves
 MOVES_REPORTED = False
+# Rule commands on different rules may take effect and complete out of ring order
+ORDER_BY_RULE = False
 LATENCY_BASE = 64
 LATENCY_PER_MOVE = 64
 MAX_MOVES = 8
+EXACT_OPCODES = (OP_EXACT_ADD, OP_EXACT_DELETE, OP_EXACT_MODIFY)
+WILD_OPCODES = (OP_WILD_ADD, OP_WILD_DELETE, OP_WILD_MODIFY)
 
 
 def completion_place(opcode, status, info):
     """Place and number of moves of an exact add from its completion info."""
     if opcode != OP_EXACT_ADD or status != DONE:
         return 0, 0
-    return info & 0xF, None
+    return info & 0xF, (info >> 8) & 0xF if MOVES_REPORTED else None
 
 
 def completion_info(opcode, status, place, moves):
     """Info field of a completion the model predicts in full."""
+    if MOVES_REPORTED and opcode == OP_EXACT_ADD and status == DONE:
+        return place | (moves << 8)
     return place
 
 
@@ -1244,11 +1250,25 @@ def completion_bound(opcode, moves):
     return LATENCY_BASE + LATENCY_PER_MOVE * moves
 
 
-def completes_first(earlier, later):
+def rule_name(data, status=None):
+    """The rule a command names, for ordering. A rejected command names none."""
+    if status in (BAD_ARG, BAD_OPCODE):
+        return None
+    if data[0] in EXACT_OPCODES:
+        return ("exact", FlowKey.from_command(data).pack())
+    if data[0] in WILD_OPCODES:
+        return ("wild", data[59])
+    return None
+
+
+def completes_first(earlier, later, earlier_status=None, later_status=None):
     """Whether a command must complete before a later one of the ring (section 13.9)."""
     if OP_FENCE in (earlier[0], later[0]):
         return True
-    return earlier[0] in RULE_OPCODES and later[0] in RULE_OPCODES
+    if not ORDER_BY_RULE:
+        return earlier[0] in RULE_OPCODES and later[0] in RULE_OPCODES
+    name = rule_name(earlier, earlier_status)
+    return name is not None and name == rule_name(later, later_status)
 
 # =============================================================================
 # Block model

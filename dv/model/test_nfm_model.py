@@ -444,3 +444,19 @@ def test_completion_bound_and_order():
     assert m.completes_first(add, delete)
     assert not m.completes_first(export, add) and not m.completes_first(add, export)
     assert m.completes_first(export, fence) and m.completes_first(fence, export)
+
+
+def test_completion_order_by_rule(monkeypatch):
+    monkeypatch.setattr(m, "ORDER_BY_RULE", True)
+    monkeypatch.setattr(m, "MOVES_REPORTED", True)
+    first, second = m.FlowKey(l3_type=1, src_port=1), m.FlowKey(l3_type=1, src_port=2)
+    add = m.exact_command(m.OP_EXACT_ADD, 1, first, m.Action())
+    same = m.exact_command(m.OP_EXACT_DELETE, 2, first)
+    other = m.exact_command(m.OP_EXACT_DELETE, 3, second)
+    wild = m.wild_command(m.OP_WILD_DELETE, 4, 7)
+    assert m.completes_first(add, same) and not m.completes_first(add, other)
+    assert not m.completes_first(add, same, later_status=m.BAD_ARG)
+    assert m.completes_first(wild, m.wild_command(m.OP_WILD_ADD, 5, 7, first, m.Action()))
+    assert not m.completes_first(wild, add)
+    assert m.completion_place(m.OP_EXACT_ADD, m.DONE, 0x301) == (1, 3)
+    assert m.completion_info(m.OP_EXACT_ADD, m.DONE, 2, 5) == 0x502

@@ -528,6 +528,7 @@ class PendingCommand:
     sequence: int = 0
     moves: int = 0
     bound: int = None
+    contested: bool = False
 
 
 class CommandAgent(uvm_component):
@@ -574,10 +575,13 @@ class CommandAgent(uvm_component):
         address = CMD_BASE + 64 * self.producer
         self.env.host.memory.write(address, bytes(data))
         self.producer = (self.producer + 1) % self.entries
+        rivals = self._rivals(data) if expect == "model" else []
         expected = (self.env.model.command(bytes(data), host_read_error) if expect == "model"
                     else expect)
         command = PendingCommand(tag, bytes(data), address, expected, check=check,
-                                 sequence=self.sequence)
+                                 sequence=self.sequence, contested=bool(rivals))
+        for rival in rivals:
+            rival.contested = True
         self.sequence += 1
         self.pending[tag] = command
         self.unfinished.append(command)
@@ -590,6 +594,16 @@ class CommandAgent(uvm_component):
 
     async def doorbell(self):
         await self.env.csr.write(m.REG_CMD_TAIL, self.producer)
+
+    def _rivals(self, data):
+        """Open exact adds and deletes on other keys. Such commands may take effect in either
+        order, so a place the model derived in ring order is no longer the only one allowed."""
+        changes = (m.OP_EXACT_ADD, m.OP_EXACT_DELETE)
+        if not m.ORDER_BY_RULE or data[0] not in changes:
+            return []
+        name = m.rule_name(data)
+        return [command for command in self.pending.values()
+                if command.data[0] in changes and m.rule_name(command.data) != name]
 
     async def run(self, data, expect="model", check=None, timeout=20000):
         command = await self.submit(data, expect, check)
@@ -634,7 +648,11 @@ class CommandAgent(uvm_component):
                                       command.moves if m.MOVES_REPORTED else None)
         elif expected is not None:
             expected_info = m.completion_info(opcode, expected.status, expected.info, expected.displaced)
-            if (status, info) != (expected.status, expected_info):
+            if (status, info) == (expected.status, expected_info):
+                pass
+            elif command.contested and self._settle_contested(command, status, place):
+                self.env.cover("exact_add.contested")
+            else:
                 self.env.fail(f"command {opcode:#04x} tag {tag:#x}: status {status} info {info:#x},"
                               f" expected status {expected.status} info {expected_info:#x}")
         command.done_cycle = self.env.cycle
@@ -645,12 +663,37 @@ class CommandAgent(uvm_component):
             command.check(command, status, info)
         command.done.set()
 
+    def _settle_contested(self, command, status, place):
+        """An add that met open commands on other keys took another place than in ring
+        order. The place must still be one section 6.4 allows, and the model takes it."""
+        expected, model = command.expected, self.env.model
+        outcomes = (m.DONE, m.INSERT_FAIL)
+        if command.data[0] != m.OP_EXACT_ADD or status not in outcomes or expected.status not in outcomes:
+            return False
+        moves = command.moves or 0
+        if status == m.DONE and not (place < 4 and moves <= model.cuckoo_depth
+                                     or 4 <= place < 4 + m.STASH_ENTRIES and moves == 0):
+            return False
+        key = m.FlowKey.from_command(command.data).pack()
+        model.exact.layout_exact = False
+        if expected.status == m.INSERT_FAIL:
+            model.counters[m.CNT_INSERT_FAIL] -= 1
+        if status == m.DONE:
+            model.exact.commit_reported(key, m.le(command.data, 8, 8), status, place)
+        else:
+            model.exact.delete(key)
+            model.counters[m.CNT_INSERT_FAIL] += 1
+        return True
+
     def _check_order(self, command):
         """Completion order against the commands still open ahead of this one in the ring."""
+        status = command.completion["flags"]
         for earlier in self.unfinished:
             if earlier.sequence >= command.sequence:
                 break
-            if earlier.completion is None and m.completes_first(earlier.data, command.data):
+            earlier_status = earlier.expected.status if earlier.expected is not None else None
+            if earlier.completion is None and m.completes_first(earlier.data, command.data,
+                                                                earlier_status, status):
                 self.env.fail(f"command {command.data[0]:#04x} tag {command.tag:#x} completed "
                               f"before command {earlier.data[0]:#04x} tag {earlier.tag:#x} ahead of it")
         while self.unfinished and self.unfinished[0].completion is not None:
