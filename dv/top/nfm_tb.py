@@ -2,6 +2,7 @@
 # nfm_tb.py : top-level testbench environment of nfm_top
 # =============================================================================
 
+import logging
 import os
 import random
 import sys
@@ -1042,6 +1043,9 @@ def _first_difference(seen, expected):
 class NfmEnv(uvm_env):
     def build_phase(self):
         self.dut = cocotb.top
+        # The bus models log every transfer, which costs more time than the simulation
+        for bus in ("s_csr", "mac0_rx", "mac1_rx", "m_host", "m_dram"):
+            logging.getLogger(f"cocotb.{self.dut._name}.{bus}").setLevel(logging.WARNING)
         self.cycle = 0
         self.ptp_base = 1_000_000
         self.ptp_offset = 0
