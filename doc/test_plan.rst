@@ -68,10 +68,14 @@ The parts of the testbench are listed below.
      - Writes commands into the command ring, rings the doorbell and matches
        each completion by tag against the model, including the place of an
        exact add. It measures completion latency from the cycle in which the
-       command beat is taken on R to the write of the completion, and holds
-       each rule command to its own bound of 64 cycles plus 64 per move. It
-       checks the completion order of section 13.9 against every command
-       still open ahead of it in the ring.
+       command beat is taken on R to the write of the completion on W, and
+       holds each rule command to its own bound of 64 cycles plus 64 per
+       move, with the moves taken from the completion info. It checks the
+       completion order of section 13.9 against every command still open
+       ahead of it in the ring. An exact add that was open together with
+       adds or deletes of other keys may take a place other than the one the
+       model derives in ring order. Such a place is accepted when section 6.4
+       allows it, and the model takes it.
    * - Ring reader
      - Follows each ring's ``TAIL``, reads entries across the wrap, checks
        that every entry byte was written exactly once and that the tail stops
@@ -236,10 +240,10 @@ The long runs are enabled by ``NFM_LONG=1`` and carry the pytest marker
 
 A target is met when the test reports no overload drop, insertion failures
 below 1 % of adds, and every rule command completed within 64 cycles of its
-fetch plus 64 per move of that command. While the model's slot layout is exact
-and an add has a single path, the model gives the number of moves. An add with
-several possible paths is held to the bound of eight moves, and the worst
-margin to each command's own bound is reported.
+fetch plus 64 per move that its own completion reports. While the model's slot
+layout is exact and an add has a single path, the model predicts the place and
+the number of moves, and the completion must match them. The worst margin to
+each command's own bound is reported.
 
 
 3 Cover Points
@@ -278,6 +282,9 @@ the build directory. The points are listed below.
      - Each completion status.
    * - ``exact_add.way<w>``, ``exact_add.stash``
      - An exact add placed in each way and in the stash.
+   * - ``exact_add.contested``
+     - An exact add took another place than in ring order because adds or
+       deletes of other keys were open with it.
    * - ``error.<port>``
      - An error response on each AXI read and write path.
 

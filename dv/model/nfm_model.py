@@ -1216,27 +1216,22 @@ def simple_command(opcode, tag):
 # Completion fields and order
 # =============================================================================
 
-# The exact-add completion reports its own number of moves
-MOVES_REPORTED = False
-# Rule commands on different rules may take effect and complete out of ring order
-ORDER_BY_RULE = False
 LATENCY_BASE = 64
 LATENCY_PER_MOVE = 64
-MAX_MOVES = 8
 EXACT_OPCODES = (OP_EXACT_ADD, OP_EXACT_DELETE, OP_EXACT_MODIFY)
 WILD_OPCODES = (OP_WILD_ADD, OP_WILD_DELETE, OP_WILD_MODIFY)
 
 
 def completion_place(opcode, status, info):
-    """Place and number of moves of an exact add from its completion info."""
+    """Place and number of moves of an exact add from its completion info (section 7.3)."""
     if opcode != OP_EXACT_ADD or status != DONE:
         return 0, 0
-    return info & 0xF, (info >> 8) & 0xF if MOVES_REPORTED else None
+    return info & 0xF, (info >> 8) & 0xF
 
 
 def completion_info(opcode, status, place, moves):
     """Info field of a completion the model predicts in full."""
-    if MOVES_REPORTED and opcode == OP_EXACT_ADD and status == DONE:
+    if opcode == OP_EXACT_ADD and status == DONE:
         return place | (moves << 8)
     return place
 
@@ -1245,8 +1240,6 @@ def completion_bound(opcode, moves):
     """Cycles from fetch to completion write allowed to one rule command."""
     if opcode not in RULE_OPCODES:
         return None
-    if moves is None:
-        moves = MAX_MOVES
     return LATENCY_BASE + LATENCY_PER_MOVE * moves
 
 
@@ -1265,8 +1258,6 @@ def completes_first(earlier, later, earlier_status=None, later_status=None):
     """Whether a command must complete before a later one of the ring (section 13.9)."""
     if OP_FENCE in (earlier[0], later[0]):
         return True
-    if not ORDER_BY_RULE:
-        return earlier[0] in RULE_OPCODES and later[0] in RULE_OPCODES
     name = rule_name(earlier, earlier_status)
     return name is not None and name == rule_name(later, later_status)
 

@@ -446,9 +446,7 @@ def test_completion_bound_and_order():
     assert m.completes_first(export, fence) and m.completes_first(fence, export)
 
 
-def test_completion_order_by_rule(monkeypatch):
-    monkeypatch.setattr(m, "ORDER_BY_RULE", True)
-    monkeypatch.setattr(m, "MOVES_REPORTED", True)
+def test_completion_order_by_rule():
     first, second = m.FlowKey(l3_type=1, src_port=1), m.FlowKey(l3_type=1, src_port=2)
     add = m.exact_command(m.OP_EXACT_ADD, 1, first, m.Action())
     same = m.exact_command(m.OP_EXACT_DELETE, 2, first)

@@ -600,7 +600,7 @@ class CommandAgent(uvm_component):
         """Open exact adds and deletes on other keys. Such commands may take effect in either
         order, so a place the model derived in ring order is no longer the only one allowed."""
         changes = (m.OP_EXACT_ADD, m.OP_EXACT_DELETE)
-        if not m.ORDER_BY_RULE or data[0] not in changes:
+        if data[0] not in changes:
             return []
         name = m.rule_name(data)
         return [command for command in self.pending.values()
@@ -626,9 +626,6 @@ class CommandAgent(uvm_component):
         opcode = command.data[0]
         place, command.moves = m.completion_place(opcode, status, info)
         expected = command.expected
-        if command.moves is None and expected is not None and expected.status is not None:
-            # No move count in the completion, but the model knows the only path
-            command.moves = expected.displaced
         command.bound = m.completion_bound(opcode, command.moves)
         write_cycle = self.env.host.write_cycle.pop(offset_address, None)
         fetch_cycle = self.env.host.read_if.fetch_cycle.get(command.address)
@@ -642,11 +639,10 @@ class CommandAgent(uvm_component):
             outcomes = self.env.model.exact.allowed_outcomes(m.AddResult(None, allowed=expected.allowed_places))
             if (status, place) not in outcomes:
                 self.env.fail(f"exact add {tag:#x}: status {status} place {place}, allowed {sorted(outcomes)}")
-            if status == m.DONE and m.MOVES_REPORTED and (place, command.moves) not in expected.options:
+            if status == m.DONE and (place, command.moves) not in expected.options:
                 self.env.fail(f"exact add {tag:#x}: place {place} after {command.moves} moves, "
                               f"allowed {sorted(expected.options)}")
-            self.env.model.settle_add(command.data, status, place,
-                                      command.moves if m.MOVES_REPORTED else None)
+            self.env.model.settle_add(command.data, status, place, command.moves)
         elif expected is not None:
             expected_info = m.completion_info(opcode, expected.status, expected.info, expected.displaced)
             if (status, info) == (expected.status, expected_info):
@@ -671,7 +667,7 @@ class CommandAgent(uvm_component):
         outcomes = (m.DONE, m.INSERT_FAIL)
         if command.data[0] != m.OP_EXACT_ADD or status not in outcomes or expected.status not in outcomes:
             return False
-        moves = command.moves or 0
+        moves = command.moves
         if status == m.DONE and not (place < 4 and moves <= model.cuckoo_depth
                                      or 4 <= place < 4 + m.STASH_ENTRIES and moves == 0):
             return False
