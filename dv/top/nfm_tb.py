@@ -2,6 +2,7 @@
 # nfm_tb.py : top-level testbench environment of nfm_top
 # =============================================================================
 
+import logging
 import os
 import random
 import sys
@@ -279,7 +280,13 @@ class HostRead(AxiRamRead):
         self.env = env
         self.error = None
         self.fetch_cycle = {}
+        self.queued = deque()
         super().__init__(bus, clock, reset, reset_active_level=False, mem=memory)
+
+    def _handle_reset(self, state):
+        if state:
+            self.queued.clear()
+        super()._handle_reset(state)
 
     async def _process_read(self):
         while True:
@@ -301,8 +308,8 @@ class HostRead(AxiRamRead):
                 r.rresp = AxiResp.SLVERR if self.error and self.error(beat_address) else AxiResp.OKAY
                 if r.rresp != AxiResp.OKAY:
                     self.env.cover("error.host_read")
+                self.queued.append(beat_address)
                 await self.r_channel.send(r)
-                self.fetch_cycle[beat_address] = self.env.cycle
 
 
 class DramRead(AxiRamRead):
@@ -391,6 +398,43 @@ class HostMemory(uvm_component):
         self.write_count = defaultdict(int)
         self.write_cycle = {}
         self.errors_injected = 0
+        self.bursts = deque()
+        self.beats = deque()
+        cocotb.start_soon(self._watch_handshakes())
+
+    async def _watch_handshakes(self):
+        """Command beats taken on R and completion units written on W, stamped by one
+        counter so that a latency is exact to the cycle. The slave models hand over beats
+        queued ahead of the handshake, so their own cycles cannot be used."""
+        dut = cocotb.top
+        completion_base = tb_ring_base(m.COMPLETION_RING)
+        while True:
+            await RisingEdge(dut.clk)
+            cycle = self.env.cycle
+            if self.env.in_reset:
+                self.bursts.clear()
+                self.beats.clear()
+                continue
+            reader = self.read_if
+            if reader.queued and int(dut.m_host_rvalid.value) and int(dut.m_host_rready.value):
+                reader.fetch_cycle[reader.queued.popleft()] = cycle
+            if int(dut.m_host_awvalid.value) and int(dut.m_host_awready.value):
+                self.bursts.append([int(dut.m_host_awaddr.value), int(dut.m_host_awlen.value) + 1])
+            if int(dut.m_host_wvalid.value) and int(dut.m_host_wready.value):
+                self.beats.append((cycle, int(dut.m_host_wstrb.value)))
+            # Data may run ahead of its address
+            while self.bursts and self.beats:
+                beat_cycle, strobes = self.beats.popleft()
+                burst = self.bursts[0]
+                address = burst[0]
+                burst[0] += 64
+                burst[1] -= 1
+                if burst[1] == 0:
+                    self.bursts.popleft()
+                if address >= completion_base:
+                    for lane in range(4):
+                        if (strobes >> (16 * lane)) & 0xFFFF:
+                            self.write_cycle[address + 16 * lane] = beat_cycle
 
     def _on_write(self, awid, address, data):
         if address >= RING_AREA:
@@ -399,9 +443,6 @@ class HostMemory(uvm_component):
                 self.env.fail(f"host write id {awid} into ring {ring} at {address:#x}")
         for offset in range(len(data)):
             self.write_count[address + offset] += 1
-        if address >= tb_ring_base(m.COMPLETION_RING):
-            for unit in range(address // 16, (address + len(data) - 1) // 16 + 1):
-                self.write_cycle[16 * unit] = self.env.cycle
 
     def _on_response(self, awid, address, resp):
         if resp != AxiResp.OKAY:
@@ -419,8 +460,10 @@ class HostMemory(uvm_component):
             self.write_if.aw_channel.set_pause_generator(pauses())
             self.write_if.w_channel.set_pause_generator(pauses())
         else:
-            self.write_if.aw_channel.clear_pause_generator()
-            self.write_if.w_channel.clear_pause_generator()
+            # Stopping the generator keeps its last value, which may be a pause
+            for channel in (self.write_if.aw_channel, self.write_if.w_channel):
+                channel.clear_pause_generator()
+                channel.pause = False
 
 
 class DramMemory(uvm_component):
@@ -488,6 +531,10 @@ class PendingCommand:
     check: object = None
     done_cycle: int = -1
     key: object = None
+    sequence: int = 0
+    moves: int = 0
+    bound: int = None
+    contested: bool = False
 
 
 class CommandAgent(uvm_component):
@@ -501,6 +548,8 @@ class CommandAgent(uvm_component):
         self.next_tag = 0x100
         self.pending = {}
         self.latencies = []
+        self.sequence = 0
+        self.unfinished = deque()
 
     @property
     def entries(self):
@@ -532,10 +581,16 @@ class CommandAgent(uvm_component):
         address = CMD_BASE + 64 * self.producer
         self.env.host.memory.write(address, bytes(data))
         self.producer = (self.producer + 1) % self.entries
+        rivals = self._rivals(data) if expect == "model" else []
         expected = (self.env.model.command(bytes(data), host_read_error) if expect == "model"
                     else expect)
-        command = PendingCommand(tag, bytes(data), address, expected, check=check)
+        command = PendingCommand(tag, bytes(data), address, expected, check=check,
+                                 sequence=self.sequence, contested=bool(rivals))
+        for rival in rivals:
+            rival.contested = True
+        self.sequence += 1
         self.pending[tag] = command
+        self.unfinished.append(command)
         if doorbell == "posted":
             # The register writes stay in order, so the doorbell need not be waited for
             cocotb.start_soon(self.env.csr.write(m.REG_CMD_TAIL, self.producer))
@@ -545,6 +600,16 @@ class CommandAgent(uvm_component):
 
     async def doorbell(self):
         await self.env.csr.write(m.REG_CMD_TAIL, self.producer)
+
+    def _rivals(self, data):
+        """Open exact adds and deletes on other keys. Such commands may take effect in either
+        order, so a place the model derived in ring order is no longer the only one allowed."""
+        changes = (m.OP_EXACT_ADD, m.OP_EXACT_DELETE)
+        if data[0] not in changes:
+            return []
+        name = m.rule_name(data)
+        return [command for command in self.pending.values()
+                if command.data[0] in changes and m.rule_name(command.data) != name]
 
     async def run(self, data, expect="model", check=None, timeout=20000):
         command = await self.submit(data, expect, check)
@@ -561,25 +626,37 @@ class CommandAgent(uvm_component):
             self.env.fail(f"completion with unknown tag {tag:#x}")
             return
         command.completion = header
+        self._check_order(command)
+        status, info = header["flags"], header["time"]
+        opcode = command.data[0]
+        place, command.moves = m.completion_place(opcode, status, info)
+        expected = command.expected
+        command.bound = m.completion_bound(opcode, command.moves)
         write_cycle = self.env.host.write_cycle.pop(offset_address, None)
         fetch_cycle = self.env.host.read_if.fetch_cycle.get(command.address)
         if write_cycle is not None and fetch_cycle is not None:
             command.latency = write_cycle - fetch_cycle
-            self.latencies.append((command.data[0], command.latency, command))
-        expected = command.expected
-        status, info = header["flags"], header["time"]
+            self.latencies.append((opcode, command.latency, command))
         if header["length"] != 0:
             self.env.fail(f"completion {tag:#x} length {header['length']}")
         if expected is not None and expected.status is None:
             # An exact add whose place the model leaves to the design
             outcomes = self.env.model.exact.allowed_outcomes(m.AddResult(None, allowed=expected.allowed_places))
-            if (status, info) not in outcomes:
-                self.env.fail(f"exact add {tag:#x}: status {status} info {info}, allowed {sorted(outcomes)}")
-            self.env.model.settle_add(command.data, status, info)
+            if (status, place) not in outcomes:
+                self.env.fail(f"exact add {tag:#x}: status {status} place {place}, allowed {sorted(outcomes)}")
+            if status == m.DONE and (place, command.moves) not in expected.options:
+                self.env.fail(f"exact add {tag:#x}: place {place} after {command.moves} moves, "
+                              f"allowed {sorted(expected.options)}")
+            self.env.model.settle_add(command.data, status, place, command.moves)
         elif expected is not None:
-            if (status, info) != (expected.status, expected.info):
-                self.env.fail(f"command {command.data[0]:#04x} tag {tag:#x}: status {status} info {info},"
-                              f" expected status {expected.status} info {expected.info}")
+            expected_info = m.completion_info(opcode, expected.status, expected.info, expected.displaced)
+            if (status, info) == (expected.status, expected_info):
+                pass
+            elif command.contested and self._settle_contested(command, status, place):
+                self.env.cover("exact_add.contested")
+            else:
+                self.env.fail(f"command {opcode:#04x} tag {tag:#x}: status {status} info {info:#x},"
+                              f" expected status {expected.status} info {expected_info:#x}")
         command.done_cycle = self.env.cycle
         self.env.cover(f"command.{command.data[0]:#04x}.status{status}")
         if command.data[0] == m.OP_EXACT_ADD and status == m.DONE:
@@ -587,6 +664,47 @@ class CommandAgent(uvm_component):
         if command.check:
             command.check(command, status, info)
         command.done.set()
+
+    def _settle_contested(self, command, status, place):
+        """An add that met open commands on other keys took another place than in ring
+        order. The place must still be one section 6.4 allows, and the model takes it."""
+        expected, model = command.expected, self.env.model
+        outcomes = (m.DONE, m.INSERT_FAIL)
+        if command.data[0] != m.OP_EXACT_ADD or status not in outcomes or expected.status not in outcomes:
+            return False
+        moves = command.moves
+        if status == m.DONE and not (place < 4 and moves <= model.cuckoo_depth
+                                     or 4 <= place < 4 + m.STASH_ENTRIES and moves == 0):
+            return False
+        key = m.FlowKey.from_command(command.data).pack()
+        model.exact.layout_exact = False
+        if expected.status == m.INSERT_FAIL:
+            model.counters[m.CNT_INSERT_FAIL] -= 1
+        if status == m.DONE:
+            model.exact.commit_reported(key, m.le(command.data, 8, 8), status, place)
+        else:
+            model.exact.delete(key)
+            model.counters[m.CNT_INSERT_FAIL] += 1
+        return True
+
+    def _check_order(self, command):
+        """Completion order against the commands still open ahead of this one in the ring."""
+        status = command.completion["flags"]
+        for earlier in self.unfinished:
+            if earlier.sequence >= command.sequence:
+                break
+            earlier_status = earlier.expected.status if earlier.expected is not None else None
+            if earlier.completion is None and m.completes_first(earlier.data, command.data,
+                                                                earlier_status, status):
+                self.env.fail(f"command {command.data[0]:#04x} tag {command.tag:#x} completed "
+                              f"before command {earlier.data[0]:#04x} tag {earlier.tag:#x} ahead of it")
+        while self.unfinished and self.unfinished[0].completion is not None:
+            self.unfinished.popleft()
+
+    def late(self, commands):
+        """Commands whose completion came later than their own latency bound."""
+        return [command for command in commands
+                if command.bound is not None and command.latency > command.bound]
 
 # =============================================================================
 # Ring reader and scoreboard
@@ -935,6 +1053,9 @@ def _first_difference(seen, expected):
 class NfmEnv(uvm_env):
     def build_phase(self):
         self.dut = cocotb.top
+        # The bus models log every transfer, which costs more time than the simulation
+        for bus in ("s_csr", "mac0_rx", "mac1_rx", "m_host", "m_dram"):
+            logging.getLogger(f"cocotb.{self.dut._name}.{bus}").setLevel(logging.WARNING)
         self.cycle = 0
         self.ptp_base = 1_000_000
         self.ptp_offset = 0
@@ -1205,6 +1326,7 @@ class NfmEnv(uvm_env):
         self.rings.reset()
         self.scoreboard.reset()
         self.commands.pending.clear()
+        self.commands.unfinished.clear()
         self.host.write_count.clear()
         self.dram.reset_state()
         self.results = []
