@@ -4,6 +4,7 @@
 
 PYTHON      ?= python3
 BUILD       ?= $(CURDIR)/build
+JOBS        ?= $(shell nproc)
 TOP         := nfm_top
 RTL_FILES   := $(filter-out rtl/nfm_hash_table.sv,$(wildcard rtl/*.sv rtl/check/*.sv))
 LINT_BUILDS := $(basename $(notdir $(wildcard rtl/*.f)))
@@ -62,8 +63,9 @@ elab:
 # Tests: cocotb on Verilator, every unit and the top level
 # -----------------------------------------------------------------------------
 
+# Each test module is one Verilator build, and the modules run in parallel
 test:
-	$(PYTHON) -m pytest -q -p no:cacheprovider dv
+	$(PYTHON) -m pytest -q -p no:cacheprovider -n $(JOBS) --dist worksteal --durations=20 dv
 
 # -----------------------------------------------------------------------------
 # Targets: the 20,000-cycle rate runs of the requirements (outside CI)
@@ -84,7 +86,7 @@ formal:
 # -----------------------------------------------------------------------------
 
 mutants:
-	$(PYTHON) tools/mutants.py run
+	NFM_MUTANT_JOBS=$(JOBS) $(PYTHON) tools/mutants.py run
 
 # -----------------------------------------------------------------------------
 # Record path protocol models (outside CI)

@@ -116,7 +116,7 @@ def draw(unit, count, test):
 
 
 def run_one(row):
-    work = REPO / "build" / "mutants" / row["id"]
+    work = Path(os.environ.get("NFM_BUILD_DIR", REPO / "build")) / "mutants" / row["id"]
     shutil.rmtree(work, ignore_errors=True)
     shutil.copytree(REPO / "rtl", work / "rtl")
     target = work / row["file"]
@@ -127,7 +127,9 @@ def run_one(row):
     lines[index] = lines[index].replace(row["old"], row["new"], 1)
     target.write_text("".join(lines))
     test_file, _, testcase = row["test"].partition("::")
-    env = dict(os.environ, NFM_RTL_DIR=str(work / "rtl"), NFM_BUILD_DIR=str(work / "build"), NFM_JOBS="1")
+    # One core for each mutant, which has its own copy of rtl/ and its own build
+    env = dict(os.environ, NFM_RTL_DIR=str(work / "rtl"), NFM_BUILD_DIR=str(work / "build"),
+               NFM_JOBS="1", NFM_MAKE_JOBS="1", NFM_COVERAGE="0")
     if testcase:
         env["NFM_TESTCASE"] = testcase
     try:
@@ -152,7 +154,7 @@ def run(ids):
     if not rows:
         print("no mutant rows")
         return 1
-    jobs = int(os.environ.get("NFM_MUTANT_JOBS", max(1, min(4, (os.cpu_count() or 2) // 2))))
+    jobs = int(os.environ.get("NFM_MUTANT_JOBS", os.cpu_count() or 2))
     with ThreadPoolExecutor(max_workers=jobs) as pool:
         results = dict(pool.map(run_one, rows))
     failed = 0

@@ -2,9 +2,12 @@
 # nfm_runner.py : build and run one cocotb test module on Verilator
 # =============================================================================
 
+import fcntl
 import os
+import re
 from pathlib import Path
 
+import cocotb_tools.runner
 from cocotb_tools.runner import get_results, get_runner
 
 REPO = Path(__file__).resolve().parents[2]
@@ -25,6 +28,21 @@ BUILD_ARGS = [
     "-Wno-style",
     "-O2",
 ]
+
+# Line and branch points for make coverage
+COVERAGE_ARGS = ["--coverage-line"]
+
+
+def coverage_enabled():
+    return os.environ.get("NFM_COVERAGE") == "1"
+
+
+def make_jobs():
+    """Compile jobs of one model build, so that parallel builds share the cores."""
+    if "NFM_MAKE_JOBS" in os.environ:
+        return max(1, int(os.environ["NFM_MAKE_JOBS"]))
+    workers = int(os.environ.get("PYTEST_XDIST_WORKER_COUNT", "1"))
+    return max(2, (os.cpu_count() or 2) // workers)
 
 
 def read_file_list(name):
@@ -63,21 +81,40 @@ def run(toplevel, test_module, sources, test_dir, parameters=None, seed=DEFAULT_
     """Build the model once per build name and run every test of the module."""
     build_root = Path(os.environ.get("NFM_BUILD_DIR", REPO / "build"))
     build_dir = build_root / "sim" / (build_name or toplevel)
+    build_dir.mkdir(parents=True, exist_ok=True)
     runner = get_runner("verilator")
     testcase = testcase or os.environ.get("NFM_TESTCASE") or None
-    try:
-        runner.build(
-            sources=sources,
-            hdl_toplevel=toplevel,
-            build_dir=build_dir,
-            build_args=BUILD_ARGS + ["-j", os.environ.get("NFM_JOBS", "2")],
-            parameters=parameters or {},
-            always=False,
-        )
-    except Exception as error:
-        # The mutant flow tells a build error from a kill by this line
-        raise AssertionError(f"NFM BUILD FAILED: {toplevel}") from error
-    results_xml = build_dir / f"{test_module}.results.xml"
+    build_args = BUILD_ARGS + ["-j", os.environ.get("NFM_JOBS", "2")]
+    plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{seed % 65536 + 1}"]
+    run_name = test_module
+    if testcase:
+        cases = [testcase] if isinstance(testcase, str) else list(testcase)
+        run_name += "." + "-".join(sorted(cases))
+    coverage_file = build_root / "coverage" / f"{build_dir.name}.{run_name}.dat"
+    if coverage_enabled():
+        build_args += COVERAGE_ARGS
+        plusargs.append(f"+verilator+coverage+file+{coverage_file}")
+        coverage_file.parent.mkdir(parents=True, exist_ok=True)
+        coverage_file.unlink(missing_ok=True)
+    cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = make_jobs()
+
+    # Two test modules may share one build, so one builds while the other waits
+    with open(build_dir.parent / f"{build_dir.name}.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        try:
+            runner.build(
+                sources=sources,
+                hdl_toplevel=toplevel,
+                build_dir=build_dir,
+                build_args=build_args,
+                parameters=parameters or {},
+                always=False,
+            )
+        except Exception as error:
+            # The mutant flow tells a build error from a kill by this line
+            raise AssertionError(f"NFM BUILD FAILED: {toplevel}") from error
+
+    results_xml = build_dir / f"{run_name}.results.xml"
     results_xml.unlink(missing_ok=True)
     # Under pytest the runner exits on any failing test; the results file is
     # read here instead so that listed known failures can be told apart.
@@ -90,7 +127,7 @@ def run(toplevel, test_module, sources, test_dir, parameters=None, seed=DEFAULT_
             seed=seed,
             testcase=testcase,
             results_xml=str(results_xml),
-            plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed % 65536 + 1}"],
+            plusargs=plusargs,
             extra_env=extra_env or {},
         )
     except SystemExit:
@@ -101,6 +138,10 @@ def run(toplevel, test_module, sources, test_dir, parameters=None, seed=DEFAULT_
     if testcase is None:
         declared = count_tests(Path(test_dir) / f"{test_module}.py")
         assert total >= declared, f"{test_module}: {total} of {declared} tests ran"
+    else:
+        assert total >= len(cases), f"{run_name}: {total} of {len(cases)} tests ran"
+    if coverage_enabled():
+        assert coverage_file.exists(), f"{run_name}: simulation wrote no coverage data"
     known = known_failures()
     failed = failed_tests(results_xml)
     unexpected = [name for name in failed if name not in known]
@@ -115,3 +156,14 @@ def count_tests(module_file):
         return 0
     return sum(1 for line in module_file.read_text().splitlines()
                if line.strip().startswith(("@cocotb.test", "@pyuvm.test")))
+
+
+def declared_tests(module_file):
+    """Names of the cocotb tests of a module, so that each can run in a simulation of its own."""
+    names = []
+    lines = Path(module_file).read_text().splitlines()
+    for index, line in enumerate(lines):
+        if line.strip().startswith(("@cocotb.test", "@pyuvm.test")):
+            following = next(text for text in lines[index + 1:] if not text.strip().startswith("@"))
+            names.append(re.match(r"\s*(?:async\s+def|def|class)\s+(\w+)", following).group(1))
+    return names

@@ -334,10 +334,11 @@ class RuleUpdateRate(NfmBaseTest):
 
 
 if "COCOTB_TEST_MODULES" not in os.environ:
-    from test_nfm_top import run_module
+    from test_nfm_top import cocotb_tests, run_module
 
-    def test_nfm_targets_short():
-        run_module("test_nfm_targets")
+    @pytest.mark.parametrize("testcase", cocotb_tests("test_nfm_targets"))
+    def test_nfm_targets_short(testcase):
+        run_module("test_nfm_targets", testcase=testcase)
 
     @pytest.mark.long
     @pytest.mark.skipif(not LONG, reason="set NFM_LONG=1 for the 20,000-cycle target runs")

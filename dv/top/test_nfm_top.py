@@ -8,6 +8,7 @@ import sys
 from pathlib import Path
 
 import cocotb
+import pytest
 import pyuvm
 from cocotb.triggers import ClockCycles
 
@@ -655,7 +656,7 @@ if "COCOTB_TEST_MODULES" not in os.environ:
                 files.append(str(checker))
         return files
 
-    def run_module(module, extra_env=None):
+    def run_module(module, extra_env=None, testcase=None):
         import nfm_runner
 
         build_root = Path(os.environ.get("NFM_BUILD_DIR", nfm_runner.REPO / "build"))
@@ -663,7 +664,14 @@ if "COCOTB_TEST_MODULES" not in os.environ:
         environment.update(extra_env or {})
         nfm_runner.run(toplevel="nfm_top", test_module=module, sources=sources(),
                        test_dir=Path(__file__).resolve().parent, build_name="nfm_top_verify",
-                       extra_env=environment)
+                       testcase=testcase, extra_env=environment)
 
-    def test_nfm_top():
-        run_module("test_nfm_top")
+    def cocotb_tests(module):
+        import nfm_runner
+
+        return nfm_runner.declared_tests(Path(__file__).resolve().parent / f"{module}.py")
+
+    # One simulation per test, all on one build, so that they run in parallel
+    @pytest.mark.parametrize("testcase", cocotb_tests("test_nfm_top"))
+    def test_nfm_top(testcase):
+        run_module("test_nfm_top", testcase=testcase)
