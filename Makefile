@@ -22,7 +22,7 @@ VERIBLE_FLAGS := \
 
 export NFM_BUILD_DIR := $(BUILD)
 
-.PHONY: all ci lint format format-fix elab test targets formal mutants model synth clean
+.PHONY: all ci lint format format-fix elab test targets formal mutants model synth pnr gates clean
 
 all: ci
 
@@ -102,7 +102,21 @@ model:
 UNIT ?= $(TOP)
 
 synth:
-	bash syn/run.sh $(UNIT) $(BUILD)/syn
+	bash syn/run.sh $(UNIT) $(BUILD)/syn/$(UNIT)
+
+# -----------------------------------------------------------------------------
+# Layout: one unit at the reduced size through routing (outside CI)
+# -----------------------------------------------------------------------------
+
+pnr:
+	bash syn/pnr.sh $(UNIT) $(BUILD)/pnr/$(UNIT)
+
+# -----------------------------------------------------------------------------
+# Gate level: the reduced nfm_top netlist from reset and in one test (outside CI)
+# -----------------------------------------------------------------------------
+
+gates:
+	PYTHON=$(PYTHON) bash syn/gates.sh $(BUILD)/gates
 
 clean:
 	rm -rf $(BUILD)
