@@ -22,11 +22,11 @@ VERIBLE_FLAGS := \
 
 export NFM_BUILD_DIR := $(BUILD)
 
-.PHONY: all ci lint format format-fix elab test targets formal mutants model synth pnr gates clean
+.PHONY: all ci lint format format-fix elab test coverage targets formal mutants model synth pnr gates clean
 
 all: ci
 
-ci: format lint elab test formal mutants
+ci: format lint elab test coverage formal mutants
 
 # -----------------------------------------------------------------------------
 # Lint: Verilator -Wall and slang on every shipped build
@@ -63,9 +63,18 @@ elab:
 # Tests: cocotb on Verilator, every unit and the top level
 # -----------------------------------------------------------------------------
 
-# Each test module is one Verilator build, and the modules run in parallel
+# Each test module is one Verilator build, and the modules run in parallel.
+# The builds carry line coverage, so make coverage needs no second run.
 test:
-	$(PYTHON) -m pytest -q -p no:cacheprovider -n $(JOBS) --dist worksteal --durations=20 dv
+	rm -rf $(BUILD)/coverage $(BUILD)/nfm_top_results.txt
+	NFM_COVERAGE=1 $(PYTHON) -m pytest -q -p no:cacheprovider -n $(JOBS) --dist worksteal --durations=20 dv
+
+# -----------------------------------------------------------------------------
+# Coverage: lines and branches of the RTL, and the test plan's cover points
+# -----------------------------------------------------------------------------
+
+coverage: test
+	$(PYTHON) tools/coverage.py $(BUILD)
 
 # -----------------------------------------------------------------------------
 # Targets: the 20,000-cycle rate runs of the requirements (outside CI)

@@ -205,43 +205,75 @@ of an add is not visible at the ports, so adds are held to the bound of eight
 displacements and the measured distribution is reported.
 
 
-3 Cover Points
-==============
+3 Coverage
+==========
 
-Each test writes the cover points it reached to ``nfm_top_results.txt`` in
-the build directory. The points are listed below.
+3.1 Code Coverage
+-----------------
+
+``make test`` builds every unit and top-level test with Verilator line
+coverage (``--coverage-line``), and each simulation writes its own data file.
+``make coverage`` runs the tests, merges the files with ``verilator_coverage``
+and counts the files of ``rtl/`` by unit. The bound checkers in ``rtl/check/``
+and the testbench modules are not counted. A line is covered when a test
+executes it. A branch is one arm of an ``if``, ``else if``, ``else``, ``case``
+item or conditional operator, and the missing ``else`` of an ``if`` counts as
+an arm. An arm is counted once however many builds and instances contain it.
+
+The targets are 90 % of lines and 90 % of branches over the whole block, each
+compared with its own figure. Code that no test can reach is listed in
+``dv/coverage_exclusions.txt`` with its place and the reason. An exclusion that
+a test reaches, or that matches no coverage point, fails the check. Code that
+is not reached because a test is missing is never excluded.
+
+``make coverage`` fails when a figure is below its target, when a cover point
+of section 3.2 has no hit, and when a data file or the results file is missing
+or has a line it cannot parse. A miss that stands in ``dv/known_failures.txt``
+(``coverage.lines``, ``coverage.branches`` or ``cover.<point>``) is printed as a
+known issue instead, and a listed miss that is met fails until its line is
+removed. The merged data, an annotated copy of the sources and the list of
+uncovered lines are written to ``coverage/merged/`` in the build directory.
+
+3.2 Cover Points
+----------------
+
+Each top-level test writes the cover points it reached to
+``nfm_top_results.txt`` in the build directory, and ``make coverage`` adds up
+the hits of all tests. Every point must be hit. A name in braces stands for
+each of its values. The points are listed below.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 70
+   :widths: 45 55
 
    * - Point
      - Reached when
-   * - ``check.<cause>.port<p>``
+   * - ``check.{reset_cut,mac,keep,runt,oversize}.port{0,1}``
      - A frame fails each check of section 4.2 on each port.
-   * - ``fate.<fate>.port<p>``
-     - Each fate of section 12 on each port.
-   * - ``match.<source>``
+   * - ``fate.{delivered,ring_full,aggregated,rule_drop,error,overload}.port{0,1}``
+     - A frame ends in each fate of section 12 on each port.
+   * - ``match.{exact,wild,default}``
      - Exact, wildcard and default classification.
-   * - ``action.<kind>``
+   * - ``action.{whole,trim,header,record,drop}``
      - Each action kind.
-   * - ``instruction.<n>``
+   * - ``instruction.{0..3}``
      - Each record instruction.
-   * - ``parse.<flag>``
-     - Truncated, malformed, fragment, later fragment, IPv4 options, one and
-       two VLAN tags, one to four MPLS labels, one to four IPv6 extension
-       headers.
-   * - ``entry.type<t>``
+   * - ``parse.{truncated,malformed,fragment,later_fragment,ipv4_options}``,
+       ``parse.vlan{1,2}``, ``parse.mpls{1..4}``, ``parse.ipv6_ext{1..4}``
+     - Each parser flag, one and two VLAN tags, one to four MPLS labels and
+       one to four IPv6 extension headers.
+   * - ``entry.type{1..5}``
      - Each entry type read from a ring.
-   * - ``ring.wrap.type<t>``
+   * - ``ring.wrap.type{1..5}``
      - An entry of each type split at the ring end.
-   * - ``export.reason<r>``
+   * - ``export.reason{0..3}``
      - Each export reason.
-   * - ``completion.status<s>``
-     - Each completion status.
-   * - ``exact_add.way<w>``, ``exact_add.stash``
+   * - ``completion.status{0..6}``
+     - Each completion status that the full build can return. Status 7
+       (unsupported) cannot occur, because ``nfm_top`` contains every opcode.
+   * - ``exact_add.way{0..3}``, ``exact_add.stash``
      - An exact add placed in each way and in the stash.
-   * - ``error.<port>``
+   * - ``error.{host_read,host_write,dram_read,dram_write}``
      - An error response on each AXI read and write path.
 
 

@@ -225,6 +225,11 @@ class FullSetFlows(NfmBaseTest):
         model[m.CNT_EXACT_HIT] += aggregated
         overload = sum(counters[base + port] for base in (m.CNT_OVERLOAD_NO_CELL, m.CNT_OVERLOAD_FIFO)
                        for port in range(2))
+
+        # The hook keeps these frames from the model, so their overload fate is counted here
+        for port in range(2):
+            env.coverage[f"fate.overload.port{port}"] += sum(
+                counters[base + port] for base in (m.CNT_OVERLOAD_NO_CELL, m.CNT_OVERLOAD_FIFO))
         for index in records:
             await env.export_records(index, 1)
         await env.finish()
