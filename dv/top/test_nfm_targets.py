@@ -228,6 +228,11 @@ class FullSetFlows(NfmBaseTest):
         model[m.CNT_EXACT_HIT] += aggregated
         overload = sum(counters[base + port] for base in (m.CNT_OVERLOAD_NO_CELL, m.CNT_OVERLOAD_FIFO)
                        for port in range(2))
+
+        # The hook keeps these frames from the model, so their overload fate is counted here
+        for port in range(2):
+            env.coverage[f"fate.overload.port{port}"] += sum(
+                counters[base + port] for base in (m.CNT_OVERLOAD_NO_CELL, m.CNT_OVERLOAD_FIFO))
         for index in records:
             await env.export_records(index, 1)
         await env.finish()
@@ -464,10 +469,11 @@ class RuleUpdateRate(NfmBaseTest):
 
 
 if "COCOTB_TEST_MODULES" not in os.environ:
-    from test_nfm_top import run_module
+    from test_nfm_top import cocotb_tests, run_module
 
-    def test_nfm_targets_short():
-        run_module("test_nfm_targets")
+    @pytest.mark.parametrize("testcase", cocotb_tests("test_nfm_targets"))
+    def test_nfm_targets_short(testcase):
+        run_module("test_nfm_targets", testcase=testcase)
 
     @pytest.mark.long
     @pytest.mark.skipif(not LONG, reason="set NFM_LONG=1 for the 20,000-cycle target runs")
