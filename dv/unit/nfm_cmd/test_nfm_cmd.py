@@ -1130,6 +1130,7 @@ if "COCOTB_TEST_MODULES" not in os.environ:
         sources = nfm_runner.read_file_list("nfm_cmd")
         sources.append(str(nfm_runner.RTL / "check" / "nfm_cmd_checker.sv"))
         sources.append(str(nfm_runner.RTL / "check" / "nfm_cmd_formal_checker.sv"))
+        sources.append(str(nfm_runner.RTL / "check" / "nfm_cmd_visibility_checker.sv"))
         nfm_runner.run(
             toplevel="nfm_cmd",
             test_module="test_nfm_cmd",

@@ -651,6 +651,7 @@ if "COCOTB_TEST_MODULES" not in os.environ:
         sources = nfm_runner.read_file_list("nfm_rcache")
         sources.append(str(nfm_runner.RTL / "check" / "nfm_rcache_checker.sv"))
         sources.append(str(nfm_runner.RTL / "check" / "nfm_exec_checker.sv"))
+        sources.append(str(nfm_runner.RTL / "check" / "nfm_rcache_order_checker.sv"))
         nfm_runner.run(
             toplevel="nfm_rcache",
             test_module="test_nfm_rcache",

@@ -1,0 +1,221 @@
+// =============================================================================
+// nfm_rcache_order_checker.sv : per-record order into nfm_exec
+// =============================================================================
+
+// Every operation that passes the record arbiter is queued with its cycle.
+// An operation that reaches nfm_exec must be the oldest queued one of its
+// record. The arrival bound is checked only while the DRAM has answered
+// every request within the latency of the formal proof, since the bound
+// holds for that DRAM only.
+/* verilator lint_off SYNCASYNCNET */
+module nfm_rcache_order_checker
+  import nfm_pkg::*;
+  import nfm_rcache_pkg::*;
+#(
+    parameter int unsigned READ_LATENCY  = 2,
+    parameter int unsigned WRITE_LATENCY = 2,
+    parameter int unsigned ARRIVAL_BOUND = 24,
+    parameter int unsigned HANG_LIMIT    = 8192
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Arbiter output
+    input logic       arb_tag_valid,
+    input logic       tag_arb_ready,
+    input rcache_op_t arb_tag_op,
+
+    // nfm_exec inputs
+    input logic     track_exec_valid,
+    input logic     exec_track_ready,
+    input exec_op_t track_exec_op,
+    input logic     data_exec_valid,
+    input logic     exec_data_ready,
+    input exec_op_t data_exec_op,
+
+    // DRAM requests and answers
+    input logic                 m_dram_arvalid,
+    input logic                 m_dram_arready,
+    input logic [DRAM_ID_W-1:0] m_dram_arid,
+    input logic                 m_dram_rvalid,
+    input logic                 m_dram_rready,
+    input logic [DRAM_ID_W-1:0] m_dram_rid,
+    input logic                 m_dram_awvalid,
+    input logic                 m_dram_awready,
+    input logic [DRAM_ID_W-1:0] m_dram_awid,
+    input logic                 m_dram_bvalid,
+    input logic                 m_dram_bready,
+    input logic [DRAM_ID_W-1:0] m_dram_bid
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  localparam int unsigned IDS = 1 << DRAM_ID_W;
+
+  typedef struct {
+    record_op_t      op;
+    longint unsigned cycle;
+  } queued_t;
+
+  // ===========================================================================
+  // Accepted operations
+  // ===========================================================================
+
+  logic            accept;
+  logic            arrive;
+  record_op_t      arrive_op;
+  longint unsigned cycle_q;
+  queued_t         queue_q   [$];
+
+  assign accept = arb_tag_valid && tag_arb_ready && !arb_tag_op.flush_step;
+
+  always_comb begin
+    arrive    = 1'b0;
+    arrive_op = data_exec_op.op.op;
+    if (track_exec_valid && exec_track_ready) begin
+      arrive    = 1'b1;
+      arrive_op = track_exec_op.op.op;
+    end else if (data_exec_valid && exec_data_ready) begin
+      arrive = 1'b1;
+    end
+  end
+
+  // Oldest queued operation of the arriving record
+  logic arrive_found;
+  logic arrive_in_order;
+  int   arrive_position;
+
+  always_comb begin
+    arrive_found    = 1'b0;
+    arrive_in_order = 1'b0;
+    arrive_position = 0;
+    for (int k = 0; k < queue_q.size(); k++) begin
+      if (!arrive_found && queue_q[k].op.record_index == arrive_op.record_index) begin
+        arrive_found    = 1'b1;
+        arrive_in_order = queue_q[k].op == arrive_op;
+        arrive_position = k;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle_q <= '0;
+      queue_q.delete();
+    end else begin
+      cycle_q <= cycle_q + 1;
+      if (arrive && arrive_found) begin
+        queue_q.delete(arrive_position);
+      end
+      if (accept) begin
+        queue_q.push_back('{op: arb_tag_op.op, cycle: cycle_q});
+      end
+    end
+  end
+
+  // ===========================================================================
+  // DRAM promptness
+  // ===========================================================================
+
+  logic                      dram_prompt_q;
+  logic                      dram_late;
+  longint unsigned           request_cycle_q[IDS];
+  logic            [IDS-1:0] request_open_q;
+
+  always_comb begin
+    dram_late = 1'b0;
+    for (int i = 0; i < IDS; i++) begin
+      if (request_open_q[i] && cycle_q - request_cycle_q[i]
+          > longint'(i < int'(WRITE_ID_BASE) ? READ_LATENCY : WRITE_LATENCY)) begin
+        dram_late = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dram_prompt_q  <= 1'b1;
+      request_open_q <= '0;
+    end else begin
+      if (dram_late) begin
+        dram_prompt_q <= 1'b0;
+      end
+      if (m_dram_rvalid && m_dram_rready) begin
+        request_open_q[m_dram_rid] <= 1'b0;
+      end
+      if (m_dram_bvalid && m_dram_bready) begin
+        request_open_q[m_dram_bid] <= 1'b0;
+      end
+      if (m_dram_arvalid && m_dram_arready) begin
+        request_open_q[m_dram_arid]  <= 1'b1;
+        request_cycle_q[m_dram_arid] <= cycle_q;
+      end
+      if (m_dram_awvalid && m_dram_awready) begin
+        request_open_q[m_dram_awid]  <= 1'b1;
+        request_cycle_q[m_dram_awid] <= cycle_q;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Waits
+  // ===========================================================================
+
+  longint unsigned oldest_wait;
+
+  always_comb begin
+    oldest_wait = 0;
+    if (queue_q.size() != 0) begin
+      oldest_wait = cycle_q - queue_q[0].cycle;
+    end
+  end
+
+  // ===========================================================================
+  // Properties
+  // ===========================================================================
+
+  a_accepted_before :
+  assert property (arrive |-> arrive_found)
+  else $error("operation reached nfm_exec without being accepted, or twice");
+
+  a_record_order :
+  assert property (arrive |-> arrive_in_order)
+  else $error("operation reached nfm_exec ahead of an older one on its record");
+
+  a_arrival_bound :
+  assert property (dram_prompt_q |-> oldest_wait <= ARRIVAL_BOUND)
+  else $error("operation waited past the arrival bound");
+
+  a_no_hang :
+  assert property (oldest_wait <= HANG_LIMIT)
+  else $error("operation never reached nfm_exec");
+
+endmodule
+
+bind nfm_rcache nfm_rcache_order_checker u_nfm_rcache_order_checker (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .arb_tag_valid   (arb_tag_valid),
+    .tag_arb_ready   (tag_arb_ready),
+    .arb_tag_op      (arb_tag_op),
+    .track_exec_valid(track_exec_valid),
+    .exec_track_ready(exec_track_ready),
+    .track_exec_op   (track_exec_op),
+    .data_exec_valid (data_exec_valid),
+    .exec_data_ready (exec_data_ready),
+    .data_exec_op    (data_exec_op),
+    .m_dram_arvalid  (m_dram_arvalid),
+    .m_dram_arready  (m_dram_arready),
+    .m_dram_arid     (m_dram_arid),
+    .m_dram_rvalid   (m_dram_rvalid),
+    .m_dram_rready   (m_dram_rready),
+    .m_dram_rid      (m_dram_rid),
+    .m_dram_awvalid  (m_dram_awvalid),
+    .m_dram_awready  (m_dram_awready),
+    .m_dram_awid     (m_dram_awid),
+    .m_dram_bvalid   (m_dram_bvalid),
+    .m_dram_bready   (m_dram_bready),
+    .m_dram_bid      (m_dram_bid)
+);
