@@ -4,7 +4,15 @@
 
 module nfm_top
   import nfm_pkg::*;
-(
+#(
+    parameter int unsigned EXACT_WAY_DEPTH   = EXACT_WAY_ENTRIES,
+    parameter int unsigned EXACT_STASH_DEPTH = STASH_ENTRIES,
+    parameter int unsigned CACHE_SET_COUNT   = CACHE_SETS,
+    parameter int unsigned CACHE_WAY_COUNT   = CACHE_WAYS,
+    parameter int unsigned TRACKER_COUNT     = TRACKERS,
+    parameter int unsigned CELL_COUNT        = CELLS,
+    parameter int unsigned RECORD_COUNT      = RECORDS
+) (
     input logic clk,
     input logic rst_n,
     input logic por_n,
@@ -128,6 +136,21 @@ module nfm_top
 );
 
   // ===========================================================================
+  // Sizes
+  // ===========================================================================
+
+  // Interface fields keep their full-size widths, so a size may shrink by a
+  // power of two but never exceed its package value.
+  localparam bit SizesFit = EXACT_WAY_DEPTH <= EXACT_WAY_ENTRIES
+      && EXACT_STASH_DEPTH <= STASH_ENTRIES && CACHE_SET_COUNT <= CACHE_SETS
+      && CACHE_WAY_COUNT <= CACHE_WAYS && TRACKER_COUNT <= TRACKERS && CELL_COUNT <= CELLS
+      && RECORD_COUNT <= RECORDS && CACHE_SET_COUNT <= RECORD_COUNT;
+
+  if (!SizesFit) begin : g_size_error
+    $error("nfm_top: size parameter above its nfm_pkg value");
+  end
+
+  // ===========================================================================
   // Reset
   // ===========================================================================
 
@@ -231,7 +254,6 @@ module nfm_top
       .cmd_csr_counter_inc        (cmd_csr_counter_inc),
       .rcache_csr_counter_inc     (rcache_csr_counter_inc),
       .out_csr_counter_inc        (out_csr_counter_inc),
-      .export_csr_counter_inc     ('0),
       .rcache_csr_dram_read_error (rcache_csr_dram_read_error),
       .rcache_csr_dram_write_error(rcache_csr_dram_write_error),
       .out_csr_host_write_error   (out_csr_host_write_error),
