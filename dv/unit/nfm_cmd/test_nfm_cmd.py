@@ -1258,6 +1258,7 @@ if "COCOTB_TEST_MODULES" not in os.environ:
         files = nfm_runner.read_file_list("nfm_cmd")
         files.append(str(nfm_runner.RTL / "check" / "nfm_cmd_checker.sv"))
         files.append(str(nfm_runner.RTL / "check" / "nfm_cmd_formal_checker.sv"))
+        files.append(str(nfm_runner.RTL / "check" / "nfm_cmd_visibility_checker.sv"))
         return nfm_runner, files
 
     def test_nfm_cmd():
