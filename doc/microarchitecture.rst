@@ -500,6 +500,32 @@ the same set, which read the old state in T0. The victim is chosen by
 pseudo-LRU among ways with no tracker and no operation between tag check and
 data write.
 
+The T1 decision is the longest logic of the stage, so nothing heavy hangs
+behind it. The tag RAM is read in every cycle in which T0 holds an operation,
+and the T1 result only decides whether that read is used. When T1 allocates a
+tracker for the record that T0 holds, the new tracker is selected into the T1
+registers after the T0 compares instead of being merged into them. The hit and
+miss counter increments leave ``nfm_rcache`` through a register and count one
+cycle after the decision.
+
+The sizes are parameters of ``nfm_rcache`` and its submodules, with the full
+sizes of the requirements as defaults. They are listed below.
+
+=================  =======  ===============================================
+Parameter          Default  Derived
+=================  =======  ===============================================
+CACHE_SET_COUNT    1,024    set index width, tag width, flush walk length
+CACHE_WAY_COUNT    8        way index width, pseudo-LRU tree of
+                            CACHE_WAY_COUNT - 1 bits
+TRACKER_COUNT      64       tracker index, write-back slots (the same
+                            count), chain entries (twice the count)
+RECORD_COUNT       2^20     record index width and tag width
+=================  =======  ===============================================
+
+At a reduced size the line, tracker and slot fields of the internal structures
+keep their full widths, with the upper bits zero. Write IDs stay 64 plus the
+slot at every size.
+
 10.2 Miss Trackers and Chains
 -----------------------------
 

@@ -512,15 +512,30 @@ module nfm_rcache
   // Counters and errors
   // ===========================================================================
 
+  // The hit and miss events come late in the tag decision, so the counter
+  // increments leave through a register and count one cycle later.
+  logic [COUNTERS-1:0] counter_inc;
+  logic [COUNTERS-1:0] counter_inc_q;
+
   always_comb begin
-    rcache_csr_counter_inc                   = '0;
-    rcache_csr_counter_inc[CNT_CACHE_HIT]    = tag_hit;
-    rcache_csr_counter_inc[CNT_CACHE_MISS]   = tag_miss;
-    rcache_csr_counter_inc[CNT_WRITEBACKS]   = dram_writeback;
-    rcache_csr_counter_inc[CNT_EXPORTS]      = exec_export_sent;
-    rcache_csr_counter_inc[CNT_EXPORT_RETRY] = exec_export_retry;
-    rcache_csr_counter_inc[CNT_DRAM_ERROR]   = dram_read_error || dram_write_error;
+    counter_inc                   = '0;
+    counter_inc[CNT_CACHE_HIT]    = tag_hit;
+    counter_inc[CNT_CACHE_MISS]   = tag_miss;
+    counter_inc[CNT_WRITEBACKS]   = dram_writeback;
+    counter_inc[CNT_EXPORTS]      = exec_export_sent;
+    counter_inc[CNT_EXPORT_RETRY] = exec_export_retry;
+    counter_inc[CNT_DRAM_ERROR]   = dram_read_error || dram_write_error;
   end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      counter_inc_q <= '0;
+    end else begin
+      counter_inc_q <= counter_inc;
+    end
+  end
+
+  assign rcache_csr_counter_inc      = counter_inc_q;
 
   assign rcache_csr_dram_read_error  = dram_read_error;
   assign rcache_csr_dram_write_error = dram_write_error;

@@ -66,9 +66,12 @@ module nfm_rcache_tag
     output data_item_t tag_data_item,
     input  logic       data_tag_ready,
 
-    // Dirty marking from nfm_exec
+    // Dirty marking from nfm_exec, whose line bits above the set are zero at
+    // reduced sizes
     input logic              exec_write_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic [LINE_W-1:0] exec_write_line,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic              exec_write_dirty,
 
     // Events
