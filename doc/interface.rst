@@ -820,6 +820,13 @@ the four matrices, each as a list of 311 rows, row *i* being a 14-bit integer
 for key bit *i* in the bit numbering of section 5.3. A reference model imports
 that function.
 
+A build for layout or a small proof can have fewer slots per way
+(``EXACT_WAY_DEPTH``) and fewer stash entries (``EXACT_STASH_DEPTH``). The
+depth *D* of such a build is a power of two below 16,384, and its slot index is
+*h* >> (14 - log2 *D*), the upper log2 *D* bits of the same hash. For *D* = 256
+the index is bits 13:6 of *h*. Slot indices and stash entry numbers keep their
+full width at every port, with the upper bits zero.
+
 A key hits when a valid slot at its index in one of the ways, or a valid stash
 entry, holds the same 311-bit key. A key is held at most once, except during a
 displacement (section 6.4) when a moved rule is briefly held twice with the
@@ -1044,7 +1051,7 @@ The rule commands behave as follows.
 
 * Exact add places the rule by the steps of section 6.4. Its completion info
   gives the place in bits 3:0 (0 to 3 for a way, 4 + entry for a stash
-  entry).
+  entry) and the number of rules moved for it in bits 11:8 (0 to 8).
 * Exact delete clears the slot or stash entry that holds the key, or
   completes with not found.
 * Exact modify replaces the action of the key in place, or completes with not
@@ -1083,8 +1090,11 @@ Record commands carry the bytes listed below after the header.
      - reserved
      - Ignored.
 
-A count of 0, or first + count above 2^20, completes with bad argument. The
-command issues one record operation per record in index order from first. The
+A count of 0, or first + count above 2^20, completes with bad argument. A build
+with a smaller record range (``RECORD_COUNT``) checks against that range
+instead. The command issues one record operation per record in index order
+from first, at most one per cycle. Later rule commands start and complete
+while the operations are issued (section 13.9). The
 operations are described in section 9.5. Export and export-and-reset send an
 export entry for each record that is not empty. A record that finds no export
 credit is left unchanged and the command completes with ring full. The
@@ -1136,8 +1146,8 @@ listed below.
      - Tag of the command.
    * - 8-15
      - info
-     - Exact add: place. Record export commands: export entries sent.
-       Otherwise 0.
+     - Exact add: place in bits 3:0 and rules moved in bits 11:8 (section
+       7.3). Record export commands: export entries sent. Otherwise 0.
 
 The status values are listed below. ``COMMANDS`` counts the completions.
 
@@ -1528,12 +1538,14 @@ checks of a record that has counted no packet since its last reset (section
 
 An export entry is 80 bytes (five units) in the ring given by the record's
 channel. The block claims a credit for it at the point where the record has
-been read and its channel is known. The credit is granted when the entry fits
-in the ring by the rule of section 8.5 and the block has queue space for it.
-With a credit, the export entry is sent and the record is changed as the
-operation asks. Without one, the record is left unchanged, so no exported data
-is lost and the record path never waits for a ring. A disabled ring grants no
-credit. ``EXPORTS`` counts export entries sent.
+been read and its channel is known. The claim waits while the block has no
+queue space for the entry, and the record path waits with it. Once queue space
+is free, the credit is granted when the ring is enabled and the entry fits in
+the ring by the rule of section 8.5. With a credit, the export entry is sent
+and the record is changed as the operation asks. Without one, the ring is full
+or disabled and the record is left unchanged, so no exported data is lost. The
+record path never waits for ring space, only for queue space, which returns as
+entries are written to the host. ``EXPORTS`` counts export entries sent.
 
 Export entries of one record appear in that record's order. The order between
 export entries of different records, and between export and receive entries of
@@ -2104,11 +2116,30 @@ delivery or an export takes the last space of a ring is free.
 13.9 Command Order
 ------------------
 
-Rule commands take effect and complete in ring order. Record commands issue
-their operations in ring order, so two record commands on one record apply in
-ring order. Record commands and flushes may complete out of order with rule
-commands and with each other. Commands after a fence start after the fence
-completes, and the fence completes after all earlier commands.
+Commands are started in ring order, and up to four are in progress at a time.
+Rule commands that name different rules can take effect and complete in any
+order, so a command that needs a long displacement path does not hold back the
+commands behind it. The orders listed below are kept.
+
+* Two exact commands on the same key, or two wildcard commands on the same
+  index, take effect and complete in ring order. A command that completes with
+  bad argument or bad opcode names no rule and is not ordered.
+* Rule commands complete in the order in which they take effect. When a
+  completion is written, every rule command that completed before it has taken
+  effect as well.
+* Record commands and flushes issue in ring order among themselves, one at a
+  time. Two record commands on one record therefore apply in ring order, and a
+  flush covers the operations of every record command ahead of it.
+* A fence starts when every earlier command has made its last table write or
+  handed over its record command, and it completes after every earlier command
+  has completed. Commands after a fence start after the fence completes.
+
+Between commands on different rules, and between a rule command and a record
+command or flush, the order is free. A packet can see the change of a younger
+rule command before that of an older one that has not completed yet. Software
+that needs an order there waits for the completion of the first command or
+places a fence between them. A record command does not hold back later rule
+commands while it issues its operations, and they complete meanwhile.
 
 13.10 Reset
 -----------

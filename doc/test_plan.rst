@@ -47,7 +47,9 @@ The parts of the testbench are listed below.
      - Samples every accepted beat, stamps each frame with the ``ptp_time``
        of its first beat and hands the frame to the model at its last beat.
        It keeps the in-frame state across ``rst_n``, so a cut frame is
-       predicted as a reset cut.
+       predicted as a reset cut. ``por_n`` clears that state, so after a
+       reset with ``por_n`` the rest of an open frame is predicted as a frame
+       of its own, built from the beats that are still to come.
    * - PTP driver
      - Drives ``ptp_time`` from the cycle count at 1.739 ns per cycle, with
        forward jumps on request.
@@ -67,8 +69,15 @@ The parts of the testbench are listed below.
    * - Command agent
      - Writes commands into the command ring, rings the doorbell and matches
        each completion by tag against the model, including the place of an
-       exact add. It measures completion latency from the fetch beat to the
-       write of the completion.
+       exact add. It measures completion latency from the cycle in which the
+       command beat is taken on R to the write of the completion on W, and
+       holds each rule command to its own bound of 64 cycles plus 64 per
+       move, with the moves taken from the completion info. It checks the
+       completion order of section 13.9 against every command still open
+       ahead of it in the ring. An exact add that was open together with
+       adds or deletes of other keys may take a place other than the one the
+       model derives in ring order. Such a place is accepted when section 6.4
+       allows it, and the model takes it.
    * - Ring reader
      - Follows each ring's ``TAIL``, reads entries across the wrap, checks
        that every entry byte was written exactly once and that the tail stops
@@ -85,6 +94,14 @@ The parts of the testbench are listed below.
    * - Watchdogs
      - A cycle limit per test, timeouts in cycles on every wait, and a check
        that all valid and ready outputs are low in reset and initialization.
+       The cycle of the first valid and of the first transfer on each
+       receive port and register channel is logged after every release.
+   * - Resets
+     - The AXI slave models and the register master are reset by ``rst_n``
+       with the block. The write slave drops the B response of every write
+       taken before the reset, and the DRAM read slave drops its pending
+       reads. The model, the scoreboard, the command agent and the ring
+       reader start again from the reset state.
 
 The model decides every outcome where the specification fixes it. Where the
 specification leaves the order free, the test resolves the outcome from what
@@ -142,8 +159,55 @@ below with the design-review findings and requirements they cover.
    * - ``TimeoutExports``
      - Inactive timeouts over 64 records into a 4 KB ring that fills during
        the burst, retries, then one export per record. Active timeouts with
-       reset.
+       reset, and no second export of a reset record by later passes.
      - export-credit, corner case of a ring filling during a timeout burst.
+   * - ``TimeoutRepeatedPasses``
+     - Inactive and active timeouts together over four rounds of 40
+       records with all four instructions. In each round some records get
+       packets before the first time jump, some after it, some both and some
+       none, and every jump is followed by three scan passes. Each timeout
+       export must be the one the model makes at the time the entry carries,
+       and after three passes no record may still be due. Records with a
+       code and no packet (reset records, and records written so in DRAM)
+       are never exported by a timeout.
+     - Timeout rule of section 9.4 for records without a packet since
+       their reset.
+   * - ``ScanUnderTraffic``
+     - Timeout checks every cycle over eight records while packets update
+       them, with timeouts that never expire. After a flush every record
+       in DRAM equals the model.
+     - Timeout checks and updates of one record in the record order.
+   * - ``PorAloneMidFrame``
+     - ``por_n`` alone for 6, 1 and 20 cycles while both ports are in
+       mid-frame with whole delivery traffic. The open frames are delivered
+       whole, no reset cut is counted and no counter, setting or ring is
+       reset. A command doorbell, a register write and a register read are
+       offered from the release on, and no receive port waits.
+     - Sections 2.2 and 4.4 for ``por_n`` alone.
+   * - ``ResetFullTraffic``
+     - ``rst_n`` with both ports at line rate and in mid-frame, while DRAM
+       fills, write-backs, ring writes, a flush and a long export are in
+       flight. Both tails are counted as reset cuts. A doorbell, a register
+       write and a register read wait from the release. DRAM takes no write
+       after the reset until a flush of the one record invalidated since,
+       and the records written back before the reset are exported from DRAM
+       unchanged.
+     - Sections 2.2, 2.3 and 13.10, reset under traffic.
+   * - ``ResetWithPorMidFrame``
+     - ``rst_n`` and ``por_n`` together while both ports are in mid-frame.
+       The rest of each open frame is taken as a new frame and ends in the
+       fate the model gives it, with no reset cut.
+     - Sections 2.2 and 4.4 for both resets.
+   * - ``FirstCycleAccesses``
+     - After ``rst_n`` alone and after ``rst_n`` with ``por_n``, a beat on
+       each port, a register write and a register read offered before
+       initialization ends must all be taken in its first cycle.
+     - Section 2.3, first cycle after initialization.
+   * - ``MasterReadyInReset``
+     - The reset check of the watchdog also covers ``bready`` and ``rready``
+       of both masters, at power-up, after ``rst_n`` alone and after
+       ``rst_n`` with ``por_n``.
+     - Section 3.4, outputs in reset and initialization.
    * - ``WholeDelivery64``
      - Whole delivery of 60-byte frames on both ports at line rate, 2,000
        cycles, every entry checked, no overload drop.
@@ -181,6 +245,34 @@ below with the design-review findings and requirements they cover.
        so that a rule moved by a displacement is hit from both ports.
      - table-op-starvation, stale-cuckoo-path, cuckoo-path-revisit,
        completion-latency, rule update target.
+   * - ``DisplacementBothPorts``
+     - Rule sets built from the hash matrices so that one add has a single
+       displacement path, of one to eight moves at ``CUCKOO_DEPTH`` 8, with
+       a target flow's rule first, last or in the middle of it. The flow's
+       60-byte frames arrive on both ports in the same cycles at line rate
+       from before the add is fetched until after it completes. Every frame
+       must hit the exact rule (a wildcard rule and the default action would
+       deliver a miss), its record must count every frame once, and the
+       add must complete within 64 cycles plus 64 per move.
+     - Corner case of a displacement moving a flow hit from both ports,
+       completion-latency.
+   * - ``StashAddBothPorts``
+     - The same with a path of nine moves, so that the add finds no path
+       within the depth and goes to the stash without a move.
+     - Section 6.4, completion-latency.
+   * - ``RuleCommandsBehindExport``
+     - An export of 4,096 records, one in 16 of them not empty, followed in
+       one doorbell by an exact add and an exact delete, under line-rate
+       lookups on both ports that update 32 other records. Both rule
+       commands must complete within 64 cycles of their fetch.
+     - Section 13.9, completion-latency.
+   * - ``ExportCreditQueueFull``
+     - Four exports of 16 records to a 1 MB ring while a burst of 1,000-byte
+       whole deliveries to the same channel waits on host writes with 60 %
+       ready gaps and B latency of 200 to 400 cycles. The ring has room
+       throughout, so every export must complete with done and send all its
+       entries.
+     - Section 9.6.
 
 The long runs are enabled by ``NFM_LONG=1`` and carry the pytest marker
 ``long``. They are listed below.
@@ -192,56 +284,105 @@ The long runs are enabled by ``NFM_LONG=1`` and carry the pytest marker
    * - Run
      - Size
    * - ``test_nfm_targets_long``
-     - ``NoOverloadAllMiss``, ``NoOverloadSweep``, ``HeavyFlows`` and
-       ``FullSetFlows`` over 20,000 cycles, and ``RuleUpdateRate`` at 34,816
-       rules (85 % of 40,960 slots) over 20,000 cycles.
+     - ``NoOverloadAllMiss``, ``NoOverloadSweep``, ``HeavyFlows``,
+       ``FullSetFlows`` and ``HotSetMixed`` over 20,000 cycles, and
+       ``RuleUpdateRate`` at 34,816 rules (85 % of 40,960 slots) over 20,000
+       cycles.
    * - ``test_nfm_whole_delivery_long``
      - ``WholeDelivery64`` and ``WholeDelivery69`` over 20,000 cycles.
+   * - ``test_nfm_rule_update_long``
+     - ``RuleUpdateRate`` at 34,816 rules over 20,000 cycles on seeds
+       20261222 and 20261223.
+   * - ``test_nfm_commands_export_long``
+     - ``RuleCommandsBehindExport`` with an export of 65,536 records.
+
+``HotSetMixed`` sends 60-byte frames at line rate on both ports. A tenth of
+them belong to sixteen flows whose records share cache set 7, and every other
+frame updates a record of its own, spread over 65,536 indices. It reports the
+overload drops, how many frames outside the hot set were dropped, and whether
+every record is a NetFlow fold of frames that reached it. Its drops are a
+measurement and do not fail the run.
 
 A target is met when the test reports no overload drop, insertion failures
-below 1 % of adds, delete completions within 64 cycles of fetch and add
-completions within 64 cycles plus 64 per displacement. The displacement count
-of an add is not visible at the ports, so adds are held to the bound of eight
-displacements and the measured distribution is reported.
+below 1 % of adds, and every rule command completed within 64 cycles of its
+fetch plus 64 per move that its own completion reports. While the model's slot
+layout is exact and an add has a single path, the model predicts the place and
+the number of moves, and the completion must match them. The worst margin to
+each command's own bound is reported.
 
 
-3 Cover Points
-==============
+3 Coverage
+==========
 
-Each test writes the cover points it reached to ``nfm_top_results.txt`` in
-the build directory. The points are listed below.
+3.1 Code Coverage
+-----------------
+
+``make test`` builds every unit and top-level test with Verilator line
+coverage (``--coverage-line``), and each simulation writes its own data file.
+``make coverage`` runs the tests, merges the files with ``verilator_coverage``
+and counts the files of ``rtl/`` by unit. The bound checkers in ``rtl/check/``
+and the testbench modules are not counted. A line is covered when a test
+executes it. A branch is one arm of an ``if``, ``else if``, ``else``, ``case``
+item or conditional operator, and the missing ``else`` of an ``if`` counts as
+an arm. An arm is counted once however many builds and instances contain it.
+
+The targets are 90 % of lines and 90 % of branches over the whole block, each
+compared with its own figure. Code that no test can reach is listed in
+``dv/coverage_exclusions.txt`` with its place and the reason. An exclusion that
+a test reaches, or that matches no coverage point, fails the check. Code that
+is not reached because a test is missing is never excluded.
+
+``make coverage`` fails when a figure is below its target, when a cover point
+of section 3.2 has no hit, and when a data file or the results file is missing
+or has a line it cannot parse. A miss that stands in ``dv/known_failures.txt``
+(``coverage.lines``, ``coverage.branches`` or ``cover.<point>``) is printed as a
+known issue instead, and a listed miss that is met fails until its line is
+removed. The merged data, an annotated copy of the sources and the list of
+uncovered lines are written to ``coverage/merged/`` in the build directory.
+
+3.2 Cover Points
+----------------
+
+Each top-level test writes the cover points it reached to
+``nfm_top_results.txt`` in the build directory, and ``make coverage`` adds up
+the hits of all tests. Every point must be hit. A name in braces stands for
+each of its values. The points are listed below.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 70
+   :widths: 45 55
 
    * - Point
      - Reached when
-   * - ``check.<cause>.port<p>``
+   * - ``check.{reset_cut,mac,keep,runt,oversize}.port{0,1}``
      - A frame fails each check of section 4.2 on each port.
-   * - ``fate.<fate>.port<p>``
-     - Each fate of section 12 on each port.
-   * - ``match.<source>``
+   * - ``fate.{delivered,ring_full,aggregated,rule_drop,error,overload}.port{0,1}``
+     - A frame ends in each fate of section 12 on each port.
+   * - ``match.{exact,wild,default}``
      - Exact, wildcard and default classification.
-   * - ``action.<kind>``
+   * - ``action.{whole,trim,header,record,drop}``
      - Each action kind.
-   * - ``instruction.<n>``
+   * - ``instruction.{0..3}``
      - Each record instruction.
-   * - ``parse.<flag>``
-     - Truncated, malformed, fragment, later fragment, IPv4 options, one and
-       two VLAN tags, one to four MPLS labels, one to four IPv6 extension
-       headers.
-   * - ``entry.type<t>``
+   * - ``parse.{truncated,malformed,fragment,later_fragment,ipv4_options}``,
+       ``parse.vlan{1,2}``, ``parse.mpls{1..4}``, ``parse.ipv6_ext{1..4}``
+     - Each parser flag, one and two VLAN tags, one to four MPLS labels and
+       one to four IPv6 extension headers.
+   * - ``entry.type{1..5}``
      - Each entry type read from a ring.
-   * - ``ring.wrap.type<t>``
+   * - ``ring.wrap.type{1..5}``
      - An entry of each type split at the ring end.
-   * - ``export.reason<r>``
+   * - ``export.reason{0..3}``
      - Each export reason.
-   * - ``completion.status<s>``
-     - Each completion status.
-   * - ``exact_add.way<w>``, ``exact_add.stash``
+   * - ``completion.status{0..6}``
+     - Each completion status that the full build can return. Status 7
+       (unsupported) cannot occur, because ``nfm_top`` contains every opcode.
+   * - ``exact_add.way{0..3}``, ``exact_add.stash``
      - An exact add placed in each way and in the stash.
-   * - ``error.<port>``
+   * - ``exact_add.contested``
+     - An exact add took another place than in ring order because adds or
+       deletes of other keys were open with it.
+   * - ``error.{host_read,host_write,dram_read,dram_write}``
      - An error response on each AXI read and write path.
 
 
@@ -271,10 +412,12 @@ listed below.
 =========
 
 ``nfm_top`` is built with all its units and every bound checker. The tests of
-section 2 pass in ``make test``, and the 20,000-cycle runs pass in
-``make targets``. The checkers ignore their evaluation at time zero, which sees
-the random initial state before any reset. The measured figures of
-``make targets`` are listed below.
+section 2 pass in ``make test`` except ``FirstCycleAccesses`` and
+``MasterReadyInReset``, which fail on the design and are listed in
+``dv/known_failures.txt`` with their reasons. The 20,000-cycle
+runs pass in ``make targets``. The checkers ignore their evaluation at time
+zero, which sees the random initial state before any reset. The measured
+figures of ``make targets`` are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -309,3 +452,10 @@ the random initial state before any reset. The measured figures of
      - 10,350 frames on 16 records of one set, 1,818 aggregated, 8,532
        overload drops, every record consistent, fence and flush complete.
      - No stop of the record path. The rate is not a target.
+   * - ``HotSetMixed``, 20,000 cycles
+     - 10,350 frames in 19,993 cycles, 1,034 of them on 16 records of set 7.
+       534 overload drops, all at a full descriptor queue, 64 of them
+       hot-set frames and 470 (5.05 % of 9,316) frames of records outside
+       the hot set. Every record consistent with the model.
+     - No overload drop is the target of the all-miss load only. The drops
+       outside the hot set are a known weakness.

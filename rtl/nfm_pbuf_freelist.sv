@@ -4,8 +4,10 @@
 
 module nfm_pbuf_freelist
   import nfm_pkg::*;
-  import nfm_pbuf_pkg::*;
-(
+#(
+    parameter  int unsigned CELL_COUNT = CELLS,
+    localparam int unsigned SLOT_W     = $clog2(CELL_COUNT) - BANK_W
+) (
     input  logic              clk,
     input  logic              rst_n,
     input  logic              push_valid,
@@ -15,7 +17,7 @@ module nfm_pbuf_freelist
     output logic [SLOT_W-1:0] head_slot
 );
 
-  localparam logic [SLOT_W:0] SLOTS = (SLOT_W + 1)'(CELLS_PER_BANK);
+  localparam logic [SLOT_W:0] SLOTS = (SLOT_W + 1)'(CELL_COUNT / BANKS);
 
   // ===========================================================================
   // State
@@ -88,17 +90,24 @@ module nfm_pbuf_freelist
     end
   end
 
+  // Both counts are formed ahead and the late pop only picks one
+  logic [SLOT_W:0] stored_after_push;
+  logic [SLOT_W:0] stored_after_both;
+
+  assign stored_after_push = stored_count_q + (SLOT_W + 1)'(push_valid);
+  assign stored_after_both = stored_after_push - 1'b1;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stored_count_q <= '0;
     end else if (push_valid || take_ram) begin
-      stored_count_q <= stored_count_q + (SLOT_W + 1)'(push_valid) - (SLOT_W + 1)'(take_ram);
+      stored_count_q <= take_ram ? stored_after_both : stored_after_push;
     end
   end
 
   nfm_ram_1r1w #(
       .WIDTH(SLOT_W),
-      .DEPTH(CELLS_PER_BANK)
+      .DEPTH(CELL_COUNT / BANKS)
   ) u_list_ram (
       .clk          (clk),
       .write_enable (push_valid),

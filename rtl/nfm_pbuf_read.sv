@@ -6,28 +6,30 @@ module nfm_pbuf_read
   import nfm_pkg::*;
   import nfm_pbuf_pkg::*;
 #(
-    parameter int unsigned OUT_DEPTH = 4
+    parameter  int unsigned CELL_COUNT = CELLS,
+    parameter  int unsigned OUT_DEPTH  = 4,
+    localparam int unsigned SLOT_W     = $clog2(CELL_COUNT) - BANK_W
 ) (
-    input  logic                               clk,
-    input  logic                               rst_n,
-    input  logic                               out_pbuf_read_valid,
-    output logic                               out_pbuf_read_ready,
-    input  logic [     CELL_W-1:0]             out_pbuf_read_handle,
-    input  logic [FRAME_LEN_W-1:0]             out_pbuf_read_byte_count,
-    output logic                               pbuf_out_data_valid,
-    input  logic                               pbuf_out_data_ready,
-    output logic [     DATA_W-1:0]             pbuf_out_data_data,
-    output logic [     KEEP_W-1:0]             pbuf_out_data_keep,
-    output logic                               pbuf_out_data_last,
-    output logic [      BANKS-1:0]             data_read_enable,
-    output logic [BANK_ADDR_W-1:0]             data_read_address,
-    input  logic [      BANKS-1:0][DATA_W-1:0] data_read_data,
-    output logic [      BANKS-1:0]             link_read_enable,
-    output logic [     SLOT_W-1:0]             link_read_slot,
-    input  logic [      BANKS-1:0][CELL_W-1:0] link_read_data,
-    output logic                               read_free_valid,
-    input  logic                               read_free_ready,
-    output logic [     CELL_W-1:0]             read_free_handle
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+    input  logic                                 out_pbuf_read_valid,
+    output logic                                 out_pbuf_read_ready,
+    input  logic [       CELL_W-1:0]             out_pbuf_read_handle,
+    input  logic [  FRAME_LEN_W-1:0]             out_pbuf_read_byte_count,
+    output logic                                 pbuf_out_data_valid,
+    input  logic                                 pbuf_out_data_ready,
+    output logic [       DATA_W-1:0]             pbuf_out_data_data,
+    output logic [       KEEP_W-1:0]             pbuf_out_data_keep,
+    output logic                                 pbuf_out_data_last,
+    output logic [        BANKS-1:0]             data_read_enable,
+    output logic [SLOT_W+BEAT_W-1:0]             data_read_address,
+    input  logic [        BANKS-1:0][DATA_W-1:0] data_read_data,
+    output logic [        BANKS-1:0]             link_read_enable,
+    output logic [       SLOT_W-1:0]             link_read_slot,
+    input  logic [        BANKS-1:0][CELL_W-1:0] link_read_data,
+    output logic                                 read_free_valid,
+    input  logic                                 read_free_ready,
+    output logic [       CELL_W-1:0]             read_free_handle
 );
 
   localparam int unsigned BEATS_W = FRAME_LEN_W - $clog2(BEAT_BYTES) + 1;
@@ -46,18 +48,16 @@ module nfm_pbuf_read
   // Request stage
   // ===========================================================================
 
-  logic                 request_valid_q;
-  logic [   CELL_W-1:0] request_handle_q;
-  logic [  BEATS_W-1:0] request_beats_q;
-  logic [  BYTES_W-1:0] request_last_bytes_q;
-  logic                 request_take;
-  // Only the beat part of the rounded count is used.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [FRAME_LEN_W:0] rounded_count;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic               request_valid_q;
+  logic [ CELL_W-1:0] request_handle_q;
+  logic [BEATS_W-1:0] request_beats_q;
+  logic [BYTES_W-1:0] request_last_bytes_q;
+  logic               request_take;
+  logic [BEATS_W-1:0] rounded_beats;
 
   assign out_pbuf_read_ready = !request_valid_q || request_take;
-  assign rounded_count = {1'b0, out_pbuf_read_byte_count} + (FRAME_LEN_W + 1)'(BEAT_BYTES - 1);
+  assign rounded_beats = BEATS_W'(((FRAME_LEN_W + 1)'(out_pbuf_read_byte_count)
+                                   + (FRAME_LEN_W + 1)'(BEAT_BYTES - 1)) >> LANE_W);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -71,7 +71,7 @@ module nfm_pbuf_read
   always_ff @(posedge clk) begin
     if (out_pbuf_read_ready && out_pbuf_read_valid) begin
       request_handle_q <= out_pbuf_read_handle;
-      request_beats_q <= rounded_count[FRAME_LEN_W:LANE_W];
+      request_beats_q <= rounded_beats;
       request_last_bytes_q <= (out_pbuf_read_byte_count[LANE_W-1:0] == '0) ?
           BYTES_W'(BEAT_BYTES) : BYTES_W'(out_pbuf_read_byte_count[LANE_W-1:0]);
     end
@@ -95,8 +95,8 @@ module nfm_pbuf_read
   logic                              active_done;
   logic                              active_load;
   logic                              request_empty;
-  logic                              free_push;
-  logic [    CELL_W-1:0]             free_push_handle;
+  logic                              link_pending_q;
+  logic [    CELL_W-1:0]             link_next_q;
 
   logic [       OUT_W:0]             out_count_q;
   logic                              pipe_valid_q;
@@ -138,7 +138,7 @@ module nfm_pbuf_read
       active_beat_q <= active_beat_q + 1'b1;
       active_left_q <= active_left_q - 1'b1;
       if (active_beat_q == '1) begin
-        active_cell_q <= link_read_data[link_bank_q];
+        active_cell_q <= link_next_q;
       end
     end
   end
@@ -148,7 +148,8 @@ module nfm_pbuf_read
   // ===========================================================================
 
   // The link of a cell is read with its first beat, three cycles before the
-  // reader moves on, and the link RAM holds it until the next link read.
+  // reader moves on. The free walker shares the link RAMs, so the link is
+  // captured in the cycle after the read.
   always_comb begin
     data_read_enable = '0;
     link_read_enable = '0;
@@ -160,14 +161,24 @@ module nfm_pbuf_read
     end
   end
 
-  assign data_read_address = {cell_slot(active_cell_q), active_beat_q};
-  assign link_read_slot    = cell_slot(active_cell_q);
+  assign data_read_address = {SLOT_W'(cell_slot(active_cell_q)), active_beat_q};
+  assign link_read_slot    = SLOT_W'(cell_slot(active_cell_q));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      link_bank_q <= '0;
-    end else if (issue && (active_beat_q == '0)) begin
-      link_bank_q <= cell_bank(active_cell_q);
+      link_bank_q    <= '0;
+      link_pending_q <= 1'b0;
+    end else begin
+      link_pending_q <= issue && (active_beat_q == '0);
+      if (issue && (active_beat_q == '0)) begin
+        link_bank_q <= cell_bank(active_cell_q);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (link_pending_q) begin
+      link_next_q <= link_read_data[link_bank_q];
     end
   end
 
@@ -177,6 +188,8 @@ module nfm_pbuf_read
 
   // Two entries, so the space check uses only the stored count and the walker
   // grant stays off the read issue path.
+  logic              free_push;
+  logic [CELL_W-1:0] free_push_handle;
 
   assign free_push        = active_done || (request_take && request_empty);
   assign free_push_handle = active_done ? active_handle_q : request_handle_q;

@@ -174,9 +174,59 @@ def test_exact_displacement_path():
     for key in (7, 9, 10, 11, 12):
         table.add(key, key, 8)
     result = table.add(8, 8, 8)
-    assert result.status == m.DONE and result.displaced == 1 and not table.layout_exact
+    assert result.status == m.DONE and result.displaced == 1 and table.layout_exact
     assert set(table.rules) == {7, 8, 9, 10, 11, 12}
     assert result.place == 0 and table.where[7] == ("way", 1, 1)
+
+
+def test_exact_open_add_settled_by_report():
+    # Key 8 can displace key 7 to way 1 slot 1, or key 10 to way 0 slot 2
+    slots = {7: (0, 1, 0, 0), 8: (0, 0, 0, 0), 9: (1, 0, 0, 0), 10: (2, 0, 0, 0),
+             11: (1, 0, 0, 0), 12: (1, 0, 0, 0), 13: (2, 3, 3, 3)}
+
+    def build():
+        table = m.ExactTable()
+        table.hash = TinyHash(slots)
+        for key in (7, 9, 13, 10, 11, 12):
+            table.add(key, key, 8)
+        table.delete(13)
+        assert table.where[10] == ("way", 1, 0) and table.layout_exact
+        return table
+
+    table = build()
+    result = table.add(8, 8, 8)
+    assert result.status is None and not table.layout_exact
+    assert {(0, 1), (1, 1), (2, 3)} <= result.options
+    table.commit_reported(8, 8, m.DONE, 1, 1)
+    assert table.layout_exact and table.where[10] == ("way", 0, 2)
+    assert table.where[8] == ("way", 1, 0) and table.where[7] == ("way", 0, 0)
+
+    # A report without the move count leaves the layout loose
+    table = build()
+    table.add(8, 8, 8)
+    table.commit_reported(8, 8, m.DONE, 1)
+    assert not table.layout_exact and table.lookup(8) == 8
+
+
+def test_exact_path_longer_than_depth():
+    # Key 30 can only move 20 to way 1 slot 5, 21 to way 0 slot 6 and 22 to way 1 slot 7
+    slots = {20: (0, 5, 9, 9), 21: (6, 5, 9, 9), 22: (6, 7, 9, 9), 30: (0, 9, 9, 9)}
+    for key in (40, 41, 42, 43):
+        slots[key] = (9, 9, 9, 9)
+    table = m.ExactTable()
+    table.hash = TinyHash(slots)
+    for key in (40, 41, 42, 43, 22, 21, 20):
+        table.add(key, key, 8)
+    assert [table.where[key] for key in (20, 21, 22)] == [("way", 0, 0), ("way", 1, 5),
+                                                            ("way", 0, 6)]
+    assert table.paths(30, 3) == [((0, 0), (1, 5), (0, 6), (1, 7))]
+    assert table.add(30, 30, 2).place == 4
+    table.delete(30)
+    result = table.add(30, 30, 3)
+    assert result.status == m.DONE and result.displaced == 3 and result.place == 0
+    assert table.layout_exact
+    assert [table.where[key] for key in (30, 20, 21, 22)] == [("way", 0, 0), ("way", 1, 5),
+                                                                ("way", 0, 6), ("way", 1, 7)]
 
 
 def test_depth_clamp():
@@ -321,6 +371,29 @@ def test_export_ring_full_and_timeout_retry():
     assert exported.data[1] == m.REASON_ACTIVE and m.le(model.records.get(11), 24, 8) == 0
 
 
+def test_timeout_skips_record_without_packets():
+    model = m.NfmModel()
+    model.rings[2].configure(0, 16, True)
+
+    # Active reset, then no packet: neither check exports it again
+    model.records.set(11, m.record_update(bytes(64), 0, 2, 60, 4000, 0))
+    assert model.timeout_check(11, 5000, 0, 500).data[1] == m.REASON_ACTIVE
+    reset = model.records.get(11)
+    assert model.timeout_check(11, 90000, 100, 500) is None
+    assert model.records.get(11) == reset
+
+    # One packet after the reset makes it eligible again
+    model.records.set(11, m.record_update(reset, 0, 2, 60, 80000, 0))
+    assert model.timeout_check(11, 90000, 100, 0).data[1] == m.REASON_INACTIVE
+
+    # Inter-arrival counts samples, and a code without packets from DRAM stays put
+    model.records.set(12, m.record_update(bytes(64), m.INSTR_INTERARRIVAL, 2, 60, 100, 0))
+    assert model.timeout_check(12, 9000, 100, 0).data[1] == m.REASON_INACTIVE
+    model.records.set(13, bytes([1, 2]) + bytes(62))
+    assert model.timeout_check(13, 9000, 100, 100) is None
+    assert model.counters[m.CNT_EXPORTS] == 3
+
+
 def test_export_split():
     updates = [(0, 1, 60 + n, 100 * n, 0) for n in range(1, 6)]
     image = m.fold_records(updates[:3], bytes(64))
@@ -377,3 +450,34 @@ def test_deliveries_and_fates():
     assert model.receive(0, m.frame_beats(frame), 0, 82).fate == "ring_full"
     (received, fates), (hits, classified) = model.fate_identities()
     assert received == fates == 7 and hits == classified == 6
+
+# =============================================================================
+# Completion fields and order
+# =============================================================================
+
+
+def test_completion_bound_and_order():
+    add = m.exact_command(m.OP_EXACT_ADD, 1, m.FlowKey(l3_type=1), m.Action())
+    delete = m.exact_command(m.OP_EXACT_DELETE, 2, m.FlowKey(l3_type=1))
+    export = m.record_command(m.OP_RECORD_EXPORT, 3, 0, 16)
+    fence = m.simple_command(m.OP_FENCE, 4)
+    assert m.completion_bound(m.OP_EXACT_DELETE, 0) == 64
+    assert m.completion_bound(m.OP_EXACT_ADD, 3) == 256
+    assert m.completion_bound(m.OP_RECORD_EXPORT, 0) is None
+    assert m.completes_first(add, delete)
+    assert not m.completes_first(export, add) and not m.completes_first(add, export)
+    assert m.completes_first(export, fence) and m.completes_first(fence, export)
+
+
+def test_completion_order_by_rule():
+    first, second = m.FlowKey(l3_type=1, src_port=1), m.FlowKey(l3_type=1, src_port=2)
+    add = m.exact_command(m.OP_EXACT_ADD, 1, first, m.Action())
+    same = m.exact_command(m.OP_EXACT_DELETE, 2, first)
+    other = m.exact_command(m.OP_EXACT_DELETE, 3, second)
+    wild = m.wild_command(m.OP_WILD_DELETE, 4, 7)
+    assert m.completes_first(add, same) and not m.completes_first(add, other)
+    assert not m.completes_first(add, same, later_status=m.BAD_ARG)
+    assert m.completes_first(wild, m.wild_command(m.OP_WILD_ADD, 5, 7, first, m.Action()))
+    assert not m.completes_first(wild, add)
+    assert m.completion_place(m.OP_EXACT_ADD, m.DONE, 0x301) == (1, 3)
+    assert m.completion_info(m.OP_EXACT_ADD, m.DONE, 2, 5) == 0x502

@@ -2,6 +2,7 @@
 # nfm_tb.py : top-level testbench environment of nfm_top
 # =============================================================================
 
+import logging
 import os
 import random
 import sys
@@ -78,6 +79,7 @@ class SentFrame:
     last_cycle: int = -1
     timestamp: int = 0
     cut: bool = False
+    first_beat: int = 0
 
     def beats(self):
         return m.frame_beats(self.data, self.keeps)
@@ -197,12 +199,14 @@ class DelayedWrite(AxiRamWrite):
         self.rng = random.Random(zlib.crc32(name.encode()))
         self.epoch = 0
         self.last_due = defaultdict(int)
+        self.outstanding = 0
         super().__init__(bus, clock, reset, reset_active_level=False, mem=memory)
 
     def _handle_reset(self, state):
         if state:
             self.epoch += 1
             self.last_due.clear()
+            self.outstanding = 0
         super()._handle_reset(state)
 
     def _check(self, condition, message):
@@ -222,6 +226,7 @@ class DelayedWrite(AxiRamWrite):
             self._check(self.id_range[0] <= awid <= self.id_range[1], f"awid {awid}")
             if self.on_address:
                 self.on_address(awid, address, length)
+            self.outstanding += 1
             failed = False
             for beat in range(length + 1):
                 w = await self.w_channel.recv()
@@ -262,6 +267,7 @@ class DelayedWrite(AxiRamWrite):
         b.bid = awid
         b.bresp = resp
         await self.b_channel.send(b)
+        self.outstanding -= 1
         if self.on_response:
             self.on_response(awid, address, resp)
 
@@ -274,7 +280,13 @@ class HostRead(AxiRamRead):
         self.env = env
         self.error = None
         self.fetch_cycle = {}
+        self.queued = deque()
         super().__init__(bus, clock, reset, reset_active_level=False, mem=memory)
+
+    def _handle_reset(self, state):
+        if state:
+            self.queued.clear()
+        super()._handle_reset(state)
 
     async def _process_read(self):
         while True:
@@ -296,8 +308,8 @@ class HostRead(AxiRamRead):
                 r.rresp = AxiResp.SLVERR if self.error and self.error(beat_address) else AxiResp.OKAY
                 if r.rresp != AxiResp.OKAY:
                     self.env.cover("error.host_read")
+                self.queued.append(beat_address)
                 await self.r_channel.send(r)
-                self.fetch_cycle[beat_address] = self.env.cycle
 
 
 class DramRead(AxiRamRead):
@@ -386,6 +398,43 @@ class HostMemory(uvm_component):
         self.write_count = defaultdict(int)
         self.write_cycle = {}
         self.errors_injected = 0
+        self.bursts = deque()
+        self.beats = deque()
+        cocotb.start_soon(self._watch_handshakes())
+
+    async def _watch_handshakes(self):
+        """Command beats taken on R and completion units written on W, stamped by one
+        counter so that a latency is exact to the cycle. The slave models hand over beats
+        queued ahead of the handshake, so their own cycles cannot be used."""
+        dut = cocotb.top
+        completion_base = tb_ring_base(m.COMPLETION_RING)
+        while True:
+            await RisingEdge(dut.clk)
+            cycle = self.env.cycle
+            if self.env.in_reset:
+                self.bursts.clear()
+                self.beats.clear()
+                continue
+            reader = self.read_if
+            if reader.queued and int(dut.m_host_rvalid.value) and int(dut.m_host_rready.value):
+                reader.fetch_cycle[reader.queued.popleft()] = cycle
+            if int(dut.m_host_awvalid.value) and int(dut.m_host_awready.value):
+                self.bursts.append([int(dut.m_host_awaddr.value), int(dut.m_host_awlen.value) + 1])
+            if int(dut.m_host_wvalid.value) and int(dut.m_host_wready.value):
+                self.beats.append((cycle, int(dut.m_host_wstrb.value)))
+            # Data may run ahead of its address
+            while self.bursts and self.beats:
+                beat_cycle, strobes = self.beats.popleft()
+                burst = self.bursts[0]
+                address = burst[0]
+                burst[0] += 64
+                burst[1] -= 1
+                if burst[1] == 0:
+                    self.bursts.popleft()
+                if address >= completion_base:
+                    for lane in range(4):
+                        if (strobes >> (16 * lane)) & 0xFFFF:
+                            self.write_cycle[address + 16 * lane] = beat_cycle
 
     def _on_write(self, awid, address, data):
         if address >= RING_AREA:
@@ -394,9 +443,6 @@ class HostMemory(uvm_component):
                 self.env.fail(f"host write id {awid} into ring {ring} at {address:#x}")
         for offset in range(len(data)):
             self.write_count[address + offset] += 1
-        if address >= tb_ring_base(m.COMPLETION_RING):
-            for unit in range(address // 16, (address + len(data) - 1) // 16 + 1):
-                self.write_cycle[16 * unit] = self.env.cycle
 
     def _on_response(self, awid, address, resp):
         if resp != AxiResp.OKAY:
@@ -414,8 +460,10 @@ class HostMemory(uvm_component):
             self.write_if.aw_channel.set_pause_generator(pauses())
             self.write_if.w_channel.set_pause_generator(pauses())
         else:
-            self.write_if.aw_channel.clear_pause_generator()
-            self.write_if.w_channel.clear_pause_generator()
+            # Stopping the generator keeps its last value, which may be a pause
+            for channel in (self.write_if.aw_channel, self.write_if.w_channel):
+                channel.clear_pause_generator()
+                channel.pause = False
 
 
 class DramMemory(uvm_component):
@@ -483,6 +531,10 @@ class PendingCommand:
     check: object = None
     done_cycle: int = -1
     key: object = None
+    sequence: int = 0
+    moves: int = 0
+    bound: int = None
+    contested: bool = False
 
 
 class CommandAgent(uvm_component):
@@ -496,6 +548,8 @@ class CommandAgent(uvm_component):
         self.next_tag = 0x100
         self.pending = {}
         self.latencies = []
+        self.sequence = 0
+        self.unfinished = deque()
 
     @property
     def entries(self):
@@ -527,10 +581,16 @@ class CommandAgent(uvm_component):
         address = CMD_BASE + 64 * self.producer
         self.env.host.memory.write(address, bytes(data))
         self.producer = (self.producer + 1) % self.entries
+        rivals = self._rivals(data) if expect == "model" else []
         expected = (self.env.model.command(bytes(data), host_read_error) if expect == "model"
                     else expect)
-        command = PendingCommand(tag, bytes(data), address, expected, check=check)
+        command = PendingCommand(tag, bytes(data), address, expected, check=check,
+                                 sequence=self.sequence, contested=bool(rivals))
+        for rival in rivals:
+            rival.contested = True
+        self.sequence += 1
         self.pending[tag] = command
+        self.unfinished.append(command)
         if doorbell == "posted":
             # The register writes stay in order, so the doorbell need not be waited for
             cocotb.start_soon(self.env.csr.write(m.REG_CMD_TAIL, self.producer))
@@ -540,6 +600,16 @@ class CommandAgent(uvm_component):
 
     async def doorbell(self):
         await self.env.csr.write(m.REG_CMD_TAIL, self.producer)
+
+    def _rivals(self, data):
+        """Open exact adds and deletes on other keys. Such commands may take effect in either
+        order, so a place the model derived in ring order is no longer the only one allowed."""
+        changes = (m.OP_EXACT_ADD, m.OP_EXACT_DELETE)
+        if data[0] not in changes:
+            return []
+        name = m.rule_name(data)
+        return [command for command in self.pending.values()
+                if command.data[0] in changes and m.rule_name(command.data) != name]
 
     async def run(self, data, expect="model", check=None, timeout=20000):
         command = await self.submit(data, expect, check)
@@ -556,25 +626,37 @@ class CommandAgent(uvm_component):
             self.env.fail(f"completion with unknown tag {tag:#x}")
             return
         command.completion = header
+        self._check_order(command)
+        status, info = header["flags"], header["time"]
+        opcode = command.data[0]
+        place, command.moves = m.completion_place(opcode, status, info)
+        expected = command.expected
+        command.bound = m.completion_bound(opcode, command.moves)
         write_cycle = self.env.host.write_cycle.pop(offset_address, None)
         fetch_cycle = self.env.host.read_if.fetch_cycle.get(command.address)
         if write_cycle is not None and fetch_cycle is not None:
             command.latency = write_cycle - fetch_cycle
-            self.latencies.append((command.data[0], command.latency, command))
-        expected = command.expected
-        status, info = header["flags"], header["time"]
+            self.latencies.append((opcode, command.latency, command))
         if header["length"] != 0:
             self.env.fail(f"completion {tag:#x} length {header['length']}")
         if expected is not None and expected.status is None:
             # An exact add whose place the model leaves to the design
             outcomes = self.env.model.exact.allowed_outcomes(m.AddResult(None, allowed=expected.allowed_places))
-            if (status, info) not in outcomes:
-                self.env.fail(f"exact add {tag:#x}: status {status} info {info}, allowed {sorted(outcomes)}")
-            self.env.model.settle_add(command.data, status, info)
+            if (status, place) not in outcomes:
+                self.env.fail(f"exact add {tag:#x}: status {status} place {place}, allowed {sorted(outcomes)}")
+            if status == m.DONE and (place, command.moves) not in expected.options:
+                self.env.fail(f"exact add {tag:#x}: place {place} after {command.moves} moves, "
+                              f"allowed {sorted(expected.options)}")
+            self.env.model.settle_add(command.data, status, place, command.moves)
         elif expected is not None:
-            if (status, info) != (expected.status, expected.info):
-                self.env.fail(f"command {command.data[0]:#04x} tag {tag:#x}: status {status} info {info},"
-                              f" expected status {expected.status} info {expected.info}")
+            expected_info = m.completion_info(opcode, expected.status, expected.info, expected.displaced)
+            if (status, info) == (expected.status, expected_info):
+                pass
+            elif command.contested and self._settle_contested(command, status, place):
+                self.env.cover("exact_add.contested")
+            else:
+                self.env.fail(f"command {opcode:#04x} tag {tag:#x}: status {status} info {info:#x},"
+                              f" expected status {expected.status} info {expected_info:#x}")
         command.done_cycle = self.env.cycle
         self.env.cover(f"command.{command.data[0]:#04x}.status{status}")
         if command.data[0] == m.OP_EXACT_ADD and status == m.DONE:
@@ -582,6 +664,47 @@ class CommandAgent(uvm_component):
         if command.check:
             command.check(command, status, info)
         command.done.set()
+
+    def _settle_contested(self, command, status, place):
+        """An add that met open commands on other keys took another place than in ring
+        order. The place must still be one section 6.4 allows, and the model takes it."""
+        expected, model = command.expected, self.env.model
+        outcomes = (m.DONE, m.INSERT_FAIL)
+        if command.data[0] != m.OP_EXACT_ADD or status not in outcomes or expected.status not in outcomes:
+            return False
+        moves = command.moves
+        if status == m.DONE and not (place < 4 and moves <= model.cuckoo_depth
+                                     or 4 <= place < 4 + m.STASH_ENTRIES and moves == 0):
+            return False
+        key = m.FlowKey.from_command(command.data).pack()
+        model.exact.layout_exact = False
+        if expected.status == m.INSERT_FAIL:
+            model.counters[m.CNT_INSERT_FAIL] -= 1
+        if status == m.DONE:
+            model.exact.commit_reported(key, m.le(command.data, 8, 8), status, place)
+        else:
+            model.exact.delete(key)
+            model.counters[m.CNT_INSERT_FAIL] += 1
+        return True
+
+    def _check_order(self, command):
+        """Completion order against the commands still open ahead of this one in the ring."""
+        status = command.completion["flags"]
+        for earlier in self.unfinished:
+            if earlier.sequence >= command.sequence:
+                break
+            earlier_status = earlier.expected.status if earlier.expected is not None else None
+            if earlier.completion is None and m.completes_first(earlier.data, command.data,
+                                                                earlier_status, status):
+                self.env.fail(f"command {command.data[0]:#04x} tag {command.tag:#x} completed "
+                              f"before command {earlier.data[0]:#04x} tag {earlier.tag:#x} ahead of it")
+        while self.unfinished and self.unfinished[0].completion is not None:
+            self.unfinished.popleft()
+
+    def late(self, commands):
+        """Commands whose completion came later than their own latency bound."""
+        return [command for command in commands
+                if command.bound is not None and command.latency > command.bound]
 
 # =============================================================================
 # Ring reader and scoreboard
@@ -607,6 +730,15 @@ class RingReader(uvm_component):
 
     def units(self, ring):
         return (1 << self.size_log2[ring]) // m.UNIT_BYTES
+
+    def reset(self):
+        """Rings are disabled with zero pointers after rst_n."""
+        self.stop()
+        self.read_unit = [0] * m.RINGS
+        self.enabled = [False] * m.RINGS
+        self.broken = [False] * m.RINGS
+        self.last_padding = [[] for _ in range(m.RINGS)]
+        self.watched = set()
 
     async def configure(self, ring, size_log2=16, enable=True, drain=True):
         csr = self.env.csr
@@ -921,6 +1053,9 @@ def _first_difference(seen, expected):
 class NfmEnv(uvm_env):
     def build_phase(self):
         self.dut = cocotb.top
+        # The bus models log every transfer, which costs more time than the simulation
+        for bus in ("s_csr", "mac0_rx", "mac1_rx", "m_host", "m_dram"):
+            logging.getLogger(f"cocotb.{self.dut._name}.{bus}").setLevel(logging.WARNING)
         self.cycle = 0
         self.ptp_base = 1_000_000
         self.ptp_offset = 0
@@ -942,7 +1077,13 @@ class NfmEnv(uvm_env):
         self.frames_done = [0, 0]
         self.results = []
         self.in_frame = [False, False]
+        self.beats_taken = [0, 0]
         self.first_ready = {}
+        self.first_transfer = {}
+        self.first_valid = {}
+        self.por_alone = False
+        self.por_ready_low = [0, 0]
+        self.master_ready_quiet = False
         self.release_cycle = 0
         self.first_cycle = [0, 0]
         self.max_frame_at_start = [1518, 1518]
@@ -995,12 +1136,25 @@ class NfmEnv(uvm_env):
         quiet = self.quiet_outputs()
         reported = set()
         lasts = [dut.mac0_rx_tlast, dut.mac1_rx_tlast]
+        handshakes = {name: (getattr(dut, f"s_csr_{name}valid"), getattr(dut, f"s_csr_{name}ready"))
+                      for name in ("aw", "w", "ar")}
+        handshakes.update({f"rx{port}": (valids[port], readies[port]) for port in range(m.PORTS)})
         while True:
             await RisingEdge(dut.clk)
             for port in range(m.PORTS):
                 if int(valids[port].value) and int(readies[port].value):
                     self._beat(port, int(lasts[port].value))
-            if self.in_reset or not int(readies[0].value):
+            if not self.in_reset:
+                for name, (valid, ready) in handshakes.items():
+                    if name not in self.first_valid and int(valid.value):
+                        self.first_valid[name] = self.cycle
+                    if name not in self.first_transfer and int(valid.value) and int(ready.value):
+                        self.first_transfer[name] = self.cycle
+            if self.por_alone:
+                # por_n alone resets no port, so the quiet check does not apply
+                for port in range(m.PORTS):
+                    self.por_ready_low[port] += not int(readies[port].value)
+            elif self.in_reset or not int(readies[0].value):
                 for name, signal in quiet:
                     if name.startswith("s_csr_b") or name.startswith("s_csr_r") or name == "irq":
                         # bvalid, rvalid and irq are low in reset only
@@ -1030,8 +1184,12 @@ class NfmEnv(uvm_env):
             frame.first_cycle = self.cycle
             frame.timestamp = self.ptp_value
             frame.max_frame = self.model.max_frame
+            # A flag cleared by por_n in mid-frame makes the rest of the frame a frame of its own
+            frame.first_beat = self.beats_taken[port]
+        self.beats_taken[port] += 1
         self.in_frame[port] = not last
         if last:
+            self.beats_taken[port] = 0
             agent.sent.popleft()
             frame.last_cycle = self.cycle
             agent.ap.write(frame)
@@ -1040,7 +1198,8 @@ class NfmEnv(uvm_env):
         self.frames_done[frame.port] += 1
         if self.frame_hook and self.frame_hook(frame):
             return
-        result = self.model.receive(frame.port, frame.beats(), frame.tuser, frame.timestamp,
+        beats = frame.beats()[frame.first_beat:]
+        result = self.model.receive(frame.port, beats, frame.tuser, frame.timestamp,
                                     reset_cut=frame.cut, max_frame=getattr(frame, "max_frame", None))
         frame.result = result
         self.results.append(result)
@@ -1127,6 +1286,8 @@ class NfmEnv(uvm_env):
                  "rx_mac0_tready", "rx_mac1_tready", "irq"]
         for master in ("m_host", "m_dram"):
             names += [f"{master}_{name}" for name in ("awvalid", "wvalid", "arvalid")]
+            if self.master_ready_quiet:
+                names += [f"{master}_{name}" for name in ("bready", "rready")]
         return [(name, getattr(dut, name)) for name in names]
 
     async def wait_initialized(self):
@@ -1146,27 +1307,55 @@ class NfmEnv(uvm_env):
         self.rings.stop()
         await ClockCycles(self.dut.clk, 64)
 
-    async def reset_block(self, cycles=10):
-        """rst_n alone in mid-traffic. Frames in mid-transfer are cut."""
+    async def reset_block(self, cycles=10, por=False):
+        """rst_n in mid-traffic, alone or with por_n. Alone, it cuts the frames in mid-transfer.
+        With por_n, the in-frame flags clear and the rest of each frame arrives as a new one."""
         dut = self.dut
         self.rings.stop()
         dut.rst_n.value = 0
+        if por:
+            dut.por_n.value = 0
         self.in_reset = True
         await RisingEdge(dut.clk)
         for port in range(m.PORTS):
-            if self.in_frame[port] and self.rx[port].sent:
+            if por:
+                self.in_frame[port] = False
+            elif self.in_frame[port] and self.rx[port].sent:
                 self.rx[port].sent[0].cut = True
         self.model = m.NfmModel(dram=self.dram_image)
+        self.rings.reset()
         self.scoreboard.reset()
         self.commands.pending.clear()
+        self.commands.unfinished.clear()
         self.host.write_count.clear()
         self.dram.reset_state()
         self.results = []
         await ClockCycles(self.dut.clk, cycles)
+        dut.por_n.value = 1
         dut.rst_n.value = 1
         self.first_ready = {}
+        self.first_transfer = {}
+        self.first_valid = {}
         self.release_cycle = self.cycle
         self.in_reset = False
+
+    async def por_pulse(self, cycles=6):
+        """por_n alone, which clears the in-frame flags and leaves frames in transfer whole."""
+        dut = self.dut
+        self.por_alone = True
+        self.por_ready_low = [0, 0]
+        dut.por_n.value = 0
+        await ClockCycles(dut.clk, cycles)
+        dut.por_n.value = 1
+        self.first_transfer = {}
+        self.first_valid = {}
+        self.release_cycle = self.cycle
+        cocotb.start_soon(self._por_released())
+
+    async def _por_released(self):
+        # The release passes a two-stage synchronizer
+        await ClockCycles(self.dut.clk, 4)
+        self.por_alone = False
 
     # -------------------------------------------------------------------------
     # Configuration
@@ -1281,6 +1470,7 @@ class NfmBaseTest(uvm_test):
 
     cycle_limit = 200_000
     ring_size_log2 = 16
+    master_ready_quiet = False
 
     def build_phase(self):
         self.env = NfmEnv("env", self)
@@ -1290,6 +1480,7 @@ class NfmBaseTest(uvm_test):
         try:
             env = self.env
             env.cycle_limit = self.cycle_limit
+            env.master_ready_quiet = self.master_ready_quiet
             init_cycles = await env.start()
             env.check(init_cycles <= INIT_BOUND + 2, f"initialization took {init_cycles} cycles")
             await ClockCycles(env.dut.clk, 2)

@@ -5,6 +5,7 @@
 import os
 import random
 import sys
+from collections import defaultdict
 from pathlib import Path
 
 import cocotb
@@ -19,6 +20,8 @@ from nfm_stimulus import Flow, m, record_action, spread_record  # noqa: E402
 from nfm_tb import NfmBaseTest, report  # noqa: E402
 
 SEED = 20261221
+# The rule update target runs again on these seeds in the long runs
+RULE_SEEDS = (20261222, 20261223)
 SHORT_CYCLES = 3000
 SHORT_RULES = 2000
 LONG = os.environ.get("NFM_LONG") == "1"
@@ -225,12 +228,137 @@ class FullSetFlows(NfmBaseTest):
         model[m.CNT_EXACT_HIT] += aggregated
         overload = sum(counters[base + port] for base in (m.CNT_OVERLOAD_NO_CELL, m.CNT_OVERLOAD_FIFO)
                        for port in range(2))
+
+        # The hook keeps these frames from the model, so their overload fate is counted here
+        for port in range(2):
+            env.coverage[f"fate.overload.port{port}"] += sum(
+                counters[base + port] for base in (m.CNT_OVERLOAD_NO_CELL, m.CNT_OVERLOAD_FIFO))
         for index in records:
             await env.export_records(index, 1)
         await env.finish()
         report(env, [f"full-set flows: {2 * per_port} frames on 16 records of one set, "
                      f"{aggregated} aggregated, overload drops {overload}"])
 
+
+@pyuvm.test(skip=not LONG)
+class HotSetMixed(NfmBaseTest):
+    """Sixteen flows whose records share one cache set carry a tenth of a line-rate load of
+    60-byte frames on both ports, and every other frame updates a record of its own spread
+    over 65,536 indices. Overload drops are measured and reported, and every record must be a
+    NetFlow fold of frames that reached it."""
+
+    hot_set = 7
+    hot_share = 10
+
+    async def body(self):
+        env = self.env
+        cycles = target_cycles()
+        per_port = int(cycles / tb.wire_cycles(60))
+        env.cycle_limit = 4_000_000
+        await env.configure(size_log2=20)
+        await env.commands.configure(size_log2=12)
+        rng = random.Random(SEED + 7)
+        channel = 4
+
+        # Hot records above the spread range, all on one set (record index bits 9:0)
+        hot_flows = [Flow(number % 2, 60000 + number, kind=1) for number in range(16)]
+        hot_records = {flow: self.hot_set + 1024 * (64 + number) for number, flow in enumerate(hot_flows)}
+        rules = [(flow.key(), record_action(record, channel)) for flow, record in hot_records.items()]
+        traffic, cold_records = [], {}
+        for port in range(2):
+            slots = [True] * (per_port // self.hot_share) + [False] * (per_port - per_port // self.hot_share)
+            rng.shuffle(slots)
+            frames = []
+            for number, hot in enumerate(slots):
+                if hot:
+                    frames.append(rng.choice(hot_flows[port::2]).sent(60))
+                    continue
+                flow = Flow(port, number, kind=1)
+                cold_records[flow] = spread_record(port * per_port + number)
+                rules.append((flow.key(), record_action(cold_records[flow], channel)))
+                frames.append(flow.sent(60))
+            traffic.append(frames)
+        adds = await add_rules(env, rules)
+        failed = sum(1 for command in adds if command.completion["flags"] != m.DONE)
+        env.check(failed == 0, f"{failed} of {len(adds)} rule adds failed")
+
+        # Frames are resolved from DRAM afterwards, because drops depend on timing
+        hot_times = {flow: [] for flow in hot_flows}
+        cold_frames = {}
+
+        def capture(frame):
+            if frame.tag in hot_times:
+                hot_times[frame.tag].append(frame.timestamp)
+                return True
+            if frame.tag in cold_records:
+                cold_frames[frame.tag] = frame
+                return True
+            return False
+
+        env.frame_hook = capture
+        start = env.cycle
+        senders = [cocotb.start_soon(env.rx[port].send_paced(traffic[port], env)) for port in range(2)]
+        for sender in senders:
+            await sender
+        sent_cycles = env.cycle - start
+        await env.drain(100000)
+        await env.fence(100000)
+        await env.commands.run(m.simple_command(m.OP_CACHE_FLUSH, 0), timeout=200000)
+        env.frame_hook = None
+
+        # Hot records: a NetFlow fold of some of their flow's frames
+        hot_aggregated = 0
+        for flow, record in hot_records.items():
+            image = env.dram.read_record(record)
+            count = m.le(image, 24, 8)
+            times = hot_times[flow]
+            first, last = m.le(image, 8, 8), m.le(image, 16, 8)
+            consistent = (image[0] == 1 and image[1] == channel and m.le(image, 32, 8) == 60 * count
+                          and image[40] == 0 and first in times and last in times
+                          and sum(1 for time in times if first <= time <= last) >= count)
+            env.check(consistent if count else image == bytes(64),
+                      f"hot record {record} is no NetFlow fold of its frames: {image.hex()}")
+            hot_aggregated += count
+            env.model.records.set(record, image)
+
+        # Other records: exactly one update or none
+        cold_aggregated, wrong = 0, []
+        for flow, record in cold_records.items():
+            image = env.dram.read_record(record)
+            frame = cold_frames.get(flow)
+            expected = (m.record_update(bytes(64), m.INSTR_NETFLOW, channel, 60, frame.timestamp, 0)
+                        if frame is not None else None)
+            if image == expected:
+                cold_aggregated += 1
+            elif image != bytes(64):
+                wrong.append(record)
+            env.model.records.set(record, image)
+        env.check(not wrong, f"{len(wrong)} records differ from one NetFlow update, first {wrong[:4]}")
+
+        # Which frames found room depends on timing, so the design's overload counters set the split
+        counters = await env.csr.counters()
+        model = env.model.counters
+        for port in range(2):
+            model[m.CNT_RX_FRAMES + port] += per_port
+            for base in (m.CNT_OVERLOAD_NO_CELL, m.CNT_OVERLOAD_FIFO):
+                model[base + port] = counters[base + port]
+        model[m.CNT_AGGREGATED] += hot_aggregated + cold_aggregated
+        model[m.CNT_EXACT_HIT] += hot_aggregated + cold_aggregated
+        for record in list(hot_records.values())[:4]:
+            await env.export_records(record, 1)
+        counters = await env.finish()
+        overload = sum(counters[base + port] for base in (m.CNT_OVERLOAD_NO_CELL, m.CNT_OVERLOAD_FIFO)
+                       for port in range(2))
+        no_cell = sum(counters[m.CNT_OVERLOAD_NO_CELL + port] for port in range(2))
+        hot_sent = sum(len(times) for times in hot_times.values())
+        cold_dropped = len(cold_records) - cold_aggregated
+        report(env, [
+            f"hot set mixed: {2 * per_port} frames of 60 bytes in {sent_cycles} cycles, {hot_sent} on "
+            f"16 records of set {self.hot_set}, {len(cold_records)} on records of their own",
+            f"  overload drops {overload} (no cell {no_cell}, queue full {overload - no_cell}), "
+            f"hot frames dropped {hot_sent - hot_aggregated}, "
+            f"other frames dropped {cold_dropped} ({100 * cold_dropped / max(len(cold_records), 1):.2f} %), "
+            f"records differing {len(wrong)}"])
 
 # =============================================================================
 # 6. Rule updates under traffic at high table load
@@ -246,7 +374,8 @@ class RuleUpdateRate(NfmBaseTest):
         env = self.env
         cycles = target_cycles()
         load = int(os.environ.get("NFM_TABLE_RULES", SHORT_RULES))
-        rng = random.Random(SEED)
+        seed = int(os.environ.get("NFM_RULE_SEED", SEED))
+        rng = random.Random(seed)
         env.cycle_limit = 40_000_000
         # The rx port is removed from the key, so one rule serves a flow on both ports, and a
         # frame that misses its rule during a displacement shows up as a whole delivery
@@ -310,21 +439,27 @@ class RuleUpdateRate(NfmBaseTest):
         overload = sum(counters[m.CNT_OVERLOAD_NO_CELL + port] + counters[m.CNT_OVERLOAD_FIFO + port]
                        for port in range(2))
         latencies = [command.latency for command in updates if command.latency >= 0]
-        adds_late = [command.latency for command in added if command.latency > 64 + 64 * 8]
-        deletes_late = [command.latency for command in updates
-                        if command.data[0] == m.OP_EXACT_DELETE and command.latency > 64]
+        late = env.commands.late(updates)
+        margin = min((command.bound - command.latency for command in updates if command.latency >= 0),
+                     default=None)
+        moves = defaultdict(int)
+        for command in added:
+            if command.completion["flags"] == m.DONE:
+                moves[command.moves] += 1
         rate = len(updates) / max(update_cycles, 1)
         report(env, [
-            f"rule update target: load {len(live) + len(stable)} rules "
+            f"rule update target, seed {seed}: load {len(live) + len(stable)} rules "
             f"({100 * (len(live) + len(stable)) / 40960:.1f} % of 40,960 slots), fill failures {fill_failures}",
             f"  {len(updates)} updates in {update_cycles} cycles (one per {1 / rate:.1f} cycles), "
             f"{len(added)} adds, insertion failures {failures}, overload drops {overload}",
             f"  completion latency from fetch: max {max(latencies, default=-1)}, "
-            f"mean {sum(latencies) / max(len(latencies), 1):.1f}, deletes over 64: {len(deletes_late)}"])
+            f"mean {sum(latencies) / max(len(latencies), 1):.1f}, worst margin to 64 + 64 x moves "
+            f"{margin}, late {len(late)}, adds by moves {dict(sorted(moves.items(), key=str))}"])
         env.check(failures * 100 < len(added), f"{failures} insertion failures in {len(added)} adds")
         env.check(overload == 0, f"{overload} overload drops during rule updates")
-        env.check(not deletes_late, f"delete completions later than 64 cycles: {deletes_late[:8]}")
-        env.check(not adds_late, f"add completions later than 576 cycles: {adds_late[:8]}")
+        env.check(not late, "completions later than 64 + 64 x moves: "
+                            + ", ".join(f"{command.data[0]:#04x} {command.latency} > {command.bound}"
+                                        for command in late[:8]))
         env.check(len(latencies) == len(updates), "completion latency not measured for every update")
         env.check(rate >= 1 / 16.5, f"updates issued at one per {1 / rate:.1f} cycles")
 
@@ -334,15 +469,30 @@ class RuleUpdateRate(NfmBaseTest):
 
 
 if "COCOTB_TEST_MODULES" not in os.environ:
-    from test_nfm_top import run_module
+    from test_nfm_top import cocotb_tests, run_module
 
-    def test_nfm_targets_short():
-        run_module("test_nfm_targets")
+    @pytest.mark.parametrize("testcase", cocotb_tests("test_nfm_targets"))
+    def test_nfm_targets_short(testcase):
+        run_module("test_nfm_targets", testcase=testcase)
 
     @pytest.mark.long
     @pytest.mark.skipif(not LONG, reason="set NFM_LONG=1 for the 20,000-cycle target runs")
     def test_nfm_targets_long():
         run_module("test_nfm_targets", {"NFM_TARGET_CYCLES": "20000", "NFM_TABLE_RULES": "34816"})
+
+    @pytest.mark.long
+    @pytest.mark.skipif(not LONG, reason="set NFM_LONG=1 for the 20,000-cycle target runs")
+    @pytest.mark.parametrize("seed", RULE_SEEDS)
+    def test_nfm_rule_update_long(seed):
+        import nfm_runner
+
+        build_root = Path(os.environ.get("NFM_BUILD_DIR", nfm_runner.REPO / "build"))
+        environment = {"NFM_TARGET_CYCLES": "20000", "NFM_TABLE_RULES": "34816",
+                       "NFM_RULE_SEED": str(seed), "NFM_REPORT_DIR": str(build_root)}
+        from test_nfm_top import sources
+        nfm_runner.run(toplevel="nfm_top", test_module="test_nfm_targets", sources=sources(),
+                       test_dir=Path(__file__).resolve().parent, build_name="nfm_top_verify",
+                       testcase=["RuleUpdateRate"], extra_env=environment)
 
     @pytest.mark.long
     @pytest.mark.skipif(not LONG, reason="set NFM_LONG=1 for the 20,000-cycle target runs")

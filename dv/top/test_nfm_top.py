@@ -8,6 +8,7 @@ import sys
 from pathlib import Path
 
 import cocotb
+import pytest
 import pyuvm
 from cocotb.triggers import ClockCycles
 
@@ -550,7 +551,7 @@ class TimeoutExports(NfmBaseTest):
         await ClockCycles(env.dut.clk, 500)
         await env.rings.poll([channel])
         tb.report(env, [f"timeouts: {len(tracker.images)} inactive exports with {retries} retries, "
-                        f"{active.repeats} repeated active exports of reset records"])
+                        f"{len(active.images)} active exports"])
         env.scoreboard.export_hooks.remove(active.export)
         await env.fence()
         await env.export_records(first, count)
@@ -565,17 +566,13 @@ class TimeoutTracker:
         self.reason = reason
         self.timeout = timeout
         self.images = {}
-        self.repeats = 0
 
     def export(self, ring, data, header):
         env = self.env
         index, image = header["info"], data[16:]
         env.model.counters[m.CNT_EXPORTS] += 1
         if index in self.images:
-            # A reset record keeps its code, so a later pass may export it again
-            env.check(image == m.record_reset(self.images[index]) and data[1] == self.reason,
-                      f"record {index}: repeated timeout export is not the reset image")
-            self.repeats += 1
+            env.fail(f"record {index}: exported again by a timeout with no packet since its reset")
             return True
         expected = env.model.records.get(index)
         env.check(image == expected, f"record {index}: timeout export differs from the model\n"
@@ -655,7 +652,7 @@ if "COCOTB_TEST_MODULES" not in os.environ:
                 files.append(str(checker))
         return files
 
-    def run_module(module, extra_env=None):
+    def run_module(module, extra_env=None, testcase=None):
         import nfm_runner
 
         build_root = Path(os.environ.get("NFM_BUILD_DIR", nfm_runner.REPO / "build"))
@@ -663,7 +660,14 @@ if "COCOTB_TEST_MODULES" not in os.environ:
         environment.update(extra_env or {})
         nfm_runner.run(toplevel="nfm_top", test_module=module, sources=sources(),
                        test_dir=Path(__file__).resolve().parent, build_name="nfm_top_verify",
-                       extra_env=environment)
+                       testcase=testcase, extra_env=environment)
 
-    def test_nfm_top():
-        run_module("test_nfm_top")
+    def cocotb_tests(module):
+        import nfm_runner
+
+        return nfm_runner.declared_tests(Path(__file__).resolve().parent / f"{module}.py")
+
+    # One simulation per test, all on one build, so that they run in parallel
+    @pytest.mark.parametrize("testcase", cocotb_tests("test_nfm_top"))
+    def test_nfm_top(testcase):
+        run_module("test_nfm_top", testcase=testcase)
