@@ -351,11 +351,14 @@ The bank choice for the two ports runs on flops only. For each value of the
 two open flags and of the port 0 request, the banks each port may take are
 searched in advance (eight 8-bit searches), and those inputs only select among
 the results, so a request is still answered with a cell in the next cycle.
-The free-list counters form both their next values ahead of the pop.
+Each bank's free list hands out cells never used since reset from a counter
+and freed cells from a bitmap of the bank's 256 slots, lowest slot first, so
+it needs no initialization pass. Its counters form both next values ahead of
+the pop.
 
 A cell index is {slot, bank}, with the bank in the low three bits, so the bank
 field keeps its place when the ``CELL_COUNT`` parameter reduces the buffer. A
-reduced buffer holds ``CELL_COUNT`` cells (a power of two from 16 to 2,048),
+reduced buffer holds ``CELL_COUNT`` cells (a power of two from 32 to 2,048),
 and the upper bits of every handle are then zero.
 
 

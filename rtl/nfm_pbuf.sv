@@ -43,8 +43,8 @@ module nfm_pbuf
   localparam int unsigned BANK_CELLS = CELL_COUNT / BANKS;
   localparam int unsigned BANK_ADDR_W = SLOT_W + BEAT_W;
 
-  if (CELL_COUNT > CELLS || CELL_COUNT < 2 * BANKS || (CELL_COUNT & (CELL_COUNT - 1)) != 0) begin : g_size_check
-    $error("CELL_COUNT must be a power of two from %0d to %0d", 2 * BANKS, CELLS);
+  if (CELL_COUNT > CELLS || CELL_COUNT < 4 * BANKS || (CELL_COUNT & (CELL_COUNT - 1)) != 0) begin : g_size_check
+    $error("CELL_COUNT must be a power of two from %0d to %0d", 4 * BANKS, CELLS);
   end
 
   // ===========================================================================

@@ -17,48 +17,85 @@ module nfm_pbuf_freelist
     output logic [SLOT_W-1:0] head_slot
 );
 
-  localparam logic [SLOT_W:0] SLOTS = (SLOT_W + 1)'(CELL_COUNT / BANKS);
+  localparam int unsigned SLOTS = 1 << SLOT_W;
+  localparam int unsigned LOW_W = SLOT_W / 2;
+  localparam int unsigned HIGH_W = SLOT_W - LOW_W;
+  localparam int unsigned GROUP_SLOTS = 1 << LOW_W;
+  localparam int unsigned GROUPS = 1 << HIGH_W;
 
   // ===========================================================================
   // State
   // ===========================================================================
 
   // Cells that were never allocated since reset are handed out from a counter,
-  // so the list needs no initialization pass. Freed cells go through the RAM.
+  // so the list needs no initialization pass. Freed cells are kept as bits of
+  // a map, one per slot, and the lowest one is taken first.
   logic [  SLOT_W:0] fresh_next_q;
-  logic [SLOT_W-1:0] write_pointer_q;
-  logic [SLOT_W-1:0] read_pointer_q;
+  logic [ SLOTS-1:0] free_map_q;
   logic [  SLOT_W:0] stored_count_q;
   logic              head_valid_q;
-  logic              head_from_ram_q;
-  logic [SLOT_W-1:0] head_fresh_q;
-  logic [SLOT_W-1:0] ram_read_slot;
+  logic [SLOT_W-1:0] head_slot_q;
+  logic [SLOT_W-1:0] map_first;
 
   logic              head_needed;
-  logic              take_ram;
+  logic              take_map;
   logic              take_fresh;
+
+  // ===========================================================================
+  // Lowest freed slot
+  // ===========================================================================
+
+  // Two levels, first the group of slots and then the slot in it
+  always_comb begin
+    logic [     GROUPS-1:0][GROUP_SLOTS-1:0] groups;
+    logic [     GROUPS-1:0]                  group_any;
+    logic [     HIGH_W-1:0]                  group_first;
+    logic [GROUP_SLOTS-1:0]                  group_bits;
+    logic [      LOW_W-1:0]                  slot_first;
+
+    groups = free_map_q;
+    for (int group = 0; group < GROUPS; group++) begin
+      group_any[group] = |groups[group];
+    end
+
+    group_first = '0;
+    for (int group = GROUPS - 1; group >= 0; group--) begin
+      if (group_any[group]) begin
+        group_first = HIGH_W'(group);
+      end
+    end
+
+    group_bits = groups[group_first];
+    slot_first = '0;
+    for (int slot = GROUP_SLOTS - 1; slot >= 0; slot--) begin
+      if (group_bits[slot]) begin
+        slot_first = LOW_W'(slot);
+      end
+    end
+
+    map_first = {group_first, slot_first};
+  end
 
   // ===========================================================================
   // Head refill
   // ===========================================================================
 
+  // The pop arrives late, so it only enables loads of values formed from flops
   assign head_needed = !head_valid_q || head_pop;
-  assign take_ram    = head_needed && (stored_count_q != '0);
-  assign take_fresh  = head_needed && (stored_count_q == '0) && (fresh_next_q != SLOTS);
+  assign take_map = head_needed && (stored_count_q != '0);
+  assign take_fresh  = head_needed && (stored_count_q == '0) && (fresh_next_q != (SLOT_W + 1)'(SLOTS));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      head_valid_q    <= 1'b0;
-      head_from_ram_q <= 1'b0;
+      head_valid_q <= 1'b0;
     end else if (head_needed) begin
-      head_valid_q    <= take_ram || take_fresh;
-      head_from_ram_q <= take_ram;
+      head_valid_q <= take_map || take_fresh;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (take_fresh) begin
-      head_fresh_q <= fresh_next_q[SLOT_W-1:0];
+    if (take_map || take_fresh) begin
+      head_slot_q <= (stored_count_q != '0) ? map_first : fresh_next_q[SLOT_W-1:0];
     end
   end
 
@@ -71,22 +108,22 @@ module nfm_pbuf_freelist
   end
 
   // ===========================================================================
-  // Stored list
+  // Freed slots
   // ===========================================================================
 
+  // A pushed slot is neither in the map nor at the head, so a push and a take
+  // never meet on one bit.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      write_pointer_q <= '0;
-    end else if (push_valid) begin
-      write_pointer_q <= write_pointer_q + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      read_pointer_q <= '0;
-    end else if (take_ram) begin
-      read_pointer_q <= read_pointer_q + 1'b1;
+      free_map_q <= '0;
+    end else begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (push_valid && (push_slot == SLOT_W'(slot))) begin
+          free_map_q[slot] <= 1'b1;
+        end else if (take_map && (map_first == SLOT_W'(slot))) begin
+          free_map_q[slot] <= 1'b0;
+        end
+      end
     end
   end
 
@@ -100,29 +137,16 @@ module nfm_pbuf_freelist
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stored_count_q <= '0;
-    end else if (push_valid || take_ram) begin
-      stored_count_q <= take_ram ? stored_after_both : stored_after_push;
+    end else if (push_valid || take_map) begin
+      stored_count_q <= take_map ? stored_after_both : stored_after_push;
     end
   end
-
-  nfm_ram_1r1w #(
-      .WIDTH(SLOT_W),
-      .DEPTH(CELL_COUNT / BANKS)
-  ) u_list_ram (
-      .clk          (clk),
-      .write_enable (push_valid),
-      .write_address(write_pointer_q),
-      .write_data   (push_slot),
-      .read_enable  (take_ram),
-      .read_address (read_pointer_q),
-      .read_data    (ram_read_slot)
-  );
 
   // ===========================================================================
   // Outputs
   // ===========================================================================
 
   assign head_valid = head_valid_q;
-  assign head_slot  = head_from_ram_q ? ram_read_slot : head_fresh_q;
+  assign head_slot  = head_slot_q;
 
 endmodule
