@@ -170,6 +170,19 @@ module nfm_top
   );
 
   // ===========================================================================
+  // Port opening
+  // ===========================================================================
+
+  // Every port opens in the cycle the receive ports raise tready, which is
+  // when initialization ends. Until then the register port and both masters
+  // are held closed here, whatever their units drive.
+  logic rx_csr_ready;
+  logic pbuf_ready;
+  logic ports_open;
+
+  assign ports_open = rx_csr_ready;
+
+  // ===========================================================================
   // Settings and registers
   // ===========================================================================
 
@@ -194,25 +207,13 @@ module nfm_top
   logic                                  out_csr_host_write_error;
   logic                                  cmd_csr_read_error;
   logic                                  rcache_csr_flush_busy;
-  logic                                  rx_csr_ready;
-  logic                                  pbuf_ready;
-  logic                                  init_done_q;
   logic                                  csr_awready;
   logic                                  csr_wready;
   logic                                  csr_arready;
 
-  // Register port closed until initialization ends
-  always_ff @(posedge clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      init_done_q <= 1'b0;
-    end else begin
-      init_done_q <= rx_csr_ready & pbuf_ready;
-    end
-  end
-
-  assign s_csr_awready = csr_awready & init_done_q;
-  assign s_csr_wready  = csr_wready & init_done_q;
-  assign s_csr_arready = csr_arready & init_done_q;
+  assign s_csr_awready = csr_awready & ports_open;
+  assign s_csr_wready  = csr_wready & ports_open;
+  assign s_csr_arready = csr_arready & ports_open;
 
   nfm_csr #(
       .READY_UNITS(2)
@@ -221,18 +222,18 @@ module nfm_top
       .rst_n                      (core_rst_n),
       .s_csr_awaddr               (s_csr_awaddr),
       .s_csr_awprot               (s_csr_awprot),
-      .s_csr_awvalid              (s_csr_awvalid & init_done_q),
+      .s_csr_awvalid              (s_csr_awvalid & ports_open),
       .s_csr_awready              (csr_awready),
       .s_csr_wdata                (s_csr_wdata),
       .s_csr_wstrb                (s_csr_wstrb),
-      .s_csr_wvalid               (s_csr_wvalid & init_done_q),
+      .s_csr_wvalid               (s_csr_wvalid & ports_open),
       .s_csr_wready               (csr_wready),
       .s_csr_bresp                (s_csr_bresp),
       .s_csr_bvalid               (s_csr_bvalid),
       .s_csr_bready               (s_csr_bready),
       .s_csr_araddr               (s_csr_araddr),
       .s_csr_arprot               (s_csr_arprot),
-      .s_csr_arvalid              (s_csr_arvalid & init_done_q),
+      .s_csr_arvalid              (s_csr_arvalid & ports_open),
       .s_csr_arready              (csr_arready),
       .s_csr_rdata                (s_csr_rdata),
       .s_csr_rresp                (s_csr_rresp),
@@ -444,6 +445,8 @@ module nfm_top
   logic                         cmd_out_completion_valid;
   logic                         cmd_out_completion_ready;
   completion_t                  cmd_out_completion;
+  logic                         cmd_host_arvalid;
+  logic                         cmd_host_rready;
 
   nfm_cmd #(
       .EXACT_WAY_DEPTH  (EXACT_WAY_DEPTH),
@@ -457,14 +460,14 @@ module nfm_top
       .m_host_arlen             (m_host_arlen),
       .m_host_arsize            (m_host_arsize),
       .m_host_arburst           (m_host_arburst),
-      .m_host_arvalid           (m_host_arvalid),
-      .m_host_arready           (m_host_arready),
+      .m_host_arvalid           (cmd_host_arvalid),
+      .m_host_arready           (m_host_arready & ports_open),
       .m_host_rid               (m_host_rid),
       .m_host_rdata             (m_host_rdata),
       .m_host_rresp             (m_host_rresp),
       .m_host_rlast             (m_host_rlast),
-      .m_host_rvalid            (m_host_rvalid),
-      .m_host_rready            (m_host_rready),
+      .m_host_rvalid            (m_host_rvalid & ports_open),
+      .m_host_rready            (cmd_host_rready),
       .csr_cmd_ring             (csr_cmd_ring),
       .cmd_csr_head             (cmd_csr_head),
       .csr_cmd_cuckoo_depth     (csr_settings_inserted.cuckoo_depth),
@@ -490,6 +493,9 @@ module nfm_top
       .cmd_out_completion       (cmd_out_completion)
   );
 
+  assign m_host_arvalid = cmd_host_arvalid & ports_open;
+  assign m_host_rready  = cmd_host_rready & ports_open;
+
   // Command fetch attributes
   assign m_host_arlock  = 1'b0;
   assign m_host_arcache = 4'b0011;
@@ -507,6 +513,11 @@ module nfm_top
   logic                          out_exec_claim_grant;
   logic                          exec_out_export_valid;
   export_entry_t                 exec_out_export;
+  logic                          rcache_dram_awvalid;
+  logic                          rcache_dram_wvalid;
+  logic                          rcache_dram_bready;
+  logic                          rcache_dram_arvalid;
+  logic                          rcache_dram_rready;
 
   nfm_export u_export (
       .clk                     (clk),
@@ -566,17 +577,17 @@ module nfm_top
       .m_dram_awlock              (m_dram_awlock),
       .m_dram_awcache             (m_dram_awcache),
       .m_dram_awprot              (m_dram_awprot),
-      .m_dram_awvalid             (m_dram_awvalid),
-      .m_dram_awready             (m_dram_awready),
+      .m_dram_awvalid             (rcache_dram_awvalid),
+      .m_dram_awready             (m_dram_awready & ports_open),
       .m_dram_wdata               (m_dram_wdata),
       .m_dram_wstrb               (m_dram_wstrb),
       .m_dram_wlast               (m_dram_wlast),
-      .m_dram_wvalid              (m_dram_wvalid),
-      .m_dram_wready              (m_dram_wready),
+      .m_dram_wvalid              (rcache_dram_wvalid),
+      .m_dram_wready              (m_dram_wready & ports_open),
       .m_dram_bid                 (m_dram_bid),
       .m_dram_bresp               (m_dram_bresp),
-      .m_dram_bvalid              (m_dram_bvalid),
-      .m_dram_bready              (m_dram_bready),
+      .m_dram_bvalid              (m_dram_bvalid & ports_open),
+      .m_dram_bready              (rcache_dram_bready),
       .m_dram_arid                (m_dram_arid),
       .m_dram_araddr              (m_dram_araddr),
       .m_dram_arlen               (m_dram_arlen),
@@ -585,19 +596,29 @@ module nfm_top
       .m_dram_arlock              (m_dram_arlock),
       .m_dram_arcache             (m_dram_arcache),
       .m_dram_arprot              (m_dram_arprot),
-      .m_dram_arvalid             (m_dram_arvalid),
-      .m_dram_arready             (m_dram_arready),
+      .m_dram_arvalid             (rcache_dram_arvalid),
+      .m_dram_arready             (m_dram_arready & ports_open),
       .m_dram_rid                 (m_dram_rid),
       .m_dram_rdata               (m_dram_rdata),
       .m_dram_rresp               (m_dram_rresp),
       .m_dram_rlast               (m_dram_rlast),
-      .m_dram_rvalid              (m_dram_rvalid),
-      .m_dram_rready              (m_dram_rready)
+      .m_dram_rvalid              (m_dram_rvalid & ports_open),
+      .m_dram_rready              (rcache_dram_rready)
   );
+
+  assign m_dram_awvalid = rcache_dram_awvalid & ports_open;
+  assign m_dram_wvalid  = rcache_dram_wvalid & ports_open;
+  assign m_dram_bready  = rcache_dram_bready & ports_open;
+  assign m_dram_arvalid = rcache_dram_arvalid & ports_open;
+  assign m_dram_rready  = rcache_dram_rready & ports_open;
 
   // ===========================================================================
   // Delivery
   // ===========================================================================
+
+  logic out_host_awvalid;
+  logic out_host_wvalid;
+  logic out_host_bready;
 
   nfm_out u_out (
       .clk                     (clk),
@@ -639,18 +660,22 @@ module nfm_top
       .m_host_awlen            (m_host_awlen),
       .m_host_awsize           (m_host_awsize),
       .m_host_awburst          (m_host_awburst),
-      .m_host_awvalid          (m_host_awvalid),
-      .m_host_awready          (m_host_awready),
+      .m_host_awvalid          (out_host_awvalid),
+      .m_host_awready          (m_host_awready & ports_open),
       .m_host_wdata            (m_host_wdata),
       .m_host_wstrb            (m_host_wstrb),
       .m_host_wlast            (m_host_wlast),
-      .m_host_wvalid           (m_host_wvalid),
-      .m_host_wready           (m_host_wready),
+      .m_host_wvalid           (out_host_wvalid),
+      .m_host_wready           (m_host_wready & ports_open),
       .m_host_bid              (m_host_bid),
       .m_host_bresp            (m_host_bresp),
-      .m_host_bvalid           (m_host_bvalid),
-      .m_host_bready           (m_host_bready)
+      .m_host_bvalid           (m_host_bvalid & ports_open),
+      .m_host_bready           (out_host_bready)
   );
+
+  assign m_host_awvalid = out_host_awvalid & ports_open;
+  assign m_host_wvalid  = out_host_wvalid & ports_open;
+  assign m_host_bready  = out_host_bready & ports_open;
 
   // Ring write attributes
   assign m_host_awlock  = 1'b0;
