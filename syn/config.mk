@@ -19,13 +19,15 @@ export VERILOG_FILES      = $(addprefix $(NFM_ROOT)/rtl/,$(shell grep -v '^ *//'
 export SDC_FILE           = $(NFM_ROOT)/syn/constraint.sdc
 
 # Layout runs at the reduced size. A unit takes the sizes it has as
-# parameters and ignores the others.
+# parameters and ignores the others. Every array on a macro at full size must
+# stay over 4,096 bits, so TRACKER_COUNT keeps the tracker chain RAM at 64
+# words of 119 bits.
 NFM_SIZE           ?= full
 NFM_REDUCED_PARAMS  = EXACT_WAY_DEPTH   256   \
                       EXACT_STASH_DEPTH 4     \
                       CACHE_SET_COUNT   64    \
                       CACHE_WAY_COUNT   8     \
-                      TRACKER_COUNT     16    \
+                      TRACKER_COUNT     32    \
                       CELL_COUNT        256   \
                       RECORD_COUNT      65536
 
