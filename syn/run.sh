@@ -61,9 +61,9 @@ while IFS= read -r line; do
     continue
   fi
   ((in_top)) || continue
-  if [[ $line =~ ^\ +([0-9]+)\ +([0-9.Ee+-]+)\ +cells$ ]]; then
+  if [[ $line =~ ^\ +([0-9]+)\ +([0-9][0-9.Ee+-]*)\ +cells$ ]]; then
     cells=${BASH_REMATCH[1]}
-  elif [[ $line =~ ^\ +([0-9]+)\ +[0-9.Ee+-]+\ +([A-Za-z0-9_]+)$ ]]; then
+  elif [[ $line =~ ^\ +([0-9]+)\ +[0-9][0-9.Ee+-]*\ +([A-Za-z0-9_]+)$ ]]; then
     count=${BASH_REMATCH[1]}
     type=${BASH_REMATCH[2]}
     case $type in
@@ -72,7 +72,7 @@ while IFS= read -r line; do
       DHL* | DLL*) latches=$((latches + count)) ;;
       *) logic=$((logic + count)) ;;
     esac
-  elif [[ $line =~ ^\ +Chip\ area\ for\ (top\ )?module\ .*:\ ([0-9.Ee+-]+)$ ]]; then
+  elif [[ $line =~ ^\ +Chip\ area\ for\ (top\ )?module\ .*:\ ([0-9][0-9.Ee+-]*)$ ]]; then
     area=${BASH_REMATCH[2]}
   elif [[ $line =~ ^\ +[0-9]+\ +-\ +(wires|wire\ bits|public\ wires|public\ wire\ bits|ports|port\ bits)$ ]] \
     || [[ $line =~ ^\ +of\ which\ used\ for\ sequential\ elements: ]] \
