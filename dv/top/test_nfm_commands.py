@@ -225,15 +225,13 @@ class DisplacementBothPorts(NfmBaseTest):
                 m.OP_WILD_ADD, 0, number, key, delivery_action(m.ACT_WHOLE, wild_channel),
                 src_prefix=32, dst_prefix=32, enables=0x0F))
 
-        # Set-up adds, each placed in its planned slot without a move
+        # Set-up adds, each placed in its planned slot without a move. Adds of different keys
+        # may take effect out of ring order, so each waits for the one before it.
         for number, chain in enumerate(chains):
             for key in chain.setup_order():
                 action = (record_action(records[number], channel) if key == flows[number].key()
                           else m.Action(kind=m.ACT_DROP))
-                await env.commands.submit(m.exact_command(m.OP_EXACT_ADD, 0, key, action),
-                                          doorbell=False)
-            await env.commands.doorbell()
-        await env.wait_until(lambda: not env.commands.pending, 40000, "set-up adds")
+                await env.add_exact(key, action)
         for chain in chains:
             for step, key in enumerate(chain.chain, start=1):
                 where = env.model.exact.where.get(key.pack())
