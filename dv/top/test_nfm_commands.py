@@ -165,17 +165,6 @@ def target_flows(solver, count, first_number):
     return flows
 
 
-async def run_paced(env, commands, spacing=16):
-    """Rule commands one every `spacing` cycles, returned once all have completed."""
-    submitted = []
-    for data in commands:
-        submitted.append(await env.commands.submit(data, doorbell="posted"))
-        await ClockCycles(env.dut.clk, spacing)
-    for command in submitted:
-        await env.commands.wait(command, 20000)
-    return submitted
-
-
 def latency_lines(commands):
     return [f"    {command.data[0]:#04x} tag {command.tag:#x}: status {command.completion['flags']}, "
             f"{command.moves} moves, latency {command.latency} of {command.bound}"
