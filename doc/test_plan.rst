@@ -412,9 +412,10 @@ listed below.
 =========
 
 ``nfm_top`` is built with all its units and every bound checker. The tests of
-section 2 pass in ``make test`` except ``FirstCycleAccesses`` and
-``MasterReadyInReset``, which fail on the design and are listed in
-``dv/known_failures.txt`` with their reasons. The 20,000-cycle
+section 2 pass in ``make test`` except ``FirstCycleAccesses``,
+``MasterReadyInReset``, ``StashAddBothPorts`` and ``ExportCreditQueueFull``,
+which fail on the design and are listed in ``dv/known_failures.txt`` with
+their reasons. The 20,000-cycle
 runs pass in ``make targets``. The checkers ignore their evaluation at time
 zero, which sees the random initial state before any reset. The measured
 figures of ``make targets`` are listed below.
@@ -442,6 +443,13 @@ figures of ``make targets`` are listed below.
        insertion failure, no overload drop. Completion latency from fetch
        of 76 cycles at most and 35.7 on average, no delete above 64.
      - Under 1 % failures, 64 cycles plus 64 per displacement.
+   * - ``RuleUpdateRate``, seeds 20261222 and 20261223, command engine
+       before the revised order
+     - 34,801 and 34,809 rules, one update per 16.0 cycles, 618 and 622
+       adds, no insertion failure, no overload drop. Latency from fetch of
+       78 and 86 cycles at most, 33.6 and 33.9 on average. Worst margin to
+       the own bound 0 and 4 cycles (a delete in exactly 64 cycles).
+     - Under 1 % failures, 64 cycles plus 64 per move.
    * - ``WholeDelivery64``, 20,000 cycles
      - 10,350 frames, every entry checked, no overload drop.
      - No overload drop.
@@ -459,3 +467,34 @@ figures of ``make targets`` are listed below.
        the hot set. Every record consistent with the model.
      - No overload drop is the target of the all-miss load only. The drops
        outside the hot set are a known weakness.
+
+The command tests of section 2 measured the figures listed below, on the
+command engine with the revised order and the move count.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Test
+     - Measured
+     - Target
+   * - ``DisplacementBothPorts``
+     - Paths of 1 to 8 moves completed 42, 57, 65, 81, 92, 107, 118 and
+       131 cycles after fetch, with place and moves as the model predicts.
+       228 to 246 frames per add, all exact hits, each counted once.
+     - 64 cycles plus 64 per move.
+   * - ``StashAddBothPorts``
+     - Stash entry 0, no move, 111 cycles after fetch (108 before the
+       revision). Fails.
+     - 64 cycles.
+   * - ``RuleCommandsBehindExport``, 4,096 records
+     - Add 29 and delete 32 cycles after fetch. The export completed 8,630
+       cycles after the doorbell. Before the revision both rule commands
+       waited 8,628 cycles for the export, and 135,981 cycles behind an
+       export of 65,536 records.
+     - 64 cycles.
+   * - ``ExportCreditQueueFull``
+     - Statuses done, done, done, ring full, ring full, done, ring full,
+       ring full, with 2, 1, 1 and 1 of 8 entries sent by the refused
+       exports. Fails.
+     - Done with every entry sent.
