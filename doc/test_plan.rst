@@ -234,6 +234,82 @@ known issue instead, and a listed miss that is met fails until its line is
 removed. The merged data, an annotated copy of the sources and the list of
 uncovered lines are written to ``coverage/merged/`` in the build directory.
 
+Verilator places line points on procedural statements only. A continuous
+assignment carries no line point, but each conditional operator in it counts
+as two branches. An arm counts as covered when any unit or top-level build
+reaches it, so a figure says nothing about which level of test did.
+
+The figures measured by ``make coverage`` are listed below, after the
+exclusions.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - Unit
+     - Lines
+     - Branches
+   * - ``nfm_rx``
+     - 224 of 224 (100.0 %)
+     - 107 of 109 (98.2 %)
+   * - ``nfm_parse``
+     - 354 of 354 (100.0 %)
+     - 134 of 134 (100.0 %)
+   * - ``nfm_pbuf``
+     - 324 of 324 (100.0 %)
+     - 159 of 159 (100.0 %)
+   * - ``nfm_exact``, ``nfm_wild``
+     - 292 of 292 (100.0 %)
+     - 87 of 87 (100.0 %)
+   * - ``nfm_cmd``
+     - 703 of 703 (100.0 %)
+     - 320 of 320 (100.0 %)
+   * - ``nfm_rcache``
+     - 491 of 491 (100.0 %)
+     - 247 of 248 (99.6 %)
+   * - ``nfm_exec``
+     - 215 of 215 (100.0 %)
+     - 78 of 78 (100.0 %)
+   * - ``nfm_export``
+     - 45 of 45 (100.0 %)
+     - 28 of 28 (100.0 %)
+   * - ``nfm_out``
+     - 464 of 464 (100.0 %)
+     - 195 of 198 (98.5 %)
+   * - ``nfm_csr``
+     - 271 of 271 (100.0 %)
+     - 110 of 111 (99.1 %)
+   * - ``nfm_top``, package and wrappers
+     - 34 of 34 (100.0 %)
+     - 12 of 12 (100.0 %)
+   * - Block
+     - 3,417 of 3,417 (100.0 %)
+     - 1,477 of 1,484 (99.5 %)
+
+The seven arms that no test reaches are listed below with the test that
+would reach them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Place
+     - Missing test
+   * - ``nfm_rx_port.sv:162``, ``:172``
+     - A frame long enough to saturate the length and beat counters.
+   * - ``nfm_out_pkg.sv:133``
+     - A ring ``SIZE`` below the smallest ring, which is clamped.
+   * - ``nfm_out_writer.sv:307``
+     - A beat of an assembly register that neither ends an entry nor emits
+       a write.
+   * - ``nfm_out_writer.sv:361``
+     - An urgent flush that waits behind another operation.
+   * - ``nfm_rcache_tag.sv:352``
+     - A flush step that finds lines still to flush but none ready.
+   * - ``nfm_csr_settings.sv:186``
+     - A commit marker inserted in the cycle in which the exact table
+       reports the commit done (unit test of ``nfm_csr``).
+
 3.2 Cover Points
 ----------------
 

@@ -77,11 +77,12 @@ def read_points(merged):
         path = rtl_file(fields["f"])
         if path is None or fields["o"] not in ARMS:
             continue
-        # Two arms of one kind can start on one line, as in a nested conditional
+        # Two arms of one kind can start on one line, as in a nested conditional. A
+        # parameter set of a module has its own page, so it counts them apart.
         place = (path, int(fields["l"]), fields["o"], fields.get("S", ""))
-        index = ordinal[place + (fields["h"],)]
-        ordinal[place + (fields["h"],)] += 1
-        arms[place + (index,)] += int(match.group(2))
+        instance = place + (fields["h"], fields.get("page", ""))
+        arms[place + (ordinal[instance],)] += int(match.group(2))
+        ordinal[instance] += 1
     return arms
 
 
