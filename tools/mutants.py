@@ -26,6 +26,9 @@ WAIVERS = REPO / "dv" / "mutants" / "waivers.txt"
 FIELDS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test"]
 TIMEOUT_SECONDS = 1200
 
+# Edits above a drawn line move it; the row follows its old text this far
+MOVE_WINDOW = 64
+
 # Fixed operator list: (name, class, pattern, replacement)
 OPERATORS = [
     ("negate-if", "control", r"\bif \((.*)\) begin", r"if (!(\1)) begin"),
@@ -115,15 +118,24 @@ def draw(unit, count, test):
     write_table(rows)
 
 
+def moved_line(lines, index, old):
+    """The row's line, or the nearest line within MOVE_WINDOW that still holds its old text."""
+    places = [number for number, text in enumerate(lines)
+              if text.strip() == old and abs(number - index) <= MOVE_WINDOW]
+    return min(places, key=lambda number: abs(number - index)) if places else None
+
+
 def run_one(row):
     work = Path(os.environ.get("NFM_BUILD_DIR", REPO / "build")) / "mutants" / row["id"]
     shutil.rmtree(work, ignore_errors=True)
     shutil.copytree(REPO / "rtl", work / "rtl")
     target = work / row["file"]
     lines = target.read_text().splitlines(keepends=True)
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
+    index = moved_line(lines, int(row["line"]) - 1, row["old"])
+    if index is None:
         return row["id"], "line-gone"
+    if index != int(row["line"]) - 1:
+        print(f"mutant {row['id']}: line {row['line']} is now line {index + 1}")
     lines[index] = lines[index].replace(row["old"], row["new"], 1)
     target.write_text("".join(lines))
     test_file, _, testcase = row["test"].partition("::")
