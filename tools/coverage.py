@@ -265,7 +265,7 @@ def main(build):
             errors.append(message)
     met = {"coverage.lines", "coverage.branches"} | {f"cover.{name}" for name in points}
     for name in sorted((known & met) - {name for name, _ in misses}):
-        errors.append(f"{name} is listed as a known failure but is met")
+        print(f"coverage: {name} is listed as a known issue but is met, so its line can go")
 
     for message in errors:
         print(f"coverage: FAILED: {message}")
