@@ -463,10 +463,11 @@ class ExportCreditQueueFull(NfmBaseTest):
 
 
 if "COCOTB_TEST_MODULES" not in os.environ:
-    from test_nfm_top import run_module
+    from test_nfm_top import cocotb_tests, run_module
 
-    def test_nfm_commands():
-        run_module("test_nfm_commands")
+    @pytest.mark.parametrize("testcase", cocotb_tests("test_nfm_commands"))
+    def test_nfm_commands(testcase):
+        run_module("test_nfm_commands", testcase=testcase)
 
     @pytest.mark.long
     @pytest.mark.skipif(not LONG, reason="set NFM_LONG=1 for the long command runs")
