@@ -309,3 +309,220 @@ the random initial state before any reset. The measured figures of
      - 10,350 frames on 16 records of one set, 1,818 aggregated, 8,532
        overload drops, every record consistent, fence and flush complete.
      - No stop of the record path. The rate is not a target.
+
+
+6 Formal Proofs
+===============
+
+``make formal`` runs every SymbiYosys task of ``formal/`` through
+``formal/run.sh``. A task passes only when SymbiYosys reports PASS, and each
+task has a limit of 240 s. A bounded task checks every trace from reset up to
+its depth, and a cover task shows that the antecedents of its properties are
+reached within its depth. The tasks are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 36 20 20
+
+   * - Task
+     - Properties
+     - Kind
+     - Sizes
+   * - ``nfm_cmd_path`` bmc, cover
+     - A cuckoo path moves a rule without losing it, with its action, into
+       its own slots, and visits no slot twice.
+     - Bounded, 12 cycles, which hold a one-move path with both writes and
+       the first write of a longer one.
+     - One path search, 4-bit keys.
+   * - ``nfm_cmd_write_log`` prove, cover
+     - A write made since a read is reported to the re-plan check.
+     - Unbounded, k-induction of 20 steps.
+     - Write log of 16 entries.
+   * - ``nfm_rcache_order`` bmc, cover
+     - Operations of one record reach ``nfm_exec`` in arbiter order, each
+       exactly once, and within 10 cycles of the arbiter.
+     - Bounded, 15 cycles.
+     - 2 sets, 2 ways, 2 trackers, 6 records.
+   * - ``nfm_cmd_visibility`` bmc
+     - A rule stays visible with its action through every table write until
+       its delete, and no rule is held twice once the commands are done.
+     - Bounded, 9 cycles.
+     - 4 ways of 4 slots, 2 stash entries, 4-bit keys.
+
+6.1 Record Order
+----------------
+
+``formal/nfm_rcache_order_harness.sv`` drives ``nfm_rcache`` at
+``CACHE_SET_COUNT`` 2, ``CACHE_WAY_COUNT`` 2, ``TRACKER_COUNT`` 2 and
+``RECORD_COUNT`` 8, which gives a chain buffer of 4 entries and 2 write-back
+slots. Two operations on one symbolic record are marked by bits 0 and 1 of
+their time stamp, in the order in which they pass the record arbiter. Every
+other operation carries zeros there, so each marked operation can be told
+apart at the inputs of ``nfm_exec`` (the replay port and the data stage port).
+Because the record and the two operations are free, the properties hold for
+every pair of operations on every record. The properties are these:
+
+- a marked operation reaches ``nfm_exec`` only after it passed the arbiter,
+  and only once,
+- the second marked operation never reaches ``nfm_exec`` before the first,
+- neither waits more than 10 cycles after the arbiter.
+
+The environment of the proof is listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Input
+     - Behaviour
+   * - Record FIFO, command and timeout ports
+     - Updates and fences, exports, export-and-resets and invalidates, and
+       timeout checks on records 0 to 5 (three per set). One new operation
+       is offered per cycle at most, and the arbiter still chooses between
+       the record FIFO and the other ports.
+   * - Flush request
+     - Free in every cycle.
+   * - DRAM
+     - Takes every address and data beat at once. Each read and each write
+       is answered two or three cycles after its address was taken, with an
+       OKAY response and zero data.
+   * - Export credit
+     - Always refused.
+   * - Time and timeouts
+     - Zero.
+
+The export credit is refused, so whether ``nfm_exec`` marks a line dirty
+depends on the operation kind alone. The record data then has no effect on
+any control signal, and Yosys removes the data path from the proof. The
+15-cycle depth holds hits, misses, fills, chain joins and replays, operations
+held behind a replay, and a flush from request to completion. A miss takes 10
+cycles from the arbiter to ``nfm_exec`` with this DRAM, and a bound of 9
+fails in cycle 13. The bound is checked only for operations that pass the
+arbiter in the first four cycles after reset, so it says nothing about waits
+behind a full set or a write-back, which take longer to set up. A dirty
+eviction reaches its B response no earlier than cycle 18 (cover run to 26
+cycles), so write-backs and a miss waiting for one are outside the bounded
+proof and are covered by the bound checker in simulation.
+
+6.2 Rule Visibility
+-------------------
+
+``formal/nfm_cmd_visibility_harness.sv`` runs the whole ``nfm_cmd_engine``
+(command slots, read tags, four path searches, re-plan check and commit)
+at ``EXACT_WAY_DEPTH`` 4 and ``EXACT_STASH_DEPTH`` 2 against an abstract
+rule table, so this is a proof of the engine's write sequence against an
+abstract table. The table answers each read with the slots that the table
+holds when the read passes the read point, and applies each write at its
+place in the stream, as the lookup read point of ``nfm_exact`` does. Every
+lookup read point therefore sees the table after some number of whole writes,
+and a property that holds after every write holds at every read point.
+
+The table starts from any legal contents. The engine keeps no table state
+between commands, so an engine leaving reset meets every table that earlier
+commands could have built, and no long run of adds is needed to fill it.
+Keys are 4 bits wide and actions 2 bits, and the hash of each key to its
+slot in each way is a free symbol. One key is watched, and since it is a free
+symbol too, the properties hold for every key. The properties are these:
+
+- a write never removes the last copy of a rule, except a write of the
+  delete of that rule,
+- the action a lookup finds for a rule (way 0 first, stash last) changes
+  only by a modify of that rule, and all copies of a rule carry one action,
+- a rule is written only to its own slot of a way,
+- a rule is held twice for one write at most, the next write removes the
+  older copy, and no rule is held twice once every command has completed,
+- rule commands complete in ring order.
+
+The environment is listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Input
+     - Behaviour
+   * - Commands
+     - Exact add, delete and modify, with any key and action, at any time.
+   * - Table operation ready
+     - Free in every cycle.
+   * - Read results
+     - In stream order, one cycle or more after the read was taken.
+   * - Cuckoo depth
+     - 1 or 2.
+   * - Completion ready
+     - Free in every cycle.
+
+The first table write of a command comes 8 cycles after reset at the
+earliest, so the 9-cycle depth holds the first write of a delete, a modify, or
+an add into a free slot or the stash, from any legal table. A displacement
+needs a candidate read and a round of walk reads before its first move, and
+the whole engine could not be checked that deep within the time limit of the
+task (runs to 24 cycles did not get past cycle 9 in several minutes, with or
+without the properties). The moves themselves are covered by the path proof
+of ``nfm_cmd_path``, which drives the path search and its moves against an
+abstract table, by the write-log proof of the re-plan check, and by the
+visibility checker in the command engine tests.
+
+The cover statements of the harness (a delete, a modify and a stash add of the
+watched rule) were run once in cover mode to 9 cycles, and each was reached in
+cycle 8. That run needs about 300 s of processor time, more than the task
+limit, so ``make formal`` runs the bounded check only. A copy of the design
+whose add writes the free way at the slot index of way 0 fails
+``a_own_slot`` in this check.
+
+6.3 Results
+-----------
+
+The results below come from ``formal/run.sh`` tasks run one at a time on a
+shared machine with a load of about 60 on 8 threads, so the wall times are
+several times the processor times that a 2-core machine needs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 16 16 16 18
+
+   * - Task
+     - Kind
+     - Result
+     - Processor time
+     - Wall time
+   * - ``nfm_rcache_order`` bmc
+     - 15 cycles
+     - PASS
+     - 18 s
+     - 63 s
+   * - ``nfm_rcache_order`` cover
+     - 15 cycles
+     - PASS, 4 covers
+     - 14 s
+     - 93 s
+   * - ``nfm_cmd_visibility`` bmc
+     - 9 cycles
+     - PASS
+     - 91 s
+     - 300 s
+   * - ``nfm_cmd_visibility`` cover (by hand)
+     - 9 cycles
+     - PASS, 3 covers
+     - 296 s
+     - 529 s
+
+A copy of the record cache whose tag stage lets a hit pass a record with a
+miss tracker fails ``a_order`` of the record order proof at cycle 7.
+
+6.4 Checkers in Simulation
+--------------------------
+
+The same properties are written as concurrent assertions in two bound
+checkers, which the unit tests of ``nfm_rcache`` and ``nfm_cmd`` compile.
+``nfm_rcache_order_checker`` queues every operation that passes the arbiter
+and requires each operation that reaches ``nfm_exec`` to be the oldest queued
+one of its record. Its 10-cycle bound applies only while the DRAM has answered
+every request within three cycles, which the unit tests with their 115-cycle
+DRAM never do, so a looser limit of 8,192 cycles stands in for it there.
+``nfm_cmd_visibility_checker`` keeps a shadow of every slot written since
+reset and checks each table write as the proof does, for all keys at full
+size. Both pass ``test_hits_misses_evictions`` of the record cache (full and
+layout sizes) and ``test_cuckoo`` of the command engine. The record cache copy
+with the tag-stage fault of section 6.3 stops ``test_back_to_back_one_record``
+with ``a_record_order``.

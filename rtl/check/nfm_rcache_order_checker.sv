@@ -12,9 +12,9 @@ module nfm_rcache_order_checker
   import nfm_pkg::*;
   import nfm_rcache_pkg::*;
 #(
-    parameter int unsigned READ_LATENCY  = 2,
-    parameter int unsigned WRITE_LATENCY = 2,
-    parameter int unsigned ARRIVAL_BOUND = 24,
+    parameter int unsigned READ_LATENCY  = 3,
+    parameter int unsigned WRITE_LATENCY = 3,
+    parameter int unsigned ARRIVAL_BOUND = 10,
     parameter int unsigned HANG_LIMIT    = 8192
 ) (
     input logic clk,
