@@ -338,12 +338,20 @@ per cycle whatever the writers do.
 
 The link of a cell is read early enough to be known before the cell's last beat
 leaves, because a link lookup of several cycles would otherwise stall the read
-after each cell. The links are kept per bank (256 words of 11 bits), in two
-copies so that the reader and the free walker each have a read port. Because
+after each cell. The links are kept per bank (256 words of 11 bits) in one
+RAM that the reader and the free walker share. The reader reads a link once
+per cell and has the port first, and the walker waits a cycle when both want
+one bank. Each side captures its link in the cycle after the read. Because
 the two ports write into different banks, each bank takes at most one link
 write per cycle. A trimmed read returns the first N bytes and frees all cells
 of the frame. A free by handle (drops, aggregated frames and ring-full drops)
 returns all cells of the frame to their free lists.
+
+The bank choice for the two ports runs on flops only. For each value of the
+two open flags and of the port 0 request, the banks each port may take are
+searched in advance (eight 8-bit searches), and those inputs only select among
+the results, so a request is still answered with a cell in the next cycle.
+The free-list counters form both their next values ahead of the pop.
 
 A cell index is {slot, bank}, with the bank in the low three bits, so the bank
 field keeps its place when the ``CELL_COUNT`` parameter reduces the buffer. A
@@ -420,9 +428,9 @@ A fence marker is passed to the record FIFO behind every earlier packet.
 
 ``nfm_cmd`` reads the command ring in bursts of up to 16 commands into its
 command FIFO (32 entries of 64 bytes). Up to four commands are in flight, one
-per command slot (``cmd_slot``). The fetch, decode, hashing and candidate reads
-of the younger slots overlap the writes of the oldest. Table writes commit in
-ring order, so a younger command writes only after all older ones have written.
+per command slot (``cmd_slot``). A command takes the lowest free slot, and an
+age matrix of the slots keeps their ring order. The fetch, decode and table
+reads of all slots overlap the writes of the one that commits.
 
 An add first reads its key's slot set. When all four slots are full it starts
 one walk per way, and walk *n* leaves through way *n*. Each walk reads one slot
@@ -430,21 +438,38 @@ set per step and runs ahead on its own. A later step of a walk takes the
 lowest-numbered way whose slot is not already on that walk's path, so no path
 visits a slot twice. The shortest path wins, and a tie goes to the lowest
 walk. The decision is taken as soon as it is certain, and reads still in flight
-then are dropped when they return. The ``cmd_slot`` field of table operations
+then are dropped when they return. Candidate reads go ahead of walk reads, and
+the oldest slot goes first within each kind, so a short command is not held
+behind a long search. The ``cmd_slot`` field of table operations
 and results is used as a read tag. The four tags are shared by all commands and
 walks, while record operations still carry the command slot. Walk nodes are
-held in a 128 x 355-bit 1R1W RAM, read one cycle ahead of each move. When a
-path is chosen the writes go from the free end back, one table operation each.
-Record commands are handed to ``nfm_rcache`` as one operation per record in
-index order, and their completions are counted from ``rcache_cmd_done``.
+held in a 128 x 355-bit 1R1W RAM, read one cycle ahead of each move. The node
+write is registered, because the victim choice of the step selects its data.
+When a path is chosen the writes go from the free end back, one table
+operation each.
+
+The commit stage handles one command at a time and picks the oldest slot that
+is ready. An exact command is ready once its reads are planned, and a wildcard
+command at once. A command is held while an older one that has not yet
+committed names the same exact key or wildcard index, which is found by
+comparing keys when the younger command enters its slot. A walk that takes
+longer than the commands behind it therefore does not hold them back. The
+re-plan check below covers the writes of younger commands as well as older
+ones. A fence is ready when every older command has committed.
+
+Record commands and flushes are handed over, oldest first, to a record issue
+block that runs one at a time beside the commit stage. It sends one operation
+per record in index order to ``nfm_rcache``, and the command's completion is
+counted from ``rcache_cmd_done``. The slot stays in use until then, so a long
+export leaves three slots to rule commands.
 
 9.2 Re-Plan Check
 -----------------
 
 A command keeps the addresses it read: candidate slots, every slot set that
 any of its walks read (up to 1 + 4 x depth sets), the slots of its duplicate
-check and the stash entry it chose. If any of them has been written by an older command since the read, the
-command reads and plans again before it writes. A write log holds the last 16
+check and the stash entry it chose. If any of them has been written by another
+command since the read, the command reads and plans again before it writes. A write log holds the last 16
 table writes, and each read notes how many writes the log had taken when it
 passed the read point. At commit the command's read addresses are compared with
 the writes made since. A stash write counts as a hit for every command, because
@@ -458,9 +483,15 @@ A fence sends its marker into the lookup stream once all earlier table writes
 have been issued. It completes when all earlier commands have completed and
 ``rcache_cmd_fence`` reports that the marker has passed the record arbiter.
 Younger commands are fetched meanwhile but not started. A flush is handed to
-``nfm_rcache`` and completes on ``rcache_cmd_flush_done``. Completions go to
-``nfm_out``, and the engine stops starting commands while the completion ring
-is full.
+``nfm_rcache`` by the record issue block and completes on
+``rcache_cmd_flush_done``.
+
+Commands finished by the commit stage enter a four-entry queue of slots, and
+their completions are written in that order, which is the order of their
+table writes. Record commands and flushes complete from their slots as soon as
+they are done, between the queued completions. A completion waits while a
+table write is still in the output register. Completions go to ``nfm_out``,
+and the engine stops starting commands while the completion ring is full.
 
 
 10 Record Path
@@ -594,6 +625,15 @@ The credit is claimed where both the channel and the need for an export are
 known, and the grant comes back in the same cycle. Without a grant the line is
 written back unchanged, so ``nfm_exec`` never waits on ``nfm_out``.
 
+An export-and-reset or a timeout check decides its result only at the credit
+claim, so an operation behind it on the same line must not take its line
+earlier. Such an operation is taken into E0 and held there while the check is
+one or two stages ahead, and the input ready drops for those cycles. The ready
+therefore depends only on registers inside ``nfm_exec``. While held, E0 takes
+every line write of its line, and when it moves on the usual forwarding covers
+the operations still ahead of it. Its time stamp (*now*) is sampled when it
+leaves E0.
+
 
 12 Timeout Scan
 ===============
@@ -616,9 +656,18 @@ export, so the scan itself needs no reservation.
 units, checks the space of the ring (a 20-bit subtract and compare against the
 ring's write offset) and either reserves the space or drops the delivery,
 freeing its cells and counting ``RING_FULL``. The same space count gives the
-export credits of each ring, together with the space of the entry queue. A
-claim and a delivery for the same ring in one cycle are decided in favour of
-the delivery.
+export credits of each ring. A claim is refused only for ring space. It waits
+(``out_exec_claim_ready`` low) while the entry queue has no free slot and for
+one cycle when a delivery of the same ring is in the decision stage, and the
+next delivery is then held back one cycle so that a claim is never starved.
+The ready depends on ``nfm_out`` flops and the claim channel only, never on
+the claim valid.
+
+Frame beats from ``nfm_pbuf`` pass a two-entry register slice before the
+packer. The ready toward ``nfm_pbuf`` is the slice's own room and the packer
+sees the slice's registered valid, so no combinational path runs from
+``pbuf_out_data_valid`` to ``pbuf_out_data_ready``. The slice adds one cycle to
+the first beat of a frame and keeps one beat per cycle.
 
 13.2 Assembly and Bursts
 ------------------------
@@ -745,6 +794,18 @@ and their tiling intent are listed below.
      - 1R1W
      - fakeregfile_128x64, 1 deep x 6 wide
      - 6
+   * - Entry queue
+     - ``nfm_out``
+     - 32 x 660
+     - 1R1W
+     - fakeregfile_32x46, 1 deep x 15 wide
+     - 15
+   * - Host write data
+     - ``nfm_out``
+     - 32 x 577
+     - 1R1W
+     - fakeregfile_32x46, 1 deep x 13 wide
+     - 13
 
 The cache tag RAM holds the eight 10-bit tags of a set. The valid, dirty and
 pseudo-LRU bits of the sets (23 bits per set) are flops, because they must be
@@ -752,4 +813,8 @@ clear after reset. The chain buffer word is a ``record_op_t`` and a 7-bit link.
 The write-back buffer word is a line and its 20-bit record index. The
 descriptor queues keep one 512-bit RAM per window beat, and their metadata
 (below 4,096 bits) in flops. The stash, the wildcard rules, the record FIFO,
-the per-bank links and the ring state are flops.
+the per-bank links and the ring state are flops. Two arrays above 4,096 bits
+are flops as well. The 64 wildcard rules (64 x 622 bits) are all compared in
+every cycle, so no RAM can hold them. The ring assembly registers of
+``nfm_out`` (17 x 512 bits) are read and written for one ring per cycle, and
+moving them to a RAM needs the ring of the next entry a cycle ahead.
