@@ -452,6 +452,17 @@ figures of ``make targets`` are listed below.
      - 10,350 frames on 16 records of one set, 1,818 aggregated, 8,532
        overload drops, every record consistent, fence and flush complete.
      - No stop of the record path. The rate is not a target.
+   * - ``HotSetMixed``, 20,000 cycles
+     - 10,350 frames in 19,993 cycles, 1,034 of them on 16 records of set 7.
+       534 overload drops, all at a full descriptor queue, 64 of them
+       hot-set frames and 470 (5.05 % of 9,316) frames of records outside
+       the hot set. Every record consistent with the model.
+     - No overload drop is the target of the all-miss load only. The drops
+       outside the hot set are a known weakness.
+
+
+6 Formal Proofs
+===============
 
 ``make formal`` runs every SymbiYosys task of ``formal/`` through
 ``formal/run.sh``. A task passes only when SymbiYosys reports PASS, and each
@@ -665,15 +676,3 @@ size. Both pass ``test_hits_misses_evictions`` of the record cache (full and
 layout sizes) and ``test_cuckoo`` of the command engine. The record cache copy
 with the tag-stage fault of section 6.3 stops ``test_back_to_back_one_record``
 with ``a_record_order``.
-=======
-   * - ``HotSetMixed``, 20,000 cycles
-     - 10,350 frames in 19,993 cycles, 1,034 of them on 16 records of set 7.
-       534 overload drops, all at a full descriptor queue, 64 of them
-       hot-set frames and 470 (5.05 % of 9,316) frames of records outside
-       the hot set. Every record consistent with the model.
-     - No overload drop is the target of the all-miss load only. The drops
-       outside the hot set are a known weakness.
-
-
-6 Formal Proofs
-========
