@@ -1,5 +1,5 @@
 // =============================================================================
-// nfm_cmd_visibility_harness.sv : rule visibility through cuckoo moves
+// nfm_cmd_visibility_harness.sv : rule visibility through table writes
 // =============================================================================
 
 // The whole command engine runs against an abstract rule table of four ways

@@ -245,7 +245,7 @@ module nfm_rcache_order_harness
     end
   end
 
-  // The write data beat goes with the address of the same cycle or later
+  // Pending requests and their ages
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       read_pending_q  <= '0;
