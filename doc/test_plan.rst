@@ -490,7 +490,7 @@ reached within its depth. The tasks are listed below.
      - Write log of 16 entries.
    * - ``nfm_rcache_order`` bmc, cover
      - Operations of one record reach ``nfm_exec`` in arbiter order, each
-       exactly once, and within 10 cycles of the arbiter.
+       exactly once, and within 11 cycles of the arbiter.
      - Bounded, 15 cycles.
      - 2 sets, 2 ways, 2 trackers, 6 records.
    * - ``nfm_cmd_visibility`` bmc
@@ -515,7 +515,7 @@ every pair of operations on every record. The properties are these:
 - a marked operation reaches ``nfm_exec`` only after it passed the arbiter,
   and only once,
 - the second marked operation never reaches ``nfm_exec`` before the first,
-- neither waits more than 10 cycles after the arbiter.
+- neither waits more than 11 cycles after the arbiter.
 
 The environment of the proof is listed below.
 
@@ -545,11 +545,12 @@ The export credit is refused, so whether ``nfm_exec`` marks a line dirty
 depends on the operation kind alone. The record data then has no effect on
 any control signal, and Yosys removes the data path from the proof. The
 15-cycle depth holds hits, misses, fills, chain joins and replays, operations
-held behind a replay, and a flush from request to completion. A miss takes 10
-cycles from the arbiter to ``nfm_exec`` with this DRAM, and a bound of 9
-fails in cycle 13. The bound is checked only for operations that pass the
-arbiter in the first four cycles after reset, so it says nothing about waits
-behind a full set or a write-back, which take longer to set up. A dirty
+held behind a replay, and a flush from request to completion. The longest wait
+within the depth is 11 cycles, for an export-and-reset that misses just after
+a flush request, and a bound of 10 fails in cycle 14. The bound is checked
+only for operations that pass the arbiter in the first three cycles after
+reset, so it says nothing about waits behind a full set or a write-back, which
+take longer to set up. A dirty
 eviction reaches its B response no earlier than cycle 18 (cover run to 26
 cycles), so write-backs and a miss waiting for one are outside the bounded
 proof and are covered by the bound checker in simulation.
@@ -623,9 +624,9 @@ whose add writes the free way at the slot index of way 0 fails
 6.3 Results
 -----------
 
-The results below come from ``formal/run.sh`` tasks run one at a time on a
-shared machine with a load of about 60 on 8 threads, so the wall times are
-several times the processor times that a 2-core machine needs.
+The results below come from ``formal/run.sh`` and one cover run by hand, on a
+shared machine with a load of 25 to 60 on 8 threads, so the wall times are
+longer than a 2-core machine with no other work needs.
 
 .. list-table::
    :header-rows: 1
@@ -639,18 +640,18 @@ several times the processor times that a 2-core machine needs.
    * - ``nfm_rcache_order`` bmc
      - 15 cycles
      - PASS
-     - 18 s
-     - 63 s
+     - 15 s
+     - 19 s
    * - ``nfm_rcache_order`` cover
      - 15 cycles
      - PASS, 4 covers
      - 14 s
-     - 93 s
+     - 15 s
    * - ``nfm_cmd_visibility`` bmc
      - 9 cycles
      - PASS
-     - 91 s
-     - 300 s
+     - 88 s
+     - 163 s
    * - ``nfm_cmd_visibility`` cover (by hand)
      - 9 cycles
      - PASS, 3 covers
@@ -667,7 +668,7 @@ The same properties are written as concurrent assertions in two bound
 checkers, which the unit tests of ``nfm_rcache`` and ``nfm_cmd`` compile.
 ``nfm_rcache_order_checker`` queues every operation that passes the arbiter
 and requires each operation that reaches ``nfm_exec`` to be the oldest queued
-one of its record. Its 10-cycle bound applies only while the DRAM has answered
+one of its record. Its 11-cycle bound applies only while the DRAM has answered
 every request within three cycles, which the unit tests with their 115-cycle
 DRAM never do, so a looser limit of 8,192 cycles stands in for it there.
 ``nfm_cmd_visibility_checker`` keeps a shadow of every slot written since

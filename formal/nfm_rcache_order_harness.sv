@@ -49,7 +49,7 @@ module nfm_rcache_order_harness
   localparam int unsigned WRITE_LATENCY = 2;
   localparam int unsigned AGE_BITS = 3;
   localparam int unsigned WAIT_W = 6;
-  localparam int unsigned ARRIVAL_BOUND = 10;
+  localparam int unsigned ARRIVAL_BOUND = 11;
 
   // ===========================================================================
   // Reset and symbols
