@@ -49,7 +49,7 @@ module nfm_rcache_order_harness
   localparam int unsigned WRITE_LATENCY = 2;
   localparam int unsigned AGE_BITS = 3;
   localparam int unsigned WAIT_W = 6;
-  localparam int unsigned ARRIVAL_BOUND = 24;
+  localparam int unsigned ARRIVAL_BOUND = 11;
 
   // ===========================================================================
   // Reset and symbols
@@ -245,7 +245,7 @@ module nfm_rcache_order_harness
     end
   end
 
-  // The write data beat goes with the address of the same cycle or later
+  // Pending requests and their ages
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       read_pending_q  <= '0;
