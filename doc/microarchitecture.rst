@@ -657,8 +657,10 @@ earlier. Such an operation is taken into E0 and held there while the check is
 one or two stages ahead, and the input ready drops for those cycles. The ready
 therefore depends only on registers inside ``nfm_exec``. While held, E0 takes
 every line write of its line, and when it moves on the usual forwarding covers
-the operations still ahead of it. Its time stamp (*now*) is sampled when it
-leaves E0.
+the operations still ahead of it. The time and the two timeout settings are
+registered at the ports of ``nfm_exec`` so that the threshold subtractions
+start from flops. *now* is therefore the ``ptp_time`` of the cycle before an
+operation leaves E0, for the export entry and the timeout compares alike.
 
 
 12 Timeout Scan

@@ -102,14 +102,14 @@ module nfm_exec
   // Input selection
   // ===========================================================================
 
-  // An export-and-reset or a timeout check decides its line only in E3. A
-  // later operation on the line is taken into E0 and held there while the
-  // check is in E1 or E2, so that the input ready comes from flops only.
-  // While held, E0 takes each write of its line from E4, and the forwarding
-  // into E1 covers the operations still in flight when it advances.
+  // A reset decided in E3 holds a later operation on its line in E0 while it is
+  // in E1 or E2, so the ready comes from flops. E0 takes E4 writes while held.
   logic                        e1_hazard;
   logic                        e2_hazard;
   logic                        e0_hazard;
+  logic           [TIME_W-1:0] time_q;
+  logic           [TIME_W-1:0] inactive_timeout_q;
+  logic           [TIME_W-1:0] active_timeout_q;
   logic                        e0_advance;
   logic                        e0_open;
   logic                        replay_take;
@@ -168,7 +168,7 @@ module nfm_exec
 
   always_ff @(posedge clk) begin
     if (e0_advance) begin
-      e1_q <= '{op: e0_q.op, line: e0_q.line, now: ptp_time};
+      e1_q <= '{op: e0_q.op, line: e0_q.line, now: time_q};
       e1_near_q <= {
         e3_valid_q && (e3_q.line == e0_q.line),
         e2_valid_q && (e2_q.line == e0_q.line),
@@ -235,13 +235,13 @@ module nfm_exec
   logic              active_enabled_q;
 
   always_ff @(posedge clk) begin
-    inactive_low_q <= {1'b0, ptp_time[HALF_W-1:0]} - {1'b0, csr_exec_inactive_timeout[HALF_W-1:0]};
-    active_low_q <= {1'b0, ptp_time[HALF_W-1:0]} - {1'b0, csr_exec_active_timeout[HALF_W-1:0]};
-    time_high_q <= ptp_time[TIME_W-1:HALF_W];
-    inactive_high_q <= csr_exec_inactive_timeout[TIME_W-1:HALF_W];
-    active_high_q <= csr_exec_active_timeout[TIME_W-1:HALF_W];
-    inactive_zero_q <= csr_exec_inactive_timeout == '0;
-    active_zero_q <= csr_exec_active_timeout == '0;
+    inactive_low_q <= {1'b0, time_q[HALF_W-1:0]} - {1'b0, inactive_timeout_q[HALF_W-1:0]};
+    active_low_q <= {1'b0, time_q[HALF_W-1:0]} - {1'b0, active_timeout_q[HALF_W-1:0]};
+    time_high_q <= time_q[TIME_W-1:HALF_W];
+    inactive_high_q <= inactive_timeout_q[TIME_W-1:HALF_W];
+    active_high_q <= active_timeout_q[TIME_W-1:HALF_W];
+    inactive_zero_q <= inactive_timeout_q == '0;
+    active_zero_q <= active_timeout_q == '0;
 
     inactive_limit_low_q <= inactive_low_q[HALF_W-1:0];
     active_limit_low_q <= active_low_q[HALF_W-1:0];
@@ -251,6 +251,15 @@ module nfm_exec
                            - (HALF_W + 1)'(active_low_q[HALF_W]);
     inactive_enabled_q <= !inactive_zero_q;
     active_enabled_q <= !active_zero_q;
+  end
+
+  // The time and the timeouts are registered at the port, so that the
+  // subtractions above start from flops. *now* is then the time of the cycle
+  // before the operation leaves E0, for the export and the compares alike.
+  always_ff @(posedge clk) begin
+    time_q             <= ptp_time;
+    inactive_timeout_q <= csr_exec_inactive_timeout;
+    active_timeout_q   <= csr_exec_active_timeout;
   end
 
   logic           [DATA_W-1:0] e2_source;

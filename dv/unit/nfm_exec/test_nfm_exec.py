@@ -131,10 +131,10 @@ class ExecEnv:
 
     def sample(self):
         d = self.dut
-        # An operation held in E0 behind a reset of its line takes its time
-        # stamp in the cycle it leaves E0
+        # An operation held in E0 behind a reset of its line takes the time of
+        # the cycle before it leaves E0
         if int(d.e0_advance.value):
-            self.flight[self.advanced][2] = self.cycle
+            self.flight[self.advanced][2] = self.cycle - 1
             self.advanced += 1
         elif int(d.e0_valid_q.value):
             self.e0_holds += 1
