@@ -487,11 +487,11 @@ command engine with the revised order and the move count.
      - Stash entry 0, no move, 111 cycles after fetch (108 before the
        revision). Fails.
      - 64 cycles.
-   * - ``RuleCommandsBehindExport``, 4,096 records
-     - Add 29 and delete 32 cycles after fetch. The export completed 8,630
-       cycles after the doorbell. Before the revision both rule commands
-       waited 8,628 cycles for the export, and 135,981 cycles behind an
-       export of 65,536 records.
+   * - ``RuleCommandsBehindExport``, 4,096 and 65,536 records
+     - Add 29 and delete 32 cycles after fetch in both runs. The exports
+       completed 8,630 and 135,984 cycles after the doorbell, with 256 and
+       4,096 entries. Before the revision both rule commands waited for the
+       export, 8,628 and 135,981 cycles.
      - 64 cycles.
    * - ``ExportCreditQueueFull``
      - Statuses done, done, done, ring full, ring full, done, ring full,
