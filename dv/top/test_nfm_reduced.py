@@ -35,16 +35,19 @@ def reduced_sizes():
 SIZES = reduced_sizes()
 HASH_W = 14
 
-# The exact table clears one entry of every way per cycle after reset
-tb.EXACT_CLEAR_CYCLES = SIZES["EXACT_WAY_DEPTH"]
+# The model and testbench are changed in the simulation only, because pytest
+# imports this module beside the model's own tests.
+if "COCOTB_TEST_MODULES" in os.environ:
+    # The exact table clears one entry of every way per cycle after reset
+    tb.EXACT_CLEAR_CYCLES = SIZES["EXACT_WAY_DEPTH"]
 
-# The model follows the reduced table and record range. A way of 2^n slots
-# takes the top n bits of the 14-bit hash instead of (5 * h) >> 3.
-m.EXACT_WAY_ENTRIES = SIZES["EXACT_WAY_DEPTH"]
-m.STASH_ENTRIES = SIZES["EXACT_STASH_DEPTH"]
-m.RECORDS = SIZES["RECORD_COUNT"]
-INDEX_SHIFT = HASH_W - (SIZES["EXACT_WAY_DEPTH"].bit_length() - 1)
-m.ExactHash.index = lambda self, key_value, way: self.hash(key_value, way) >> INDEX_SHIFT
+    # The model follows the reduced table and record range. A way of 2^n slots
+    # takes the top n bits of the 14-bit hash instead of (5 * h) >> 3.
+    m.EXACT_WAY_ENTRIES = SIZES["EXACT_WAY_DEPTH"]
+    m.STASH_ENTRIES = SIZES["EXACT_STASH_DEPTH"]
+    m.RECORDS = SIZES["RECORD_COUNT"]
+    INDEX_SHIFT = HASH_W - (SIZES["EXACT_WAY_DEPTH"].bit_length() - 1)
+    m.ExactHash.index = lambda self, key_value, way: self.hash(key_value, way) >> INDEX_SHIFT
 
 # =============================================================================
 # One port end to end
