@@ -443,12 +443,13 @@ figures of ``make targets`` are listed below.
        insertion failure, no overload drop. Completion latency from fetch
        of 76 cycles at most and 35.7 on average, no delete above 64.
      - Under 1 % failures, 64 cycles plus 64 per displacement.
-   * - ``RuleUpdateRate``, seeds 20261222 and 20261223, command engine
-       before the revised order
+   * - ``RuleUpdateRate``, seeds 20261222 and 20261223
      - 34,801 and 34,809 rules, one update per 16.0 cycles, 618 and 622
-       adds, no insertion failure, no overload drop. Latency from fetch of
-       78 and 86 cycles at most, 33.6 and 33.9 on average. Worst margin to
-       the own bound 0 and 4 cycles (a delete in exactly 64 cycles).
+       adds, no insertion failure, no overload drop. Adds by reported moves
+       275, 309, 34 (0, 1, 2) and 284, 299, 38, 1 (0 to 3). Latency from
+       fetch of 87 and 89 cycles at most, 34.3 on average. Worst margin to
+       the own bound 19 and 16 cycles. Before the revised order the margin
+       was 0 and 4 (a delete in exactly 64 cycles).
      - Under 1 % failures, 64 cycles plus 64 per move.
    * - ``WholeDelivery64``, 20,000 cycles
      - 10,350 frames, every entry checked, no overload drop.
