@@ -43,7 +43,7 @@ The findings are listed below.
        and flush steps are never granted.
      - Fills and their chains enter ``nfm_exec`` through a replay port that
        bypasses the arbiter. The arbiter carries first passes only.
-     - Top level ``NoOverloadAllMiss`` (``make targets``) with an export and a flush issued during the run, and the record path sweep at 0.5176 updates per cycle (``make test``).
+     - Top level ``NoOverloadAllMiss`` (``make targets``) with an export and a flush issued during the run, the record path sweep at 0.5176 updates per cycle (``make test``), and the record order proof (``make formal``, bounded at 15 cycles) with ``nfm_rcache_order_checker`` in the record path tests.
    * - full-set-deadlock
      - critical
      - Eight records of one set miss and hold trackers on all eight ways. A
@@ -63,7 +63,7 @@ The findings are listed below.
        duplicate-check slots, stash entry). At commit they are compared with
        the writes of older commands since the read, and a match makes the
        command read and plan again.
-     - Command engine tests ``test_stale_path``, ``test_overlap_stale`` and the random command streams (``make test``), and the write-log proof (``make formal``).
+     - Command engine tests ``test_stale_path``, ``test_overlap_stale`` and the random command streams with ``nfm_cmd_visibility_checker`` (``make test``), the write-log proof and the visibility proof (``make formal``, bounded at 9 cycles, first table writes only).
    * - data-bank-conflict
      - critical
      - After reset all sets have the same replacement state, so a sweep over
@@ -128,7 +128,7 @@ The findings are listed below.
      - A fence completes once earlier commands are done and its marker has
        passed the record arbiter. Deliveries are written in bursts of at most
        16 beats, and completions go between bursts.
-     - Delivery tests of completions under full load and between jumbo bursts, command engine ``test_completion_latency`` (``make test``), and top level ``RuleUpdateRate`` (``make targets``).
+     - Delivery tests of completions under full load and between jumbo bursts, command engine ``test_completion_latency`` on nine fixed seeds (85, 3, 17, 29, 41, 53, 67, 79, 97) with each bound 64 + 64 x moves (``make test``), and top level ``RuleUpdateRate`` on seeds 20261220, 20261222 and 20261223 (``make targets``).
    * - tracker-slack
      - major
      - The all-miss and rule-update targets run together. Trackers are 63.7
@@ -154,13 +154,13 @@ The findings are listed below.
      - While it is held, the operation watches the write port of
        ``nfm_exec`` and replaces its line data with any newer result for the
        same line.
-     - Record path test of a held hit with stale data, and the pipeline Murphi model.
+     - Record path test of a held hit with stale data, the pipeline Murphi model, and the record order proof (``make formal``) with ``nfm_rcache_order_checker``.
    * - cuckoo-path-revisit
      - critical
      - A displacement path passes through one slot twice. The writes from
        the free end then delete one rule and leave another in two slots.
      - The path search rejects a slot that is already on the path.
-     - Path proof of ``nfm_cmd_path`` (``make formal``, bounded at 12 cycles) and the no-revisit assertion in the command engine tests.
+     - Path proof of ``nfm_cmd_path`` (``make formal``, bounded at 12 cycles), the no-revisit assertion and ``nfm_cmd_visibility_checker`` in the command engine tests.
    * - flush-pending-fill
      - major
      - An update waits for a DRAM fill when a flush starts. The flush walk
@@ -196,7 +196,94 @@ The findings are listed below.
      - Receive tests of a reset in mid-frame, with the in-frame flag held by ``por_n`` (``make test``).
 
 
-2 Changes to the Architecture
+2 Findings from Tests and Synthesis
+===================================
+
+The faults listed below were found after the review, by tests, synthesis and
+the formal checkers. The changes to the command order and to the record
+commands alter the architecture. They are specified in the Nectarine-FMU
+Interface Specification (sections 7 and 13) but have not yet had a review by
+reviewers outside the design work.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 8 30 30 20
+
+   * - Name
+     - Severity
+     - Failing case
+     - Fix
+     - Test or run
+   * - command-order-latency
+     - major
+     - Rule commands complete in ring order. A command behind an add whose
+       path has three to five moves completes 4 to 25 cycles after its own
+       bound of 64 cycles from fetch.
+     - Rule commands on different rules take effect and complete in any
+       order. Commands on one rule keep ring order, and exact add
+       completions report their moves.
+     - Command engine ``test_completion_latency`` on nine seeds (``make test``), top level ``RuleUpdateRate`` on three seeds (``make targets``).
+   * - record-range-blocks-commands
+     - major
+     - An export of 65,536 records holds the command commit point while it
+       issues its operations, so a rule add behind it completes 135,981
+       cycles after fetch.
+     - Record ranges and flushes issue beside the commit stage, in ring order
+       among themselves.
+     - Command engine ``test_rules_beside_export`` and top level ``RuleCommandsBehindExport`` (``make test``, and 65,536 records in ``make targets``).
+   * - stash-add-latency
+     - major
+     - An exact add whose search finds no path within depth 8 makes nine
+       dependent table reads and goes to the stash with no move. It
+       completes 108 to 177 cycles after fetch against 64.
+     - None yet. A move out of the stash in the background would let the add
+       complete at once.
+     - Command engine ``test_stash_add_latency`` and top level ``StashAddBothPorts`` (``make test``, both known failures).
+   * - export-claim-queue
+     - major
+     - An export claims a credit while its ring has room but the output
+       unit's entry queue is full. The claim is refused, and the command
+       completes with ring full.
+     - ``nfm_out`` tells a full queue from a full ring (``out_exec_claim_ready``).
+       ``nfm_exec`` does not yet hold a claim while the queue is full, and the
+       output is not connected.
+     - Output unit ``test_claim_waits_for_queue`` and top level ``ExportCreditQueueFull`` (``make test``, known failure).
+   * - timeout-reexport
+     - major
+     - An active timeout resets a record, which keeps its code. Every later
+       scan pass exports its zero body again.
+     - A timeout check skips a record that has counted no packet since its
+       reset.
+     - Record execution ``test_timeout_after_reset``, top level ``TimeoutRepeatedPasses`` and ``TimeoutExports`` (``make test``).
+   * - init-skew
+     - minor
+     - After a reset the master ready outputs rise one cycle before the
+       receive ports open, and the register port opens one cycle after.
+     - Every port opens from the same initialization flop in ``nfm_top``.
+     - Top level ``FirstCycleAccesses`` and ``MasterReadyInReset`` (``make test``).
+   * - hot-set-blocking
+     - major
+     - Sixteen flows on one cache set carry a tenth of a line-rate load among
+       all-miss traffic. A miss that finds its set full waits at the tag
+       stage and stops every operation behind it, so 470 frames of other
+       records (5.05 %) are dropped in 20,000 cycles.
+     - None yet. A queue of parked misses beside the tag stage, which would
+       delay only operations on the stalled set or record, is designed but
+       not built.
+     - Top level ``HotSetMixed`` (``make targets``).
+   * - port-path-timing
+     - major
+     - Unit synthesis at the slow corner. The packet buffer ready reaches
+       ``nfm_out`` through its own valid (-579.5 ps), the buffer's bank choice
+       (-116.5 ps), the table result into the walk-node RAM (-305.2 ps) and
+       the record execution hazard compare into its input ready (-15.6 ps).
+     - A register slice on the buffer read data, the bank choice searched on
+       flops, a registered node RAM write, and a held follower in the first
+       execution stage.
+     - ``make synth UNIT=nfm_out`` (-89.5 ps, on another path), ``make synth UNIT=nfm_exec`` (+30.1 ps), and unit tests of the packet buffer, output unit, command engine and record execution (``make test``).
+
+
+3 Changes to the Architecture
 =============================
 
 The fixes changed the plan in the ways listed below.
@@ -237,6 +324,9 @@ The fixes changed the plan in the ways listed below.
        them.
    * - Fence
      - Completion once the marker has passed the record arbiter.
+   * - Command order
+     - Rule commands on different rules commit and complete in the order in
+       which they take effect, and record ranges issue beside them.
    * - Reset
      - A second reset input ``por_n`` for the in-frame flags, and discard of a
        cut frame's tail.

@@ -435,21 +435,6 @@ package nfm_pkg;
   localparam int unsigned WILD_EN_RX_PORT = 4;
   localparam int unsigned WILD_EN_VLAN = 5;
 
-  function automatic flow_key_t key_from_cmd(input cmd_key_t cmd_key);
-    flow_key_t key;
-    key.l3_type  = l3_type_e'(cmd_key.l3_type[1:0]);
-    key.ip_proto = cmd_key.ip_proto;
-    for (int i = 0; i < 16; i++) begin
-      key.src_addr[127-8*i-:8] = cmd_key.src_addr[i];
-      key.dst_addr[127-8*i-:8] = cmd_key.dst_addr[i];
-    end
-    key.src_port = cmd_key.src_port;
-    key.dst_port = cmd_key.dst_port;
-    key.rx_port  = cmd_key.rx_port;
-    key.vlan_id  = cmd_key.vlan_id;
-    return key;
-  endfunction
-
   // ===========================================================================
   // Settings
   // ===========================================================================
