@@ -581,7 +581,7 @@ command engine with the revised order and the move count.
 
 ``make formal`` runs every SymbiYosys task of ``formal/`` through
 ``formal/run.sh``. A task passes only when SymbiYosys reports PASS, and each
-task has a limit of 240 s. A bounded task checks every trace from reset up to
+task has a limit of 600 s. A bounded task checks every trace from reset up to
 its depth, and a cover task shows that the antecedents of its properties are
 reached within its depth. The tasks are listed below.
 

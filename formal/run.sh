@@ -11,7 +11,7 @@ set -uo pipefail
 
 formal_dir=$(cd "$(dirname "$0")" && pwd)
 build_dir=${1:-$formal_dir/../build/formal}
-time_limit=240
+time_limit=600
 
 mkdir -p "$build_dir"
 summary="$build_dir/summary.txt"

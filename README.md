@@ -44,37 +44,62 @@ in one clock domain at 575 MHz.
 | `include/nfm_regs.h` | Register header for software |
 | `doc/interface.rst` | Specification: ports, formats, registers, ordering |
 | `doc/microarchitecture.rst` | Units, pipelines, RAMs and budgets |
-| `doc/design_review.rst` | Faults found in the architecture, their fixes and the tests that cover them |
+| `doc/design_review.rst` | Faults found in the architecture and later, their fixes and the tests that cover them |
 | `doc/record_path_models.rst` | Murphi models of the record path protocol |
-| `doc/test_plan.rst` | Top-level test plan |
-| `dv/` | cocotb testbenches, the reference model and the mutant table |
+| `doc/test_plan.rst` | Test plan, coverage and formal results |
+| `dv/` | cocotb testbenches, the reference model, the mutant table, gate-level testbench |
 | `model/` | Murphi models (`make model`) |
 | `formal/` | SymbiYosys proofs (`make formal`) |
-| `syn/` | Elaboration checks and the ASAP7 synthesis set-up |
-| `tools/` | Hash table generator and the mutant script |
+| `syn/` | Elaboration checks, the ASAP7 synthesis and layout set-up and their report scripts |
+| `tools/` | Hash table generator, the mutant script and the coverage script |
 
 ## Running
 
-The test command is `make ci`, which runs `format`, `lint`, `elab`, `test` and
-`mutants`. `.ci/run` installs the Python packages into a virtual environment
-and runs it. The tools expected on the path are Verilator 5.052, slang,
-Yosys with `read_slang`, Verible, and Python 3.11 with the packages in
-`dv/requirements.txt` (cocotb, cocotbext-axi, pyuvm, scapy, pytest).
+The test command is `make ci`, which runs `format`, `lint`, `elab`, `test`,
+`coverage`, `formal` and `mutants`. `.ci/run` installs the Python packages into
+a virtual environment and runs it. Test modules run in parallel with
+pytest-xdist, and mutants run in parallel, both from the core count (`JOBS`,
+default `nproc`). Each top-level test is its own simulation on one shared
+build. The tools expected on the path are Verilator 5.052, slang, Yosys with
+`read_slang`, Verible, SymbiYosys and Python 3.11 with the packages in
+`dv/requirements.txt`.
 
 | Target | What it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on every file list in `rtl/` (waivers with reasons in `lint/waivers.vlt`) |
+| `make lint` | Verilator `-Wall` and slang on every file list in `rtl/` at full size (waivers with reasons in `lint/waivers.vlt`) |
 | `make format` | Verible format check with the project's alignment settings |
 | `make elab` | Yosys reads `nfm_top` and fails on a latch, a combinational loop, or an undriven or multiply driven net |
-| `make test` | Every unit test and the top-level tests, with assertions on and random initial state |
+| `make test` | Every unit test (full size and a small size) and the top-level tests, with assertions on, random initial state and line coverage |
+| `make coverage` | Line and branch coverage of the unit and top-level tests, per unit and for the block, against 90 % each (exclusions with reasons in `dv/coverage_exclusions.txt`), and the test plan's cover points |
+| `make formal` | SymbiYosys proofs of the cuckoo path, the re-plan write log, rule visibility against an abstract table and per-record order in the record cache |
 | `make mutants` | The deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of `rtl/` |
-| `make model` | The Murphi models (outside CI) |
 | `make targets` | The 20,000-cycle rate runs of the requirements at the top level (outside CI) |
-| `make formal` | SymbiYosys proofs of the cuckoo path and the re-plan write log |
+| `make model` | The Murphi models (outside CI) |
+| `make synth UNIT=...` | Synthesis of one unit, or of `nfm_top` without `UNIT`, with timing at the WC and BC corners (outside CI) |
+| `make pnr UNIT=...` | Layout of one unit at the reduced size through the stock OpenROAD flow, with a summary of the final reports (outside CI) |
+| `make gates` | The reduced `nfm_top` netlist from X in Icarus, and one top-level test on it (outside CI, not yet run to the end) |
 
-`.ci/run` is `make ci` after the installs. The long target runs (`make targets`)
-and the Murphi models (`make model`) are not part of it, because together they
-take longer than the CI budget.
+The long target runs, the Murphi models, synthesis, layout and the gate-level
+checks are not part of `make ci`, because together they take far longer than
+the CI budget.
+
+## Size parameters
+
+The sizes are parameters of `nfm_top`, passed down to the units, with the full
+sizes as defaults from `nfm_pkg`. Interface fields keep their full widths at
+every size. The reduced size is the one used for layout and the reduced
+top-level test (`dv/top/test_nfm_reduced.py`). It keeps every RAM that is a
+macro at full size on a macro, which is why it has 32 trackers.
+
+| Parameter | Full size | Reduced size |
+|---|---|---|
+| `EXACT_WAY_DEPTH` | 10,240 | 256 |
+| `EXACT_STASH_DEPTH` | 8 | 4 |
+| `CACHE_SET_COUNT` | 1,024 | 64 |
+| `CACHE_WAY_COUNT` | 8 | 8 |
+| `TRACKER_COUNT` | 64 | 32 |
+| `CELL_COUNT` | 2,048 | 256 |
+| `RECORD_COUNT` | 1,048,576 | 65,536 |
 
 ## Features
 
@@ -84,12 +109,12 @@ Every unit below is in `nfm_top` and runs in the top-level tests.
 |---|---|
 | `nfm_rx` | Two receive ports, time stamps at the first beat, frame checks with a counter per cause, cell writes, 256-byte window capture, descriptor FIFOs, round-robin merge with settings-commit markers, reset-cut frames through the power-on in-frame flag |
 | `nfm_parse` | Header walk at one packet per cycle: Ethernet, two VLAN tags, four MPLS labels, IPv4 with options, IPv6 with four extension headers, fragments, TCP, UDP, ICMP, ICMPv6; flow key and the 48-byte parsed-header record |
-| `nfm_pbuf` | 2,048 cells of 256 bytes in eight 1R1W banks, writers kept in different banks, chained reads at one beat per cycle, trimming, frees from four sources |
+| `nfm_pbuf` | 2,048 cells of 256 bytes in eight 1R1W banks, writers kept in different banks by a choice searched on flops, chained reads at one beat per cycle, trimming, frees from four sources into per-bank bitmaps |
 | `nfm_exact`, `nfm_wild` | Lookup arbiter with packets first and a 32-slot age limit, four H3-hashed ways of 10,240 entries, 8-entry stash, 64 ternary rules, one read point, dispatch |
-| `nfm_cmd` | Command ring fetch, every opcode, duplicate check, four parallel cuckoo walks up to the depth setting, re-plan check against older writes, wildcard rules, record commands, flush and fence, completions in ring order |
-| `nfm_rcache`, `nfm_exec` | Record FIFO and arbiter, 1,024 x 8 tags, 8,192-line 1R1W data array, 64 miss trackers with wait chains and a replay port, write-back buffer, flush walker, DRAM master; NetFlow, NetFlow Extended, TCP flag counters and inter-arrival times with forwarding, export, export-and-reset, invalidate and timeouts |
+| `nfm_cmd` | Command ring fetch, every opcode, duplicate check, four parallel cuckoo walks up to the depth setting, re-plan check against older writes, rule commands committed by rule (ring order per rule), move count in add completions, record ranges and flushes issued beside rule commands, fence |
+| `nfm_rcache`, `nfm_exec` | Record FIFO and arbiter, 1,024 x 8 tags, 8,192-line 1R1W data array, 64 miss trackers with wait chains and a replay port, write-back buffer, flush walker, DRAM master; NetFlow, NetFlow Extended, TCP flag counters and inter-arrival times with forwarding, export, export-and-reset, invalidate and timeouts that skip records with no packet since their reset |
 | `nfm_export` | Timeout scan over the configured record range |
-| `nfm_out` | 17 rings, entries packed on 16-byte boundaries through assembly registers, export credits, ring-full drops, bursts within 4 KB, tails and interrupts on B responses |
+| `nfm_out` | Register slice on the buffer read data, 17 rings, entries packed on 16-byte boundaries through assembly registers, export credits refused only by a full or disabled ring, ring-full drops, bursts within 4 KB, tails and interrupts on B responses |
 | `nfm_csr` | AXI4-Lite registers, shadow settings and commit, 64 counters of 64 bits, ring and command-ring registers, interrupts and errors |
 
 ## Measured results
@@ -97,82 +122,148 @@ Every unit below is in `nfm_top` and runs in the top-level tests.
 Each figure below was measured by the make target named beside it, in simulated
 cycles at the 575 MHz clock. The targets are the customer's figures.
 
-The figures are listed below.
+The requirement figures are listed below.
 
 | Requirement | Target | Measured | Make target |
 |---|---|---|---|
-| No overload drop, both ports of back-to-back 64-byte wire frames, every frame a NetFlow update, 65,536 records so every access misses, 115-cycle DRAM, 20,000 cycles | 0 drops | 0 drops of 10,350 frames; an export command and a flush issued during the run completed | `make targets` (`NoOverloadAllMiss`, and `NoOverloadSweep` with a sequential record sweep from reset) |
-| Rule updates at 85 % table load with lookups at full rate | one add or delete every 16 cycles, insertion failures under 1 % of adds | 34,783 rules (84.9 % of 40,960 slots), 1,251 updates in 20,000 cycles (one per 16.0), 0 failures of 609 adds, 0 overload drops | `make targets` (`RuleUpdateRate`) |
-| Completion latency under full traffic | 64 cycles from fetch, plus 64 per displacement | top level: deletes at most 64, adds at most 76 cycles (mean 35.7); command engine alone on its fixed seed: 0 of 120 late | `make targets`, `make test` (`test_completion_latency`) |
-| Command engine update rate at 85 % load (unit test, table model) | one per 16 cycles | one per 12.0 cycles, 0 of 200 adds failed | `make test` (`test_update_rate`) |
-| Whole delivery of 64-byte wire frames on both ports | no drop | 10,350 frames in 19,993 cycles, 0 drops, every entry checked; 0.647 host beats per cycle in the delivery unit test | `make targets` (`WholeDelivery64`), `make test` |
-| Whole delivery of 69-byte wire frames on both ports | no drop | 9,768 frames in 19,992 cycles, 0 drops, every entry checked; 0.733 host beats per cycle in the delivery unit test | `make targets` (`WholeDelivery69`), `make test` |
-| Record path at 0.5176 updates per cycle, sequential sweep from reset | no growing backlog | record FIFO occupancy at most 1, 0 backpressure cycles, tracker lifetime at most 120 cycles | `make test` (record path sweep) |
+| No overload drop, both ports of back-to-back 64-byte wire frames, every frame a NetFlow update, 65,536 records so every access misses, 115-cycle DRAM, 20,000 cycles | 0 drops | **Missed:** 29 overload drops of 10,350 frames (`NoOverloadAllMiss`, fails); 0 drops with a sequential record sweep from reset (`NoOverloadSweep`); an export and a flush issued during each run completed | `make targets` |
+| Rule updates at 85 % table load with lookups at full rate | one add or delete every 16 cycles, insertion failures under 1 % of adds | seeds 20261222 and 20261223: 34,801 and 34,809 rules, one update per 16.0 cycles, 0 failures of 618 and 622 adds, 0 overload drops | `make targets` (`RuleUpdateRate`) |
+| Completion latency under full traffic | 64 cycles from fetch, plus 64 per move of the same command | `RuleUpdateRate` seeds 20261222 and 20261223: worst margin 19 and 16 cycles (latency at most 87 and 89 cycles, adds of 0 to 3 moves); command engine on nine seeds: smallest margin 13 cycles; **missed** by an add that goes to the stash after a failed search (108 to 177 cycles) | `make targets`, `make test` (`test_completion_latency`, `test_stash_add_latency`, `StashAddBothPorts`) |
+| Rule commands behind a record export | as above | add 29 and delete 32 cycles after fetch behind an export of 65,536 records that completed 135,984 cycles after the doorbell | `make targets` (`RuleCommandsBehindExport`) |
+| Command engine update rate at 85 % load (unit test, table model) | one per 16 cycles | one per 10.1 cycles, 0 of 200 adds failed | `make test` (`test_update_rate`) |
+| Whole delivery of 64-byte wire frames on both ports | no drop | 10,350 frames in 19,993 cycles, 0 drops, every entry checked | `make targets` (`WholeDelivery64`) |
+| Whole delivery of 69-byte wire frames on both ports | no drop | 9,768 frames in 19,992 cycles, 0 drops, every entry checked | `make targets` (`WholeDelivery69`) |
+| Sixteen heavy flows at line rate | no drop | 10,350 frames on 16 records, 0 drops | `make targets` (`HeavyFlows`) |
+
+Coverage, proofs and mutants are listed below.
+
+| Check | Target | Measured | Make target |
+|---|---|---|---|
+| Line coverage of the RTL, unit and top-level tests merged | 90 % | 3,529 of 3,529 lines (100.0 %), every unit at 100 % | `make coverage` |
+| Branch coverage (if, case and conditional arms) | 90 % | 1,516 of 1,524 arms (99.5 %), lowest unit `nfm_rx` at 98.2 % | `make coverage` |
+| Test plan cover points | every point hit | all but the nine listed in the known issues | `make coverage` |
+| Cuckoo path (`nfm_cmd_path`) | proof | bounded, 12 cycles, pass | `make formal` |
+| Re-plan write log (`nfm_cmd_write_log`) | proof | unbounded (k-induction), pass | `make formal` |
+| Rule visibility against an abstract table (`nfm_cmd_visibility`), depth 4, stash 2, 4-bit keys | proof | bounded, 9 cycles, pass; reaches the first table write of a command, no displacement move | `make formal` |
+| Per-record order into `nfm_exec` (`nfm_rcache_order`), 2 sets x 2 ways x 2 trackers | proof | bounded, 15 cycles, pass; no dirty write-back within the depth; delivery within 11 cycles for operations accepted in the first 3 cycles | `make formal` |
 | Mutants | 30 drawn, each caught or proved equivalent | 29 caught, 1 proved equivalent (row 30) | `make mutants` |
+
+The coverage figures come from one `make coverage` run on the merged design
+before the last changes to the record execution inputs and the packet buffer
+free lists. CI repeats the check on every run.
+
+## Synthesis and layout
 
 Unit synthesis in ASAP7 (`make synth UNIT=...`, synthesis with pre-placement
 buffering and OpenSTA at the WC and BC corners, ideal clock, port budgets of 35 %
-of the cycle) is listed below. Every unit meets setup from register to register.
-The negative figures are port paths between units and are listed in the known
-issues.
+of the cycle measured from the clock at one of the block's own flops) is listed
+below for the RTL of this release. Units whose RTL changed after their last run
+are marked as not re-run.
 
 | Unit | Cells | Area (um2) | Setup slack WC (ps) | Hold slack BC (ps) |
 |---|---|---|---|---|
 | nfm_rx | 51,762 | 15,543 | +181.5 | +17.1 |
-| nfm_pbuf | 385,122 | 186,304 | -116.5 | +17.3 |
-| nfm_csr | 42,569 | 6,081 | +777.9 | +17.1 |
-| nfm_export | 1,053 | 155 | +663.8 | +17.3 |
 | nfm_parse | 74,992 | 10,901 | +412.0 | +17.3 |
-| nfm_cmd | 221,055 | 33,125 | -301.6 | -12.8 |
-| nfm_out | 109,106 | 17,685 | -579.5 | +12.0 |
-| nfm_exact | 270,380 | 713,082 | +297.7 | +17.1 |
-| nfm_exec | 24,568 | 3,441 | -15.6 | +17.1 |
+| nfm_csr | 40,477 (7,317 flip-flops) | 5,919 | +768.9 | +17.1 |
+| nfm_export | 1,053 (184 flip-flops) | 155 | +663.8 | +17.3 |
+| nfm_out | 112,704 | 18,303 | -89.5 | +12.0 |
+| nfm_exec | not re-run after the input registers; +30.1 ps before them | | | |
+| nfm_cmd | 228,558 (27,497 flip-flops, 28 macros) | 34,023 | -304.4 | +12.0 |
+| nfm_pbuf | not re-run at full size; its allocator alone 16,042 cells, +28.6 ps | | | |
+| nfm_exact | not re-run after the size parameters (+297.7 ps before) | | | |
+| nfm_rcache | full size not finished; reduced size (64 sets, 8 ways, 16 trackers) -118.1 ps setup, -12.8 ps hold | | | |
+| nfm_top | not synthesized | | | |
+
+At full size `nfm_top` holds 30 arrays over 4,096 bits on 1,410 macros, none on
+flip-flops (read from the RAM mapping step of `make synth`), as listed below.
+
+| Arrays | Size | Macros |
+|---|---|---|
+| Exact ways, 4 | 10,240 x 355 | 50 fakeram7_2048x39 each |
+| Buffer banks, 8 | 1,024 x 512 | 64 fakeregfile_128x64 each |
+| Record cache data | 8,192 x 512 | 512 fakeregfile_128x64 |
+| Record cache tags | 1,024 x 87 | 16 fakeregfile_128x64 |
+| Record cache chains | 128 x 119 | 2 fakeregfile_128x64 |
+| Write-back and fill buffers | 64 x 512 each | 8 fakeregfile_64x64 each |
+| Receive windows, 8 | 32 x 512 | 12 fakeregfile_32x46 each |
+| Wildcard shadow | 64 x 622 | 10 fakeregfile_64x64 |
+| Walk nodes | 128 x 355 | 6 fakeregfile_128x64 |
+| Command fetch FIFO | 32 x 513 | 12 fakeregfile_32x46 |
+| Output write queue | 32 x 577 | 13 fakeregfile_32x46 |
+| Output entry queue | 32 x 660 | 15 fakeregfile_32x46 |
+
+Layout runs unit by unit (`make pnr UNIT=<unit>`) at the reduced sizes, from one
+config (`syn/config.mk`) and one SDC (`syn/constraint.sdc`). `nfm_top` stays far
+above 40,000 cells at the reduced size, because the 512-bit datapaths of
+`nfm_rx`, `nfm_parse`, `nfm_pbuf` and `nfm_out` do not shrink. Only `nfm_export`
+has been laid out, as listed below.
+
+| Unit | Cells | Core (um2) | Utilization | Nets routed / unrouted | Router DRC | WC setup / hold (ps) | BC setup / hold (ps) |
+|---|---|---|---|---|---|---|---|
+| nfm_export | 1,168 | 381.1 | 43.4 % | 1,393 / 0 | 0 | +465.1 / +26.3 | +826.3 / +26.7 |
 
 ## Known issues
 
-Each open issue is listed with its reason. A test that fails on the design
-would also be listed in `dv/known_failures.txt`; none is listed now.
+Each open issue is listed with its reason. Tests that fail on the design, and
+coverage misses, are listed in `dv/known_failures.txt`, which the test runner
+and `make coverage` accept.
 
-1. Timing at 575 MHz is not met on four unit ports (`make synth`): the
-   `nfm_pbuf` bank choice for the two writers (-116.5 ps), the `nfm_cmd` table
-   result path into its walk-node RAM (-301.6 ps) and a hold path from
-   `m_host_rdata` into its command FIFO RAM (-12.8 ps at BC), the `nfm_out`
-   combinational path from `pbuf_out_data_valid` to `pbuf_out_data_ready`
-   (-579.5 ps), and the `nfm_exec` hazard compare that drives its input ready
-   (-15.6 ps). `nfm_rcache` and `nfm_top` have not been synthesized.
-2. `make pnr` does not exist yet. Every unit but two is over 40,000 cells, and
-   the sizes are package constants, so a reduced-size layout needs size
-   parameters first.
-3. The coverage target (90 % of lines and branches, with the test plan's cover
-   points) is not built. The testbench records cover points, but nothing
-   measures line or branch coverage yet.
-4. The completion-latency target holds on the command engine's fixed test seed
-   but not on every seed: on three of seven other seeds, one or two completions
-   came 4 to 25 cycles late behind an add with a path of three to five moves,
-   because rule commands complete in ring order.
-5. Formal proofs cover the command engine's path search (bounded, 12 cycles
-   from reset) and its write log (unbounded). The whole engine is not proved,
-   and the per-record order of the record cache has no proof yet. Its rule is
-   checked by assertions in simulation and by the Murphi models.
-6. Sixteen flows on records of one cache set at line rate lose 8,532 of 10,350
-   frames to overload (`FullSetFlows`). Records stay correct and nothing
-   hangs. No target covers this pattern, but it is a weakness.
-7. A record reset by an active timeout keeps its code and has a first time of
-   0, so the next scan pass exports its zero body again.
-8. An export credit can be refused for lack of entry-queue space while the ring
-   itself is nearly empty, and the command then completes with ring full.
-9. A record command holds the command commit point until all its operations are
-   issued, so a range of 2^20 records blocks later commands for 2^20 cycles.
-10. A miss on a record whose write-back still waits for its B response stalls
-    the whole tag stage, not only that operation.
-11. The parse window is the first 256 bytes. A header stack that ends past
-    byte 256 (for example IPv6 extension headers longer than 158 bytes in all
-    behind the deepest Ethernet, VLAN and MPLS stack) is flagged truncated and
-    classified without its ports.
-12. The counter test of `nfm_csr` and the rule-visibility checker of `nfm_cmd`
-    reach internal signal names, so a rename there breaks them.
+1. Timing closure is incomplete. `nfm_top` has not been synthesized at full
+   size, and the full-size `nfm_rcache` run did not finish. `nfm_out` misses
+   setup by 89.5 ps on the ring-enable path from `nfm_csr` through the entry
+   decision. `nfm_cmd` misses setup by 304.4 ps from the table result port
+   into the walk-node register, which the registered node RAM write moved but
+   did not shorten. The reduced `nfm_rcache` misses setup by 118.1 ps from
+   `ptp_time` through a subtraction in `nfm_exec` (registered since, not
+   re-timed) and hold by 12.8 ps from `m_dram_rdata` into the fill RAM macro.
+   `nfm_pbuf`, `nfm_exact` and `nfm_exec` were changed after their last
+   full-size runs.
+2. Layout covers `nfm_export` only. The `nfm_exec` and `nfm_csr` layouts were
+   stopped before routing. The gate-level checks (`make gates`) have not run
+   to the end.
+3. Nine cover points of the test plan are not hit by any CI test:
+   `fate.ring_full.port1`, `parse.truncated`, `parse.mpls2`,
+   `parse.ipv6_ext3`, `ring.wrap.type2`, `ring.wrap.type3`,
+   `ring.wrap.type5`, `completion.status3` and `exact_add.stash`. Each needs a
+   new top-level test. Eight branch arms are not reached (test plan section 3).
+4. An exact add whose search finds no path within depth 8 goes to the stash
+   with no move and completes 108 to 177 cycles after fetch, against 64
+   (`test_stash_add_latency`, `StashAddBothPorts`). Several such adds in a row
+   take up to 784 cycles.
+5. An export whose ring has room still completes with ring full when the
+   output unit's entry queue is full (`ExportCreditQueueFull`). `nfm_out` now
+   tells a full queue from a full ring, but `nfm_exec` does not yet hold a
+   claim while the queue is full, and the signal is not connected.
+6. A miss that finds its cache set full stops the whole record path. Sixteen
+   flows on one set at a tenth of line rate among all-miss traffic cause
+   overload drops of other frames (`HotSetMixed`), and sixteen flows on one set
+   at line rate lose 8,532 of 10,350 frames (`FullSetFlows`). Records stay
+   correct and nothing hangs.
+7. `NoOverloadAllMiss` now drops 29 of 10,350 frames for overload, where the
+   design at the start of this release dropped none with the same testbench.
+   The run with the record path, or the packet buffer, of the earlier design
+   put back still drops 29, so neither alone is the cause. The model does not
+   predict which frames are dropped for overload, so 29 records differ from
+   it. Whether anything beyond the dropped frames differs was not checked.
+8. The formal proofs are bounded and shallow. The visibility proof reaches the
+   first table write of a command and no displacement move, and the record
+   order proof reaches no dirty write-back. Moves are covered by the path
+   proof, the write-log proof and the simulation checkers.
+9. The command order by rule and the record ranges issued beside rule commands
+   change the architecture and have not had an independent review.
+10. The parse window is the first 256 bytes. A header stack that ends past
+    byte 256 is flagged truncated and classified without its ports.
+11. The counter test of `nfm_csr`, the rule-visibility checker of `nfm_cmd` and
+    the receive unit test (buffer free lists) reach internal signal names, so
+    a rename there breaks them.
+12. At the reduced size Verilator warns that bits of `exec_write_line` are
+    unused in `nfm_rcache_tag`, and `make lint` checks the full size only.
+13. `make model` takes longer than its five-minute limit on a loaded machine
+    (about 12 to 14 minutes each at a load of 50 on 8 cores); it was not
+    re-run on an idle machine.
 
 ## Tools and packages
 
 All packages named by the requirements are served: cocotb 2.1.0, pyuvm 5.0.0,
-cocotbext-axi 0.1.28 and scapy 2.8.0 from PyPI, and rumur from Debian.
+cocotbext-axi 0.1.28 and scapy 2.8.0 from PyPI, and rumur from Debian. The
+tests also use pytest and pytest-xdist from PyPI.
