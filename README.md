@@ -141,7 +141,7 @@ Coverage, proofs and mutants are listed below.
 |---|---|---|---|
 | Line coverage of the RTL, unit and top-level tests merged | 90 % | 3,529 of 3,529 lines (100.0 %), every unit at 100 % | `make coverage` |
 | Branch coverage (if, case and conditional arms) | 90 % | 1,516 of 1,524 arms (99.5 %), lowest unit `nfm_rx` at 98.2 % | `make coverage` |
-| Test plan cover points | every point hit | all but the nine listed in the known issues | `make coverage` |
+| Test plan cover points | every point hit | **Missed:** all but the ten listed in the known issues | `make coverage` |
 | Cuckoo path (`nfm_cmd_path`) | proof | bounded, 12 cycles, pass | `make formal` |
 | Re-plan write log (`nfm_cmd_write_log`) | proof | unbounded (k-induction), pass | `make formal` |
 | Rule visibility against an abstract table (`nfm_cmd_visibility`), depth 4, stash 2, 4-bit keys | proof | bounded, 9 cycles, pass; reaches the first table write of a command, no displacement move | `make formal` |
@@ -221,11 +221,12 @@ and `make coverage` accept.
 2. Layout covers `nfm_export` only. The `nfm_exec` and `nfm_csr` layouts were
    stopped before routing. The gate-level checks (`make gates`) have not run
    to the end.
-3. Nine cover points of the test plan are not hit by any CI test:
+3. Ten cover points of the test plan are not hit by any CI test:
    `fate.ring_full.port1`, `parse.truncated`, `parse.mpls2`,
    `parse.ipv6_ext3`, `ring.wrap.type2`, `ring.wrap.type3`,
-   `ring.wrap.type5`, `completion.status3` and `exact_add.stash`. Each needs a
-   new top-level test. Eight branch arms are not reached (test plan section 3).
+   `ring.wrap.type5`, `completion.status3`, `exact_add.stash` and
+   `exact_add.contested`. Each needs a new top-level test. Eight branch arms
+   are not reached (test plan section 3).
 4. An exact add whose search finds no path within depth 8 goes to the stash
    with no move and completes 108 to 177 cycles after fetch, against 64
    (`test_stash_add_latency`, `StashAddBothPorts`). Several such adds in a row
@@ -241,10 +242,12 @@ and `make coverage` accept.
    correct and nothing hangs.
 7. `NoOverloadAllMiss` now drops 29 of 10,350 frames for overload, where the
    design at the start of this release dropped none with the same testbench.
-   The run with the record path, or the packet buffer, of the earlier design
-   put back still drops 29, so neither alone is the cause. The model does not
-   predict which frames are dropped for overload, so 29 records differ from
-   it. Whether anything beyond the dropped frames differs was not checked.
+   With the command engine of the earlier design put back, the same run drops
+   none, while putting back the record path or the packet buffer leaves the
+   29 drops. The cause is therefore in the revised command engine and has not
+   been found yet. The model does not predict which frames are dropped for
+   overload, so 29 records differ from it. Whether anything beyond the
+   dropped frames differs was not checked.
 8. The formal proofs are bounded and shallow. The visibility proof reaches the
    first table write of a command and no displacement move, and the record
    order proof reaches no dirty write-back. Moves are covered by the path
