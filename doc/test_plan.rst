@@ -362,19 +362,19 @@ exclusions.
      - 354 of 354 (100.0 %)
      - 134 of 134 (100.0 %)
    * - ``nfm_pbuf``
-     - 324 of 324 (100.0 %)
-     - 159 of 159 (100.0 %)
+     - 354 of 354 (100.0 %)
+     - 171 of 171 (100.0 %)
    * - ``nfm_exact``, ``nfm_wild``
      - 292 of 292 (100.0 %)
      - 87 of 87 (100.0 %)
    * - ``nfm_cmd``
-     - 703 of 703 (100.0 %)
-     - 320 of 320 (100.0 %)
+     - 800 of 800 (100.0 %)
+     - 351 of 351 (100.0 %)
    * - ``nfm_rcache``
-     - 491 of 491 (100.0 %)
-     - 247 of 248 (99.6 %)
+     - 498 of 498 (100.0 %)
+     - 249 of 250 (99.6 %)
    * - ``nfm_exec``
-     - 215 of 215 (100.0 %)
+     - 219 of 219 (100.0 %)
      - 78 of 78 (100.0 %)
    * - ``nfm_export``
      - 45 of 45 (100.0 %)
@@ -386,11 +386,11 @@ exclusions.
      - 271 of 271 (100.0 %)
      - 110 of 111 (99.1 %)
    * - ``nfm_top``, package and wrappers
-     - 34 of 34 (100.0 %)
-     - 12 of 12 (100.0 %)
+     - 29 of 29 (100.0 %)
+     - 10 of 10 (100.0 %)
    * - Block
-     - 3,417 of 3,417 (100.0 %)
-     - 1,477 of 1,484 (99.5 %)
+     - 3,550 of 3,550 (100.0 %)
+     - 1,520 of 1,527 (99.5 %)
 
 The seven arms that no test reaches are listed below with the test that
 would reach them.
@@ -410,7 +410,7 @@ would reach them.
        a write.
    * - ``nfm_out_writer.sv:361``
      - An urgent flush that waits behind another operation.
-   * - ``nfm_rcache_tag.sv:352``
+   * - ``nfm_rcache_tag.sv:355``
      - A flush step that finds lines still to flush but none ready.
    * - ``nfm_csr_settings.sv:186``
      - A commit marker inserted in the cycle in which the exact table

@@ -139,18 +139,17 @@ Coverage, proofs and mutants are listed below.
 
 | Check | Target | Measured | Make target |
 |---|---|---|---|
-| Line coverage of the RTL, unit and top-level tests merged | 90 % | 3,529 of 3,529 lines (100.0 %), every unit at 100 % | `make coverage` |
-| Branch coverage (if, case and conditional arms) | 90 % | 1,516 of 1,524 arms (99.5 %), lowest unit `nfm_rx` at 98.2 % | `make coverage` |
-| Test plan cover points | every point hit | **Missed:** all but the ten listed in the known issues | `make coverage` |
+| Line coverage of the RTL, unit and top-level tests merged | 90 % | 3,550 of 3,550 lines (100.0 %), every unit at 100 % | `make coverage` |
+| Branch coverage (if, case and conditional arms) | 90 % | 1,520 of 1,527 arms (99.5 %), lowest unit `nfm_rx` at 98.2 % | `make coverage` |
+| Test plan cover points | every point hit | **Missed:** all but the nine listed in the known issues | `make coverage` |
 | Cuckoo path (`nfm_cmd_path`) | proof | bounded, 12 cycles, pass | `make formal` |
 | Re-plan write log (`nfm_cmd_write_log`) | proof | unbounded (k-induction), pass | `make formal` |
 | Rule visibility against an abstract table (`nfm_cmd_visibility`), depth 4, stash 2, 4-bit keys | proof | bounded, 9 cycles, pass; reaches the first table write of a command, no displacement move | `make formal` |
 | Per-record order into `nfm_exec` (`nfm_rcache_order`), 2 sets x 2 ways x 2 trackers | proof | bounded, 15 cycles, pass; no dirty write-back within the depth; delivery within 11 cycles for operations accepted in the first 3 cycles | `make formal` |
 | Mutants | 30 drawn, each caught or proved equivalent | 29 caught, 1 proved equivalent (row 30) | `make mutants` |
 
-The coverage figures come from one `make coverage` run on the merged design
-before the last changes to the record execution inputs and the packet buffer
-free lists. CI repeats the check on every run.
+The coverage figures come from the `make coverage` run of `.ci/run` on this
+release. CI repeats the check on every run.
 
 ## Synthesis and layout
 
@@ -221,12 +220,12 @@ and `make coverage` accept.
 2. Layout covers `nfm_export` only. The `nfm_exec` and `nfm_csr` layouts were
    stopped before routing. The gate-level checks (`make gates`) have not run
    to the end.
-3. Ten cover points of the test plan are not hit by any CI test:
+3. Nine cover points of the test plan are not hit by any CI test:
    `fate.ring_full.port1`, `parse.truncated`, `parse.mpls2`,
    `parse.ipv6_ext3`, `ring.wrap.type2`, `ring.wrap.type3`,
-   `ring.wrap.type5`, `completion.status3`, `exact_add.stash` and
-   `exact_add.contested`. Each needs a new top-level test. Eight branch arms
-   are not reached (test plan section 3).
+   `ring.wrap.type5`, `completion.status3` and `exact_add.contested`. Each
+   needs a new top-level test. Seven branch arms are not reached (test plan
+   section 3).
 4. An exact add whose search finds no path within depth 8 goes to the stash
    with no move and completes 108 to 177 cycles after fetch, against 64
    (`test_stash_add_latency`, `StashAddBothPorts`). Several such adds in a row
