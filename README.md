@@ -146,7 +146,7 @@ Coverage, proofs and mutants are listed below.
 | Re-plan write log (`nfm_cmd_write_log`) | proof | unbounded (k-induction), pass | `make formal` |
 | Rule visibility against an abstract table (`nfm_cmd_visibility`), depth 4, stash 2, 4-bit keys | proof | bounded, 9 cycles, pass; reaches the first table write of a command, no displacement move | `make formal` |
 | Per-record order into `nfm_exec` (`nfm_rcache_order`), 2 sets x 2 ways x 2 trackers | proof | bounded, 15 cycles, pass; no dirty write-back within the depth; delivery within 11 cycles for operations accepted in the first 3 cycles | `make formal` |
-| Mutants | 30 drawn, each caught or proved equivalent | 29 caught, 1 proved equivalent (row 30) | `make mutants` |
+| Mutants | 30 drawn, each caught or proved equivalent | 29 caught, 1 proved equivalent (row 30); row 21 left the table because its line is gone, and row 31 was drawn in its place | `make mutants` |
 
 The coverage figures come from the `make coverage` run of `.ci/run` on this
 release. CI repeats the check on every run.
