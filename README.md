@@ -79,8 +79,8 @@ build. The tools expected on the path are Verilator 5.052, slang, Yosys with
 | `make pnr UNIT=...` | Layout of one unit at the reduced size through the stock OpenROAD flow, with a summary of the final reports (outside CI) |
 | `make gates` | The reduced `nfm_top` netlist from X in Icarus, and one top-level test on it (outside CI, not yet run to the end) |
 
-One `.ci/run` on an 8-core machine took 1,237 s in all, of which the tests
-took 428 s. It has not been timed on a 2-core machine. The long target runs,
+One `.ci/run` on an 8-core machine took 1,406 s in all, of which the tests
+took 435 s. It has not been timed on a 2-core machine. The long target runs,
 the Murphi models, synthesis, layout and the gate-level checks are not part of
 `make ci`, because together they take far longer than
 the CI budget.
