@@ -161,7 +161,8 @@ receiver must take the transfer. The streams are listed below.
        map, fence passed.
    * - ``exact_rcache_op``
      - ``nfm_exact``, ``nfm_rcache``
-     - ``record_op_t``: updates and fence markers.
+     - ``record_op_t``: updates and fence markers. ``nfm_cmd`` also observes
+       the valid and ready to pace its record operations.
    * - ``exact_out_delivery``
      - ``nfm_exact``, ``nfm_out``
      - ``delivery_t``.
@@ -467,6 +468,18 @@ block that runs one at a time beside the commit stage. It sends one operation
 per record in index order to ``nfm_rcache``, and the command's completion is
 counted from ``rcache_cmd_done``. The slot stays in use until then, so a long
 export leaves three slots to rule commands.
+
+The record issue block slows down while packet updates back up at the record
+FIFO, which it sees as a cycle in which dispatch offers an update that the full
+FIFO does not take. From such a cycle on it offers at most one operation every
+256 cycles, and it returns to one per cycle once 256 cycles have passed without
+one. An operation on a missing record holds a miss tracker for about 121
+cycles, and at 0.52 packet updates per cycle the 64 trackers have about one to
+spare. A range at full rate would take the trackers that packet updates need
+and overflow the receive FIFOs. The pacing keeps the priority order of the
+record arbiter (section 10.1). Command operations still come after packet
+updates, and an offered operation is taken within the age limit, so a range
+always advances.
 
 9.2 Re-Plan Check
 -----------------

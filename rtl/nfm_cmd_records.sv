@@ -27,6 +27,10 @@ module nfm_cmd_records
     input  logic       cmd_rcache_op_ready,
     output record_op_t cmd_rcache_op,
 
+    // Packet updates entering the record FIFO, observed only
+    input logic exact_rcache_op_valid,
+    input logic exact_rcache_op_ready,
+
     output logic cmd_rcache_flush_request,
     input  logic rcache_cmd_flush_done
 );
@@ -39,13 +43,60 @@ module nfm_cmd_records
   logic       [CMD_SLOT_W-1:0] flush_slot_q;
   logic                        range_fire;
   logic                        range_last;
+  logic                        range_offer;
+
+  // ===========================================================================
+  // Pacing under packet load
+  // ===========================================================================
+
+  // A range operation on a missing record holds a miss tracker for a DRAM
+  // round trip, and at full packet rate the trackers have about one to spare.
+  // While packet updates back up at the record FIFO, the range therefore
+  // offers one operation per PACE_CYCLES, which keeps its trackers below half
+  // of that spare. An offered operation stays valid until taken.
+  localparam int unsigned PACE_CYCLES = 256;
+  localparam int unsigned PACE_W = $clog2(PACE_CYCLES + 1);
+
+  logic              packet_held_q;
+  logic [PACE_W-1:0] quiet_q;
+  logic [PACE_W-1:0] spacing_q;
+  logic              offer_held_q;
+  logic              pace_open;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      packet_held_q <= 1'b0;
+      quiet_q       <= PACE_W'(PACE_CYCLES);
+      spacing_q     <= PACE_W'(PACE_CYCLES);
+      offer_held_q  <= 1'b0;
+    end else begin
+      packet_held_q <= exact_rcache_op_valid && !exact_rcache_op_ready;
+
+      if (packet_held_q) begin
+        quiet_q <= '0;
+      end else if (quiet_q != PACE_W'(PACE_CYCLES)) begin
+        quiet_q <= quiet_q + 1'b1;
+      end
+
+      if (range_fire) begin
+        spacing_q <= '0;
+      end else if (spacing_q != PACE_W'(PACE_CYCLES)) begin
+        spacing_q <= spacing_q + 1'b1;
+      end
+
+      offer_held_q <= range_offer && !cmd_rcache_op_ready;
+    end
+  end
+
+  assign pace_open   = (quiet_q == PACE_W'(PACE_CYCLES)) || (spacing_q == PACE_W'(PACE_CYCLES));
+  assign range_offer = range_valid_q && (pace_open || offer_held_q);
 
   // ===========================================================================
   // Range, one operation per record in index order
   // ===========================================================================
 
-  assign range_fire = range_valid_q && cmd_rcache_op_ready;
-  assign range_last = range_fire && (range_left_q == COUNT_W'(1));
+  assign range_fire  = range_offer && cmd_rcache_op_ready;
+  assign range_last  = range_fire && (range_left_q == COUNT_W'(1));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -101,7 +152,7 @@ module nfm_cmd_records
   assign records_busy             = range_valid_q || flush_wait_q;
   assign records_flush_finish     = flush_wait_q && rcache_cmd_flush_done;
   assign records_flush_slot       = flush_slot_q;
-  assign cmd_rcache_op_valid      = range_valid_q;
+  assign cmd_rcache_op_valid      = range_offer;
   assign cmd_rcache_op            = range_op_q;
   assign cmd_rcache_flush_request = flush_request_q;
 

@@ -1190,6 +1190,50 @@ async def test_records(dut):
 
 
 @cocotb.test()
+async def test_records_paced(dut):
+    """A range under packet load: one operation per 256 cycles while packet updates are
+    held at the record FIFO, one per cycle again once they have flowed for 256 cycles."""
+    pace = 256
+    env = Env(dut, seed=57)
+    await env.start()
+    cocotb.start_soon(env.producer())
+    stim = Stimulus(env.rng)
+    export = stim.record(OP_RECORD_EXPORT, first=100, count=40)
+    taken = []
+
+    async def watch():
+        while True:
+            await RisingEdge(dut.clk)
+            if value_of(dut.cmd_rcache_op_valid) and value_of(dut.cmd_rcache_op_ready):
+                taken.append(env.cycle)
+
+    # Packet updates stalled at the record FIFO every third cycle for the first 2,500 cycles
+    async def packets():
+        dut.exact_rcache_op_valid.value = 1
+        while env.cycle < 2500:
+            dut.exact_rcache_op_ready.value = int(env.cycle % 3 != 0)
+            await RisingEdge(dut.clk)
+        dut.exact_rcache_op_ready.value = 1
+        dut.exact_rcache_op_valid.value = 0
+
+    dut.exact_rcache_op_valid.value = 0
+    dut.exact_rcache_op_ready.value = 1
+    cocotb.start_soon(watch())
+    cocotb.start_soon(packets())
+    env.add_commands([export])
+    await env.wait_all(20000)
+    env.final_checks()
+    gaps = [later - earlier for earlier, later in zip(taken, taken[1:])]
+    held = [gap for earlier, gap in zip(taken, gaps) if earlier < 2500 - pace]
+    free = [gap for earlier, gap in zip(taken, gaps) if earlier > 2500 + pace + 8]
+    dut._log.info(f"range under load: {len(taken)} operations, gaps under load {held}, "
+                  f"after {free[:4]}")
+    assert len(taken) == export.count, f"{len(taken)} operations for {export.count} records"
+    assert held and min(held) >= pace, f"gaps under load {held}"
+    assert free and max(free) <= 2, f"gaps without load {free}"
+
+
+@cocotb.test()
 async def test_ring_wrap(dut):
     """Small ring across a 4 KB boundary, wrapped many times."""
     env = Env(dut, seed=41, ring_base=0x20F00, size_log2=4)
