@@ -45,6 +45,14 @@ export SYNTH_MEMORY_MAX_BITS  = 4096
 export SYNTH_CANONICALIZE_TCL = $(NFM_ROOT)/syn/ram/ram_map.tcl
 export ADDER_MAP_FILE         =
 
+# The whole block is synthesized with the larger modules kept, so ABC maps
+# them one at a time. A flat run of nfm_rcache alone at full size did not leave ABC in
+# over two hours on a loaded machine. Units stay flat.
+ifeq ($(UNIT),nfm_top)
+export SYNTH_HIERARCHICAL      = 1
+export SYNTH_MINIMUM_KEEP_SIZE = 20000
+endif
+
 # -----------------------------------------------------------------------------
 # Libraries and corners
 # -----------------------------------------------------------------------------

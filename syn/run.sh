@@ -45,8 +45,10 @@ done
 # Cells and area
 # -----------------------------------------------------------------------------
 
-# Only the statistics of the flat top module are read, and every line of
-# them must be understood.
+# A flat netlist is read from the top module's statistics. A hierarchical
+# one (SYNTH_HIERARCHICAL=1) is read from the design hierarchy totals, where
+# the kept modules follow the cell types and are not cells of their own.
+# Every line of the section read must be understood.
 declare -A macro_count
 logic=0
 flops=0
@@ -54,15 +56,35 @@ latches=0
 macros=0
 cells=""
 area=""
-in_top=0
+section=""
+headers=0
+in_modules=0
+hierarchical=0
+grep -q '^=== design hierarchy ===$' "$reports/synth_stat.txt" && hierarchical=1
 while IFS= read -r line; do
   if [[ $line =~ ^===\ (.*)\ ===$ ]]; then
-    [[ ${BASH_REMATCH[1]} == "$unit" ]] && in_top=1 || in_top=0
+    section=${BASH_REMATCH[1]}
+    headers=0
+    in_modules=0
     continue
   fi
-  ((in_top)) || continue
+  if ((hierarchical)); then
+    [[ $section == "design hierarchy" ]] || continue
+    if [[ $line =~ Count\ including\ submodules ]]; then
+      headers=$((headers + 1))
+      continue
+    fi
+    # The first table lists each module with its totals.
+    ((headers >= 2)) || continue
+  else
+    [[ $section == "$unit" ]] || continue
+  fi
   if [[ $line =~ ^\ +([0-9]+)\ +([0-9][0-9.Ee+-]*)\ +cells$ ]]; then
     cells=${BASH_REMATCH[1]}
+  elif [[ $line =~ ^\ +[0-9]+\ +[0-9][0-9.Ee+-]*\ +submodules$ ]]; then
+    in_modules=1
+  elif ((in_modules)) && [[ $line =~ ^\ +[0-9]+\ +[0-9][0-9.Ee+-]*\ +[^\ ]+$ ]]; then
+    :
   elif [[ $line =~ ^\ +([0-9]+)\ +[0-9][0-9.Ee+-]*\ +([A-Za-z0-9_]+)$ ]]; then
     count=${BASH_REMATCH[1]}
     type=${BASH_REMATCH[2]}
@@ -75,6 +97,7 @@ while IFS= read -r line; do
   elif [[ $line =~ ^\ +Chip\ area\ for\ (top\ )?module\ .*:\ ([0-9][0-9.Ee+-]*)$ ]]; then
     area=${BASH_REMATCH[2]}
   elif [[ $line =~ ^\ +[0-9]+\ +-\ +(wires|wire\ bits|public\ wires|public\ wire\ bits|ports|port\ bits)$ ]] \
+    || [[ $line =~ ^\ +(-|[0-9]+)\ +-\ +(memories|memory\ bits|processes)$ ]] \
     || [[ $line =~ ^\ +of\ which\ used\ for\ sequential\ elements: ]] \
     || [[ $line =~ ^\ +[+|] ]] || [[ $line =~ ^\ *$ ]]; then
     :
@@ -120,6 +143,11 @@ while read -r _ name check corner slack count rest; do
     && ($slack == - || $slack =~ ^-?[0-9]+\.[0-9]$) ]] \
     || fail "cannot parse unit line '$name $check $corner $slack $count $rest'"
 done <<< "$unit_lines"
+cell_lines=$(grep -E '^cells ' "$reports/nfm_sta.txt") || fail "no unit cell counts in nfm_sta.txt"
+while read -r _ name count flops_unit macros_unit rest; do
+  [[ $count =~ ^[0-9]+$ && $flops_unit =~ ^[0-9]+$ && $macros_unit =~ ^[0-9]+$ && -z $rest ]] \
+    || fail "cannot parse cell line '$name $count $flops_unit $macros_unit $rest'"
+done <<< "$cell_lines"
 
 # -----------------------------------------------------------------------------
 # Summary
@@ -132,6 +160,9 @@ for type in $(printf '%s\n' "${!macro_count[@]}" | sort); do
   printf '%-20s %s\n' "macro $type" "${macro_count[$type]}"
 done
 printf '%-20s %s\n' area_um2 "$area" setup_slack_WC "$setup_wc" hold_slack_BC "$hold_bc"
+echo
+echo "# cells, flip-flops and macros per unit"
+echo "$cell_lines"
 echo
 echo "# worst path and failing endpoints per unit (slack ps, count)"
 echo "$unit_lines"

@@ -12,28 +12,46 @@ set sta_recovery_removal_checks_enabled 0
 set report_file $::env(REPORTS_DIR)/nfm_sta.txt
 set fields {input_pin fanout slew capacitance}
 
+# Unit of a pin or instance
+# A name starts with the unit instance and a dot in a flat netlist, or a
+# slash where synthesis kept the unit's hierarchy. Any other name belongs to
+# the top module itself.
+proc unit_of { name } {
+  if { [regexp {^(u_[A-Za-z0-9_]+)[./]} $name match unit] } {
+    return $unit
+  }
+  return $::env(DESIGN_NAME)
+}
+
+proc picoseconds { seconds } {
+  return [format "%.1f" [expr { $seconds * 1e12 }]]
+}
+
+# Cells, flip-flops and macros per unit, counted before repair buffers
+set unit_cells [dict create]
+foreach instance [get_cells *] {
+  set unit [unit_of [get_full_name $instance]]
+  set cell [get_property $instance ref_name]
+  dict update unit_cells $unit counts {
+    if { ![info exists counts] } {
+      set counts {0 0 0}
+    }
+    lset counts 0 [expr { [lindex $counts 0] + 1 }]
+    if { [string match "DFF*" $cell] || [string match "ASYNC_DFF*" $cell] } {
+      lset counts 1 [expr { [lindex $counts 1] + 1 }]
+    }
+    if { [string match "fake*" $cell] } {
+      lset counts 2 [expr { [lindex $counts 2] + 1 }]
+    }
+  }
+}
+
 # Electrical repair
 # Yosys does not see the RAM macro pin loads, so nets into the macros leave
 # synthesis far over the slew and capacitance limits. The resizer buffers them
 # as placement would, with no wire parasitics, before slack is reported.
 set unbuffered_setup [sta::worst_slack_scene [sta::find_scene WC] max]
 repair_design -pre_placement
-
-# Unit of a pin or instance
-# The netlist is flat, and each name starts with the unit instance and a dot.
-# A name without a dot belongs to the top module itself.
-proc unit_of { name } {
-  set dot [string first "." $name]
-  set slash [string first "/" $name]
-  if { $dot < 0 || ($slash >= 0 && $slash < $dot) } {
-    return $::env(DESIGN_NAME)
-  }
-  return [string range $name 0 [expr { $dot - 1 }]]
-}
-
-proc picoseconds { seconds } {
-  return [format "%.1f" [expr { $seconds * 1e12 }]]
-}
 
 # -----------------------------------------------------------------------------
 # Summary
@@ -43,8 +61,10 @@ set endpoints [dict create $::env(DESIGN_NAME) [all_outputs]]
 set macros 0
 set instances [get_cells *]
 foreach instance $instances {
-  dict lappend endpoints [unit_of [get_full_name $instance]] $instance
-  if { [string match "fake*" [get_property $instance ref_name]] } {
+  set unit [unit_of [get_full_name $instance]]
+  set cell [get_property $instance ref_name]
+  dict lappend endpoints $unit $instance
+  if { [string match "fake*" $cell] } {
     incr macros
   }
 }
@@ -58,6 +78,12 @@ foreach scene $::env(CORNERS) {
     set slack [sta::worst_slack_scene [sta::find_scene $scene] $kind]
     puts $report [format "%-20s %s" ${check}_slack_$scene [picoseconds $slack]]
   }
+}
+
+# Cells, flip-flops and macros per unit
+foreach unit [lsort [dict keys $unit_cells]] {
+  lassign [dict get $unit_cells $unit] count flops unit_macros
+  puts $report [format "cells %-17s %8d %8d %6d" $unit $count $flops $unit_macros]
 }
 
 # -----------------------------------------------------------------------------
