@@ -273,6 +273,40 @@ below with the design-review findings and requirements they cover.
        throughout, so every export must complete with done and send all its
        entries.
      - Section 9.6.
+   * - ``ParserStacks``
+     - Two MPLS labels (one case behind a VLAN tag), three IPv6 extension
+       headers (one case with AH, one with a first fragment), and IPv6
+       stacks whose Hop-by-Hop, UDP or TCP header ends past byte 256, on
+       both ports. Each frame hits an exact rule on its key and is
+       delivered as a parsed-header entry, then misses after a delete and
+       goes to the default whole delivery. scapy dissects past the parse
+       window, so the keys of the truncated stacks come from the byte walk
+       and are checked against keys written out by hand.
+     - Sections 5.1 to 5.3, two labels, three extension headers and the
+       ``truncated`` flag.
+   * - ``RingEnds``
+     - Rings of 4 KB whose ``HEAD`` is written near the end while they are
+       disabled, so that trimmed entries of 1 to 20 units and header
+       entries are split at the ring end. Seven completions from unit 254
+       of a 4 KB completion ring. A 4 KB ring held full by whole deliveries
+       from port 1, with one entry that fills it exactly, then freed and
+       filled past its end.
+     - Sections 8.1, 8.5 and 11.6, ring full from port 1.
+   * - ``ExactInsertFail``
+     - Keys solved from the hash matrices to share one slot tuple fill the
+       four ways and the eight stash entries in order. The next add
+       completes with insertion failed and info 0, and an add of a stash
+       key with exists. A delete frees stash entry 2, the failed key takes
+       it, and the next add fails again. Frames on both ports hit the held
+       keys and miss the failed ones.
+     - Section 6.4 steps 5 and 6, ``INSERT_FAIL``.
+   * - ``ContestedAdds``
+     - In one doorbell, an add whose only path has eight moves and ends in
+       the only free slot of a second add. Two outcomes are allowed: ring
+       order (the chain moves and the second add goes to the stash), or the
+       second add first (it takes the slot, and the first plans again and
+       goes to the stash). Frames on both ports then hit all fourteen rules.
+     - Section 13.9, stale-cuckoo-path.
 
 The long runs are enabled by ``NFM_LONG=1`` and carry the pytest marker
 ``long``. They are listed below.
@@ -575,6 +609,16 @@ command engine with the revised order and the move count.
        ring full, with 2, 1, 1 and 1 of 8 entries sent by the refused
        exports. Fails.
      - Done with every entry sent.
+   * - ``ExactInsertFail``
+     - Insertion failed 64 cycles after fetch, the add into the freed
+       stash entry 66 cycles, the second failure 64 cycles. Reported, not
+       checked by the test.
+     - 64 cycles.
+   * - ``ContestedAdds``
+     - The second add took the free slot 28 cycles after fetch. The first
+       planned again and went to stash entry 0 after 186 cycles. Reported,
+       not checked by the test.
+     - 64 cycles.
 
 6 Formal Proofs
 ===============

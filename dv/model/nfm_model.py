@@ -908,6 +908,8 @@ class ExactTable:
         where = self.where.pop(key_value, None)
         if where and where[0] == "way" and self.slots[where[1]].get(where[2]) == key_value:
             del self.slots[where[1]][where[2]]
+        elif where and where[0] == "stash" and self.stash[where[1]] == key_value:
+            self.stash[where[1]] = None
         if place >= 4:
             self.stash[place - 4] = key_value
             self.where[key_value] = ("stash", place - 4)
