@@ -307,6 +307,12 @@ below with the design-review findings and requirements they cover.
        second add first (it takes the slot, and the first plans again and
        goes to the stash). Frames on both ports then hit all fourteen rules.
      - Section 13.9, stale-cuckoo-path.
+   * - ``ContestedDelete``
+     - The same rule set, with a delete of the third rule on the path in
+       place of the second add. The add completes with eight moves in ring
+       order, or with two when the delete takes effect first. Frames on
+       both ports hit every held rule and miss the deleted one.
+     - Section 13.9, stale-cuckoo-path.
 
 The long runs are enabled by ``NFM_LONG=1`` and carry the pytest marker
 ``long``. They are listed below.
@@ -619,6 +625,10 @@ command engine with the revised order and the move count.
        planned again and went to stash entry 0 after 186 cycles. Reported,
        not checked by the test.
      - 64 cycles.
+   * - ``ContestedDelete``
+     - The delete completed 28 cycles after fetch and the add, after two
+       moves, 83 cycles after fetch.
+     - 64 cycles plus 64 per move.
 
 6 Formal Proofs
 ===============

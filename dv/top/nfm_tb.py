@@ -660,7 +660,8 @@ class CommandAgent(uvm_component):
         command.done_cycle = self.env.cycle
         self.env.cover(f"command.{command.data[0]:#04x}.status{status}")
         if command.data[0] == m.OP_EXACT_ADD and status == m.DONE:
-            self.env.cover("exact_add.stash" if info >= 4 else f"exact_add.way{info}")
+            # Info bits 11:8 carry the moves, so the place is bits 3:0 only
+            self.env.cover("exact_add.stash" if place >= 4 else f"exact_add.way{place}")
         if command.check:
             command.check(command, status, info)
         command.done.set()

@@ -382,8 +382,11 @@ class ContendedSlot:
     def keys(self):
         return self.group + self.chain + [self.first, self.second]
 
-    def outcomes(self):
-        """(place, moves) of both adds in ring order, and with the second add first."""
+    def outcomes(self, rival, cut):
+        """(place, moves) of the adds in ring order, and with the rival command first. A delete
+        of chain rule `cut` frees a slot that the first add reaches in cut - 1 moves."""
+        if rival == "delete":
+            return ((self.ways[0], self.length),), ((self.ways[0], cut - 1),)
         ring_order = ((self.ways[0], self.length), (m.EXACT_WAYS, 0))
         second_first = ((m.EXACT_WAYS, 0), (self.ways[self.length], 0))
         return ring_order, second_first
@@ -393,6 +396,9 @@ class ContendedSlot:
 class ContestedAdds(NfmBaseTest):
     """Two adds in one doorbell contend for one free slot. The younger needs no search, so it
     may take effect before the older one finishes its eight-move search."""
+
+    rival = "add"
+    cut = 3
 
     async def body(self):
         env = self.env
@@ -420,32 +426,48 @@ class ContestedAdds(NfmBaseTest):
             if where != ("way", setup.ways[step], setup.indices[step]):
                 raise CheckFailure(f"chain rule {step + 1} at {where}")
 
-        # Both adds in one doorbell, the one with the long search first
+        # Both commands in one doorbell, the add with the long search first
         first = await env.commands.submit(m.exact_command(m.OP_EXACT_ADD, 0, setup.first, action),
                                           doorbell=False)
-        second = await env.commands.submit(m.exact_command(m.OP_EXACT_ADD, 0, setup.second, action))
-        ring_order, second_first = setup.outcomes()
-        predicted = tuple((command.expected.info, command.expected.displaced) for command in (first, second))
+        if self.rival == "add":
+            second = await env.commands.submit(m.exact_command(m.OP_EXACT_ADD, 0, setup.second, action))
+            adds, held = (first, second), keys
+        else:
+            deleted = setup.chain[self.cut - 1]
+            second = await env.commands.submit(m.exact_command(m.OP_EXACT_DELETE, 0, deleted))
+            adds, held = (first,), [key for key in keys if key not in (deleted, setup.second)]
+        ring_order, rival_first = setup.outcomes(self.rival, self.cut)
+        predicted = tuple((command.expected.info, command.expected.displaced) for command in adds)
         if predicted != ring_order:
             raise CheckFailure(f"model predicts {predicted}, planned {ring_order}")
         await env.commands.wait(first)
         await env.commands.wait(second)
         seen = tuple(m.completion_place(m.OP_EXACT_ADD, command.completion["flags"],
-                                        command.completion["time"]) for command in (first, second))
+                                        command.completion["time"]) for command in adds)
         statuses = (first.completion["flags"], second.completion["flags"])
-        env.check(statuses == (m.DONE, m.DONE) and seen in (ring_order, second_first),
-                  f"contending adds: statuses {statuses}, (place, moves) {seen}, allowed "
-                  f"{ring_order} or {second_first}")
+        env.check(statuses == (m.DONE, m.DONE) and seen in (ring_order, rival_first),
+                  f"add and {self.rival} in contention: statuses {statuses}, (place, moves) {seen}, "
+                  f"allowed {ring_order} or {rival_first}")
 
-        # Every rule is still found, from both ports
+        # Every rule held is found from both ports, and a deleted one is not
+        probes = keys if self.rival == "add" else held + [deleted]
         for port in range(m.PORTS):
-            await env.rx[port].send_paced([key_frame(key, port) for key in keys], env, rate=0.5)
+            await env.rx[port].send_paced([key_frame(key, port) for key in probes], env, rate=0.5)
         await env.finish()
-        env.check(env.model.counters[m.CNT_EXACT_HIT] == 2 * len(keys),
-                  f"{env.model.counters[m.CNT_EXACT_HIT]} exact hits for {2 * len(keys)} frames")
-        order = "ring order" if seen == ring_order else "younger add first"
-        report(env, [f"contested adds: {order}, (place, moves) {seen}, latencies "
-                     f"{first.latency} and {second.latency} cycles"])
+        env.check(env.model.counters[m.CNT_EXACT_HIT] == 2 * len(held),
+                  f"{env.model.counters[m.CNT_EXACT_HIT]} exact hits for {2 * len(held)} held keys")
+        order = "ring order" if seen == ring_order else f"{self.rival} first"
+        rival = "an add" if self.rival == "add" else "a delete"
+        report(env, [f"add contending with {rival}: {order}, (place, moves) {seen}, "
+                     f"latencies {first.latency} and {second.latency} cycles"])
+
+
+@pyuvm.test()
+class ContestedDelete(ContestedAdds):
+    """An add with an eight-move search and, in the same doorbell, a delete of the third rule
+    on its path. If the delete takes effect first, the add plans again and needs two moves."""
+
+    rival = "delete"
 
 # =============================================================================
 # pytest entry
