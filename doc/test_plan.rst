@@ -286,11 +286,11 @@ below with the design-review findings and requirements they cover.
        ``truncated`` flag.
    * - ``RingEnds``
      - Rings of 4 KB whose ``HEAD`` is written near the end while they are
-       disabled, so that trimmed entries of 1 to 20 units and header
-       entries are split at the ring end. Seven completions from unit 254
-       of a 4 KB completion ring. A 4 KB ring held full by whole deliveries
-       from port 1, with one entry that fills it exactly, then freed and
-       filled past its end.
+       disabled, so that trimmed entries of 1 to 20 units, header entries
+       and export entries are split at the ring end. Seven completions from
+       unit 254 of a 4 KB completion ring. A 4 KB ring held full by whole
+       deliveries from port 1, with one entry that fills it exactly, then
+       freed and filled past its end.
      - Sections 8.1, 8.5 and 11.6, ring full from port 1.
    * - ``ExactInsertFail``
      - Keys solved from the hash matrices to share one slot tuple fill the

@@ -184,8 +184,8 @@ class ParserStacks(NfmBaseTest):
 
 @pyuvm.test()
 class RingEnds(NfmBaseTest):
-    """Trimmed and header entries split at the end of 4 KB rings, completions in the last
-    units of the completion ring, and a ring held full by frames from port 1."""
+    """Trimmed, header and export entries split at the end of 4 KB rings, completions in the
+    last units of the completion ring, and a ring held full by frames from port 1."""
 
     async def body(self):
         env = self.env
@@ -229,6 +229,16 @@ class RingEnds(NfmBaseTest):
             await env.rx[port].send_paced(traffic, env, rate=0.4)
         await env.drain()
 
+        # Export entries split after three units and after the header
+        for ring, head in {13: 253, 14: 255}.items():
+            await place_ring(env, ring, head)
+            first = 700 + 16 * ring
+            for index in range(first, first + 2):
+                image = m.record_update(bytes(64), m.INSTR_NETFLOW, ring, 100 + index,
+                                        env.ptp_value - 50, 0x10)
+                env.dram.write_record(index, image)
+            await env.export_records(first, 2)
+
         # Completion ring placed two units before its end, with wildcard rules no frame matches
         unused = m.FlowKey(l3_type=1, ip_proto=99)
         await place_ring(env, m.COMPLETION_RING, RING_UNITS_4K - 2)
@@ -265,15 +275,16 @@ class RingEnds(NfmBaseTest):
         await env.rings.release(full_ring)
         await env.finish()
 
-        for point in [f"ring.wrap.type{m.ENTRY_TRIMMED}", f"ring.wrap.type{m.ENTRY_HEADER}",
-                      "fate.ring_full.port1"]:
+        for point in [f"ring.wrap.type{kind}" for kind in (m.ENTRY_WHOLE, m.ENTRY_TRIMMED, m.ENTRY_HEADER,
+                                                            m.ENTRY_EXPORT)] + ["fate.ring_full.port1"]:
             env.check(env.coverage.get(point, 0) > 0, f"{point} not reached")
         for ring in list(trimmed) + list(headers):
             matched = env.scoreboard.matched[ring]
             env.check(matched == 6, f"ring {ring}: {matched} of 6 entries")
         report(env, [f"ring ends: {dropped} ring-full drops on ring {full_ring} from port 1, "
                      f"split entries {env.coverage.get('ring.wrap.type2', 0)} trimmed and "
-                     f"{env.coverage.get('ring.wrap.type3', 0)} header"])
+                     f"{env.coverage.get('ring.wrap.type3', 0)} header, "
+                     f"{env.coverage.get('ring.wrap.type4', 0)} export"])
 
 # =============================================================================
 # 3. Insertion failure
