@@ -487,7 +487,9 @@ each of its values. The points are listed below.
    * - ``entry.type{1..5}``
      - Each entry type read from a ring.
    * - ``ring.wrap.type{1..5}``
-     - An entry of each type split at the ring end.
+     - An entry of each type split at the ring end. A completion entry is
+       one 16-byte unit and is never split, so ``ring.wrap.type5`` is
+       listed as a known miss in ``dv/known_failures.txt``.
    * - ``export.reason{0..3}``
      - Each export reason.
    * - ``completion.status{0..6}``
