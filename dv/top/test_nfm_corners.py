@@ -116,7 +116,6 @@ async def place_ring(env, ring, head, size_log2=12, drain=True):
     env.check(env.rings.read_unit[ring] == head and tail == head,
               f"ring {ring}: HEAD {env.rings.read_unit[ring]} and TAIL {tail} after HEAD {head} was written")
 
-
 # =============================================================================
 # 1. Header stacks
 # =============================================================================
