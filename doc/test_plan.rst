@@ -275,9 +275,9 @@ below with the design-review findings and requirements they cover.
      - Section 9.6.
    * - ``ParserStacks``
      - Two MPLS labels (one case behind a VLAN tag), three IPv6 extension
-       headers (one case with AH, one with a first fragment), and IPv6
-       stacks whose Hop-by-Hop, UDP or TCP header ends past byte 256, on
-       both ports. Each frame hits an exact rule on its key and is
+       headers (with AH, with a first fragment and with a later fragment),
+       and IPv6 stacks whose Hop-by-Hop, UDP or TCP header ends past byte
+       256, on both ports. Each frame hits an exact rule on its key and is
        delivered as a parsed-header entry, then misses after a delete and
        goes to the default whole delivery. scapy dissects past the parse
        window, so the keys of the truncated stacks come from the byte walk

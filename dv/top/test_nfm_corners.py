@@ -67,6 +67,8 @@ def stack_frames():
                                     / IPv6ExtHdrRouting(nh=17) / UDP(sport=4005, dport=4790), 160)),
         ("ipv6_ext3_fragment", frames.ipv6_udp(src=source, dst=destination, sport=4006, dport=4791,
                                                extensions=[(0, 0), (44, 0), (60, 0)], length=120)),
+        ("ipv6_ext3_later_fragment", frames.ipv6_udp(src=source, dst="2001:db8:7::3", sport=4010, dport=4794,
+                                                     extensions=[(0, 0), (60, 0), (44, 9)], length=120)),
     ]
 
     # Each with the ip_proto of its key, because the header that does not fit gives no field
@@ -152,6 +154,8 @@ class ParserStacks(NfmBaseTest):
                 if key != expected or not m.walk(data).truncated:
                     raise CheckFailure(f"{name}: walk key {key}, expected {expected}")
                 sent.append((name, port, data, key))
+        if len({key for _, _, _, key in sent}) != len(sent):
+            raise CheckFailure("two stacks share one key")
         for name, port, data, key in sent:
             await env.add_exact(key, delivery_action(m.ACT_HEADER, header_channel), wait=False)
         await env.wait_until(lambda: not env.commands.pending, 20000, "rule adds")
