@@ -470,8 +470,8 @@ class ContestedAdds(NfmBaseTest):
         await env.finish()
         env.check(env.model.counters[m.CNT_EXACT_HIT] == 2 * len(held),
                   f"{env.model.counters[m.CNT_EXACT_HIT]} exact hits for {2 * len(held)} held keys")
-        order = "ring order" if seen == ring_order else f"{self.rival} first"
         rival = "an add" if self.rival == "add" else "a delete"
+        order = "ring order" if seen == ring_order else f"{rival} first"
         report(env, [f"add contending with {rival}: {order}, (place, moves) {seen}, "
                      f"latencies {first.latency} and {second.latency} cycles"])
 
