@@ -486,10 +486,10 @@ each of its values. The points are listed below.
        one to four IPv6 extension headers.
    * - ``entry.type{1..5}``
      - Each entry type read from a ring.
-   * - ``ring.wrap.type{1..5}``
-     - An entry of each type split at the ring end. A completion entry is
-       one 16-byte unit and is never split, so ``ring.wrap.type5`` is
-       listed as a known miss in ``dv/known_failures.txt``.
+   * - ``ring.wrap.type{1..4}``
+     - An entry of each type split at the ring end. A completion entry
+       (type 5) is one 16-byte unit and is never split, which the ring
+       reader checks on every completion.
    * - ``export.reason{0..3}``
      - Each export reason.
    * - ``completion.status{0..6}``

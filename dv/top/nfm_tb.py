@@ -850,6 +850,8 @@ class RingReader(uvm_component):
             if header["type"] == m.ENTRY_EXPORT:
                 self.env.cover(f"export.reason{header['flags']}")
             if header["type"] == m.ENTRY_COMPLETION:
+                if units != 1:
+                    self.env.fail(f"ring {ring} unit {unit}: completion entry of {units} units")
                 self.env.cover(f"completion.status{header['flags']}")
             self.env.scoreboard.on_entry(ring, unit, bytes(data[:16 + length]), header, entry_address)
             self.entries_read[ring] += 1
