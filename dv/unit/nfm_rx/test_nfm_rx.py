@@ -802,6 +802,43 @@ async def test_commit_marker(dut):
     await bench.check_buffer_empty()
 
 
+@cocotb.test()
+async def test_long_frames(dut):
+    """Frames past 16,383 bytes and 255 beats count as oversize at every maximum."""
+    bench = Bench(dut, seed=10, parse_ready_share=0.8)
+    await bench.start()
+    rng = random.Random(1010)
+    lengths = [16383, 16384, 16385, 16448, 16449, 20000, 32768 + 100, 40000, 70000]
+
+    for new_max in [1518, 16383]:
+        bench.csr_max_frame = new_max
+        bench.commit_request = True
+        bench.pending_max = new_max
+        bench.expected_markers += 1
+        while bench.pending_max is not None:
+            await bench.step()
+            assert bench.cycle < 100000, "watchdog: marker"
+
+        for port, mac in enumerate(bench.macs):
+            frames = [Frame(payload(rng, length)) for length in lengths]
+            # Later checks still apply once the counters have saturated
+            frames.append(Frame(payload(rng, 40000), user=1))
+            frames.append(Frame(payload(rng, 40000), keeps={300: full_keep(32)}))
+            frames.append(Frame(payload(rng, 40000), keeps={624: 0x0F0}))
+            frames.append(Frame(payload(rng, 60)))
+            rng.shuffle(frames)
+            schedule(frames, bench.cycle + 2 + port, line_rate=False)
+            mac.frames.extend(frames)
+        await bench.run(limit=40000)
+        bench.check_counts()
+        await bench.check_buffer_empty()
+
+    for port in range(PORTS):
+        assert bench.expected_counts[CNT["err_oversize"] + port] == 9 + 8
+        assert bench.expected_counts[CNT["err_keep"] + port] == 4
+        assert bench.expected_counts[CNT["err_mac"] + port] == 2
+
+
 # =============================================================================
 # Runner
 # =============================================================================
