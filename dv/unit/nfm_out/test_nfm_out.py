@@ -185,6 +185,7 @@ class Env:
         self.completion_stalls = 0
         self.bursts = 0
         self.tails = [0] * RINGS
+        self.size_override = {}
 
     # -------------------------------------------------------------------------
     # Ring settings
@@ -193,7 +194,8 @@ class Env:
     def drive_config(self):
         value = 0
         for ring in self.rings:
-            field = pack([(ring.base, 64), (ring.size_log2, 5), (ring.head, 32), (int(ring.enable), 1)])
+            size_log2 = self.size_override.get(ring.index, ring.size_log2)
+            field = pack([(ring.base, 64), (size_log2, 5), (ring.head, 32), (int(ring.enable), 1)])
             value |= field << (RING_CONFIG_W * ring.index)
         self.dut.csr_ring_config.value = value
 
@@ -953,6 +955,70 @@ async def test_host_write_errors(dut):
     env.check_final()
     await env.quiesce()
     assert env.b_errors > 0 and env.counters[CNT_HOST_ERROR] == env.b_errors
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def test_reserved_size_while_disabled(dut):
+    """Disabled rings hold SIZE values above 24, drop their deliveries, then run at a legal size."""
+    env = await start(dut, 12, ring_sizes=[12] * RINGS, backpressure=0.1, b_delay=0.2)
+    reserved = {1: 25, 2: 28, 3: 31}
+    env.size_override = dict(reserved)
+    env.enable_rings([0, COMPLETION_RING])
+    env.claim_rate = 0.05
+    env.claim_channels = [0, 1, 2, 3]
+    offer = offer_random([0, 1, 2, 3], 0.5, 0.05)
+    await env.run(1500, offer)
+    for index in reserved:
+        assert env.expected_counters[CNT_RING_FULL + index] > 0, f"ring {index} took no delivery"
+        assert env.expected_counters[CNT_DELIVERED + index] == 0
+        assert env.tails[index] == 0, f"ring {index}: tail moved while disabled"
+
+    # Legal size first, enable afterwards
+    env.size_override = {}
+    env.drive_config()
+    await env.run(10, offer)
+    env.enable_rings(list(reserved))
+    await env.run(2500, offer)
+    await env.drain(40000)
+    env.check_final()
+    await env.quiesce()
+    for index in reserved:
+        ring = env.rings[index]
+        assert env.expected_counters[CNT_DELIVERED + index] > 0, f"ring {index} delivered nothing"
+        assert ring.placed_units > ring.units, f"ring {index} did not wrap at its legal size"
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def test_partial_beat_behind_stalled_host(dut):
+    """A lone partial beat waits while the host takes no write, and is written once it does."""
+    env = await start(dut, 13, ring_sizes=[16] * RINGS, reorder_latency=8)
+    env.enable_rings([0, 1, COMPLETION_RING])
+    env.drain_delay = [(0, 10)] * RINGS
+    env.host.backpressure = 1.0
+
+    # One entry of five units leaves one lane of ring 1 in its assembly register
+    env.offer(env.new_delivery(1, kind=ACT_WHOLE, frame_len=60))
+    ring = env.rings[1]
+    for _ in range(20):
+        await env.run(1)
+        if ring.expected:
+            break
+    assert ring.expected, "ring 1 entry not accepted"
+
+    # Ring 0 fills the queued beats, so nothing more reaches the host side
+    await env.run(60, offer_paced([0], 0.5, 200))
+    stalled = 0
+    for _ in range(300):
+        await env.run(1)
+        stalled += int(dut.beat_room.value) == 0
+    assert stalled > 200, f"packer had room in {300 - stalled} of 300 stalled cycles"
+    assert env.tails[1] == 0 and len(ring.expected) == 1, "ring 1 entry written without the host"
+
+    env.host.backpressure = 0.0
+    await env.drain(20000)
+    assert not ring.expected and env.tails[1] == 5, f"ring 1 tail {env.tails[1]}"
+    env.check_final()
+    await env.quiesce()
 
 
 def skip_check(env, ring, tail):
