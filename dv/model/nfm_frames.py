@@ -53,24 +53,30 @@ def ipv4_udp(src="10.0.0.1", dst="10.0.0.2", sport=1000, dport=2000, payload=0, 
     return _finish(packet / bytes(payload), length)
 
 
-def _extension(kind, size):
-    """IPv6 extension header of one kind; size in 8-byte (or AH 4-byte) length units."""
+def _extension(kind, size, next_header):
+    """IPv6 extension header of one kind, size in units of its length field."""
     if kind == 0:
-        return IPv6ExtHdrHopByHop(options=[PadN(optdata=bytes(8 * size + 2))]) if size else IPv6ExtHdrHopByHop()
+        return IPv6ExtHdrHopByHop(nh=next_header, len=size, autopad=0,
+                                  options=[PadN(optdata=bytes(8 * size + 4))])
     if kind == 43:
-        return IPv6ExtHdrRouting()
+        return IPv6ExtHdrRouting(nh=next_header, len=size, addresses=["::"] * (size // 2))
     if kind == 60:
-        return IPv6ExtHdrDestOpt(options=[PadN(optdata=bytes(8 * size + 2))]) if size else IPv6ExtHdrDestOpt()
+        return IPv6ExtHdrDestOpt(nh=next_header, len=size, autopad=0,
+                                 options=[PadN(optdata=bytes(8 * size + 4))])
     if kind == 44:
-        return IPv6ExtHdrFragment(offset=size, m=1, id=0x1234)
-    return AH(spi=0x100, seq=1, icv=bytes(4))
+        return IPv6ExtHdrFragment(nh=next_header, offset=size, m=1, id=0x1234)
+    # Authentication header of 12 + 8 x (size + 1) bytes, whose length field
+    # scapy leaves at 0
+    icv = bytes(8 * size + 4)
+    return AH(nh=next_header, payloadlen=(12 + len(icv)) // 4 - 2, spi=0x100, seq=1, icv=icv)
 
 
 def ipv6_udp(src="2001:db8::1", dst="2001:db8::2", sport=1000, dport=2000, extensions=(),
              length=60, tc=0, hlim=64):
-    packet = Ether(dst=MAC_DST, src=MAC_SRC) / IPv6(src=src, dst=dst, tc=tc, hlim=hlim)
-    for kind, size in extensions:
-        packet = packet / _extension(kind, size)
+    kinds = [kind for kind, _ in extensions] + [17]
+    packet = Ether(dst=MAC_DST, src=MAC_SRC) / IPv6(src=src, dst=dst, tc=tc, hlim=hlim, nh=kinds[0])
+    for index, (kind, size) in enumerate(extensions):
+        packet = packet / _extension(kind, size, kinds[index + 1])
     return _finish(packet / UDP(sport=sport, dport=dport), length)
 
 

@@ -89,6 +89,25 @@ def test_ipv6_fragment_straddles_beat():
     assert m.walk_key(frame, 0) == m.scapy_flow_key(frame, 0)
 
 
+def test_extension_stacks():
+    named = dict(corpus())
+    header = m.walk(named["ipv6_ext4"])
+    assert header.ext_count == 4 and header.malformed == 0 and header.truncated == 0
+    assert header.ip_proto == 17 and header.l4_valid == 1
+    assert header.l4_offset == 14 + 40 + 8 + 8 + 16 + 16
+    assert m.walk_key(named["ipv6_ext4"], 0).dst_port == 2000
+
+    header = m.walk(named["ipv6_ext5"])
+    assert header.ext_count == 4 and header.malformed == 1
+
+    # Authentication header lengths in 4-byte units, the rest in 8-byte units
+    frame = ipv6_udp(extensions=[(51, 1), (0, 1), (60, 2), (43, 2)], length=200)
+    header = m.walk(frame)
+    assert header.ext_count == 4 and header.malformed == 0 and header.ip_proto == 17
+    assert header.l4_offset == 14 + 40 + 24 + 16 + 24 + 24
+    assert m.walk_key(frame, 1) == m.scapy_flow_key(frame, 1)
+
+
 def test_window_limit():
     # Destination options pushed past byte 256 by a long hop-by-hop header
     frame = ipv6_udp(extensions=[(0, 26)])
