@@ -1223,7 +1223,8 @@ class NfmEnv(uvm_env):
                 self.cover(f"parse.vlan{header.vlan_count}")
             if header.mpls_count:
                 self.cover(f"parse.mpls{header.mpls_count}")
-            if header.ext_count:
+            # A fifth header also leaves four walked, so a malformed walk counts no stack
+            if header.ext_count and not header.malformed:
                 self.cover(f"parse.ipv6_ext{header.ext_count}")
         if result.entry is not None and result.fate == "delivered":
             self.scoreboard.expect_delivery(result.entry)
