@@ -386,7 +386,12 @@ as two branches. An arm counts as covered when any unit or top-level build
 reaches it, so a figure says nothing about which level of test did.
 
 The figures measured by ``make coverage`` are listed below, after the
-exclusions.
+exclusions. The branch figures of ``nfm_rx`` and ``nfm_out`` come from a
+partial run of their unit tests with ``BothPortsAllDeliveries`` and
+``ParserStacks``, after ``test_long_frames``,
+``test_reserved_size_while_disabled`` and
+``test_partial_beat_behind_stalled_host`` were added. The block branch figure
+is the last full run with the four arms that these tests reach.
 
 .. list-table::
    :header-rows: 1
@@ -397,7 +402,7 @@ exclusions.
      - Branches
    * - ``nfm_rx``
      - 224 of 224 (100.0 %)
-     - 107 of 109 (98.2 %)
+     - 109 of 109 (100.0 %)
    * - ``nfm_parse``
      - 354 of 354 (100.0 %)
      - 134 of 134 (100.0 %)
@@ -421,7 +426,7 @@ exclusions.
      - 28 of 28 (100.0 %)
    * - ``nfm_out``
      - 464 of 464 (100.0 %)
-     - 195 of 198 (98.5 %)
+     - 197 of 198 (99.5 %)
    * - ``nfm_csr``
      - 271 of 271 (100.0 %)
      - 110 of 111 (99.1 %)
@@ -430,9 +435,9 @@ exclusions.
      - 10 of 10 (100.0 %)
    * - Block
      - 3,550 of 3,550 (100.0 %)
-     - 1,520 of 1,527 (99.5 %)
+     - 1,524 of 1,527 (99.8 %)
 
-The seven arms that no test reaches are listed below with the test that
+The three arms that no test reaches are listed below with the test that
 would reach them.
 
 .. list-table::
@@ -441,15 +446,9 @@ would reach them.
 
    * - Place
      - Missing test
-   * - ``nfm_rx_port.sv:162``, ``:172``
-     - A frame long enough to saturate the length and beat counters.
-   * - ``nfm_out_pkg.sv:133``
-     - A ring ``SIZE`` below the smallest ring, which is clamped.
    * - ``nfm_out_writer.sv:307``
      - A beat of an assembly register that neither ends an entry nor emits
        a write.
-   * - ``nfm_out_writer.sv:361``
-     - An urgent flush that waits behind another operation.
    * - ``nfm_rcache_tag.sv:355``
      - A flush step that finds lines still to flush but none ready.
    * - ``nfm_csr_settings.sv:186``
@@ -483,7 +482,9 @@ each of its values. The points are listed below.
    * - ``parse.{truncated,malformed,fragment,later_fragment,ipv4_options}``,
        ``parse.vlan{1,2}``, ``parse.mpls{1..4}``, ``parse.ipv6_ext{1..4}``
      - Each parser flag, one and two VLAN tags, one to four MPLS labels and
-       one to four IPv6 extension headers.
+       one to four IPv6 extension headers. A stack counts only when the
+       walk does not end malformed, so a fifth header gives no
+       ``parse.ipv6_ext4``.
    * - ``entry.type{1..5}``
      - Each entry type read from a ring.
    * - ``ring.wrap.type{1..4}``
