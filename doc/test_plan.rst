@@ -266,6 +266,35 @@ below with the design-review findings and requirements they cover.
        lookups on both ports that update 32 other records. Both rule
        commands must complete within 64 cycles of their fetch.
      - Section 13.9, completion-latency.
+   * - ``RuleRace1`` to ``RuleRace3``
+     - Three fixed seeds of about 140 commands in batches of one to four
+       under traffic on both ports at 60 to 95 % of line rate: exact adds
+       and deletes on ten keys, wildcard adds and deletes on three indices,
+       fences, flushes and record ranges over the records the traffic
+       updates. Three of the keys carry displacement chains of one to three
+       moves. Every delivered action is a trim whose channel and length name
+       the command that set it, and the only action that delivers nothing is
+       the record of a flow fed from one port. The model applies each rule
+       command at its completion, which section 13.9 makes the order of
+       effect, and checks status, place and moves. Each frame must show an
+       outcome of the table after *j* effects, where *j* is at least the
+       number of completions read before its first beat, lies below the
+       effect of every rule command fetched after its last beat, and never
+       falls along a port. Inside that range the lookup cycle is not
+       known, so the test checks membership in the outcomes it allows.
+       Export images must be explained by placing each record operation,
+       in ring order, among the record's updates no later than the
+       command's completion, and DRAM must hold the final images after the
+       last flush. Each rule command must complete within 64 cycles plus 64
+       per move of the later of its fetch and the completion of a fence or
+       an older command on its own rule.
+     - Sections 13.1, 13.4 and 13.9, completion-latency.
+   * - ``AddBehindFourRecordCommands``
+     - Four invalidates of 2,048 records each and an exact add in one
+       doorbell under line-rate lookups on both ports. The add must
+       complete within 64 cycles of its fetch. ``AddBehindThreeRecordCommands``
+       is the same with three ranges.
+     - Section 13.9, completion-latency.
    * - ``ExportCreditQueueFull``
      - Four exports of 16 records to a 1 MB ring while a burst of 1,000-byte
        whole deliveries to the same channel waits on host writes with 60 %
