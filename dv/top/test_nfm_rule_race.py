@@ -6,7 +6,7 @@ import os
 import random
 import sys
 from collections import defaultdict
-from dataclasses import dataclass, field
+from dataclasses import dataclass
 from functools import partial
 from pathlib import Path
 
@@ -88,7 +88,6 @@ class Issued:
     start: int = -1
     status: int = None
     info: int = 0
-    records: list = field(default_factory=list)
 
 
 class RaceChecker:
@@ -351,9 +350,10 @@ class RaceChecker:
                             following.add((split, taken + 1, after, credited + (entry.sequence,)))
             states = following
             if not states:
+                counts = [(reason, m.le(image, 24, 8)) for _, reason, image, _ in entries]
                 env.fail(f"record {index}: no split of its {len(updates)} updates explains the "
                          f"operation of command {entry.command.tag:#x} ({opcode:#04x}) and the "
-                         f"{len(entries)} export entries {[(reason, m.le(image, 24, 8)) for _, reason, image, _ in entries]}")
+                         f"{len(entries)} export entries (reason, packets) {counts}")
                 return None
         final = [state for state in states if state[0] == len(updates) and state[1] == len(entries)]
         env.check(bool(final), f"record {index}: updates or export entries left after the last "
