@@ -614,6 +614,72 @@ class RuleRace3(RuleRace1):
     seed = 3
 
 # =============================================================================
+# Wildcard writes against line-rate frames
+# =============================================================================
+
+
+@pyuvm.test()
+class WildcardWritesLineRate(NfmBaseTest):
+    """Wildcard adds and deletes of one rule, one at a time, while its flow sends 60-byte frames
+    at line rate on both ports. Each frame is held to the bounds of section 13.1 for the one
+    command in flight."""
+
+    writes = 24
+
+    async def body(self):
+        env = self.env
+        rng = random.Random(20261320)
+        tags = TagBook()
+        default = tags.next()
+        await env.configure(commit={m.REG_KEY_CTRL: 1,
+                                    m.REG_DEFAULT_ACTION_LO: default.word() & 0xFFFFFFFF,
+                                    m.REG_DEFAULT_ACTION_HI: default.word() >> 32})
+        env.rings.interval = 16
+        env.rings.watched.update(TAG_CHANNELS)
+        await env.wait_exact_clear()
+        flow = Flow(0, 6400, kind=1)
+        checker = RaceChecker(env, [flow])
+        env.frame_hook = checker.capture
+        env.scoreboard.delivery_hook = checker.delivery
+        running = [True]
+        senders = [cocotb.start_soon(self.traffic(env, port, flow, running)) for port in range(m.PORTS)]
+        await ClockCycles(env.dut.clk, 100)
+
+        key = flow.key()
+        for number in range(self.writes):
+            if number % 2 == 0:
+                data = m.wild_command(m.OP_WILD_ADD, 0, 5, key, tags.next(), 32, 32, 0x0F)
+            else:
+                data = m.wild_command(m.OP_WILD_DELETE, 0, 5)
+            entry = Issued(None, "rule", len(checker.issued))
+            checker.issued.append(entry)
+            entry.command = await env.commands.submit(data, expect=None, check=partial(checker.completed, entry))
+            await env.commands.wait(entry.command)
+            await ClockCycles(env.dut.clk, rng.randrange(20, 60))
+
+        running[0] = False
+        for sender in senders:
+            await sender
+        for agent in env.rx:
+            await agent.idle()
+        await ClockCycles(env.dut.clk, 600)
+        await env.rings.poll()
+        _, stats = checker.resolve_frames()
+        late, margins = checker.late()
+        env.check(not late, "wildcard writes later than 64 cycles:\n" + "\n".join(late))
+        env.frame_hook = None
+        env.scoreboard.delivery_hook = None
+        await env.finish()
+        report(env, [f"wildcard writes at line rate: {self.writes} writes, {stats['frames']} frames, "
+                     f"{stats['open']} inside a window, {stats['early']} saw a write fetched after their "
+                     f"last beat (up to {stats['early_gap']} cycles), worst latency margin "
+                     f"{min(margins, default=None)}"])
+
+    async def traffic(self, env, port, flow, running):
+        while running[0]:
+            await env.rx[port].send_paced([flow.sent(60)], env)
+
+# =============================================================================
 # A rule command behind four record commands
 # =============================================================================
 
