@@ -289,6 +289,11 @@ below with the design-review findings and requirements they cover.
        per move of the later of its fetch and the completion of a fence or
        an older command on its own rule.
      - Sections 13.1, 13.4 and 13.9, completion-latency.
+   * - ``WildcardWritesLineRate``
+     - 24 wildcard adds and deletes of one rule, one at a time, while its
+       flow sends 60-byte frames at line rate on both ports. Each frame is
+       held to the bounds of section 13.1 for the one write in flight.
+     - Section 13.1.
    * - ``AddBehindFourRecordCommands``
      - Four invalidates of 2,048 records each and an exact add in one
        doorbell under line-rate lookups on both ports. The add must
@@ -598,6 +603,26 @@ command engine with the revised order and the move count.
        completed 8,630 and 135,984 cycles after the doorbell, with 256 and
        4,096 entries. Before the revision both rule commands waited for the
        export, 8,628 and 135,981 cycles.
+     - 64 cycles.
+   * - ``RuleRace1`` to ``RuleRace3``
+     - 143, 145 and 143 commands, with 11, 13 and 10 rule completions
+       ahead of an older rule command. 3,251, 4,263 and 4,460 frames, of
+       which 67, 73 and 166 fell in a window with more than one allowed
+       outcome. 230, 279 and 388 record updates and 11, 20 and 18 export
+       entries explained by the record order, DRAM equal to the model after
+       the last flush. Adds by moves 18, 18 and 18 with none, 4, 2 and 0
+       with one, 0, 1 and 0 with two, 1, 0 and 1 with three, each as the
+       model predicts. Worst latency margins 31, -6 and 32 cycles. One, one
+       and two frames saw a wildcard write fetched 2 to 4 cycles after
+       their last beat. All three fail.
+     - Sections 13.1 and 13.9, 64 cycles plus 64 per move.
+   * - ``WildcardWritesLineRate``
+     - 38 of 2,116 frames saw a write fetched 2 to 4 cycles after their
+       last beat. Writes completed within 19 cycles of fetch. Fails.
+     - Section 13.1.
+   * - ``AddBehindFourRecordCommands``
+     - 2,085 cycles after fetch, 18 cycles after the first range completed.
+       Fails. With three ranges (``AddBehindThreeRecordCommands``) 30 cycles.
      - 64 cycles.
    * - ``ExportCreditQueueFull``
      - Statuses done, done, done, ring full, ring full, done, ring full,
