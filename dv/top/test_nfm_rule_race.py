@@ -396,7 +396,10 @@ class RuleRace1(NfmBaseTest):
         env.rings.watched.update(TAG_CHANNELS + (EXPORT_CHANNEL,))
         await env.wait_exact_clear()
 
-        # Flows: three on both ports with delivery rules, four on one port with a record each
+        # Three flows on both ports with delivery rules, and four flows on one port with a record
+        # each. A record is fed from one port because the merge order of the ports is free
+        # (section 4.5) and the record's times depend on it. A flow has one record action only,
+        # so a frame that delivers nothing is known to have updated that record.
         shared = [Flow(0, 6100 + number, kind=number % 3) for number in range(3)]
         single = [Flow(0, 6200 + number, kind=(number + 1) % 3) for number in range(4)]
         ports = {flow: (0, 1) for flow in shared}
