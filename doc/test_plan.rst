@@ -294,6 +294,13 @@ below with the design-review findings and requirements they cover.
        flow sends 60-byte frames at line rate on both ports. Each frame is
        held to the bounds of section 13.1 for the one write in flight.
      - Section 13.1.
+   * - ``DeleteFenceExportReset``
+     - Six rounds of an exact add of a flow's record rule, line-rate frames
+       of the flow on port 0 while port 1 updates eight other records, then
+       a delete, a fence and an export-and-reset of the record in one
+       doorbell. Each export must equal the reset record folded with exactly
+       the frames that matched the rule in its round.
+     - Section 13.7.
    * - ``AddBehindFourRecordCommands``
      - Four invalidates of 2,048 records each and an exact add in one
        doorbell under line-rate lookups on both ports. The add must
@@ -620,6 +627,10 @@ command engine with the revised order and the move count.
      - 38 of 2,116 frames saw a write fetched 2 to 4 cycles after their
        last beat. Writes completed within 19 cycles of fetch. Fails.
      - Section 13.1.
+   * - ``DeleteFenceExportReset``
+     - 68, 64, 67, 61, 96 and 90 frames matched in the six rounds, each
+       export equal to the model.
+     - Section 13.7.
    * - ``AddBehindFourRecordCommands``
      - 2,085 cycles after fetch, 18 cycles after the first range completed.
        Fails. With three ranges (``AddBehindThreeRecordCommands``) 30 cycles.

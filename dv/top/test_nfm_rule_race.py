@@ -683,6 +683,111 @@ class WildcardWritesLineRate(NfmBaseTest):
             await env.rx[port].send_paced([flow.sent(60)], env)
 
 # =============================================================================
+# Delete, fence and export-and-reset
+# =============================================================================
+
+
+@pyuvm.test()
+class DeleteFenceExportReset(NfmBaseTest):
+    """Rounds of an exact add of a flow's record rule, line-rate frames of the flow, then a
+    delete, a fence and an export-and-reset of the record in one doorbell. Each export must
+    hold every frame that matched the rule in its round (section 13.7), and nothing else."""
+
+    rounds = 6
+
+    async def body(self):
+        env = self.env
+        rng = random.Random(20261330)
+        tags = TagBook()
+        default = tags.next()
+        await env.configure(commit={m.REG_KEY_CTRL: 1,
+                                    m.REG_DEFAULT_ACTION_LO: default.word() & 0xFFFFFFFF,
+                                    m.REG_DEFAULT_ACTION_HI: default.word() >> 32})
+        await env.rings.configure(EXPORT_CHANNEL, size_log2=20)
+        env.rings.interval = 16
+        env.rings.watched.update(TAG_CHANNELS + (EXPORT_CHANNEL,))
+        await env.wait_exact_clear()
+        flow = Flow(0, 6500, kind=0)
+        others = [Flow(0, 6510 + number, kind=1) for number in range(8)]
+        record = RECORD_BASE + 100
+        env.dram.write_record(record, bytes(m.RECORD_BYTES))
+        await env.commands.run(m.record_command(m.OP_RECORD_INVALIDATE, 0, record, 1))
+
+        # Port 1 keeps other flows' records busy so that the record path has work in flight
+        for number, other in enumerate(others):
+            await env.add_exact(other.key(), record_action(record + 16 + 1024 * number, EXPORT_CHANNEL))
+        env.model.records = m.RecordStore(env.dram_image)
+        checker = RaceChecker(env, [flow] + others)
+        env.frame_hook = checker.capture
+        env.scoreboard.delivery_hook = checker.delivery
+        env.scoreboard.export_hooks.append(checker.export)
+        running = [True]
+        senders = [cocotb.start_soon(self.traffic(env, 0, [flow], rng, running)),
+                   cocotb.start_soon(self.traffic(env, 1, others, rng, running))]
+
+        # A round's frames end where its export was read, long before the next add is fetched
+        ends = []
+        for _ in range(self.rounds):
+            await ClockCycles(env.dut.clk, rng.randrange(100, 300))
+            data = m.exact_command(m.OP_EXACT_ADD, 0, flow.key(), record_action(record, EXPORT_CHANNEL))
+            add = await self.issue(env, checker, "rule", data)
+            await env.commands.wait(add.command)
+            await ClockCycles(env.dut.clk, rng.randrange(150, 400))
+            batch = [("rule", m.exact_command(m.OP_EXACT_DELETE, 0, flow.key())),
+                     ("fence", m.simple_command(m.OP_FENCE, 0)),
+                     ("record", m.record_command(m.OP_RECORD_EXPORT_RESET, 0, record, 1))]
+            issued = [await self.issue(env, checker, kind, data, doorbell=number == len(batch) - 1)
+                      for number, (kind, data) in enumerate(batch)]
+            for entry in issued:
+                await env.commands.wait(entry.command)
+            ends.append(issued[-1].seen)
+
+        running[0] = False
+        for sender in senders:
+            await sender
+        for agent in env.rx:
+            await agent.idle()
+        await ClockCycles(env.dut.clk, 600)
+        await env.rings.poll()
+        aggregated, stats = checker.resolve_frames()
+        updates = aggregated.get(record, ([], []))[0]
+        exports = checker.exports.get(record, [])
+        env.check(len(exports) == self.rounds, f"{len(exports)} exports of record {record} in {self.rounds} rounds")
+        image, matched = bytes(m.RECORD_BYTES), []
+        for number, (ring, reason, exported, _) in enumerate(exports[:self.rounds]):
+            begin = ends[number - 1] if number else 0
+            taken = [update for frame, update in updates if begin < frame.last_cycle <= ends[number]]
+            image = m.fold_records(taken, image)
+            matched.append(len(taken))
+            env.check(reason == m.REASON_EXPORT_RESET and exported == image,
+                      f"round {number}: export of record {record} with reason {reason} holds "
+                      f"{m.le(exported, 24, 8)} packets, {len(taken)} frames matched the rule\n"
+                      f"  seen     {exported.hex()}\n  expected {image.hex()}")
+            image = m.record_reset(exported)
+        env.model.counters[m.CNT_EXPORTS] += len(exports)
+        for index in checker.exports:
+            if index != record:
+                env.model.counters[m.CNT_EXPORTS] += len(checker.exports[index])
+        env.frame_hook = None
+        env.scoreboard.delivery_hook = None
+        env.scoreboard.export_hooks.remove(checker.export)
+        await env.finish()
+        report(env, [f"delete, fence and export-and-reset: {self.rounds} rounds, frames matched per "
+                     f"round {matched}, {stats['frames']} frames in all"])
+
+    async def issue(self, env, checker, kind, data, doorbell=True):
+        entry = Issued(None, kind, len(checker.issued))
+        checker.issued.append(entry)
+        entry.command = await env.commands.submit(data, expect=None, check=partial(checker.completed, entry),
+                                                  doorbell=doorbell)
+        return entry
+
+    async def traffic(self, env, port, flows, rng, running):
+        while running[0]:
+            frame = rng.choice(flows).sent(rng.choice((60, 64, 100)), rng.choice(TCP_FLAGS))
+            await env.rx[port].send_paced([frame], env)
+
+# =============================================================================
 # A rule command behind four record commands
 # =============================================================================
 
