@@ -266,6 +266,47 @@ below with the design-review findings and requirements they cover.
        lookups on both ports that update 32 other records. Both rule
        commands must complete within 64 cycles of their fetch.
      - Section 13.9, completion-latency.
+   * - ``RuleRace1`` to ``RuleRace3``
+     - Three fixed seeds of about 140 commands in batches of one to four
+       under traffic on both ports at 60 to 95 % of line rate: exact adds
+       and deletes on ten keys, wildcard adds and deletes on three indices,
+       fences, flushes and record ranges over the records the traffic
+       updates. Three of the keys carry displacement chains of one to three
+       moves. Every delivered action is a trim whose channel and length name
+       the command that set it, and the only action that delivers nothing is
+       the record of a flow fed from one port. The model applies each rule
+       command at its completion, which section 13.9 makes the order of
+       effect, and checks status, place and moves. Each frame must show an
+       outcome of the table after *j* effects, where *j* is at least the
+       number of completions read before its first beat, lies below the
+       effect of every rule command fetched after its last beat, and never
+       falls along a port. Inside that range the lookup cycle is not
+       known, so the test checks membership in the outcomes it allows.
+       Export images must be explained by placing each record operation,
+       in ring order, among the record's updates no later than the
+       command's completion, and DRAM must hold the final images after the
+       last flush. Each rule command must complete within 64 cycles plus 64
+       per move of the later of its fetch and the completion of a fence or
+       an older command on its own rule.
+     - Sections 13.1, 13.4 and 13.9, completion-latency.
+   * - ``WildcardWritesLineRate``
+     - 24 wildcard adds and deletes of one rule, one at a time, while its
+       flow sends 60-byte frames at line rate on both ports. Each frame is
+       held to the bounds of section 13.1 for the one write in flight.
+     - Section 13.1.
+   * - ``DeleteFenceExportReset``
+     - Six rounds of an exact add of a flow's record rule, line-rate frames
+       of the flow on port 0 while port 1 updates eight other records, then
+       a delete, a fence and an export-and-reset of the record in one
+       doorbell. Each export must equal the reset record folded with exactly
+       the frames that matched the rule in its round.
+     - Section 13.7.
+   * - ``AddBehindFourRecordCommands``
+     - Four invalidates of 2,048 records each and an exact add in one
+       doorbell under line-rate lookups on both ports. The add must
+       complete within 64 cycles of its fetch. ``AddBehindThreeRecordCommands``
+       is the same with three ranges.
+     - Section 13.9, completion-latency.
    * - ``ExportCreditQueueFull``
      - Four exports of 16 records to a 1 MB ring while a burst of 1,000-byte
        whole deliveries to the same channel waits on host writes with 60 %
@@ -612,6 +653,30 @@ command engine with the revised order and the move count.
        completed 8,630 and 135,984 cycles after the doorbell, with 256 and
        4,096 entries. Before the revision both rule commands waited for the
        export, 8,628 and 135,981 cycles.
+     - 64 cycles.
+   * - ``RuleRace1`` to ``RuleRace3``
+     - 143, 145 and 143 commands, with 11, 13 and 10 rule completions
+       ahead of an older rule command. 3,251, 4,263 and 4,460 frames, of
+       which 67, 73 and 166 fell in a window with more than one allowed
+       outcome. 230, 279 and 388 record updates and 11, 20 and 18 export
+       entries explained by the record order, DRAM equal to the model after
+       the last flush. Adds by moves 18, 18 and 18 with none, 4, 2 and 0
+       with one, 0, 1 and 0 with two, 1, 0 and 1 with three, each as the
+       model predicts. Worst latency margins 31, -6 and 32 cycles. One, one
+       and two frames saw a wildcard write fetched 2 to 4 cycles after
+       their last beat. All three fail.
+     - Sections 13.1 and 13.9, 64 cycles plus 64 per move.
+   * - ``WildcardWritesLineRate``
+     - 38 of 2,116 frames saw a write fetched 2 to 4 cycles after their
+       last beat. Writes completed within 19 cycles of fetch. Fails.
+     - Section 13.1.
+   * - ``DeleteFenceExportReset``
+     - 68, 64, 67, 61, 96 and 90 frames matched in the six rounds, each
+       export equal to the model.
+     - Section 13.7.
+   * - ``AddBehindFourRecordCommands``
+     - 2,085 cycles after fetch, 18 cycles after the first range completed.
+       Fails. With three ranges (``AddBehindThreeRecordCommands``) 30 cycles.
      - 64 cycles.
    * - ``ExportCreditQueueFull``
      - Statuses done, done, done, ring full, ring full, done, ring full,
