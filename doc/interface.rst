@@ -2172,3 +2172,8 @@ taken, and the space check uses either head value. A W1C clear and a set of the
 same ``IRQ_STATUS`` or ``ERR_STATUS`` bit in one cycle leave the bit set. A
 counter read returns the value after or before an increment in the same cycle,
 and the order is free.
+
+A change of a ring's ``CTRL.enable`` applies to the deliveries, export credits
+and completions of that ring that are decided from the cycle after the write
+response is first presented (``BVALID``). One decided in the cycle of the write
+response still sees the old value.

@@ -698,6 +698,17 @@ next delivery is then held back one cycle so that a claim is never starved.
 The ready depends on ``nfm_out`` flops and the claim channel only, never on
 the claim valid.
 
+A slot count covers the 32 entries of the queue. A delivery takes a slot when
+it enters the decision stage and gives it back when it is dropped, and a grant
+takes one for its export entry. Deliveries enter only while more than
+``EXPORT_SLOTS`` (4) slots are free, so a full queue holds at least four
+exports and claims never queue behind deliveries alone.
+
+The ring enables from ``nfm_csr`` are registered at the input of ``nfm_out``
+so that the fit decision, and the allocation pointer behind it, start from
+flops. A ``CTRL`` write therefore reaches the decisions one cycle after the
+register takes it, which the interface specification states in section 13.12.
+
 Frame beats from ``nfm_pbuf`` pass a two-entry register slice before the
 packer. The ready toward ``nfm_pbuf`` is the slice's own room and the packer
 sees the slice's registered valid, so no combinational path runs from

@@ -94,7 +94,7 @@ module nfm_out
   // Ring settings and head tracking
   // ===========================================================================
 
-  logic [RINGS-1:0]             ring_enable;
+  logic [RINGS-1:0]             ring_enable_q;
   logic [RINGS-1:0][ADDR_W-1:0] ring_base;
   logic [RINGS-1:0][UNIT_W-1:0] unit_mask_q;
   logic [RINGS-1:0][UNIT_W-1:0] head_q;
@@ -103,8 +103,19 @@ module nfm_out
 
   always_comb begin
     for (int r = 0; r < RINGS; r++) begin
-      ring_enable[r] = csr_ring_config[r].enable;
-      ring_base[r]   = csr_ring_config[r].base;
+      ring_base[r] = csr_ring_config[r].base;
+    end
+  end
+
+  // The enables are registered so that the space decision starts from flops.
+  // A CTRL write therefore reaches deliveries and claims one cycle later.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_enable_q <= '0;
+    end else begin
+      for (int r = 0; r < RINGS; r++) begin
+        ring_enable_q[r] <= csr_ring_config[r].enable;
+      end
     end
   end
 
@@ -151,9 +162,11 @@ module nfm_out
   assign delivery_units = ENTRY_UNITS_W'(1)
                         + ENTRY_UNITS_W'((15'(delivery_bytes) + 15'(ENTRY_UNIT_BYTES - 1)) >> 4);
 
-  // Exports own the entry queue write port in the cycle after they arrive
+  // Exports own the entry queue write port in the cycle after they arrive.
+  // Deliveries leave the last EXPORT_SLOTS slots to export entries, so a claim
+  // waits for a slot only behind exports that are already queued.
   assign delivery_room = port_enable_q && !exec_out_export_valid && !claim_wait_q
-                      && (slots_q >= SLOT_W'(2))
+                      && (slots_q > SLOT_W'(EXPORT_SLOTS))
                       && (read_count <= SIDE_COUNT_W'(SIDE_DEPTH - 2))
                       && (free_count <= SIDE_COUNT_W'(SIDE_DEPTH - 2));
   assign exact_out_delivery_ready = delivery_room;
@@ -213,7 +226,7 @@ module nfm_out
   logic          [COMP_COUNT_W-1:0]                completion_count;
 
   assign d1_ring = RING_W'(d1_delivery_q.channel);
-  assign d1_fits = ring_enable[d1_ring] && (free_q[d1_ring] >= UNIT_W'(d1_units_q));
+  assign d1_fits = ring_enable_q[d1_ring] && (free_q[d1_ring] >= UNIT_W'(d1_units_q));
   assign d1_deliver = d1_valid_q && d1_fits;
   assign d1_drop = d1_valid_q && !d1_fits;
 
@@ -222,7 +235,7 @@ module nfm_out
   assign out_exec_claim_ready = port_enable_q && (slots_q != '0)
                              && !(d1_valid_q && (d1_delivery_q.channel == exec_out_claim_channel));
   assign grant = exec_out_claim_valid && out_exec_claim_ready && space_ok_q[claim_ring]
-              && ring_enable[claim_ring];
+              && ring_enable_q[claim_ring];
   assign out_exec_claim_grant = grant;
 
   logic [RINGS-1:0][   UNIT_W-1:0] free_next;
@@ -322,7 +335,7 @@ module nfm_out
   // A disabled ring with nothing in flight follows its head, so it is empty when enabled
   always_comb begin
     for (int r = 0; r < RINGS; r++) begin
-      ring_reload[r] = (!ring_enable[r] || !port_enable_q) && (ring_tail[r] == alloc_q[r])
+      ring_reload[r] = (!ring_enable_q[r] || !port_enable_q) && (ring_tail[r] == alloc_q[r])
                     && (credits_q[r] == '0) && (pending_q[r] == '0);
     end
     if (completion_count != '0) begin
@@ -519,7 +532,7 @@ module nfm_out
   logic       completion_head_valid;
   logic       completion_pop;
 
-  assign cmd_out_completion_ready = port_enable_q && ring_enable[COMPLETION_RING]
+  assign cmd_out_completion_ready = port_enable_q && ring_enable_q[COMPLETION_RING]
                                  && space_ok_q[COMPLETION_RING]
                                  && (completion_count < COMP_COUNT_W'(COMP_DEPTH));
   assign completion_fire = cmd_out_completion_valid && cmd_out_completion_ready;

@@ -225,7 +225,7 @@ bind nfm_out nfm_out_checker u_nfm_out_checker (
     .credits(credits_q),
     .export_channel(export_q.channel),
     .ring_reload(ring_reload),
-    .ring_enable(ring_enable),
+    .ring_enable(ring_enable_q),
     .port_enable(port_enable_q),
     .queue_count({
       8'(u_burst.u_write_queue.count_q),

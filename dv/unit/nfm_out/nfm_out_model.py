@@ -9,6 +9,7 @@ UNIT_BYTES = 16
 BEAT_BYTES = 64
 EXPORT_UNITS = 5
 HEAD_LAG = 3
+ENABLE_LAG = 1
 
 ACT_WHOLE = 0
 ACT_TRIM = 1
@@ -84,6 +85,7 @@ class RingModel:
         self.enable = False
         self.head = 0
         self.head_history = [(-(10**9), 0)]
+        self.enable_history = [(-(10**9), False)]
         self.reserve = 0
         self.alloc = 0
         self.tail = 0
@@ -98,6 +100,20 @@ class RingModel:
         self.head_history.append((cycle, value))
         if len(self.head_history) > 16:
             self.head_history = self.head_history[-16:]
+
+    def drive_enable(self, cycle):
+        """Note the enable driven from this cycle on."""
+        if self.enable_history[-1][1] != self.enable:
+            self.enable_history.append((cycle, self.enable))
+            self.enable_history = self.enable_history[-16:]
+
+    def enabled(self, cycle):
+        """The enable that decides in a cycle, with CTRL writes seen ENABLE_LAG cycles late."""
+        value = self.enable_history[0][1]
+        for when, enable in self.enable_history:
+            if when <= cycle - ENABLE_LAG:
+                value = enable
+        return value
 
     def head_at(self, cycle):
         value = self.head_history[0][1]

@@ -25,6 +25,7 @@ LONG = os.environ.get("NFM_LONG", "0") == "1"
 CLOCK_NS = 2
 CELLS = 2048
 ENTRY_DEPTH = 32
+EXPORT_SLOTS = 4
 RING_CONFIG_W = 64 + 5 + 32 + 1
 PORTS_OPEN_CYCLES = 4
 MEMORY_BYTES = 1 << 23
@@ -175,6 +176,7 @@ class Env:
         self.claim_rate = 0.0
         self.claim_channels = list(range(CHANNELS))
         self.claim_waits = 0
+        self.claim_grants = 0
         self.waits_with_room = 0
         self.counters = [0] * 64
         self.expected_counters = [0] * 64
@@ -194,6 +196,7 @@ class Env:
         value = 0
         for ring in self.rings:
             field = pack([(ring.base, 64), (ring.size_log2, 5), (ring.head, 32), (int(ring.enable), 1)])
+            ring.drive_enable(self.cycle)
             value |= field << (RING_CONFIG_W * ring.index)
         self.dut.csr_ring_config.value = value
 
@@ -385,11 +388,11 @@ class Env:
         # Completions
         if self.completion_valid and not int(dut.cmd_out_completion_ready.value):
             ring = self.rings[COMPLETION_RING]
-            if ring.enable and ring.free_units(cycle) < 1:
+            if ring.enabled(cycle) and ring.free_units(cycle) < 1:
                 self.completion_stalls += 1
         if self.completion_valid and int(dut.cmd_out_completion_ready.value):
             ring = self.rings[COMPLETION_RING]
-            assert ring.enable and ring.free_units(cycle) >= 1, "completion accepted into a full ring"
+            assert ring.enabled(cycle) and ring.free_units(cycle) >= 1, "completion accepted into a full ring"
             ring.reserve += 1
             completion = self.completions.pop(0)
             ring.place(completion_entry(completion))
@@ -449,7 +452,7 @@ class Env:
             tail = (tails >> (32 * ring.index)) & 0xFFFFFFFF
             moved = tail != self.tails[ring.index]
             pulse = bool((irq >> ring.index) & 1)
-            if moved and not pulse and not ring.enable:
+            if moved and not pulse and not ring.enabled(cycle):
                 # A disabled ring with nothing in flight follows its head
                 assert not ring.expected and not ring.credits, f"ring {ring.index}: reloaded while busy"
                 assert tail == ring.head_at(cycle - 3), f"ring {ring.index}: reloaded to {tail}"
@@ -465,7 +468,7 @@ class Env:
         count = delivery_payload_bytes(delivery)
         entry = delivery_entry(delivery, self.frames[delivery["handle"]])
         units = len(entry) // UNIT_BYTES
-        if ring.enable and ring.free_units(cycle) >= units:
+        if ring.enabled(cycle) and ring.free_units(cycle) >= units:
             ring.reserve += units
             ring.place(entry)
             self.expected_counters[CNT_DELIVERED + ring.index] += 1
@@ -485,7 +488,7 @@ class Env:
             assert not granted and not ready, "claim taken before the ports open"
             self.claim_held = channel
             return
-        space = ring.enable and ring.free_units(cycle) >= EXPORT_UNITS
+        space = ring.enabled(cycle) and ring.free_units(cycle) >= EXPORT_UNITS
         blocked = decided is not None and decided["channel"] == channel
         queued = sum(len(r.expected) + r.credits for r in self.rings[:CHANNELS])
         if not ready:
@@ -502,6 +505,7 @@ class Env:
             assert space and not blocked, f"channel {channel}: grant without space"
             ring.reserve += EXPORT_UNITS
             ring.credits += 1
+            self.claim_grants += 1
             self.exports.append({
                 "due": self.cycle + self.rng.randint(1, 40), "channel": channel,
                 "record": self.rng.getrandbits(20), "reason": self.rng.randint(0, 3),
@@ -757,6 +761,35 @@ async def test_claim_waits_for_queue(dut):
                   waits, env.grants_missed, refused)
     assert waits > 0, "the entry queue never filled"
     assert refused == 0
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def test_export_slots_kept(dut):
+    """Deliveries that fill the entry queue leave EXPORT_SLOTS slots, which claims take at once."""
+    env = await start(dut, 23, ring_sizes=[16] * RINGS, reorder_latency=8)
+    env.enable_rings(list(range(RINGS)))
+    env.claim_channels = [0]
+    await env.run(50)
+    env.host.backpressure = 1.0
+    offer = offer_paced([2, 3], 0.5, 200)
+    await env.run(600, offer)
+    assert env.delivery_valid and not int(dut.exact_out_delivery_ready.value), \
+        "deliveries still taken with the host stopped"
+    assert env.claim_grants == 0 and env.claim_waits == 0
+
+    # Claims on a ring with room: the kept slots are granted, then claims wait
+    env.claim_rate = 1.0
+    await env.run(100, offer)
+    dut._log.info("with the host stopped: %d claims granted, %d cycles of wait, %d missed",
+                  env.claim_grants, env.claim_waits, env.grants_missed)
+    assert env.claim_grants == EXPORT_SLOTS, f"{env.claim_grants} claims granted"
+    assert env.claim_waits > 0 and env.grants_missed == 0
+
+    env.host.backpressure = 0.0
+    await env.run(400, offer)
+    await env.drain(20000)
+    env.check_final()
+    assert sum(env.expected_counters[CNT_RING_FULL + c] for c in range(CHANNELS)) == 0
 
 
 @cocotb.test(timeout_time=2, timeout_unit="ms")
