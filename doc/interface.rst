@@ -1538,14 +1538,24 @@ checks of a record that has counted no packet since its last reset (section
 
 An export entry is 80 bytes (five units) in the ring given by the record's
 channel. The block claims a credit for it at the point where the record has
-been read and its channel is known. The claim waits while the block has no
-queue space for the entry, and the record path waits with it. Once queue space
-is free, the credit is granted when the ring is enabled and the entry fits in
-the ring by the rule of section 8.5. With a credit, the export entry is sent
-and the record is changed as the operation asks. Without one, the ring is full
-or disabled and the record is left unchanged, so no exported data is lost. The
-record path never waits for ring space, only for queue space, which returns as
-entries are written to the host. ``EXPORTS`` counts export entries sent.
+been read and its channel is known. The credit is granted when the ring is
+enabled and the entry fits in the ring by the rule of section 8.5. With a
+credit, the export entry is sent and the record is changed as the operation
+asks. Without one, the ring is full or disabled and the record is left
+unchanged, so no exported data is lost. ``EXPORTS`` counts export entries sent.
+
+Accepted entries of all receive rings wait in one entry queue of 32 entries
+until they are written to the host. Deliveries are accepted only while more
+than four entries are free, so the last four are kept for export entries. A
+claim that finds the queue full waits for an entry to be written and is then
+decided as above. It is never refused for queue space. A claim also waits one
+cycle when a delivery to its ring is being decided in the same cycle.
+
+The record path waits while a claim waits, and no record operation passes it,
+so the order of each record is kept. With the four kept entries, this happens
+only when at least four export entries are already waiting in the queue, or in
+the one-cycle case above. Packet updates are otherwise never held back by
+exports. The record path never waits for ring space.
 
 Export entries of one record appear in that record's order. The order between
 export entries of different records, and between export and receive entries of

@@ -105,7 +105,8 @@ The units are sized for the rates listed below. The packet rate is two ports of
      - 4 x 10,240 slots and 8 stash entries. 32,768 rules are an 80 % load,
        and the update target runs at 85 % (34,816 rules).
    * - Record operations
-     - 1 per cycle, including back-to-back updates of one record.
+     - 1 per cycle, including back-to-back updates of one record, except
+       while an export credit claim waits for entry queue space (section 11).
    * - DRAM
      - 1 read beat and 1 write beat per cycle, one record per beat.
    * - DRAM round trip
@@ -195,9 +196,10 @@ receiver must take the transfer. The streams are listed below.
    * - ``cmd_rcache_flush``, ``rcache_cmd_flush_done``
      - ``nfm_cmd``, ``nfm_rcache``
      - Flush request and its completion.
-   * - ``exec_out_claim``, ``out_exec_grant``
+   * - ``exec_out_claim``, ``out_exec_claim_ready``, ``out_exec_grant``
      - ``nfm_exec``, ``nfm_out``
-     - Claim with a channel, and a grant in the same cycle.
+     - Claim with a channel. Ready and grant come back in the same cycle,
+       and a claim is held while ready is low.
    * - ``exec_out_export``
      - ``nfm_exec``, ``nfm_out``
      - ``export_entry_t``, always accepted because its credit is held.
@@ -643,28 +645,42 @@ the same record. The stage plan is listed below.
      - 8-bit compares.
    * - E1
      - Low halves: counts, byte sums, flag counters, gaps, timeout
-       differences.
+       thresholds.
      - 32-bit add.
    * - E2
-     - High halves with the carries from E1, saturation, timeout decision,
-       export credit claim.
+     - High halves with the carries from E1, saturation, timeout compares.
      - 32-bit add.
    * - E3
+     - Timeout decision, export credit claim, result select.
+     - 64-bit zero test.
+   * - E4
      - Line write to the data array, export entry to ``nfm_out``, done to
        ``nfm_cmd``.
      - Write setup.
 
 The credit is claimed where both the channel and the need for an export are
 known, and the grant comes back in the same cycle. Without a grant the line is
-written back unchanged, so ``nfm_exec`` never waits on ``nfm_out``.
+written back unchanged. When ``out_exec_claim_ready`` is low, the claim waits
+in E3 with its channel unchanged. E0 to E3 then hold their contents and E4
+stays empty, so the distance between any two operations in the pipeline stays
+the same and the forwarding selects made on entry remain right. The threshold
+registers of the timeout compares hold with them. A waiting claim stops every
+record operation. Section 9.6 of the interface specification allows this
+because ``nfm_out`` keeps four entry queue slots for exports.
 
 An export-and-reset or a timeout check decides its result only at the credit
 claim, so an operation behind it on the same line must not take its line
 earlier. Such an operation is taken into E0 and held there while the check is
-one or two stages ahead, and the input ready drops for those cycles. The ready
-therefore depends only on registers inside ``nfm_exec``. While held, E0 takes
-every line write of its line, and when it moves on the usual forwarding covers
-the operations still ahead of it. The time and the two timeout settings are
+one or two stages ahead, and the input ready drops for those cycles. While
+held, E0 takes every line write of its line, and when it moves on the usual
+forwarding covers the operations still ahead of it.
+
+The input ready of ``nfm_exec`` depends on its own registers and on
+``out_exec_claim_ready``, never on the export decision, which comes too late in
+the cycle. For the claim wait it drops while E0 is full and E3 holds an export,
+export-and-reset or timeout check with ``out_exec_claim_ready`` low, whether or
+not the operation needs a credit. This costs at most one bubble per cycle of
+wait. The time and the two timeout settings are
 registered at the ports of ``nfm_exec`` so that the threshold subtractions
 start from flops. *now* is therefore the ``ptp_time`` of the cycle before an
 operation leaves E0, for the export entry and the timeout compares alike.

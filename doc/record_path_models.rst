@@ -225,6 +225,7 @@ The models leave out the following, to stay within the time limit or because the
 - the fence, which appears only through the flush point at the arbiter,
 - AXI IDs, bursts, error responses and reset,
 - export and timeout check as kinds of their own. They take the path of an export-and-reset whose claim is refused or granted, so the message model issues export-and-reset only.
+- the wait of an export credit claim for entry queue space (microarchitecture section 11). Every nfm_exec stage holds during the wait and the write stage stays empty, so no operation passes another and the forwarding distances do not change. The nfm_exec unit tests cover it with random waits.
 
 The pipeline model also leaves out the following:
 

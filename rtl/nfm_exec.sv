@@ -40,6 +40,7 @@ module nfm_exec
     // Export credit and entry
     output logic                          exec_out_claim_valid,
     output logic          [CHANNEL_W-1:0] exec_out_claim_channel,
+    input  logic                          out_exec_claim_ready,
     input  logic                          out_exec_claim_grant,
     output logic                          exec_out_export_valid,
     output export_entry_t                 exec_out_export,
@@ -63,6 +64,10 @@ module nfm_exec
 
   function automatic logic may_reset(input record_op_kind_e kind);
     return (kind == ROP_EXPORT_RESET) || (kind == ROP_TIMEOUT);
+  endfunction
+
+  function automatic logic may_export(input record_op_kind_e kind);
+    return (kind == ROP_EXPORT) || may_reset(kind);
   endfunction
 
   // ===========================================================================
@@ -107,6 +112,9 @@ module nfm_exec
   logic                        e1_hazard;
   logic                        e2_hazard;
   logic                        e0_hazard;
+  logic                        claim_wait;
+  logic                        claim_block;
+  logic                        e3_claim_valid;
   logic           [TIME_W-1:0] time_q;
   logic           [TIME_W-1:0] inactive_timeout_q;
   logic           [TIME_W-1:0] active_timeout_q;
@@ -123,8 +131,15 @@ module nfm_exec
   assign e1_hazard        = hazard(e1_valid_q, e1_q.op.op.kind, e1_q.line, e0_q.line);
   assign e2_hazard        = hazard(e2_valid_q, e2_q.op.op.kind, e2_q.line, e0_q.line);
   assign e0_hazard        = e1_hazard || e2_hazard;
-  assign e0_advance       = e0_valid_q && !e0_hazard;
-  assign e0_open          = !e0_valid_q || !e0_hazard;
+
+  // A claim told to wait stops E0 to E3 and leaves E4 empty, so the distances
+  // between stages, and with them the forwarding, stay as they were. The
+  // input ready uses the kind of the E3 operation instead of its claim, which
+  // keeps the deep export decision off the ready path at the cost of a bubble.
+  assign claim_wait       = e3_claim_valid && !out_exec_claim_ready;
+  assign claim_block      = e3_valid_q && may_export(e3_q.op.op.kind) && !out_exec_claim_ready;
+  assign e0_advance       = e0_valid_q && !e0_hazard && !claim_wait;
+  assign e0_open          = !e0_valid_q || (!e0_hazard && !claim_block);
 
   assign replay_take      = track_exec_valid && e0_open;
   assign held_take        = data_exec_valid && !track_exec_valid && e0_open;
@@ -140,11 +155,13 @@ module nfm_exec
       e3_valid_q <= 1'b0;
       e4_valid_q <= 1'b0;
     end else begin
-      e0_valid_q <= replay_take || held_take || !e0_open;
-      e1_valid_q <= e0_advance;
-      e2_valid_q <= e1_valid_q;
-      e3_valid_q <= e2_valid_q;
-      e4_valid_q <= e3_valid_q;
+      e0_valid_q <= replay_take || held_take || (e0_valid_q && !e0_advance);
+      if (!claim_wait) begin
+        e1_valid_q <= e0_advance;
+        e2_valid_q <= e1_valid_q;
+        e3_valid_q <= e2_valid_q;
+      end
+      e4_valid_q <= e3_valid_q && !claim_wait;
     end
   end
 
@@ -207,7 +224,7 @@ module nfm_exec
   );
 
   always_ff @(posedge clk) begin
-    if (e1_valid_q) begin
+    if (e1_valid_q && !claim_wait) begin
       e2_q       <= e1_q;
       e2_data_q  <= e1_line;
       e2_flags_q <= e1_flags;
@@ -235,22 +252,24 @@ module nfm_exec
   logic              active_enabled_q;
 
   always_ff @(posedge clk) begin
-    inactive_low_q <= {1'b0, time_q[HALF_W-1:0]} - {1'b0, inactive_timeout_q[HALF_W-1:0]};
-    active_low_q <= {1'b0, time_q[HALF_W-1:0]} - {1'b0, active_timeout_q[HALF_W-1:0]};
-    time_high_q <= time_q[TIME_W-1:HALF_W];
-    inactive_high_q <= inactive_timeout_q[TIME_W-1:HALF_W];
-    active_high_q <= active_timeout_q[TIME_W-1:HALF_W];
-    inactive_zero_q <= inactive_timeout_q == '0;
-    active_zero_q <= active_timeout_q == '0;
+    if (!claim_wait) begin
+      inactive_low_q <= {1'b0, time_q[HALF_W-1:0]} - {1'b0, inactive_timeout_q[HALF_W-1:0]};
+      active_low_q <= {1'b0, time_q[HALF_W-1:0]} - {1'b0, active_timeout_q[HALF_W-1:0]};
+      time_high_q <= time_q[TIME_W-1:HALF_W];
+      inactive_high_q <= inactive_timeout_q[TIME_W-1:HALF_W];
+      active_high_q <= active_timeout_q[TIME_W-1:HALF_W];
+      inactive_zero_q <= inactive_timeout_q == '0;
+      active_zero_q <= active_timeout_q == '0;
 
-    inactive_limit_low_q <= inactive_low_q[HALF_W-1:0];
-    active_limit_low_q <= active_low_q[HALF_W-1:0];
-    inactive_limit_high_q <= {1'b0, time_high_q} - {1'b0, inactive_high_q}
-                           - (HALF_W + 1)'(inactive_low_q[HALF_W]);
-    active_limit_high_q   <= {1'b0, time_high_q} - {1'b0, active_high_q}
-                           - (HALF_W + 1)'(active_low_q[HALF_W]);
-    inactive_enabled_q <= !inactive_zero_q;
-    active_enabled_q <= !active_zero_q;
+      inactive_limit_low_q <= inactive_low_q[HALF_W-1:0];
+      active_limit_low_q <= active_low_q[HALF_W-1:0];
+      inactive_limit_high_q <= {1'b0, time_high_q} - {1'b0, inactive_high_q}
+                             - (HALF_W + 1)'(inactive_low_q[HALF_W]);
+      active_limit_high_q   <= {1'b0, time_high_q} - {1'b0, active_high_q}
+                             - (HALF_W + 1)'(active_low_q[HALF_W]);
+      inactive_enabled_q <= !inactive_zero_q;
+      active_enabled_q <= !active_zero_q;
+    end
   end
 
   // The time and the timeouts are registered at the port, so that the
@@ -294,7 +313,7 @@ module nfm_exec
   end
 
   always_ff @(posedge clk) begin
-    if (e2_valid_q) begin
+    if (e2_valid_q && !claim_wait) begin
       e3_q         <= e2_q;
       e3_data_q    <= e2_line;
       e3_timeout_q <= e2_timeout;
@@ -339,9 +358,11 @@ module nfm_exec
     endcase
   end
 
-  assign exec_out_claim_valid   = e3_valid_q && e3_need_export;
+  // A grant means nothing while the claim waits
+  assign e3_claim_valid         = e3_valid_q && e3_need_export;
+  assign exec_out_claim_valid   = e3_claim_valid;
   assign exec_out_claim_channel = e3_data_q[8*BYTE_CHANNEL+:CHANNEL_W];
-  assign e3_exported            = exec_out_claim_valid && out_exec_claim_grant;
+  assign e3_exported            = e3_claim_valid && out_exec_claim_ready && out_exec_claim_grant;
 
   always_comb begin
     e3_reset_line                  = '0;
@@ -390,23 +411,24 @@ module nfm_exec
       done_ring_full_q <= 1'b0;
       retry_q          <= 1'b0;
     end else begin
-      export_valid_q <= e3_valid_q && e3_exported;
-      done_valid_q     <= e3_valid_q && ((e3_kind == ROP_EXPORT) || (e3_kind == ROP_EXPORT_RESET)
-                                         || (e3_kind == ROP_INVALIDATE));
+      export_valid_q <= e3_exported;
+      done_valid_q     <= e3_valid_q && !claim_wait && ((e3_kind == ROP_EXPORT)
+                          || (e3_kind == ROP_EXPORT_RESET) || (e3_kind == ROP_INVALIDATE));
       done_exported_q <= e3_exported;
-      done_ring_full_q <= e3_valid_q && e3_need_export && !out_exec_claim_grant;
-      retry_q <= e3_valid_q && (e3_kind == ROP_TIMEOUT) && e3_need_export && !out_exec_claim_grant;
+      done_ring_full_q <= e3_claim_valid && out_exec_claim_ready && !out_exec_claim_grant;
+      retry_q <= e3_claim_valid && out_exec_claim_ready && !out_exec_claim_grant
+               && (e3_kind == ROP_TIMEOUT);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (e3_valid_q) begin
+    if (e3_valid_q && !claim_wait) begin
       e4_q.op    <= e3_q.op;
       e4_q.line  <= e3_q.line;
       e4_data_q  <= e3_result;
       e4_dirty_q <= e3_dirty;
     end
-    if (e3_valid_q && e3_exported) begin
+    if (e3_exported) begin
       export_q.record_index <= e3_q.op.op.record_index;
       export_q.channel      <= e3_data_q[8*BYTE_CHANNEL+:CHANNEL_W];
       export_q.reason       <= e3_reason;

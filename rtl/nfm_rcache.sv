@@ -53,6 +53,7 @@ module nfm_rcache
     // Export credit and entry
     output logic                          exec_out_claim_valid,
     output logic          [CHANNEL_W-1:0] exec_out_claim_channel,
+    input  logic                          out_exec_claim_ready,
     input  logic                          out_exec_claim_grant,
     output logic                          exec_out_export_valid,
     output export_entry_t                 exec_out_export,
@@ -497,6 +498,7 @@ module nfm_rcache
       .exec_tag_flight_line     (exec_tag_flight_line),
       .exec_out_claim_valid     (exec_out_claim_valid),
       .exec_out_claim_channel   (exec_out_claim_channel),
+      .out_exec_claim_ready     (out_exec_claim_ready),
       .out_exec_claim_grant     (out_exec_claim_grant),
       .exec_out_export_valid    (exec_out_export_valid),
       .exec_out_export          (exec_out_export),

@@ -510,6 +510,7 @@ module nfm_top
   record_op_t                    export_rcache_op;
   logic                          exec_out_claim_valid;
   logic          [CHANNEL_W-1:0] exec_out_claim_channel;
+  logic                          out_exec_claim_ready;
   logic                          out_exec_claim_grant;
   logic                          exec_out_export_valid;
   export_entry_t                 exec_out_export;
@@ -563,6 +564,7 @@ module nfm_top
       .rcache_csr_flush_busy      (rcache_csr_flush_busy),
       .exec_out_claim_valid       (exec_out_claim_valid),
       .exec_out_claim_channel     (exec_out_claim_channel),
+      .out_exec_claim_ready       (out_exec_claim_ready),
       .out_exec_claim_grant       (out_exec_claim_grant),
       .exec_out_export_valid      (exec_out_export_valid),
       .exec_out_export            (exec_out_export),
@@ -640,10 +642,7 @@ module nfm_top
       .out_pbuf_free_handle    (out_pbuf_free_handle),
       .exec_out_claim_valid    (exec_out_claim_valid),
       .exec_out_claim_channel  (exec_out_claim_channel),
-      // nfm_exec does not hold a claim, so a claim without queue room is refused
-      /* verilator lint_off PINCONNECTEMPTY */
-      .out_exec_claim_ready    (),
-      /* verilator lint_on PINCONNECTEMPTY */
+      .out_exec_claim_ready    (out_exec_claim_ready),
       .out_exec_claim_grant    (out_exec_claim_grant),
       .exec_out_export_valid   (exec_out_export_valid),
       .exec_out_export         (exec_out_export),

@@ -14,7 +14,10 @@ module nfm_exec_checker
     input logic                                   data_exec_valid,
     input logic                                   exec_data_ready,
     input logic                                   exec_out_claim_valid,
+    input logic     [  CHANNEL_W-1:0]             exec_out_claim_channel,
+    input logic                                   out_exec_claim_ready,
     input logic                                   out_exec_claim_grant,
+    input logic                                   exec_write_valid,
     input logic                                   exec_out_export_valid,
     input logic                                   exec_cmd_done_valid,
     input logic                                   exec_cmd_done_exported,
@@ -47,8 +50,24 @@ module nfm_exec_checker
   assert property (exec_data_ready |-> data_exec_valid && !track_exec_valid)
   else $error("held operation passed the replay port");
 
-  assert property (exec_out_export_valid == $past(exec_out_claim_valid && out_exec_claim_grant))
+  assert property (exec_out_export_valid == $past(
+      exec_out_claim_valid && out_exec_claim_ready && out_exec_claim_grant
+  ))
   else $error("export entry without its credit");
+
+  // ===========================================================================
+  // Claim wait
+  // ===========================================================================
+
+  assert property (exec_out_claim_valid && !out_exec_claim_ready |=> exec_out_claim_valid
+                   && $stable(
+      exec_out_claim_channel
+  ))
+  else $error("waiting claim withdrawn or changed");
+
+  assert property (exec_out_claim_valid && !out_exec_claim_ready |=> !exec_write_valid
+                   && !exec_out_export_valid && !exec_cmd_done_valid)
+  else $error("result left nfm_exec while its claim waited");
 
   assert property (exec_cmd_done_valid |-> !(exec_cmd_done_exported && exec_cmd_done_ring_full))
   else $error("operation both exported and refused");
@@ -82,7 +101,10 @@ bind nfm_exec nfm_exec_checker checker_i (
     .data_exec_valid        (data_exec_valid),
     .exec_data_ready        (exec_data_ready),
     .exec_out_claim_valid   (exec_out_claim_valid),
+    .exec_out_claim_channel (exec_out_claim_channel),
+    .out_exec_claim_ready   (out_exec_claim_ready),
     .out_exec_claim_grant   (out_exec_claim_grant),
+    .exec_write_valid       (exec_write_valid),
     .exec_out_export_valid  (exec_out_export_valid),
     .exec_cmd_done_valid    (exec_cmd_done_valid),
     .exec_cmd_done_exported (exec_cmd_done_exported),

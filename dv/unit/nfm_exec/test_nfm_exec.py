@@ -60,6 +60,10 @@ class ExecEnv:
         self.in_flight = {line: 0 for line in lines}
         self.claim_last = None
         self.grant_rate = 0.7
+        self.wait_rate = 0.0
+        self.wait_left = 0
+        self.claim_waits = 0
+        self.waiting_claim = None
         self.inactive = 0
         self.active = 0
         self.exports = 0
@@ -79,6 +83,7 @@ class ExecEnv:
         await Timer(1, unit="ns")
         Clock(d.clk, 2, unit="ns").start()
         for name in ("track_exec_valid", "data_exec_valid", "out_exec_claim_grant",
+                     "out_exec_claim_ready",
                      "track_exec_first", "track_exec_op", "data_exec_op", "track_exec_data",
                      "data_exec_data"):
             getattr(d, name).value = 0
@@ -106,9 +111,16 @@ class ExecEnv:
             self.memory[write_line] = bytearray(
                 int(d.exec_write_data.value).to_bytes(64, "little"))
 
+        # The ready does not look at the claim, and it drops in runs as when
+        # the entry queue of the ring writer is full
+        if self.wait_left == 0 and self.rng.random() < self.wait_rate:
+            self.wait_left = self.rng.choice((1, 1, 2, 5, 30))
+        ready = int(self.wait_left == 0)
+        self.wait_left = max(0, self.wait_left - 1)
         grant = 0
-        if int(d.exec_out_claim_valid.value):
+        if ready and int(d.exec_out_claim_valid.value):
             grant = int(self.rng.random() < self.grant_rate)
+        d.out_exec_claim_ready.value = ready
         d.out_exec_claim_grant.value = grant
 
         if self.replay_offer is None and self.replay:
@@ -147,9 +159,20 @@ class ExecEnv:
             self.flight.append([op, line, None])
             self.held = None
 
+        # A claim told to wait is decided in a later cycle, on the same channel
         claim = None
         if int(d.exec_out_claim_valid.value):
-            claim = (int(d.exec_out_claim_channel.value), int(d.out_exec_claim_grant.value))
+            channel = int(d.exec_out_claim_channel.value)
+            if self.waiting_claim is not None and channel != self.waiting_claim:
+                raise CheckFailure(f"waiting claim moved from channel {self.waiting_claim} to {channel}")
+            self.waiting_claim = None
+            if int(d.out_exec_claim_ready.value):
+                claim = (channel, int(d.out_exec_claim_grant.value))
+            else:
+                self.waiting_claim = channel
+                self.claim_waits += 1
+        elif self.waiting_claim is not None:
+            raise CheckFailure("waiting claim withdrawn")
         export = None
         if int(d.exec_out_export_valid.value):
             export = unpack_export(int(d.exec_out_export.value))
@@ -230,15 +253,16 @@ class ExecEnv:
                 "tcp_flags": rng.randrange(256), "cmd_slot": rng.randrange(4)}
 
 
-async def run_random(dut, seed, count, held_rate, chain_rate):
+async def run_random(dut, seed, count, held_rate, chain_rate, wait_rate=0.0):
     lines = [3, 4, 8000, 8191]
     env = ExecEnv(dut, seed, lines)
+    env.wait_rate = wait_rate
     env.rules = {line: (env.rng.randrange(4), env.rng.randrange(16)) for line in lines}
     env.inactive = 3000
     env.active = 20_000
     await env.start()
     rng = env.rng
-    limit = count * 12 + 500
+    limit = count * (40 if wait_rate else 12) + 500
     issued = 0
     while issued < count or env.flight or env.held or env.replay or env.replay_offer:
         if issued < count:
@@ -262,13 +286,15 @@ async def run_random(dut, seed, count, held_rate, chain_rate):
                         issued += 1
         await env.step(limit)
     dut._log.info(f"{env.checked} line writes checked, {env.exports} exports, "
-                  f"{env.e0_holds} cycles held in E0")
+                  f"{env.e0_holds} cycles held in E0, {env.claim_waits} cycles of claim wait")
     if env.checked < count:
         raise CheckFailure(f"only {env.checked} of {count} operations written")
     if env.exports == 0:
         raise CheckFailure("no export happened")
     if env.e0_holds == 0:
         raise CheckFailure("no operation was held in E0 behind a reset of its line")
+    if wait_rate and env.claim_waits == 0:
+        raise CheckFailure("no claim waited")
 
 
 @cocotb.test()
@@ -284,6 +310,18 @@ async def test_replay_and_held_mixed(dut):
 @cocotb.test()
 async def test_sparse_traffic(dut):
     await run_random(dut, SEED + 3, 1500, 0.3, 0.05)
+
+
+@cocotb.test()
+async def test_claims_wait_held(dut):
+    """Claims told to wait stop the pipeline under back-to-back held operations."""
+    await run_random(dut, SEED + 4, 3000, 0.95, 0.0, wait_rate=0.2)
+
+
+@cocotb.test()
+async def test_claims_wait_mixed(dut):
+    """Claims told to wait while chains replay and operations are held in E0."""
+    await run_random(dut, SEED + 5, 3000, 0.6, 0.3, wait_rate=0.1)
 
 
 # =============================================================================

@@ -167,6 +167,8 @@ class Env:
                      "m_dram_rdata", "m_dram_rresp", "m_dram_bid", "m_dram_bresp"):
             getattr(d, name).value = 0
         d.m_dram_rlast.value = 1
+        # The credit port never holds a claim back in these tests
+        d.out_exec_claim_ready.value = 1
         d.csr_exec_inactive_timeout.value = 0
         d.csr_exec_active_timeout.value = 0
         d.ptp_time.value = self.ptp
