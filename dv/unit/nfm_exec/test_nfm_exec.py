@@ -253,13 +253,14 @@ class ExecEnv:
                 "tcp_flags": rng.randrange(256), "cmd_slot": rng.randrange(4)}
 
 
-async def run_random(dut, seed, count, held_rate, chain_rate, wait_rate=0.0):
+async def run_random(dut, seed, count, held_rate, chain_rate, wait_rate=0.0, inactive=3000,
+                     active=20_000):
     lines = [3, 4, 8000, 8191]
     env = ExecEnv(dut, seed, lines)
     env.wait_rate = wait_rate
     env.rules = {line: (env.rng.randrange(4), env.rng.randrange(16)) for line in lines}
-    env.inactive = 3000
-    env.active = 20_000
+    env.inactive = inactive
+    env.active = active
     await env.start()
     rng = env.rng
     limit = count * (40 if wait_rate else 12) + 500
@@ -316,6 +317,13 @@ async def test_sparse_traffic(dut):
 async def test_claims_wait_held(dut):
     """Claims told to wait stop the pipeline under back-to-back held operations."""
     await run_random(dut, SEED + 4, 3000, 0.95, 0.0, wait_rate=0.2)
+
+
+@cocotb.test()
+async def test_claims_wait_timeouts(dut):
+    """Timeouts of a few cycles, so that a check held behind a waiting claim is decided
+    close to its threshold and a wrong *now* shows."""
+    await run_random(dut, SEED + 6, 3000, 0.8, 0.1, wait_rate=0.2, inactive=60, active=240)
 
 
 @cocotb.test()
