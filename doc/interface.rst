@@ -1544,18 +1544,17 @@ credit, the export entry is sent and the record is changed as the operation
 asks. Without one, the ring is full or disabled and the record is left
 unchanged, so no exported data is lost. ``EXPORTS`` counts export entries sent.
 
-Accepted entries of all receive rings wait in one entry queue of 32 entries
-until they are written to the host. Deliveries are accepted only while more
-than four entries are free, so the last four are kept for export entries. A
-claim that finds the queue full waits for an entry to be written and is then
-decided as above. It is never refused for queue space. A claim also waits one
-cycle when a delivery to its ring is being decided in the same cycle.
+Accepted entries of all receive rings pass one entry queue of 32 entries on
+their way to the host. Deliveries are accepted only while more than four
+entries are free, so the last four are kept for export entries. A claim that
+finds the queue full waits until an entry leaves it and is then decided as
+above. It is never refused for queue space. A claim also waits one cycle when
+a delivery to its ring is being decided in the same cycle.
 
 The record path waits while a claim waits, and no record operation passes it,
-so the order of each record is kept. With the four kept entries, this happens
-only when at least four export entries are already waiting in the queue, or in
-the one-cycle case above. Packet updates are otherwise never held back by
-exports. The record path never waits for ring space.
+so the order of each record is kept. Because four entries are kept for
+exports, a claim waits for queue space only when at least four export entries
+are already in the queue. The record path never waits for ring space.
 
 Export entries of one record appear in that record's order. The order between
 export entries of different records, and between export and receive entries of
