@@ -160,6 +160,7 @@ module nfm_rcache_order_harness
       .rcache_cmd_flush_done      (),
       .exec_out_claim_valid       (),
       .exec_out_claim_channel     (),
+      .out_exec_claim_ready       (1'b1),
       .out_exec_claim_grant       (1'b0),
       .exec_out_export_valid      (),
       .exec_out_export            (),
