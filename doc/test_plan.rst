@@ -531,8 +531,7 @@ listed below.
 
 ``nfm_top`` is built with all its units and every bound checker. The tests of
 section 2 pass in ``make test`` except ``FirstCycleAccesses``,
-``MasterReadyInReset``, ``StashAddBothPorts`` and ``ExportCreditQueueFull``,
-which fail on the design and are listed in ``dv/known_failures.txt`` with
+``MasterReadyInReset`` and ``StashAddBothPorts``, which fail on the design and are listed in ``dv/known_failures.txt`` with
 their reasons. The 20,000-cycle
 runs pass in ``make targets``. The checkers ignore their evaluation at time
 zero, which sees the random initial state before any reset. The measured
@@ -613,9 +612,8 @@ command engine with the revised order and the move count.
        export, 8,628 and 135,981 cycles.
      - 64 cycles.
    * - ``ExportCreditQueueFull``
-     - Statuses done, done, done, ring full, ring full, done, ring full,
-       ring full, with 2, 1, 1 and 1 of 8 entries sent by the refused
-       exports. Fails.
+     - All eight exports done with 8 of 8 entries sent, 14,532 cycles in
+       all, with 7 to 18 deliveries of the ring not yet read at each export.
      - Done with every entry sent.
    * - ``ExactInsertFail``
      - Insertion failed 64 cycles after fetch, the add into the freed
