@@ -1538,14 +1538,23 @@ checks of a record that has counted no packet since its last reset (section
 
 An export entry is 80 bytes (five units) in the ring given by the record's
 channel. The block claims a credit for it at the point where the record has
-been read and its channel is known. The claim waits while the block has no
-queue space for the entry, and the record path waits with it. Once queue space
-is free, the credit is granted when the ring is enabled and the entry fits in
-the ring by the rule of section 8.5. With a credit, the export entry is sent
-and the record is changed as the operation asks. Without one, the ring is full
-or disabled and the record is left unchanged, so no exported data is lost. The
-record path never waits for ring space, only for queue space, which returns as
-entries are written to the host. ``EXPORTS`` counts export entries sent.
+been read and its channel is known. The credit is granted when the ring is
+enabled and the entry fits in the ring by the rule of section 8.5. With a
+credit, the export entry is sent and the record is changed as the operation
+asks. Without one, the ring is full or disabled and the record is left
+unchanged, so no exported data is lost. ``EXPORTS`` counts export entries sent.
+
+Accepted entries of all receive rings pass one entry queue of 32 entries on
+their way to the host. Deliveries are accepted only while more than four
+entries are free, so the last four are kept for export entries. A claim that
+finds the queue full waits until an entry leaves it and is then decided as
+above. It is never refused for queue space. A claim also waits one cycle when
+a delivery to its ring is being decided in the same cycle.
+
+The record path waits while a claim waits, and no record operation passes it,
+so the order of each record is kept. Because four entries are kept for
+exports, a claim waits for queue space only when at least four export entries
+are already in the queue. The record path never waits for ring space.
 
 Export entries of one record appear in that record's order. The order between
 export entries of different records, and between export and receive entries of
@@ -2172,3 +2181,8 @@ taken, and the space check uses either head value. A W1C clear and a set of the
 same ``IRQ_STATUS`` or ``ERR_STATUS`` bit in one cycle leave the bit set. A
 counter read returns the value after or before an increment in the same cycle,
 and the order is free.
+
+A change of a ring's ``CTRL.enable`` applies to the deliveries, export credits
+and completions of that ring that are decided from the cycle after the write
+response is first presented (``BVALID``). One decided in the cycle of the write
+response still sees the old value.
