@@ -162,8 +162,7 @@ receiver must take the transfer. The streams are listed below.
        map, fence passed.
    * - ``exact_rcache_op``
      - ``nfm_exact``, ``nfm_rcache``
-     - ``record_op_t``: updates and fence markers. ``nfm_cmd`` also observes
-       the valid and ready to pace its record operations.
+     - ``record_op_t``: updates and fence markers.
    * - ``exact_out_delivery``
      - ``nfm_exact``, ``nfm_out``
      - ``delivery_t``.

@@ -257,8 +257,6 @@ module nfm_cmd_visibility_harness
       .cmd_rcache_op_valid      (),
       .cmd_rcache_op_ready      (1'b1),
       .cmd_rcache_op            (),
-      .exact_rcache_op_valid    (1'b0),
-      .exact_rcache_op_ready    (1'b1),
       .rcache_cmd_done_valid    (1'b0),
       .rcache_cmd_done_slot     ('0),
       .rcache_cmd_done_exported (1'b0),

@@ -33,8 +33,6 @@ module nfm_cmd_engine
     output logic       cmd_rcache_op_valid,
     input  logic       cmd_rcache_op_ready,
     output record_op_t cmd_rcache_op,
-    input  logic       exact_rcache_op_valid,
-    input  logic       exact_rcache_op_ready,
 
     input logic                  rcache_cmd_done_valid,
     input logic [CMD_SLOT_W-1:0] rcache_cmd_done_slot,
@@ -523,8 +521,6 @@ module nfm_cmd_engine
       .cmd_rcache_op_valid     (cmd_rcache_op_valid),
       .cmd_rcache_op_ready     (cmd_rcache_op_ready),
       .cmd_rcache_op           (cmd_rcache_op),
-      .exact_rcache_op_valid   (exact_rcache_op_valid),
-      .exact_rcache_op_ready   (exact_rcache_op_ready),
       .cmd_rcache_flush_request(cmd_rcache_flush_request),
       .rcache_cmd_flush_done   (rcache_cmd_flush_done)
   );

@@ -27,10 +27,6 @@ module nfm_cmd_records
     input  logic       cmd_rcache_op_ready,
     output record_op_t cmd_rcache_op,
 
-    // Packet updates entering the record FIFO, observed only
-    input logic exact_rcache_op_valid,
-    input logic exact_rcache_op_ready,
-
     output logic cmd_rcache_flush_request,
     input  logic rcache_cmd_flush_done
 );
@@ -49,15 +45,17 @@ module nfm_cmd_records
   // Pacing under packet load
   // ===========================================================================
 
-  // A range operation on a missing record holds a miss tracker for a DRAM
-  // round trip, and at full packet rate the trackers have about one to spare.
-  // While packet updates back up at the record FIFO, the range therefore
-  // offers one operation per PACE_CYCLES, which keeps its trackers below half
-  // of that spare. An offered operation stays valid until taken.
+  // An operation on a missing record holds a miss tracker for a DRAM round
+  // trip, and at full packet rate the trackers have about one to spare. An
+  // operation that waits PACE_WAIT cycles at the record arbiter shows that
+  // packet updates are backing up. For PACE_CYCLES after such a wait the range
+  // offers one operation per PACE_CYCLES. An offered operation stays
+  // valid until taken.
+  localparam int unsigned PACE_WAIT = 32;
   localparam int unsigned PACE_CYCLES = 256;
   localparam int unsigned PACE_W = $clog2(PACE_CYCLES + 1);
 
-  logic              packet_held_q;
+  logic [PACE_W-1:0] wait_q;
   logic [PACE_W-1:0] quiet_q;
   logic [PACE_W-1:0] spacing_q;
   logic              offer_held_q;
@@ -65,14 +63,18 @@ module nfm_cmd_records
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      packet_held_q <= 1'b0;
-      quiet_q       <= PACE_W'(PACE_CYCLES);
-      spacing_q     <= PACE_W'(PACE_CYCLES);
-      offer_held_q  <= 1'b0;
+      wait_q       <= '0;
+      quiet_q      <= PACE_W'(PACE_CYCLES);
+      spacing_q    <= PACE_W'(PACE_CYCLES);
+      offer_held_q <= 1'b0;
     end else begin
-      packet_held_q <= exact_rcache_op_valid && !exact_rcache_op_ready;
+      if (!range_offer || cmd_rcache_op_ready) begin
+        wait_q <= '0;
+      end else if (wait_q != PACE_W'(PACE_WAIT)) begin
+        wait_q <= wait_q + 1'b1;
+      end
 
-      if (packet_held_q) begin
+      if (wait_q == PACE_W'(PACE_WAIT)) begin
         quiet_q <= '0;
       end else if (quiet_q != PACE_W'(PACE_CYCLES)) begin
         quiet_q <= quiet_q + 1'b1;

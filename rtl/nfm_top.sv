@@ -481,8 +481,6 @@ module nfm_top
       .cmd_rcache_op_valid      (cmd_rcache_op_valid),
       .cmd_rcache_op_ready      (cmd_rcache_op_ready),
       .cmd_rcache_op            (cmd_rcache_op),
-      .exact_rcache_op_valid    (exact_rcache_op_valid),
-      .exact_rcache_op_ready    (exact_rcache_op_ready),
       .rcache_cmd_done_valid    (rcache_cmd_done_valid),
       .rcache_cmd_done_slot     (rcache_cmd_done_slot),
       .rcache_cmd_done_exported (rcache_cmd_done_exported),

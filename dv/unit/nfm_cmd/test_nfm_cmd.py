@@ -188,6 +188,8 @@ class RcacheModel:
         self.ready_chance = 1.0
         self.delay = (1, 80)
         self.flushes = 0
+        # Cycles in which the arbiter gives its slot to packet updates
+        self.busy = None
 
     def reset(self):
         self.reports = []
@@ -224,7 +226,8 @@ class RcacheModel:
                 dut.rcache_cmd_flush_done.value = 0
                 dut.rcache_cmd_fence_passed.value = 0
                 continue
-            dut.cmd_rcache_op_ready.value = int(self.rng.random() < self.ready_chance)
+            ready = self.rng.random() < self.ready_chance
+            dut.cmd_rcache_op_ready.value = int(ready and not (self.busy and self.busy(cycle)))
             due = [item for item in self.reports if item[0] <= cycle]
             if due:
                 item = self.rng.choice(due)
@@ -1191,14 +1194,16 @@ async def test_records(dut):
 
 @cocotb.test()
 async def test_records_paced(dut):
-    """A range under packet load: one operation per 256 cycles while packet updates are
-    held at the record FIFO, one per cycle again once they have flowed for 256 cycles."""
-    pace = 256
+    """A range while the record arbiter serves packet updates in all but one cycle of 40:
+    after a wait of 32 cycles, never three operations within 256 cycles. One per cycle
+    again once 256 cycles have passed without such a wait."""
+    pace, load_end = 256, 3000
     env = Env(dut, seed=57)
+    env.rcache.busy = lambda cycle: cycle < load_end and cycle % 40 != 0
     await env.start()
     cocotb.start_soon(env.producer())
     stim = Stimulus(env.rng)
-    export = stim.record(OP_RECORD_EXPORT, first=100, count=40)
+    export = stim.record(OP_RECORD_EXPORT, first=100, count=60)
     taken = []
 
     async def watch():
@@ -1207,29 +1212,17 @@ async def test_records_paced(dut):
             if value_of(dut.cmd_rcache_op_valid) and value_of(dut.cmd_rcache_op_ready):
                 taken.append(env.cycle)
 
-    # Packet updates stalled at the record FIFO every third cycle for the first 2,500 cycles
-    async def packets():
-        dut.exact_rcache_op_valid.value = 1
-        while env.cycle < 2500:
-            dut.exact_rcache_op_ready.value = int(env.cycle % 3 != 0)
-            await RisingEdge(dut.clk)
-        dut.exact_rcache_op_ready.value = 1
-        dut.exact_rcache_op_valid.value = 0
-
-    dut.exact_rcache_op_valid.value = 0
-    dut.exact_rcache_op_ready.value = 1
     cocotb.start_soon(watch())
-    cocotb.start_soon(packets())
     env.add_commands([export])
-    await env.wait_all(20000)
+    await env.wait_all(40000)
     env.final_checks()
-    gaps = [later - earlier for earlier, later in zip(taken, taken[1:])]
-    held = [gap for earlier, gap in zip(taken, gaps) if earlier < 2500 - pace]
-    free = [gap for earlier, gap in zip(taken, gaps) if earlier > 2500 + pace + 8]
-    dut._log.info(f"range under load: {len(taken)} operations, gaps under load {held}, "
-                  f"after {free[:4]}")
+    loaded = [cycle for cycle in taken if cycle < load_end]
+    close = [(first, third) for first, third in zip(loaded, loaded[2:]) if third - first < pace]
+    free = [later - earlier for earlier, later in zip(taken, taken[1:]) if earlier > load_end]
+    dut._log.info(f"range under load: {len(loaded)} operations before cycle {load_end} at "
+                  f"{loaded}, gaps after the load {free[:4]}")
     assert len(taken) == export.count, f"{len(taken)} operations for {export.count} records"
-    assert held and min(held) >= pace, f"gaps under load {held}"
+    assert len(loaded) >= 3 and not close, f"three operations within {pace} cycles: {close}"
     assert free and max(free) <= 2, f"gaps without load {free}"
 
 
