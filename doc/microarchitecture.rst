@@ -470,17 +470,17 @@ per record in index order to ``nfm_rcache``, and the command's completion is
 counted from ``rcache_cmd_done``. The slot stays in use until then, so a long
 export leaves three slots to rule commands.
 
-The record issue block slows down while packet updates back up at the record
-FIFO, which it sees as a cycle in which dispatch offers an update that the full
-FIFO does not take. From such a cycle on it offers at most one operation every
-256 cycles, and it returns to one per cycle once 256 cycles have passed without
-one. An operation on a missing record holds a miss tracker for about 121
-cycles, and at 0.52 packet updates per cycle the 64 trackers have about one to
-spare. A range at full rate would take the trackers that packet updates need
-and overflow the receive FIFOs. The pacing keeps the priority order of the
-record arbiter (section 10.1). Command operations still come after packet
-updates, and an offered operation is taken within the age limit, so a range
-always advances.
+The record issue block slows down while packet updates back up in front of
+the record arbiter. An operation that waits 32 cycles for the arbiter shows
+such a back-up, because packet updates come first and the arbiter's age limit
+takes a command operation after 32 cycles. For the next 256 cycles the block
+then offers an operation only when 256 cycles have passed since it sent the
+last one. Otherwise it offers one operation per cycle. An operation on a
+missing record holds a miss tracker for about 121 cycles, and at 0.52 packet
+updates per cycle the 64 trackers have about one to spare. A range at the age
+limit rate would take trackers that packet updates need and overflow the
+receive FIFOs. The pacing keeps the priority order of the record arbiter
+(section 10.1), and an offered operation stays valid until it is taken.
 
 9.2 Re-Plan Check
 -----------------
