@@ -3,31 +3,36 @@
 // =============================================================================
 
 // The whole command engine runs against an abstract rule table of four ways
-// of four slots and a stash of two entries. The table starts from any legal
+// of DEPTH slots and a stash of two entries. The table starts from any legal
 // contents, because the engine keeps nothing about the table between
 // commands, so an engine leaving reset meets every table that earlier
 // commands could have built. Keys, actions and the hash are narrow symbols.
+// COMMAND_LIMIT caps the number of commands (zero for no cap). FULL_ADDS
+// makes every command an add whose candidate slots are all taken, so each
+// one searches for a path.
 module nfm_cmd_visibility_harness
   import nfm_pkg::*;
   import nfm_cmd_pkg::*;
 #(
-    localparam int unsigned WAYS         = EXACT_WAYS,
-    localparam int unsigned DEPTH        = 4,
-    localparam int unsigned STASH_DEPTH  = 2,
-    localparam int unsigned KEY_BITS     = 4,
-    localparam int unsigned ACTION_BITS  = 2,
-    localparam int unsigned ENTRY_W      = 1 + KEY_BITS + ACTION_BITS,
-    localparam int unsigned KEYS         = 1 << KEY_BITS,
-    localparam int unsigned DEPTH_W      = $clog2(DEPTH),
-    localparam int unsigned RECORD_LIMIT = 8
+    parameter  int unsigned COMMAND_LIMIT = 0,
+    parameter  bit          FULL_ADDS     = 1'b0,
+    parameter  int unsigned DEPTH         = 4,
+    parameter  int unsigned KEY_BITS      = 4,
+    localparam int unsigned WAYS          = EXACT_WAYS,
+    localparam int unsigned STASH_DEPTH   = 2,
+    localparam int unsigned ACTION_BITS   = 2,
+    localparam int unsigned ENTRY_W       = 1 + KEY_BITS + ACTION_BITS,
+    localparam int unsigned KEYS          = 1 << KEY_BITS,
+    localparam int unsigned DEPTH_W       = $clog2(DEPTH),
+    localparam int unsigned RECORD_LIMIT  = 8
 ) (
     input logic clk,
 
     // Commands
-    input logic       command_valid,
-    input logic [1:0] command_kind,
-    input logic [3:0] command_key,
-    input logic [1:0] command_action,
+    input logic                command_valid,
+    input logic [         1:0] command_kind,
+    input logic [KEY_BITS-1:0] command_key,
+    input logic [         1:0] command_action,
 
     // Lookup stream timing
     input logic table_ready,
@@ -46,7 +51,10 @@ module nfm_cmd_visibility_harness
   localparam int unsigned QUEUE_DEPTH = READ_TAGS;
   localparam int unsigned QUEUE_W = $clog2(QUEUE_DEPTH);
   localparam int unsigned MIN_LATENCY = 1;
-  localparam int unsigned ORDINAL_W = 3;
+  localparam int unsigned ORDINAL_W = 4;
+  localparam int unsigned ORDINALS = 1 << ORDINAL_W;
+  localparam int unsigned OUTSTANDING_MAX = 7;
+  localparam int unsigned MOVES_W = 4;
   localparam int unsigned MAX_DEPTH = 2;
 
   typedef struct packed {
@@ -289,8 +297,32 @@ module nfm_cmd_visibility_harness
     endcase
   end
 
+  // With FULL_ADDS every command is an add whose candidate slots are taken
   always_comb begin
-    decode_engine_valid      = rst_n && command_valid;
+    if (FULL_ADDS && rst_n && command_valid) begin
+      assume (command_kind == 2'd0);
+      for (int w = 0; w < WAYS; w++) begin
+        assume (table_q[w][hash_index[command_key][w]].valid);
+      end
+    end
+  end
+
+  // A limit of zero lets commands in at any time
+  logic [ORDINAL_W-1:0] offered_count_q;
+  logic                 offer_open;
+
+  assign offer_open = COMMAND_LIMIT == 0 || offered_count_q < ORDINAL_W'(COMMAND_LIMIT);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      offered_count_q <= '0;
+    end else if (dispatch_fire && offered_count_q != '1) begin
+      offered_count_q <= offered_count_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    decode_engine_valid      = rst_n && command_valid && offer_open;
     decode_engine_cmd        = '0;
     decode_engine_cmd.kind   = command_kind_full;
     decode_engine_cmd.tag    = 32'(dispatch_ordinal_q);
@@ -317,14 +349,53 @@ module nfm_cmd_visibility_harness
     end
   end
 
-  // The command of a table write, taken when the engine loads the operation
+  // Open commands and their keys, by ordinal
+  logic [ ORDINALS-1:0]               ordinal_open_q;
+  logic [ ORDINALS-1:0][KEY_BITS-1:0] ordinal_key_q;
+  logic [ORDINAL_W-1:0]               completion_ordinal;
+  logic                               older_open;
+
+  assign completion_ordinal = ORDINAL_W'(cmd_out_completion.tag);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ordinal_open_q <= '0;
+    end else begin
+      if (completion_fire) begin
+        ordinal_open_q[completion_ordinal] <= 1'b0;
+      end
+      if (dispatch_fire) begin
+        ordinal_open_q[dispatch_ordinal_q] <= 1'b1;
+        ordinal_key_q[dispatch_ordinal_q]  <= command_key;
+      end
+    end
+  end
+
+  // An open command of the same key dispatched before the completing one
+  always_comb begin
+    older_open = 1'b0;
+    for (int o = 0; o < ORDINALS; o++) begin
+      if (ordinal_open_q[o] && ordinal_key_q[o] == ordinal_key_q[completion_ordinal]
+          && ORDINAL_W'(completion_ordinal - ORDINAL_W'(o)) != '0
+          && ORDINAL_W'(completion_ordinal - ORDINAL_W'(o)) <= ORDINAL_W'(OUTSTANDING_MAX)) begin
+        older_open = 1'b1;
+      end
+    end
+  end
+
+  // The command of a table write, taken when the engine loads the operation.
+  // The move count of an exact add is in its info from the first move on.
   cmd_kind_e                writer_kind_q;
   logic      [KEY_BITS-1:0] writer_key_q;
+  logic                     writer_last_q;
+  logic      [ MOVES_W-1:0] writer_moves_q;
 
   always_ff @(posedge clk) begin
     if (u_engine.commit_op_taken) begin
-      writer_kind_q <= u_engine.commit_cmd.kind;
-      writer_key_q  <= u_engine.commit_cmd.key.src_port[KEY_BITS-1:0];
+      writer_kind_q  <= u_engine.commit_cmd.kind;
+      writer_key_q   <= u_engine.commit_cmd.key.src_port[KEY_BITS-1:0];
+      writer_last_q  <= u_engine.commit_finish;
+      writer_moves_q <= u_engine.commit_info[INFO_MOVES_LSB+:MOVES_W];
     end
   end
 
@@ -506,20 +577,23 @@ module nfm_cmd_visibility_harness
         ));
       end
 
-      // A second copy lasts for one write, and none is left once commands end
+      // A second copy lasts for one write, and none is left once a command ends
       if (table_write) begin
         a_copies_bound : assert (copies_after <= COPIES_W'(2));
       end
       if (table_write && copies_before == COPIES_W'(2)) begin
         a_old_copy_next : assert (copies_after == COPIES_W'(1));
       end
+      if (table_write && writer_last_q) begin
+        a_no_dup_after_write : assert (copies_after <= COPIES_W'(1));
+      end
       if (idle) begin
         a_no_dup_idle : assert (copies_before <= COPIES_W'(1));
       end
 
-      // Rule commands complete in ring order
+      // Commands on one key complete in ring order
       if (completion_fire) begin
-        a_completion_order : assert (cmd_out_completion.tag == 32'(completion_ordinal_q));
+        a_key_order : assert (ordinal_open_q[completion_ordinal] && !older_open);
       end
     end
   end
@@ -531,13 +605,23 @@ module nfm_cmd_visibility_harness
   always_comb begin
     if (rst_n) begin
       c_stash_write : cover (stash_write && write_entry.valid && write_entry.key == watch_key);
-      c_delete : cover (table_write && copies_before != '0 && copies_after == '0);
-      c_modify :
-      cover (table_write && watch_modified && seen_action(
-          table_next, stash_next, watch_key
-      ) != seen_action(
-          table_q, stash_q, watch_key
-      ));
+      c_move_first : cover (table_write && writer_moves_q != '0 && !writer_last_q);
+      c_move_last : cover (table_write && writer_moves_q != '0 && writer_last_q);
+      c_watch_moved : cover (table_write && writer_moves_q != '0 && copies_after == COPIES_W'(2));
+    end
+  end
+
+  if (!FULL_ADDS) begin : g_other_covers
+    always_comb begin
+      if (rst_n) begin
+        c_delete : cover (table_write && copies_before != '0 && copies_after == '0);
+        c_modify :
+        cover (table_write && watch_modified && seen_action(
+            table_next, stash_next, watch_key
+        ) != seen_action(
+            table_q, stash_q, watch_key
+        ));
+      end
     end
   end
 

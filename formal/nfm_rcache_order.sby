@@ -2,8 +2,11 @@
 # nfm_rcache_order.sby : per-record order into nfm_exec
 # =============================================================================
 
-# bmc: bounded model check from reset, 15 cycles deep. cover: the marked
-# operations reach nfm_exec through a hit and through a replay within 15 cycles.
+# The script takes the reset off the valid and dirty bits of the tag stage,
+# so the proof starts from any cache contents with dirty lines, and a miss
+# evicts and writes back from cycle 3 on.
+# bmc: bounded model check, 16 cycles deep.
+# cover: write-backs, waits behind them, replays and a flush within 16 cycles.
 
 [tasks]
 bmc
@@ -11,9 +14,9 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 15
+bmc: depth 16
 cover: mode cover
-cover: depth 15
+cover: depth 16
 
 [engines]
 bmc: abc bmc3
@@ -22,6 +25,11 @@ cover: smtbmc yices
 [script]
 read_slang -F rtl/nfm_rcache.f nfm_rcache_order_harness.sv --top nfm_rcache_order_harness
 prep -top nfm_rcache_order_harness
+flatten
+connect -port $driver$u_rcache.u_tag.valid_q[0] \ALOAD 1'1
+connect -port $driver$u_rcache.u_tag.valid_q[1] \ALOAD 1'1
+connect -port $driver$u_rcache.u_tag.dirty_q[0] \ALOAD 1'1
+connect -port $driver$u_rcache.u_tag.dirty_q[1] \ALOAD 1'1
 bmc: memory_map
 bmc: opt -fast
 

@@ -49,7 +49,7 @@ module nfm_rcache_order_harness
   localparam int unsigned WRITE_LATENCY = 2;
   localparam int unsigned AGE_BITS = 3;
   localparam int unsigned WAIT_W = 6;
-  localparam int unsigned ARRIVAL_BOUND = 11;
+  localparam int unsigned ARRIVAL_BOUND = 12;
 
   // ===========================================================================
   // Reset and symbols
@@ -73,6 +73,38 @@ module nfm_rcache_order_harness
   always_comb begin
     if (!rst_n) begin
       assume (symbol_record < LIMIT_W'(RECORD_USED));
+    end
+  end
+
+  // ===========================================================================
+  // Cache contents at the start
+  // ===========================================================================
+
+  // The script of the proof takes the reset off the valid and dirty bits of
+  // the tag stage, and the tag RAM has none, so the proof starts from any
+  // cache contents that some earlier run could have left: dirty lines are
+  // valid, and the valid lines of a set hold different records.
+  localparam int unsigned SET_W = $clog2(SET_COUNT);
+  localparam int unsigned TAG_W = LIMIT_W - SET_W;
+
+  function automatic logic [TAG_W-1:0] start_tag(input int unsigned set, input int unsigned way);
+    return u_rcache.u_tag.u_tag_ram.memory[set][way*TAG_W+:TAG_W];
+  endfunction
+
+  always_comb begin
+    if (!rst_n) begin
+      for (int s = 0; s < SET_COUNT; s++) begin
+        for (int w = 0; w < WAY_COUNT; w++) begin
+          if (u_rcache.u_tag.dirty_q[s][w]) begin
+            assume (u_rcache.u_tag.valid_q[s][w]);
+          end
+          for (int v = w + 1; v < WAY_COUNT; v++) begin
+            if (u_rcache.u_tag.valid_q[s][w] && u_rcache.u_tag.valid_q[s][v]) begin
+              assume (start_tag(s, w) != start_tag(s, v));
+            end
+          end
+        end
+      end
     end
   end
 
@@ -337,6 +369,21 @@ module nfm_rcache_order_harness
     end
   end
 
+  // The first marked operation misses and waits at the tag stage for the
+  // write-back of its own record
+  logic wb_waited_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wb_waited_q <= 1'b0;
+    end else if (u_rcache.u_tag.t1_valid_q && !u_rcache.u_tag.t1_advance
+                 && !u_rcache.u_tag.hit && !u_rcache.u_tag.tracker_match
+                 && u_rcache.u_tag.wb_match && !u_rcache.u_tag.t1_op_q.flush_step
+                 && u_rcache.u_tag.t1_op_q.op.timestamp[1:0] == 2'b01) begin
+      wb_waited_q <= 1'b1;
+    end
+  end
+
   // ===========================================================================
   // Properties
   // ===========================================================================
@@ -373,6 +420,8 @@ module nfm_rcache_order_harness
       c_both_replayed :
       cover (arrive_mark[1] && u_rcache.track_exec_valid && !u_rcache.track_exec_first);
       c_flush_done : cover (u_rcache.rcache_cmd_flush_done);
+      c_writeback_done : cover (write_respond);
+      c_first_after_writeback : cover (arrive_mark[0] && wb_waited_q);
     end
   end
 

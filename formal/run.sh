@@ -21,7 +21,7 @@ failures=0
 cd "$formal_dir"
 for sby_file in *.sby; do
   name=${sby_file%.sby}
-  for task in $(sed -n '/^\[tasks\]/,/^\[/{/^[a-z]/p}' "$sby_file"); do
+  for task in $(sed -n '/^\[tasks\]/,/^\[/{/^[a-z]/p}' "$sby_file" | awk '{print $1}'); do
     start=$(date +%s)
     timeout "$time_limit" sby -f "$sby_file" --prefix "$build_dir/$name" "$task" \
       > "$build_dir/${name}_$task.log" 2>&1

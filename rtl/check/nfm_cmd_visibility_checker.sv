@@ -17,19 +17,22 @@ module nfm_cmd_visibility_checker
     input logic decode_engine_valid,
     input logic decode_engine_ready,
 
-    // Only the kind, position and entry fields are read
+    // Only the kind, tag, key, position and entry fields are read
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic      cmd_exact_op_valid,
-    input logic      cmd_exact_op_ready,
-    input table_op_t cmd_exact_op,
+    input cmd_decoded_t decode_engine_cmd,
+    input logic         cmd_exact_op_valid,
+    input logic         cmd_exact_op_ready,
+    input table_op_t    cmd_exact_op,
 
     // Command of the operation loaded into the output register
     input logic         commit_op_taken,
     input cmd_decoded_t commit_cmd,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input logic         commit_finish,
 
-    input logic cmd_out_completion_valid,
-    input logic cmd_out_completion_ready
+    input logic        cmd_out_completion_valid,
+    input logic        cmd_out_completion_ready,
+    input completion_t cmd_out_completion
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   default clocking cb @(posedge clk);
@@ -53,6 +56,7 @@ module nfm_cmd_visibility_checker
   longint unsigned completed_q;
   cmd_kind_e       writer_kind_q;
   key_bits_t       writer_key_q;
+  logic            writer_last_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -72,6 +76,61 @@ module nfm_cmd_visibility_checker
     if (commit_op_taken) begin
       writer_kind_q <= commit_cmd.kind;
       writer_key_q  <= commit_cmd.key;
+      writer_last_q <= commit_finish;
+    end
+  end
+
+  // ===========================================================================
+  // Open commands in dispatch order
+  // ===========================================================================
+
+  typedef struct {
+    logic [31:0] tag;
+    logic        exact;
+    key_bits_t   key;
+  } open_t;
+
+  open_t open_q              [$];
+  logic  completion_fire;
+  logic  completion_found;
+  int    completion_position;
+  logic  older_same_key;
+  logic  dispatch_exact;
+
+  assign completion_fire = cmd_out_completion_valid && cmd_out_completion_ready;
+  assign dispatch_exact  = decode_engine_cmd.kind inside {KIND_EXACT_ADD, KIND_EXACT_DELETE,
+                                                          KIND_EXACT_MODIFY};
+
+  // Oldest open command with the completed tag, and any older one on its key
+  always_comb begin
+    completion_found    = 1'b0;
+    completion_position = 0;
+    older_same_key      = 1'b0;
+    for (int k = 0; k < open_q.size(); k++) begin
+      if (!completion_found && open_q[k].tag == cmd_out_completion.tag) begin
+        completion_found    = 1'b1;
+        completion_position = k;
+      end
+    end
+    for (int k = 0; k < completion_position; k++) begin
+      if (completion_found && open_q[completion_position].exact && open_q[k].exact
+          && open_q[k].key == open_q[completion_position].key) begin
+        older_same_key = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_q.delete();
+    end else begin
+      if (completion_fire && completion_found) begin
+        open_q.delete(completion_position);
+      end
+      if (decode_engine_valid && decode_engine_ready) begin
+        open_q.push_back('{tag: decode_engine_cmd.tag, exact: dispatch_exact,
+                         key: decode_engine_cmd.key});
+      end
     end
   end
 
@@ -309,6 +368,14 @@ module nfm_cmd_visibility_checker
   assert property (table_write && dup_q |-> copies(dup_after) == 1)
   else $error("second copy of a moved rule outlived the next table write");
 
+  a_no_dup_after_write :
+  assert property (table_write && writer_last_q |-> duplicates_next == 0)
+  else $error("rule held twice after the last table write of a command");
+
+  a_key_order :
+  assert property (completion_fire |-> completion_found && !older_same_key)
+  else $error("completion ahead of an older command on the same key, or of no command");
+
   a_no_dup_idle :
   assert property (idle |-> duplicates_q == 0)
   else $error("rule held twice with no command in flight");
@@ -320,11 +387,14 @@ bind nfm_cmd nfm_cmd_visibility_checker u_nfm_cmd_visibility_checker (
     .rst_n                   (rst_n),
     .decode_engine_valid     (decode_engine_valid),
     .decode_engine_ready     (decode_engine_ready),
+    .decode_engine_cmd       (decode_engine_cmd),
     .cmd_exact_op_valid      (cmd_exact_op_valid),
     .cmd_exact_op_ready      (cmd_exact_op_ready),
     .cmd_exact_op            (cmd_exact_op),
     .commit_op_taken         (u_engine.commit_op_taken),
     .commit_cmd              (u_engine.commit_cmd),
+    .commit_finish           (u_engine.commit_finish),
     .cmd_out_completion_valid(cmd_out_completion_valid),
-    .cmd_out_completion_ready(cmd_out_completion_ready)
+    .cmd_out_completion_ready(cmd_out_completion_ready),
+    .cmd_out_completion      (cmd_out_completion)
 );

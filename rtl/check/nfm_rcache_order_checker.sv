@@ -14,7 +14,7 @@ module nfm_rcache_order_checker
 #(
     parameter int unsigned READ_LATENCY  = 3,
     parameter int unsigned WRITE_LATENCY = 3,
-    parameter int unsigned ARRIVAL_BOUND = 11,
+    parameter int unsigned ARRIVAL_BOUND = 12,
     parameter int unsigned HANG_LIMIT    = 8192
 ) (
     input logic clk,
