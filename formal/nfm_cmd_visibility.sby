@@ -10,12 +10,14 @@
 # last write of a one-move path in cycle 15, so every write of a one-move
 # path and every stash fallback lies in the proof. A two-move path writes
 # from cycle 17 on and is not reached.
+# A second add that plans again after the first one moved a rule commits
+# after cycle 15, so the move task has one command only.
 # cover: the move covers of the move task within 16 cycles.
-# The move tasks give every register without reset a zero start value, let
-# Yosys remove the bits that then stay constant (the wide key, action and
-# index bits that the narrow commands never set), and take the start value
-# off the remaining registers again. Without that the move depth does not
-# finish within the task limit.
+# The move and cover tasks give every register without reset a zero
+# start value, let Yosys remove the bits that then stay constant (the wide
+# key, action and index bits that the narrow commands never set), and take
+# the start value off the remaining registers again. Without that the move
+# depth does not finish within the task limit.
 
 [tasks]
 bmc

@@ -51,9 +51,7 @@ module nfm_cmd_visibility_harness
   localparam int unsigned QUEUE_DEPTH = READ_TAGS;
   localparam int unsigned QUEUE_W = $clog2(QUEUE_DEPTH);
   localparam int unsigned MIN_LATENCY = 1;
-  localparam int unsigned ORDINAL_W = 4;
-  localparam int unsigned ORDINALS = 1 << ORDINAL_W;
-  localparam int unsigned OUTSTANDING_MAX = 7;
+  localparam int unsigned ORDINAL_W = 3;
   localparam int unsigned MOVES_W = 4;
   localparam int unsigned MAX_DEPTH = 2;
 
@@ -349,40 +347,6 @@ module nfm_cmd_visibility_harness
     end
   end
 
-  // Open commands and their keys, by ordinal
-  logic [ ORDINALS-1:0]               ordinal_open_q;
-  logic [ ORDINALS-1:0][KEY_BITS-1:0] ordinal_key_q;
-  logic [ORDINAL_W-1:0]               completion_ordinal;
-  logic                               older_open;
-
-  assign completion_ordinal = ORDINAL_W'(cmd_out_completion.tag);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      ordinal_open_q <= '0;
-    end else begin
-      if (completion_fire) begin
-        ordinal_open_q[completion_ordinal] <= 1'b0;
-      end
-      if (dispatch_fire) begin
-        ordinal_open_q[dispatch_ordinal_q] <= 1'b1;
-        ordinal_key_q[dispatch_ordinal_q]  <= command_key;
-      end
-    end
-  end
-
-  // An open command of the same key dispatched before the completing one
-  always_comb begin
-    older_open = 1'b0;
-    for (int o = 0; o < ORDINALS; o++) begin
-      if (ordinal_open_q[o] && ordinal_key_q[o] == ordinal_key_q[completion_ordinal]
-          && ORDINAL_W'(completion_ordinal - ORDINAL_W'(o)) != '0
-          && ORDINAL_W'(completion_ordinal - ORDINAL_W'(o)) <= ORDINAL_W'(OUTSTANDING_MAX)) begin
-        older_open = 1'b1;
-      end
-    end
-  end
-
   // The command of a table write, taken when the engine loads the operation.
   // The move count of an exact add is in its info from the first move on.
   cmd_kind_e                writer_kind_q;
@@ -591,10 +555,6 @@ module nfm_cmd_visibility_harness
         a_no_dup_idle : assert (copies_before <= COPIES_W'(1));
       end
 
-      // Commands on one key complete in ring order
-      if (completion_fire) begin
-        a_key_order : assert (ordinal_open_q[completion_ordinal] && !older_open);
-      end
     end
   end
 

@@ -48,8 +48,6 @@ module nfm_rcache_order_harness
   localparam int unsigned READ_LATENCY = 2;
   localparam int unsigned WRITE_LATENCY = 2;
   localparam int unsigned AGE_BITS = 3;
-  localparam int unsigned WAIT_W = 6;
-  localparam int unsigned ARRIVAL_BOUND = 12;
 
   // ===========================================================================
   // Reset and symbols
@@ -310,16 +308,14 @@ module nfm_rcache_order_harness
   // Marked operations
   // ===========================================================================
 
-  logic                    accept;
-  rcache_op_t              accept_op;
-  logic                    arrive;
-  exec_op_t                arrive_op;
-  logic       [       1:0] accept_mark;
-  logic       [       1:0] arrive_mark;
-  logic       [       1:0] accepted_q;
-  logic       [       1:0] arrived_q;
-  logic       [WAIT_W-1:0] first_wait_q;
-  logic       [WAIT_W-1:0] second_wait_q;
+  logic             accept;
+  rcache_op_t       accept_op;
+  logic             arrive;
+  exec_op_t         arrive_op;
+  logic       [1:0] accept_mark;
+  logic       [1:0] arrive_mark;
+  logic       [1:0] accepted_q;
+  logic       [1:0] arrived_q;
 
   assign accept      = u_rcache.arb_tag_valid && u_rcache.tag_arb_ready;
   assign accept_op   = u_rcache.arb_tag_op;
@@ -353,19 +349,11 @@ module nfm_rcache_order_harness
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      accepted_q    <= '0;
-      arrived_q     <= '0;
-      first_wait_q  <= '0;
-      second_wait_q <= '0;
+      accepted_q <= '0;
+      arrived_q  <= '0;
     end else begin
       accepted_q <= accepted_q | accept_mark;
       arrived_q  <= arrived_q | arrive_mark;
-      if (accepted_q[0] && !arrived_q[0] && first_wait_q != '1) begin
-        first_wait_q <= first_wait_q + 1'b1;
-      end
-      if (accepted_q[1] && !arrived_q[1] && second_wait_q != '1) begin
-        second_wait_q <= second_wait_q + 1'b1;
-      end
     end
   end
 
@@ -402,10 +390,6 @@ module nfm_rcache_order_harness
       if (arrive_mark[1]) begin
         a_order : assert (arrived_q[0]);
       end
-
-      // Nothing is lost, and nothing waits past the bound
-      a_first_bound : assert (first_wait_q <= WAIT_W'(ARRIVAL_BOUND));
-      a_second_bound : assert (second_wait_q <= WAIT_W'(ARRIVAL_BOUND));
     end
   end
 

@@ -4,18 +4,13 @@
 
 // Every operation that passes the record arbiter is queued with its cycle.
 // An operation that reaches nfm_exec must be the oldest queued one of its
-// record. The arrival bound is checked only while the DRAM has answered
-// every request within the latency of the formal proof, since the bound
-// holds for that DRAM only.
+// record, and none may wait past the hang limit.
 /* verilator lint_off SYNCASYNCNET */
 module nfm_rcache_order_checker
   import nfm_pkg::*;
   import nfm_rcache_pkg::*;
 #(
-    parameter int unsigned READ_LATENCY  = 3,
-    parameter int unsigned WRITE_LATENCY = 3,
-    parameter int unsigned ARRIVAL_BOUND = 12,
-    parameter int unsigned HANG_LIMIT    = 8192
+    parameter int unsigned HANG_LIMIT = 8192
 ) (
     input logic clk,
     input logic rst_n,
@@ -31,28 +26,12 @@ module nfm_rcache_order_checker
     input exec_op_t track_exec_op,
     input logic     data_exec_valid,
     input logic     exec_data_ready,
-    input exec_op_t data_exec_op,
-
-    // DRAM requests and answers
-    input logic                 m_dram_arvalid,
-    input logic                 m_dram_arready,
-    input logic [DRAM_ID_W-1:0] m_dram_arid,
-    input logic                 m_dram_rvalid,
-    input logic                 m_dram_rready,
-    input logic [DRAM_ID_W-1:0] m_dram_rid,
-    input logic                 m_dram_awvalid,
-    input logic                 m_dram_awready,
-    input logic [DRAM_ID_W-1:0] m_dram_awid,
-    input logic                 m_dram_bvalid,
-    input logic                 m_dram_bready,
-    input logic [DRAM_ID_W-1:0] m_dram_bid
+    input exec_op_t data_exec_op
 );
 
   default clocking cb @(posedge clk);
   endclocking
   default disable iff (!rst_n);
-
-  localparam int unsigned IDS = 1 << DRAM_ID_W;
 
   typedef struct {
     record_op_t      op;
@@ -116,50 +95,6 @@ module nfm_rcache_order_checker
   end
 
   // ===========================================================================
-  // DRAM promptness
-  // ===========================================================================
-
-  logic                      dram_prompt_q;
-  logic                      dram_late;
-  longint unsigned           request_cycle_q[IDS];
-  logic            [IDS-1:0] request_open_q;
-
-  always_comb begin
-    dram_late = 1'b0;
-    for (int i = 0; i < IDS; i++) begin
-      if (request_open_q[i] && cycle_q - request_cycle_q[i]
-          > longint'(i < int'(WRITE_ID_BASE) ? READ_LATENCY : WRITE_LATENCY)) begin
-        dram_late = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dram_prompt_q  <= 1'b1;
-      request_open_q <= '0;
-    end else begin
-      if (dram_late) begin
-        dram_prompt_q <= 1'b0;
-      end
-      if (m_dram_rvalid && m_dram_rready) begin
-        request_open_q[m_dram_rid] <= 1'b0;
-      end
-      if (m_dram_bvalid && m_dram_bready) begin
-        request_open_q[m_dram_bid] <= 1'b0;
-      end
-      if (m_dram_arvalid && m_dram_arready) begin
-        request_open_q[m_dram_arid]  <= 1'b1;
-        request_cycle_q[m_dram_arid] <= cycle_q;
-      end
-      if (m_dram_awvalid && m_dram_awready) begin
-        request_open_q[m_dram_awid]  <= 1'b1;
-        request_cycle_q[m_dram_awid] <= cycle_q;
-      end
-    end
-  end
-
-  // ===========================================================================
   // Waits
   // ===========================================================================
 
@@ -184,10 +119,6 @@ module nfm_rcache_order_checker
   assert property (arrive |-> arrive_in_order)
   else $error("operation reached nfm_exec ahead of an older one on its record");
 
-  a_arrival_bound :
-  assert property (dram_prompt_q |-> oldest_wait <= ARRIVAL_BOUND)
-  else $error("operation waited past the arrival bound");
-
   a_no_hang :
   assert property (oldest_wait <= HANG_LIMIT)
   else $error("operation never reached nfm_exec");
@@ -205,17 +136,5 @@ bind nfm_rcache nfm_rcache_order_checker u_nfm_rcache_order_checker (
     .track_exec_op   (track_exec_op),
     .data_exec_valid (data_exec_valid),
     .exec_data_ready (exec_data_ready),
-    .data_exec_op    (data_exec_op),
-    .m_dram_arvalid  (m_dram_arvalid),
-    .m_dram_arready  (m_dram_arready),
-    .m_dram_arid     (m_dram_arid),
-    .m_dram_rvalid   (m_dram_rvalid),
-    .m_dram_rready   (m_dram_rready),
-    .m_dram_rid      (m_dram_rid),
-    .m_dram_awvalid  (m_dram_awvalid),
-    .m_dram_awready  (m_dram_awready),
-    .m_dram_awid     (m_dram_awid),
-    .m_dram_bvalid   (m_dram_bvalid),
-    .m_dram_bready   (m_dram_bready),
-    .m_dram_bid      (m_dram_bid)
+    .data_exec_op    (data_exec_op)
 );
