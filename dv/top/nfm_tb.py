@@ -660,7 +660,8 @@ class CommandAgent(uvm_component):
         command.done_cycle = self.env.cycle
         self.env.cover(f"command.{command.data[0]:#04x}.status{status}")
         if command.data[0] == m.OP_EXACT_ADD and status == m.DONE:
-            self.env.cover("exact_add.stash" if info >= 4 else f"exact_add.way{info}")
+            # Info bits 11:8 carry the moves, so the place is bits 3:0 only
+            self.env.cover("exact_add.stash" if place >= 4 else f"exact_add.way{place}")
         if command.check:
             command.check(command, status, info)
         command.done.set()
@@ -849,6 +850,8 @@ class RingReader(uvm_component):
             if header["type"] == m.ENTRY_EXPORT:
                 self.env.cover(f"export.reason{header['flags']}")
             if header["type"] == m.ENTRY_COMPLETION:
+                if units != 1:
+                    self.env.fail(f"ring {ring} unit {unit}: completion entry of {units} units")
                 self.env.cover(f"completion.status{header['flags']}")
             self.env.scoreboard.on_entry(ring, unit, bytes(data[:16 + length]), header, entry_address)
             self.entries_read[ring] += 1
@@ -1220,7 +1223,8 @@ class NfmEnv(uvm_env):
                 self.cover(f"parse.vlan{header.vlan_count}")
             if header.mpls_count:
                 self.cover(f"parse.mpls{header.mpls_count}")
-            if header.ext_count:
+            # A fifth header also leaves four walked, so a malformed walk counts no stack
+            if header.ext_count and not header.malformed:
                 self.cover(f"parse.ipv6_ext{header.ext_count}")
         if result.entry is not None and result.fate == "delivered":
             self.scoreboard.expect_delivery(result.entry)
