@@ -43,7 +43,7 @@ The findings are listed below.
        and flush steps are never granted.
      - Fills and their chains enter ``nfm_exec`` through a replay port that
        bypasses the arbiter. The arbiter carries first passes only.
-     - Top level ``NoOverloadAllMiss`` (``make targets``) with an export and a flush issued during the run, the record path sweep at 0.5176 updates per cycle (``make test``), and the record order proof (``make formal``, bounded at 15 cycles) with ``nfm_rcache_order_checker`` in the record path tests.
+     - Top level ``NoOverloadAllMiss`` (``make targets``) with an export and a flush issued during the run, the record path sweep at 0.5176 updates per cycle (``make test``), and the record order proof ``nfm_rcache_order`` (``make formal``, bounded at 16 cycles from any cache contents, write-backs included) with ``nfm_rcache_order_checker`` in the record path tests.
    * - full-set-deadlock
      - critical
      - Eight records of one set miss and hold trackers on all eight ways. A
@@ -63,7 +63,7 @@ The findings are listed below.
        duplicate-check slots, stash entry). At commit they are compared with
        the writes of older commands since the read, and a match makes the
        command read and plan again.
-     - Command engine tests ``test_stale_path``, ``test_overlap_stale`` and the random command streams with ``nfm_cmd_visibility_checker`` (``make test``), the write-log proof and the visibility proof (``make formal``, bounded at 9 cycles, first table writes only).
+     - Command engine tests ``test_stale_path``, ``test_overlap_stale`` and the random command streams with ``nfm_cmd_visibility_checker`` (``make test``), the write-log proof and the visibility proof ``nfm_cmd_visibility`` bmc (``make formal``, bounded at 9 cycles, first table writes of overlapping commands).
    * - data-bank-conflict
      - critical
      - After reset all sets have the same replacement state, so a sweep over
@@ -160,7 +160,7 @@ The findings are listed below.
      - A displacement path passes through one slot twice. The writes from
        the free end then delete one rule and leave another in two slots.
      - The path search rejects a slot that is already on the path.
-     - Path proof of ``nfm_cmd_path`` (``make formal``, bounded at 12 cycles), the no-revisit assertion and ``nfm_cmd_visibility_checker`` in the command engine tests.
+     - Path proof of ``nfm_cmd_path`` (``make formal``, bounded at 12 cycles), the visibility proof ``nfm_cmd_visibility`` move (``make formal``, bounded at 16 cycles, every write of a one-move path in the whole engine), the no-revisit assertion and ``nfm_cmd_visibility_checker`` in the command engine tests.
    * - flush-pending-fill
      - major
      - An update waits for a DRAM fill when a flush starts. The flush walk
@@ -222,7 +222,7 @@ reviewers outside the design work.
      - Rule commands on different rules take effect and complete in any
        order. Commands on one rule keep ring order, and exact add
        completions report their moves.
-     - Command engine ``test_completion_latency`` on nine seeds (``make test``), top level ``RuleUpdateRate`` on three seeds (``make targets``).
+     - Command engine ``test_completion_latency`` on nine seeds with ``a_key_order`` of ``nfm_cmd_visibility_checker`` (``make test``), top level ``RuleUpdateRate`` on three seeds (``make targets``).
    * - record-range-blocks-commands
      - major
      - An export of 65,536 records holds the command commit point while it

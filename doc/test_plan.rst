@@ -701,9 +701,9 @@ command engine with the revised order and the move count.
 
 ``make formal`` runs every SymbiYosys task of ``formal/`` through
 ``formal/run.sh``. A task passes only when SymbiYosys reports PASS, and each
-task has a limit of 600 s. A bounded task checks every trace from reset up to
-its depth, and a cover task shows that the antecedents of its properties are
-reached within its depth. The tasks are listed below.
+task has a limit of 600 s. A bounded task checks every trace from its start
+state up to its depth, and a cover task shows that the antecedents of its
+properties are reached within its depth. The tasks are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -724,15 +724,21 @@ reached within its depth. The tasks are listed below.
      - Unbounded, k-induction of 20 steps.
      - Write log of 16 entries.
    * - ``nfm_rcache_order`` bmc, cover
-     - Operations of one record reach ``nfm_exec`` in arbiter order, each
-       exactly once, and within 11 cycles of the arbiter.
-     - Bounded, 15 cycles.
+     - Operations of one record reach ``nfm_exec`` in arbiter order, and
+       none twice.
+     - Bounded, 16 cycles, from any cache contents with dirty lines.
      - 2 sets, 2 ways, 2 trackers, 6 records.
    * - ``nfm_cmd_visibility`` bmc
      - A rule stays visible with its action through every table write until
-       its delete, and no rule is held twice once the commands are done.
-     - Bounded, 9 cycles.
+       its delete, and no rule is held twice after the last write of a
+       command or once the commands are done.
+     - Bounded, 9 cycles, first table writes of any exact command.
      - 4 ways of 4 slots, 2 stash entries, 4-bit keys.
+   * - ``nfm_cmd_visibility`` move, cover
+     - The same properties through every write of a displacement.
+     - Bounded, 16 cycles, which hold both writes of a one-move path.
+     - One add into a full candidate set, 4 ways of 2 slots, 2 stash
+       entries, 3-bit keys.
 
 6.1 Record Order
 ----------------
@@ -749,8 +755,17 @@ every pair of operations on every record. The properties are these:
 
 - a marked operation reaches ``nfm_exec`` only after it passed the arbiter,
   and only once,
-- the second marked operation never reaches ``nfm_exec`` before the first,
-- neither waits more than 11 cycles after the arbiter.
+- the second marked operation never reaches ``nfm_exec`` before the first.
+
+The proof starts from any cache contents. The script of the task connects
+the asynchronous load of the valid and dirty bits of the tag stage to its
+inactive level, so these bits keep their start value, and the tag RAM has no
+reset, so tags, valid and dirty bits and the pseudo-LRU state all start free.
+The harness assumes that a dirty line is valid and that the valid lines of a
+set hold different records. Every other register is reset, so the pipeline,
+the trackers and the write-back buffer start empty. The record path leaves
+such contents whenever it has drained, so the start state is reachable, and a
+miss whose victim is dirty starts a write-back from cycle 4 on.
 
 The environment of the proof is listed below.
 
@@ -779,89 +794,133 @@ The environment of the proof is listed below.
 The export credit is refused, so whether ``nfm_exec`` marks a line dirty
 depends on the operation kind alone. The record data then has no effect on
 any control signal, and Yosys removes the data path from the proof. The
-15-cycle depth holds hits, misses, fills, chain joins and replays, operations
-held behind a replay, and a flush from request to completion. The longest wait
-within the depth is 11 cycles, for an export-and-reset that misses just after
-a flush request, and a bound of 10 fails in cycle 14. The bound is checked
-only for operations that pass the arbiter in the first three cycles after
-reset, so it says nothing about waits behind a full set or a write-back, which
-take longer to set up. A dirty
-eviction reaches its B response no earlier than cycle 18 (cover run to 26
-cycles), so write-backs and a miss waiting for one are outside the bounded
-proof and are covered by the bound checker in simulation.
+16-cycle depth holds hits, misses, fills, chain joins and replays, operations
+held behind a replay, dirty evictions with their B responses (cycle 10 at the
+earliest), flush walks that write dirty lines back, and a miss that waits at
+the tag stage for the write-back of its own record and then reaches
+``nfm_exec`` (cycle 13). Order and the single arrival are therefore proved
+through write-backs within the depth.
+
+No arrival bound is proved. A wait bound checked in every cycle can fail
+only for an operation whose wait ends within the depth, and the first
+operation passes the arbiter in cycle 2. With a bound of 12 cycles the
+16-cycle check fails in cycle 15 on a legal trace: during a flush walk that
+writes a dirty line back, an operation passes the arbiter in cycle 3, joins
+the chain of a miss, and has not reached ``nfm_exec`` 12 cycles later. On the
+design before the latest revision of ``nfm_exec`` the same check failed on a
+miss that waited at the tag stage for the write-back of its own record (B
+response in cycle 10) and then fetched it again. A bound that covers such
+waits needs a depth of about 20 cycles, and runs to 18 cycles did not finish
+within the task limit. The 11-cycle bound stated for the earlier version of
+this proof was checked in a form that could not fail within its depth of 15
+cycles. The harness and the bound checker therefore no longer carry an
+arrival bound. Each marked operation is still shown to arrive at most once
+and in order within the depth, and the cover task shows arrivals through
+every path.
 
 6.2 Rule Visibility
 -------------------
 
 ``formal/nfm_cmd_visibility_harness.sv`` runs the whole ``nfm_cmd_engine``
 (command slots, read tags, four path searches, re-plan check and commit)
-at ``EXACT_WAY_DEPTH`` 4 and ``EXACT_STASH_DEPTH`` 2 against an abstract
-rule table, so this is a proof of the engine's write sequence against an
-abstract table. The table answers each read with the slots that the table
-holds when the read passes the read point, and applies each write at its
-place in the stream, as the lookup read point of ``nfm_exact`` does. Every
-lookup read point therefore sees the table after some number of whole writes,
-and a property that holds after every write holds at every read point.
+against an abstract rule table, so this is a proof of the engine's write
+sequence against an abstract table. The table answers each read with the
+slots that the table holds when the read passes the read point, and applies
+each write at its place in the stream, as the lookup read point of
+``nfm_exact`` does. Every lookup read point therefore sees the table after
+some number of whole writes, and a property that holds after every write
+holds at every read point.
 
 The table starts from any legal contents. The engine keeps no table state
 between commands, so an engine leaving reset meets every table that earlier
-commands could have built, and no long run of adds is needed to fill it.
-Keys are 4 bits wide and actions 2 bits, and the hash of each key to its
-slot in each way is a free symbol. One key is watched, and since it is a free
-symbol too, the properties hold for every key. The properties are these:
+commands could have built, and a nearly full table needs no long run of
+adds. Keys and actions are narrow, and the hash of each key to its slot in
+each way is a free symbol. One key is watched, and since it is a free symbol
+too, the properties hold for every key. The properties are these:
 
 - a write never removes the last copy of a rule, except a write of the
   delete of that rule,
 - the action a lookup finds for a rule (way 0 first, stash last) changes
   only by a modify of that rule, and all copies of a rule carry one action,
 - a rule is written only to its own slot of a way,
-- a rule is held twice for one write at most, the next write removes the
-  older copy, and no rule is held twice once every command has completed,
-- rule commands complete in ring order.
+- a rule is held twice for one write at most, and the next write removes
+  the older copy,
+- no rule is held twice after the last write of a command, so none is left
+  twice when a displacement ends, and none once every command has
+  completed.
 
-The environment is listed below.
+The environment of the tasks is listed below.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 70
+   :widths: 28 36 36
 
    * - Input
-     - Behaviour
+     - bmc
+     - move
    * - Commands
      - Exact add, delete and modify, with any key and action, at any time.
+     - One exact add, at any time, whose four candidate slots are taken
+       when it is issued.
+   * - Table
+     - 4 ways of 4 slots, 2 stash entries, 4-bit keys.
+     - 4 ways of 2 slots, 2 stash entries, 3-bit keys.
    * - Table operation ready
+     - Free in every cycle.
      - Free in every cycle.
    * - Read results
      - In stream order, one cycle or more after the read was taken.
+     - In stream order, one cycle or more after the read was taken.
    * - Cuckoo depth
+     - 1 or 2.
      - 1 or 2.
    * - Completion ready
      - Free in every cycle.
+     - Free in every cycle.
 
 The first table write of a command comes 8 cycles after reset at the
-earliest, so the 9-cycle depth holds the first write of a delete, a modify, or
-an add into a free slot or the stash, from any legal table. A displacement
-needs a candidate read and a round of walk reads before its first move, and
-the whole engine could not be checked that deep within the time limit of the
-task (runs to 24 cycles did not get past cycle 9 in several minutes, with or
-without the properties). The moves themselves are covered by the path proof
-of ``nfm_cmd_path``, which drives the path search and its moves against an
-abstract table, by the write-log proof of the re-plan check, and by the
-visibility checker in the command engine tests.
+earliest, so the 9-cycle ``bmc`` task holds the first write of a delete, a
+modify, or an add into a free slot or the stash, from any legal table, with
+other commands in flight. A displacement needs a candidate read and a round
+of walk reads before its first move. The first move write comes in cycle 13
+and the last write of a one-move path in cycle 15, so the 16-cycle ``move``
+task holds every write of a one-move path, and a stash fallback or an insert
+failure when no path is found. A two-move path writes from cycle 17 on and
+is not reached. Its moves are covered by the path proof of
+``nfm_cmd_path``, which drives the path search and its moves against an
+abstract table, and by the visibility checker in the command engine tests.
 
-The cover statements of the harness (a delete, a modify and a stash add of the
-watched rule) were run once in cover mode to 9 cycles, and each was reached in
-cycle 8. That run needs about 300 s of processor time, more than the task
-limit, so ``make formal`` runs the bounded check only. A copy of the design
-whose add writes the free way at the slot index of way 0 fails
-``a_own_slot`` in this check.
+A second add that plans again after the first one moved a rule on its path
+commits after cycle 15, so that case lies past the depth and the ``move``
+task has one command. The task constrains the design in three ways, each
+needed to finish within the task limit:
+
+- one add into a full candidate set, so deletes, modifies, adds into a free
+  slot and overlapping commands are left to the ``bmc`` task, the write-log
+  proof and the command engine tests,
+- 2 slots per way and 3-bit keys,
+- every register without reset gets a zero start value, Yosys removes the
+  bits that then stay constant (the wide key, action and index bits that the
+  narrow commands never set), and the start value is taken off the
+  remaining registers again, which start free.
+
+The ``cover`` task reaches the first move write, a moved watched rule held
+twice, a stash write and the last write of a path within 16 cycles. A copy
+of the design whose add writes the free way at the slot index of way 0
+failed ``a_own_slot`` in the 9-cycle check of the earlier version of this
+proof, and it was not run again.
+
+The rule that commands on one key complete in ring order (Nectarine-FMU
+Interface Specification, section 13.9) is not in the proofs, because no two
+completions fall within their depths. It is ``a_key_order`` of the
+visibility checker in simulation.
 
 6.3 Results
 -----------
 
-The results below come from ``formal/run.sh`` and one cover run by hand, on a
-shared machine with a load of 25 to 60 on 8 threads, so the wall times are
-longer than a 2-core machine with no other work needs.
+The results below come from ``formal/run.sh`` on main with this revision
+merged, on a shared machine with a load of 20 to 40 on 8 threads, so the
+wall times are longer than a 2-core machine with no other work needs.
 
 .. list-table::
    :header-rows: 1
@@ -872,29 +931,60 @@ longer than a 2-core machine with no other work needs.
      - Result
      - Processor time
      - Wall time
-   * - ``nfm_rcache_order`` bmc
-     - 15 cycles
+   * - ``nfm_cmd_path`` bmc
+     - 12 cycles
      - PASS
-     - 15 s
-     - 19 s
-   * - ``nfm_rcache_order`` cover
-     - 15 cycles
-     - PASS, 4 covers
-     - 14 s
-     - 15 s
+     - 43 s
+     - 82 s
+   * - ``nfm_cmd_path`` cover
+     - 16 cycles
+     - PASS, 8 covers
+     - 121 s
+     - 301 s
    * - ``nfm_cmd_visibility`` bmc
      - 9 cycles
      - PASS
-     - 88 s
-     - 163 s
-   * - ``nfm_cmd_visibility`` cover (by hand)
-     - 9 cycles
+     - 75 s
+     - 170 s
+   * - ``nfm_cmd_visibility`` move
+     - 16 cycles
+     - PASS
+     - 147 s
+     - 255 s
+   * - ``nfm_cmd_visibility`` cover
+     - 16 cycles
+     - PASS, 4 covers
+     - 75 s
+     - 109 s
+   * - ``nfm_cmd_write_log`` prove
+     - k-induction, 20 steps
+     - PASS
+     - 22 s
+     - 17 s
+   * - ``nfm_cmd_write_log`` cover
+     - 20 cycles
      - PASS, 3 covers
-     - 296 s
-     - 529 s
+     - 21 s
+     - 25 s
+   * - ``nfm_rcache_order`` bmc
+     - 16 cycles
+     - PASS
+     - 61 s
+     - 110 s
+   * - ``nfm_rcache_order`` cover
+     - 16 cycles
+     - PASS, 6 covers
+     - 23 s
+     - 30 s
 
-A copy of the record cache whose tag stage lets a hit pass a record with a
-miss tracker fails ``a_order`` of the record order proof at cycle 7.
+Two copies of the command engine with a fault in the commit stage were run
+in the ``move`` task. A copy that writes the new rule in place of every moved
+rule fails ``a_own_slot`` in cycle 13, and a copy that writes an empty entry
+in place of every moved rule fails ``a_visible`` in cycle 15, when the new
+rule overwrites the last copy of the rule that was to move. A copy of the
+record cache whose tag stage lets a hit pass a record with a miss tracker
+failed ``a_order`` of the record order proof at cycle 7, on the earlier
+version of that proof, which started from reset. It was not run again.
 
 6.4 Checkers in Simulation
 --------------------------
@@ -903,12 +993,19 @@ The same properties are written as concurrent assertions in two bound
 checkers, which the unit tests of ``nfm_rcache`` and ``nfm_cmd`` compile.
 ``nfm_rcache_order_checker`` queues every operation that passes the arbiter
 and requires each operation that reaches ``nfm_exec`` to be the oldest queued
-one of its record. Its 11-cycle bound applies only while the DRAM has answered
-every request within three cycles, which the unit tests with their 115-cycle
-DRAM never do, so a looser limit of 8,192 cycles stands in for it there.
-``nfm_cmd_visibility_checker`` keeps a shadow of every slot written since
+one of its record, and every queued operation to arrive within 8,192 cycles.
+Its arrival bound for a prompt DRAM was taken out with the bound of the proof
+(section 6.1). It never applied in the unit tests, whose DRAM answers after
+115 cycles. ``nfm_cmd_visibility_checker`` keeps a shadow of every slot written since
 reset and checks each table write as the proof does, for all keys at full
-size. Both pass ``test_hits_misses_evictions`` of the record cache (full and
-layout sizes) and ``test_cuckoo`` of the command engine. The record cache copy
-with the tag-stage fault of section 6.3 stops ``test_back_to_back_one_record``
-with ``a_record_order``.
+size, including ``a_no_dup_after_write`` at the last write of each command.
+It also keeps the open commands in dispatch order and requires that no exact
+command completes while an older one on its key is open (``a_key_order``).
+The record cache checker passes ``test_hits_misses_evictions``,
+``test_miss_during_writeback`` and ``test_back_to_back_one_record`` at full
+size, and the command engine checker passes ``test_cuckoo``,
+``test_cuckoo_depth_limit``, ``test_stale_path``, ``test_overlap_stale``,
+``test_random_quiet`` and ``test_completion_latency`` on its nine seeds,
+where rule commands on different keys complete out of ring order. The record
+cache copy with the tag-stage fault of section 6.3 stops
+``test_back_to_back_one_record`` with ``a_record_order``.

@@ -4,8 +4,10 @@
 
 # The script takes the reset off the valid and dirty bits of the tag stage,
 # so the proof starts from any cache contents with dirty lines, and a miss
-# evicts and writes back from cycle 3 on.
-# bmc: bounded model check, 16 cycles deep.
+# evicts and writes back from cycle 4 on.
+# bmc: bounded model check, 16 cycles deep, of order and single arrival. No
+# wait bound is checked, because one that holds needs about 20 cycles and
+# 18 do not finish within the task limit.
 # cover: write-backs, waits behind them, replays and a flush within 16 cycles.
 
 [tasks]
