@@ -829,8 +829,8 @@ full width at every port, with the upper bits zero.
 
 A key hits when a valid slot at its index in one of the ways, or a valid stash
 entry, holds the same 311-bit key. A key is held at most once, except during a
-displacement (section 6.4) when a moved rule is briefly held twice with the
-same action.
+displacement or a stash move (section 6.4) when a moved rule is briefly held
+twice with the same action.
 
 A lookup reads the four ways, the stash and the wildcard rules in one pipeline
 stage, the read point. Packets and table writes pass the read point one per
@@ -848,24 +848,39 @@ An exact add runs the steps below. All the reads come before any write.
    exists and the table is unchanged.
 2. If one of the key's four slots is free, the rule is written to the free
    slot of the lowest-numbered way.
-3. Otherwise a displacement path is searched. A path is a list of slots
+3. Otherwise, if a stash entry is free, the rule is written to the
+   lowest-numbered free stash entry. Nothing is moved.
+4. Otherwise a displacement path is searched. A path is a list of slots
    s0, s1, ..., sd where s0 is one of the new key's slots, the rule in each
    slot s(k-1) can move to s(k) (one of its own slots in another way), sd is
    free and d is at most the ``CUCKOO_DEPTH`` setting. A slot already on the
    path is rejected by the search, so no slot appears twice. Which path is
    chosen, when several exist, is left to the design.
-4. With a path, the rules are written from the free end back. The rule of
+5. With a path, the rules are written from the free end back. The rule of
    s(d-1) is written to sd, then the rule of s(d-2) to s(d-1), and so on, and
    the new rule is written to s0 last. Each moved rule is written to its new
    slot before its old slot is overwritten, so it is visible in at least one
    slot at every read point.
-5. Without a path, the rule is written to the lowest-numbered free stash
-   entry.
-6. Without a free stash entry, the add completes with insertion failed, the
-   table is unchanged and ``INSERT_FAIL`` is incremented.
+6. Without a path, the add completes with insertion failed, the table is
+   unchanged and ``INSERT_FAIL`` is incremented.
 
-A rule in the stash stays there until it is deleted. ``CUCKOO_DEPTH`` values of
-0 act as 1 and values above 8 act as 8.
+``CUCKOO_DEPTH`` values of 0 act as 1 and values above 8 act as 8.
+
+The block moves rules out of the stash on its own, in the background. A stash
+move is started only while no command waits to start and no command in
+progress names the rule's key, and its reads and writes wait for those of any
+command. It takes the lowest-numbered stash entry that has not been tried
+since the last write that cleared a slot or a stash entry. Its rule is placed
+by step 2, or else by steps 4 and 5, with the rule written to s0 last. The
+stash entry is cleared by the next table write. From the slot write to that
+clear the rule is held twice with one action, so a lookup sees the rule with
+its action at every read point. A move that finds no free slot and no path
+writes nothing, and its entry counts as tried. A stash move makes no
+completion and changes no counter.
+
+The place reported by an add (section 7.3) is therefore where the rule was
+first written, and a rule reported in the stash can later sit in a way.
+Delete and modify find a rule by its key wherever it is held.
 
 6.5 Wildcard Rules
 ------------------
@@ -2122,7 +2137,9 @@ order, so a command that needs a long displacement path does not hold back the
 commands behind it. The orders listed below are kept.
 
 * Two exact commands on the same key, or two wildcard commands on the same
-  index, take effect and complete in ring order. A command that completes with
+  index, take effect and complete in ring order. A stash move (section 6.4)
+  of the key never holds back such a command. A command that takes effect
+  after a move's first write finds the rule where the move put it. A command that completes with
   bad argument or bad opcode names no rule and is not ordered.
 * Rule commands complete in the order in which they take effect. When a
   completion is written, every rule command that completed before it has taken
@@ -2133,6 +2150,9 @@ commands behind it. The orders listed below are kept.
 * A fence starts when every earlier command has made its last table write or
   handed over its record command, and it completes after every earlier command
   has completed. Commands after a fence start after the fence completes.
+
+No stash move starts while a fence is in progress. A move started before a
+fence makes all its writes ahead of the fence marker.
 
 Between commands on different rules, and between a rule command and a record
 command or flush, the order is free. A packet can see the change of a younger

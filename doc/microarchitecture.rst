@@ -437,8 +437,9 @@ per command slot (``cmd_slot``). A command takes the lowest free slot, and an
 age matrix of the slots keeps their ring order. The fetch, decode and table
 reads of all slots overlap the writes of the one that commits.
 
-An add first reads its key's slot set. When all four slots are full it starts
-one walk per way, and walk *n* leaves through way *n*. Each walk reads one slot
+The table result is registered at the engine's input, which leaves the victim
+choice and the node write a whole cycle. An add first reads its key's slot
+set. When all four slots and the stash are full it starts one walk per way, and walk *n* leaves through way *n*. Each walk reads one slot
 set per step and runs ahead on its own. A later step of a walk takes the
 lowest-numbered way whose slot is not already on that walk's path, so no path
 visits a slot twice. The shortest path wins, and a tie goes to the lowest
@@ -462,6 +463,25 @@ longer than the commands behind it therefore does not hold them back. The
 re-plan check below covers the writes of younger commands as well as older
 ones. A fence is ready when every older command has committed.
 
+A stash move is an internal command of its own kind. ``nfm_cmd_stash`` keeps a
+copy of every stash entry (valid bit, key and action), taken from the stash
+writes as the output register takes them, and a tried bit per entry. In a
+cycle where the decode stage offers no command, a slot is free, no fence is
+held and no slot holds a command on the key, the engine places a move of the
+lowest-numbered untried entry in the free slot. The entry choice is
+registered, so a move can name a rule that has just left the stash and then
+ends without a write. The move reads and searches like an add whose stash is
+full, but its reads go after every command read, and the commit stage takes it
+only while no command is ready. It writes the rule to a free slot or along its
+path, then clears the entry, and leaves its slot without a completion. The
+slot write takes the action from the stash copy at commit, so a modify that
+reached the entry after the move started is carried along. A move that finds
+no place sets the entry's tried bit, and every write that clears a slot or a
+stash entry clears all tried bits. No command waits for a move on its key,
+because the move re-plans when that command writes first (section 9.2). A
+command that arrives while a move commits waits for the move's last write, at
+most ``CUCKOO_DEPTH`` + 2 writes.
+
 Record commands and flushes are handed over, oldest first, to a record issue
 block that runs one at a time beside the commit stage. It sends one operation
 per record in index order to ``nfm_rcache``, and the command's completion is
@@ -478,10 +498,11 @@ command since the read, the command reads and plans again before it writes. A wr
 table writes, and each read notes how many writes the log had taken when it
 passed the read point. At commit the command's read addresses are compared with
 the writes made since, and more writes than the log holds count as a hit. A
-stash write counts as a hit for an add that found no match, no free slot and
-no path, because such a plan relies on the stash free map that its read
-returned. A command reads only after every older command on the same key has
-committed, so no other command can change the stash match of a read.
+stash write counts as a hit for an add that found no match and no free slot,
+because such a plan relies on the stash free map that its read returned. It
+also counts for a stash move, whose entry a later command on its key can
+change. A command reads only after every older command on the same key has
+committed, so no other command can change the stash match of its read.
 
 9.3 Fence, Flush and Completions
 --------------------------------

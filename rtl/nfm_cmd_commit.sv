@@ -33,6 +33,7 @@ module nfm_cmd_commit
     input  logic         [  SEARCH_SETS-1:0][EXACT_WAYS-1:0][INDEX_W-1:0] commit_sets,
     input  logic         [  SEARCH_SETS-1:0]                              commit_set_valid,
     input  logic                                                          commit_path_found,
+    input  action_t                                                       commit_stash_action,
     output logic                                                          commit_stale,
     output logic                                                          commit_finish,
     output cmd_status_e                                                   commit_status,
@@ -70,6 +71,7 @@ module nfm_cmd_commit
     COMMIT_MOVE,
     COMMIT_WILD,
     COMMIT_WRITE,
+    COMMIT_CLEAR,
     COMMIT_FENCE,
     COMMIT_FENCE_WAIT
   } commit_state_e;
@@ -138,9 +140,14 @@ module nfm_cmd_commit
     end
   end
 
+  logic stash_move;
+
+  // A stash move writes the action its entry holds at commit, which takes in
+  // any modify that reached the entry after the move was started
+  assign stash_move       = commit_cmd.kind == KIND_STASH_MOVE;
   assign new_entry.valid  = 1'b1;
   assign new_entry.key    = commit_cmd.key;
-  assign new_entry.action = commit_cmd.action;
+  assign new_entry.action = stash_move ? commit_stash_action : commit_cmd.action;
 
   // Stale read check against the writes made since the read
   logic check_hit;
@@ -164,11 +171,12 @@ module nfm_cmd_commit
       .check_stash_hit(check_stash_hit)
   );
 
-  // A stash write matters only to an add that falls back on the stash free
-  // map. Commands on one key read only after the older ones have committed, so
-  // no other command can change the stash match that a read returned.
-  assign stash_planned = commit_cmd.kind == KIND_EXACT_ADD && !commit_found && !read.stash_hit
-      && !free_found && !commit_path_found;
+  // A stash write matters to an add whose plan rests on the stash free map,
+  // and to a stash move, whose entry a younger command on its key can change.
+  // Commands on one key read only after the older ones have committed, so no
+  // other command can change the stash match that a command's read returned.
+  assign stash_planned = (commit_cmd.kind == KIND_EXACT_ADD && !commit_found && !read.stash_hit
+      && !free_found) || stash_move;
 
   assign commit_write_load = commit_op_taken && (op_q.kind inside {TOP_WRITE_SLOT, TOP_WRITE_STASH});
 
@@ -265,7 +273,7 @@ module nfm_cmd_commit
       COMMIT_IDLE: begin
         if (commit_ready) begin
           unique case (commit_cmd.kind)
-            KIND_EXACT_ADD, KIND_EXACT_DELETE, KIND_EXACT_MODIFY: begin
+            KIND_EXACT_ADD, KIND_EXACT_DELETE, KIND_EXACT_MODIFY, KIND_STASH_MOVE: begin
               state_next = COMMIT_PLAN;
             end
             KIND_WILD_ADD, KIND_WILD_DELETE, KIND_WILD_MODIFY: begin
@@ -305,17 +313,33 @@ module nfm_cmd_commit
               op_next.index = EXACT_INDEX_W'(read.index[free_way]);
               op_info_next  = INFO_W'(free_way);
               state_next    = COMMIT_WRITE;
-            end else if (commit_path_found) begin
-              state_next = COMMIT_MOVE;
             end else if (stash_found) begin
               op_load             = 1'b1;
               op_next.kind        = TOP_WRITE_STASH;
               op_next.stash_index = STASH_W'(free_stash);
               op_info_next        = INFO_W'(INFO_STASH_BASE) + INFO_W'(free_stash);
               state_next          = COMMIT_WRITE;
+            end else if (commit_path_found) begin
+              state_next = COMMIT_MOVE;
             end else begin
               finish        = 1'b1;
               finish_status = STATUS_INSERT_FAIL;
+            end
+          end else if (stash_move) begin
+            // The rule goes to a free slot or along a path, then leaves the
+            // stash. A move that finds no place ends without a write.
+            if (!read.stash_hit || commit_found) begin
+              finish = 1'b1;
+            end else if (free_found) begin
+              op_load       = 1'b1;
+              op_next.kind  = TOP_WRITE_SLOT;
+              op_next.way   = free_way;
+              op_next.index = EXACT_INDEX_W'(read.index[free_way]);
+              state_next    = COMMIT_WRITE;
+            end else if (commit_path_found) begin
+              state_next = COMMIT_MOVE;
+            end else begin
+              finish = 1'b1;
             end
           end else if (commit_found || read.stash_hit) begin
             op_load      = 1'b1;
@@ -339,8 +363,15 @@ module nfm_cmd_commit
         op_info_next  = INFO_W'(path_move_way) | (INFO_W'(path_move_count) << INFO_MOVES_LSB);
         op_load       = !op_pending_q;
         if (commit_op_taken && path_move_last) begin
-          finish     = 1'b1;
-          state_next = COMMIT_IDLE;
+          if (stash_move) begin
+            op_load       = 1'b1;
+            op_next.kind  = TOP_WRITE_STASH;
+            op_next.entry = '0;
+            state_next    = COMMIT_CLEAR;
+          end else begin
+            finish     = 1'b1;
+            state_next = COMMIT_IDLE;
+          end
         end
       end
 
@@ -368,14 +399,24 @@ module nfm_cmd_commit
       end
 
       COMMIT_WRITE: begin
-        if (commit_op_taken) begin
+        if (commit_op_taken && stash_move) begin
+          op_load      = 1'b1;
+          op_next.kind = TOP_WRITE_STASH;
+          state_next   = COMMIT_CLEAR;
+        end else if (commit_op_taken) begin
           finish        = 1'b1;
           finish_status = op_status_q;
           state_next    = COMMIT_IDLE;
         end
       end
 
-
+      // The stash entry is cleared once the rule is in its slot
+      COMMIT_CLEAR: begin
+        if (commit_op_taken) begin
+          finish     = 1'b1;
+          state_next = COMMIT_IDLE;
+        end
+      end
 
       COMMIT_FENCE: begin
         if (commit_op_taken) begin

@@ -99,6 +99,8 @@ module nfm_cmd_engine
 
   logic                                              op_valid_q;
   table_op_t                                         op_q;
+  logic                                              result_valid_q;
+  table_result_t                                     result_q;
   logic                                              result_valid;
   table_result_t                                     result;
   logic                                              completion_valid_q;
@@ -166,8 +168,18 @@ module nfm_cmd_engine
   // Dispatch
   // ===========================================================================
 
-  logic fence_held;
-  logic dispatch_fire;
+  logic                     fence_held;
+  logic                     decode_fire;
+  logic                     dispatch_fire;
+  cmd_decoded_t             dispatch_cmd;
+  logic                     new_conflict;
+  logic                     move_request;
+  cmd_decoded_t             move_cmd;
+  logic                     move_dispatch;
+  logic                     move_end;
+  logic                     move_busy;
+  logic         [SLOTS-1:0] slot_move;
+  action_t                  move_action;
 
   // Nothing after a fence enters until the fence has completed
   always_comb begin
@@ -179,14 +191,26 @@ module nfm_cmd_engine
     end
   end
 
+  // A stash move enters a free slot only while no command waits, and never
+  // beside a command on the same key
   assign decode_engine_ready = alloc_valid && !fence_held;
-  assign dispatch_fire       = decode_engine_valid && decode_engine_ready;
+  assign decode_fire = decode_engine_valid && decode_engine_ready;
+  assign move_dispatch       = !decode_engine_valid && alloc_valid && !fence_held && move_request
+      && !new_conflict;
+  assign dispatch_fire = decode_fire || move_dispatch;
+  assign dispatch_cmd = decode_engine_valid ? decode_engine_cmd : move_cmd;
 
   always_ff @(posedge clk) begin
     for (int s = 0; s < SLOTS; s++) begin
       if (dispatch_fire && alloc_slot == CMD_SLOT_W'(s)) begin
-        slot_cmd_q[s] <= decode_engine_cmd;
+        slot_cmd_q[s] <= dispatch_cmd;
       end
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      slot_move[s] = slot_cmd_q[s].kind == KIND_STASH_MOVE;
     end
   end
 
@@ -207,6 +231,8 @@ module nfm_cmd_engine
   logic      [     SLOTS-1:0]             slot_walk_want;
   logic      [     SLOTS-1:0]             slot_read_want;
   logic      [     SLOTS-1:0]             slot_candidate_want;
+  logic      [     SLOTS-1:0]             slot_command_walk;
+  logic      [     SLOTS-1:0]             slot_move_want;
   logic      [     SLOTS-1:0]             slot_blocked;
   logic      [     SLOTS-1:0][WALK_W-1:0] slot_read_walk;
 
@@ -225,15 +251,19 @@ module nfm_cmd_engine
 
   // Oldest slot first among those waiting to read. A slot has either its
   // candidate read or walk reads to make, never both. Candidate reads go
-  // ahead of walk reads, so a short command is not held behind a long search.
-  // A command reads only once every older command on its rule has committed.
-  assign slot_candidate_want = slot_need_read_q & ~slot_blocked;
-  assign slot_read_want      = (slot_candidate_want != '0) ? slot_candidate_want : slot_walk_want;
-  assign read_request        = slot_read_want != '0;
+  // ahead of walk reads, so a short command is not held behind a long search,
+  // and a stash move reads only when no command wants to. A command reads
+  // only once every older command on its rule has committed.
+  assign slot_candidate_want = slot_need_read_q & ~slot_blocked & ~slot_move;
+  assign slot_command_walk = slot_walk_want & ~slot_move;
+  assign slot_move_want = ((slot_need_read_q & ~slot_blocked) | slot_walk_want) & slot_move;
+  assign slot_read_want      = (slot_candidate_want != '0) ? slot_candidate_want
+      : (slot_command_walk != '0) ? slot_command_walk : slot_move_want;
+  assign read_request = slot_read_want != '0;
 
 
-  assign read_candidate      = slot_need_read_q[read_slot];
-  assign read_walk           = slot_read_walk[read_slot];
+  assign read_candidate = slot_need_read_q[read_slot];
+  assign read_walk = slot_read_walk[read_slot];
 
   // Lowest free read tag
   always_comb begin
@@ -292,10 +322,24 @@ module nfm_cmd_engine
   logic                        result_step;
   flow_key_t                   result_key;
 
-  // Results are taken straight from the flops of the last lookup stage, which
-  // saves a cycle on every step of a cuckoo walk.
-  assign result_valid = exact_cmd_result_valid;
-  assign result = exact_cmd_result;
+  // The result is registered on entry, because the victim choice and the
+  // node write behind it do not fit in the cycle after the port's budget.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      result_valid_q <= 1'b0;
+    end else begin
+      result_valid_q <= exact_cmd_result_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (exact_cmd_result_valid) begin
+      result_q <= exact_cmd_result;
+    end
+  end
+
+  assign result_valid = result_valid_q;
+  assign result = result_q;
 
   assign result_tag = result.cmd_slot;
   assign result_slot = tag_slot_q[result_tag];
@@ -366,10 +410,12 @@ module nfm_cmd_engine
     end
   end
 
-  // An add whose candidates are all taken searches for a path before commit
-  assign result_needs_path = slot_cmd_q[result_slot].kind == KIND_EXACT_ADD
-      && (result_read.way_match == '0) && !result_read.stash_hit
-      && (result_read.way_valid == '1);
+  // An add whose candidates and stash are all taken searches for a path
+  // before commit, and so does a stash move whose candidates are all taken
+  assign result_needs_path = (result_read.way_match == '0) && (result_read.way_valid == '1)
+      && ((slot_cmd_q[result_slot].kind == KIND_EXACT_ADD && !result_read.stash_hit
+           && result_read.stash_free == '0)
+          || (slot_cmd_q[result_slot].kind == KIND_STASH_MOVE && result_read.stash_hit));
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_path
     assign path_candidate[s] = result_store && result_slot == CMD_SLOT_W'(s);
@@ -478,6 +524,7 @@ module nfm_cmd_engine
       .commit_sets            (path_set_index[commit_pointer]),
       .commit_set_valid       (path_set_valid[commit_pointer]),
       .commit_path_found      (path_found[commit_pointer]),
+      .commit_stash_action    (move_action),
       .commit_stale           (commit_stale),
       .commit_finish          (commit_finish),
       .commit_status          (commit_status),
@@ -526,6 +573,28 @@ module nfm_cmd_engine
   );
 
   // ===========================================================================
+  // Stash moves
+  // ===========================================================================
+
+  assign move_end = commit_finish && slot_move[commit_pointer];
+
+  nfm_cmd_stash #(
+      .EXACT_STASH_DEPTH(EXACT_STASH_DEPTH)
+  ) u_stash (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .stash_write_valid (write_load),
+      .stash_write_op    (commit_op),
+      .stash_move_request(move_request),
+      .stash_move_cmd    (move_cmd),
+      .stash_move_start  (move_dispatch),
+      .stash_move_end    (move_end),
+      .stash_move_busy   (move_busy),
+      .stash_action_index(commit_read.stash_hit_index),
+      .stash_action      (move_action)
+  );
+
+  // ===========================================================================
   // Slot order
   // ===========================================================================
 
@@ -540,7 +609,8 @@ module nfm_cmd_engine
       .order_have_result      (slot_have_result_q),
       .order_remaining        (slot_remaining_q),
       .order_cmd              (slot_cmd_q),
-      .order_new_cmd          (decode_engine_cmd),
+      .order_new_cmd          (dispatch_cmd),
+      .order_new_conflict     (new_conflict),
       .order_records_busy     (records_busy),
       .order_dispatch         (dispatch_fire),
       .order_alloc_valid      (alloc_valid),
@@ -552,7 +622,7 @@ module nfm_cmd_engine
       .order_blocked          (slot_blocked),
       .order_commit_next_valid(commit_next_valid),
       .order_commit_next_slot (commit_next_slot),
-      .order_finish           (commit_finish),
+      .order_finish           (commit_finish && !move_end),
       .order_retire           (retire_load),
       .order_retire_ready     (retire_ready),
       .order_retire_slot      (retire_slot)
@@ -577,14 +647,16 @@ module nfm_cmd_engine
       for (int s = 0; s < SLOTS; s++) begin
         if (dispatch_fire && alloc_slot == CMD_SLOT_W'(s)) begin
           slot_valid_q[s] <= 1'b1;
-          slot_need_read_q[s] <= decode_engine_cmd.kind inside {KIND_EXACT_ADD, KIND_EXACT_DELETE,
-                                                                 KIND_EXACT_MODIFY};
+          slot_need_read_q[s] <= dispatch_cmd.kind inside {KIND_EXACT_ADD, KIND_EXACT_DELETE,
+                                                            KIND_EXACT_MODIFY, KIND_STASH_MOVE};
           slot_read_pending_q[s] <= 1'b0;
           slot_have_result_q[s] <= 1'b0;
           slot_issued_q[s] <= 1'b0;
           slot_final_q[s] <= 1'b0;
         end else begin
-          if (retire_load && retire_slot == CMD_SLOT_W'(s)) begin
+          // A stash move leaves its slot when it ends, with no completion
+          if ((retire_load && retire_slot == CMD_SLOT_W'(s))
+              || (move_end && commit_pointer == CMD_SLOT_W'(s))) begin
             slot_valid_q[s]       <= 1'b0;
             slot_have_result_q[s] <= 1'b0;
           end
@@ -644,7 +716,7 @@ module nfm_cmd_engine
     end else begin
       for (int s = 0; s < SLOTS; s++) begin
         if (dispatch_fire && alloc_slot == CMD_SLOT_W'(s)) begin
-          slot_remaining_q[s] <= COUNT_W'(decode_engine_cmd.record_count);
+          slot_remaining_q[s] <= COUNT_W'(dispatch_cmd.record_count);
           slot_exported_q[s]  <= '0;
           slot_ring_full_q[s] <= 1'b0;
         end else if (rcache_cmd_done_valid && rcache_cmd_done_slot == CMD_SLOT_W'(s)) begin
@@ -695,6 +767,14 @@ module nfm_cmd_engine
       end
     end
   end
+
+  // Stash move in flight or a write still in the output register, read by the
+  // bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic move_active;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign move_active              = move_busy || write_pending;
 
   assign cmd_out_completion_valid = completion_valid_q;
   assign cmd_out_completion       = completion_q;

@@ -14,17 +14,18 @@ module nfm_cmd_order
     input logic rst_n,
 
     // Slot state
-    input logic         [SLOTS-1:0]              order_valid,
-    input logic         [SLOTS-1:0]              order_issued,
-    input logic         [SLOTS-1:0]              order_final,
-    input logic         [SLOTS-1:0]              order_have_result,
-    input logic         [SLOTS-1:0][COUNT_W-1:0] order_remaining,
+    input  logic         [SLOTS-1:0]              order_valid,
+    input  logic         [SLOTS-1:0]              order_issued,
+    input  logic         [SLOTS-1:0]              order_final,
+    input  logic         [SLOTS-1:0]              order_have_result,
+    input  logic         [SLOTS-1:0][COUNT_W-1:0] order_remaining,
     // Only the kind, key and wildcard index are compared
     /* verilator lint_off UNUSEDSIGNAL */
-    input cmd_decoded_t [SLOTS-1:0]              order_cmd,
-    input cmd_decoded_t                          order_new_cmd,
+    input  cmd_decoded_t [SLOTS-1:0]              order_cmd,
+    input  cmd_decoded_t                          order_new_cmd,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                                  order_records_busy,
+    input  logic                                  order_records_busy,
+    output logic                                  order_new_conflict,
 
     // Dispatch into the lowest free slot
     input  logic                  order_dispatch,
@@ -60,7 +61,7 @@ module nfm_cmd_order
   logic [SLOTS-1:0]            same_rule;
 
   function automatic logic is_exact(input cmd_kind_e kind);
-    return kind inside {KIND_EXACT_ADD, KIND_EXACT_DELETE, KIND_EXACT_MODIFY};
+    return kind inside {KIND_EXACT_ADD, KIND_EXACT_DELETE, KIND_EXACT_MODIFY, KIND_STASH_MOVE};
   endfunction
 
   function automatic logic is_wild(input cmd_kind_e kind);
@@ -92,14 +93,19 @@ module nfm_cmd_order
     return slot;
   endfunction
 
+  // A stash move holds back no command. It is started only when no command
+  // in flight names its key, and a later command on that key makes the move
+  // plan again through the re-plan check.
   always_comb begin
     for (int j = 0; j < SLOTS; j++) begin
-      same_rule[j] = order_valid[j] &&
+      same_rule[j] = order_valid[j] && order_cmd[j].kind != KIND_STASH_MOVE &&
           ((is_exact(order_new_cmd.kind) && is_exact(order_cmd[j].kind) && order_new_cmd.key ==
             order_cmd[j].key) || (is_wild(order_new_cmd.kind) && is_wild(order_cmd[j].kind) &&
                                   order_new_cmd.wild_index == order_cmd[j].wild_index));
     end
   end
+
+  assign order_new_conflict = same_rule != '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -146,15 +152,21 @@ module nfm_cmd_order
   logic [SLOTS-1:0] pending;
   logic [SLOTS-1:0] record_kind;
   logic [SLOTS-1:0] ready;
+  logic [SLOTS-1:0] command_ready;
+  logic [SLOTS-1:0] move_kind;
+  logic [SLOTS-1:0] fence_kind;
   logic [SLOTS-1:0] blocked_by;
   logic [SLOTS-1:0] others;
   logic [SLOTS-1:0] next_pick;
+  logic [SLOTS-1:0] eligible;
 
   assign pending = order_valid & ~order_issued;
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
       record_kind[s] = order_cmd[s].kind inside {KIND_RECORD, KIND_FLUSH};
+      move_kind[s]   = order_cmd[s].kind == KIND_STASH_MOVE;
+      fence_kind[s]  = order_cmd[s].kind == KIND_FENCE;
     end
   end
 
@@ -178,7 +190,7 @@ module nfm_cmd_order
         end
       end
       unique case (order_cmd[s].kind)
-        KIND_EXACT_ADD, KIND_EXACT_DELETE, KIND_EXACT_MODIFY: begin
+        KIND_EXACT_ADD, KIND_EXACT_DELETE, KIND_EXACT_MODIFY, KIND_STASH_MOVE: begin
           ready[s] = order_have_result[s] && !blocked;
         end
         KIND_WILD_ADD, KIND_WILD_DELETE, KIND_WILD_MODIFY: begin
@@ -199,14 +211,20 @@ module nfm_cmd_order
     end
   end
 
+  // A stash move commits only while every command has made its writes, so
+  // that a command arriving meanwhile waits for at most one move's writes. A
+  // fence waits for an older move, so it does not hold the move back.
+  assign command_ready = ready & ~move_kind;
+  assign eligible      = ((pending & ~move_kind & ~fence_kind) != '0) ? command_ready : ready;
+
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
       others[s] = order_commit_pointer != CMD_SLOT_W'(s);
     end
   end
 
-  assign next_pick               = oldest(ready & others, older_q);
-  assign order_commit_ready      = ready;
+  assign next_pick               = oldest(eligible & others, older_q);
+  assign order_commit_ready      = eligible;
   assign order_blocked           = blocked_by;
   assign order_commit_next_valid = next_pick != '0;
   assign order_commit_next_slot  = encode(next_pick);

@@ -66,7 +66,8 @@ package nfm_cmd_pkg;
     KIND_RECORD       = 4'd6,
     KIND_FLUSH        = 4'd7,
     KIND_FENCE        = 4'd8,
-    KIND_STATUS       = 4'd9
+    KIND_STATUS       = 4'd9,
+    KIND_STASH_MOVE   = 4'd10
   } cmd_kind_e;
 
   typedef struct packed {

@@ -39,6 +39,7 @@ nfm_cmd_write_log.sv
 nfm_cmd_path.sv
 nfm_cmd_commit.sv
 nfm_cmd_records.sv
+nfm_cmd_stash.sv
 nfm_cmd_order.sv
 nfm_cmd_engine.sv
 nfm_cmd.sv

@@ -798,6 +798,7 @@ class ExactTable:
         self.layout_exact = True
         self.open_add = None
         self.index_cache = {}
+        self.stash_depth = 8
 
     def lookup(self, key_value):
         return self.rules.get(key_value)
@@ -851,18 +852,19 @@ class ExactTable:
                 if self._free(way, index):
                     self._place(key_value, action_word, way, index)
                     return AddResult(DONE, place=way)
+            entry = self._free_stash()
+            if entry is not None:
+                self.stash[entry] = key_value
+                self.rules[key_value] = action_word
+                self.where[key_value] = ("stash", entry)
+                self._check_stash_moves(depth)
+                return AddResult(DONE, place=4 + entry)
             paths = self.paths(key_value, depth)
             if paths is not None and len(paths) == 1:
                 self._move_along(paths[0], key_value, action_word)
                 return AddResult(DONE, place=paths[0][0][0], displaced=len(paths[0]) - 1)
             if paths == []:
-                entry = self._free_stash()
-                if entry is None:
-                    return AddResult(INSERT_FAIL)
-                self.stash[entry] = key_value
-                self.rules[key_value] = action_word
-                self.where[key_value] = ("stash", entry)
-                return AddResult(DONE, place=4 + entry)
+                return AddResult(INSERT_FAIL)
             # Several paths: the design picks one, and its report may still name just one
             self.layout_exact = False
             if paths is None:
@@ -873,13 +875,31 @@ class ExactTable:
                 self.open_add = (key_value, action_word, paths)
             return AddResult(None, place=-1, allowed=tuple(sorted({way for way, _ in options})),
                              options=options)
-        # Loose layout: the design's report is taken and checked for sense
+        # Loose layout: the design's report is taken and checked for sense. A stash
+        # move may have emptied any entry the model still fills, so the design's
+        # lowest free entry is at most the model's.
         free_stash = self._free_stash()
-        allowed = tuple(range(EXACT_WAYS)) + (() if free_stash is None else (4 + free_stash,))
+        last_entry = STASH_ENTRIES - 1 if free_stash is None else free_stash
+        stash_places = tuple(4 + entry for entry in range(last_entry + 1))
+        allowed = tuple(range(EXACT_WAYS)) + stash_places
         options = frozenset((way, moves) for way in range(EXACT_WAYS) for moves in range(depth + 1))
-        if free_stash is not None:
-            options |= {(4 + free_stash, 0)}
+        options |= {(place, 0) for place in stash_places}
         return AddResult(None, place=-1, allowed=allowed, options=options)
+
+    def _check_stash_moves(self, depth):
+        """Leave the layout to the design once a stash rule could be moved into the ways.
+
+        The block moves such a rule, and the rules on its path, at a time the
+        model cannot know. A stash rule with no free slot and no path stays put.
+        """
+        self.stash_depth = depth
+        for key_value in self.stash:
+            if key_value is None:
+                continue
+            free = any(self._free(way, self._index(key_value, way)) for way in range(EXACT_WAYS))
+            if free or self.paths(key_value, depth) != []:
+                self.layout_exact = False
+                return
 
     def _free_stash(self):
         for entry in range(STASH_ENTRIES):
@@ -909,6 +929,10 @@ class ExactTable:
         if where and where[0] == "way" and self.slots[where[1]].get(where[2]) == key_value:
             del self.slots[where[1]][where[2]]
         if place >= 4:
+            moved_out = self.stash[place - 4]
+            if moved_out is not None and self.where.get(moved_out) == ("stash", place - 4):
+                # A stash move took that rule into a way the model does not know
+                del self.where[moved_out]
             self.stash[place - 4] = key_value
             self.where[key_value] = ("stash", place - 4)
         else:
@@ -943,6 +967,8 @@ class ExactTable:
             self.stash[where[1]] = None
         elif where and self.slots[where[1]].get(where[2]) == key_value:
             del self.slots[where[1]][where[2]]
+            if self.layout_exact:
+                self._check_stash_moves(self.stash_depth)
         return DONE
 
     def modify(self, key_value, action_word):

@@ -140,14 +140,22 @@ def test_exact_ways_path_stash_fail():
     slots[9] = (0, 0, 0, 1)
     table.hash = TinyHash(slots)
     assert [table.add(key, key, 8).place for key in (1, 2, 3, 4)] == [0, 1, 2, 3]
-    # No free slot and no path, so the stash takes the next rules in order
-    assert table.add(5, 5, 8).place == 4
-    assert table.add(6, 6, 8).place == 5
+    # No free slot, so the stash takes the next rules without a search. They have
+    # no path either, so no stash move can follow and the layout stays exact.
+    assert table.add(5, 5, 8).place == 4 and table.layout_exact
+    assert table.add(6, 6, 8).place == 5 and table.layout_exact
+    # The delete frees a slot that a stash move can take, so the layout is the design's
     table.delete(2)
-    assert table.add(7, 7, 8).place == 1
-    for key in range(10, 16):
-        assert table.add(key, key, 8).status == m.DONE
-    assert table.add(16, 16, 8).status == m.INSERT_FAIL
+    assert not table.layout_exact
+    result = table.add(7, 7, 8)
+    assert result.status is None and set(result.allowed) == {0, 1, 2, 3, 4, 5, 6}
+    table.commit_reported(7, 7, m.DONE, 1)
+    for entry, key in enumerate(range(10, 16), start=2):
+        assert (m.DONE, 4 + entry) in table.allowed_outcomes(table.add(key, key, 8))
+        table.commit_reported(key, key, m.DONE, 4 + entry)
+    result = table.add(16, 16, 8)
+    assert (m.INSERT_FAIL, 0) in table.allowed_outcomes(result)
+    table.commit_reported(16, 16, m.INSERT_FAIL, 0)
     assert table.lookup(16) is None
 
 
@@ -163,7 +171,7 @@ def test_exact_displacement_path():
     assert result.status == m.DONE and result.place == 3
     assert table.lookup(5) == 5
     assert table.layout_exact
-    # Key 6 needs to move the rule in way 3 slot 0, which can go nowhere
+    # Key 6 finds no free slot and goes to the stash without a search
     slots[6] = (0, 0, 0, 0)
     assert table.add(6, 6, 1).place == 4
 
@@ -173,6 +181,7 @@ def test_exact_displacement_path():
                            11: (1, 0, 0, 0), 12: (1, 0, 0, 0)})
     for key in (7, 9, 10, 11, 12):
         table.add(key, key, 8)
+    table.stash = [100 + entry for entry in range(m.STASH_ENTRIES)]
     result = table.add(8, 8, 8)
     assert result.status == m.DONE and result.displaced == 1 and table.layout_exact
     assert set(table.rules) == {7, 8, 9, 10, 11, 12}
@@ -191,6 +200,7 @@ def test_exact_open_add_settled_by_report():
             table.add(key, key, 8)
         table.delete(13)
         assert table.where[10] == ("way", 1, 0) and table.layout_exact
+        table.stash = [100 + entry for entry in range(m.STASH_ENTRIES)]
         return table
 
     table = build()
@@ -220,8 +230,9 @@ def test_exact_path_longer_than_depth():
     assert [table.where[key] for key in (20, 21, 22)] == [("way", 0, 0), ("way", 1, 5),
                                                             ("way", 0, 6)]
     assert table.paths(30, 3) == [((0, 0), (1, 5), (0, 6), (1, 7))]
-    assert table.add(30, 30, 2).place == 4
-    table.delete(30)
+    # With the stash full, an add searches and fails past its depth
+    table.stash = [100 + entry for entry in range(m.STASH_ENTRIES)]
+    assert table.add(30, 30, 2).status == m.INSERT_FAIL
     result = table.add(30, 30, 3)
     assert result.status == m.DONE and result.displaced == 3 and result.place == 0
     assert table.layout_exact

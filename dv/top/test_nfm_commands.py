@@ -214,6 +214,14 @@ class DisplacementBothPorts(NfmBaseTest):
                 m.OP_WILD_ADD, 0, number, key, delivery_action(m.ACT_WHOLE, wild_channel),
                 src_prefix=32, dst_prefix=32, enables=0x0F))
 
+        # An add goes to a free stash entry before it searches, so the paths are taken with the
+        # stash full. Twelve rules share one slot tuple: four fill its slots and eight the stash,
+        # with no way out for a stash move.
+        if not self.to_stash:
+            closed = tuple(pool.fresh(way) for way in range(m.EXACT_WAYS))
+            for _ in range(m.EXACT_WAYS + m.STASH_ENTRIES):
+                await env.add_exact(solver.key(closed), m.Action(kind=m.ACT_DROP))
+
         # Set-up adds, each placed in its planned slot without a move. Adds of different keys
         # may take effect out of ring order, so each waits for the one before it.
         for number, chain in enumerate(chains):
@@ -295,8 +303,9 @@ class DisplacementBothPorts(NfmBaseTest):
 
 @pyuvm.test()
 class StashAddBothPorts(DisplacementBothPorts):
-    """An add whose only path is one move longer than the depth, so it goes to the stash
-    without a move, while the flow on that path is hit from both ports."""
+    """An add whose slots are all taken goes to a free stash entry without a search or a move,
+    while the flow on its only path is hit from both ports. The path is one move longer than
+    the depth, so no stash move follows."""
 
     to_stash = True
 

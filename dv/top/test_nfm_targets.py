@@ -11,7 +11,7 @@ from pathlib import Path
 import cocotb
 import pytest
 import pyuvm
-from cocotb.triggers import ClockCycles
+from cocotb.triggers import ClockCycles, RisingEdge
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
@@ -404,6 +404,9 @@ class RuleUpdateRate(NfmBaseTest):
         start = env.cycle
         senders = [cocotb.start_soon(env.rx[port].send_paced(frames[port], env)) for port in range(2)]
         env.commands.latencies.clear()
+        # Report only: stash entries in use, read from the command engine's copy of the stash
+        stash_peak = [0]
+        stash_probe = cocotb.start_soon(self.stash_use(env, stash_peak))
         updates, next_key = [], len(filler)
 
         def keep_live(command, status, info):
@@ -429,6 +432,7 @@ class RuleUpdateRate(NfmBaseTest):
         update_cycles = env.cycle - start
         for sender in senders:
             await sender
+        stash_probe.cancel()
         await env.wait_until(lambda: not env.commands.pending, 50000, "update completions")
         counters = await env.finish()
         env.check(counters[m.CNT_DEFAULT_HIT] == 0,
@@ -443,13 +447,17 @@ class RuleUpdateRate(NfmBaseTest):
         margin = min((command.bound - command.latency for command in updates if command.latency >= 0),
                      default=None)
         moves = defaultdict(int)
+        stash_adds = 0
         for command in added:
             if command.completion["flags"] == m.DONE:
                 moves[command.moves] += 1
+                stash_adds += (command.completion["time"] & 0xF) >= 4
         rate = len(updates) / max(update_cycles, 1)
         report(env, [
             f"rule update target, seed {seed}: load {len(live) + len(stable)} rules "
             f"({100 * (len(live) + len(stable)) / 40960:.1f} % of 40,960 slots), fill failures {fill_failures}",
+            f"  adds placed in the stash {stash_adds}, most stash entries in use at once "
+            f"{stash_peak[0]} of {m.STASH_ENTRIES}",
             f"  {len(updates)} updates in {update_cycles} cycles (one per {1 / rate:.1f} cycles), "
             f"{len(added)} adds, insertion failures {failures}, overload drops {overload}",
             f"  completion latency from fetch: max {max(latencies, default=-1)}, "
@@ -462,6 +470,13 @@ class RuleUpdateRate(NfmBaseTest):
                                         for command in late[:8]))
         env.check(len(latencies) == len(updates), "completion latency not measured for every update")
         env.check(rate >= 1 / 16.5, f"updates issued at one per {1 / rate:.1f} cycles")
+
+    @staticmethod
+    async def stash_use(env, peak):
+        valid = env.dut.u_cmd.u_engine.u_stash.valid_q
+        while True:
+            await RisingEdge(env.dut.clk)
+            peak[0] = max(peak[0], bin(int(valid.value)).count("1"))
 
 # =============================================================================
 # pytest entries

@@ -274,9 +274,11 @@ module nfm_cmd_formal_checker
   a_copies_bound :
   assert property (op_write |-> copies_next <= COPIES_W'(2));
 
+  // A second copy is made only by a slot write, from a slot, or from the
+  // stash by a stash move
   a_copy_by_move :
   assert property (op_write && copies_next == COPIES_W'(2)
-                   |-> op_slot_write && watch_stash_q == '0);
+                   |-> op_slot_write && (watch_stash_q == '0 || writer_kind_q == KIND_STASH_MOVE));
 
   a_old_slot_next :
   assert property (op_write && dup_active_q
@@ -326,9 +328,9 @@ endmodule
 bind nfm_cmd nfm_cmd_formal_checker u_nfm_cmd_formal_checker (
     .clk                     (clk),
     .rst_n                   (rst_n),
-    .decode_engine_valid     (decode_engine_valid),
-    .decode_engine_ready     (decode_engine_ready),
-    .decode_engine_cmd       (decode_engine_cmd),
+    .decode_engine_valid     (u_engine.dispatch_fire),
+    .decode_engine_ready     (1'b1),
+    .decode_engine_cmd       (u_engine.dispatch_cmd),
     .dispatch_slot           (u_engine.alloc_slot),
     .cmd_exact_op_valid      (cmd_exact_op_valid),
     .cmd_exact_op_ready      (cmd_exact_op_ready),

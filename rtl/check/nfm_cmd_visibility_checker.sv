@@ -29,7 +29,10 @@ module nfm_cmd_visibility_checker
     /* verilator lint_on UNUSEDSIGNAL */
 
     input logic cmd_out_completion_valid,
-    input logic cmd_out_completion_ready
+    input logic cmd_out_completion_ready,
+
+    // Stash move in flight, or a write still in the engine's output register
+    input logic move_active
 );
 
   default clocking cb @(posedge clk);
@@ -272,13 +275,13 @@ module nfm_cmd_visibility_checker
   logic writer_modifies_old;
   logic writer_modifies_new;
 
-  assign idle                = dispatched_q == completed_q && !cmd_out_completion_valid;
-  assign old_removed         = old_entry.valid && copies(old_after) == 0;
-  assign writer_deletes_old  = writer_kind_q == KIND_EXACT_DELETE && writer_key_q == old_entry.key;
+  assign idle = dispatched_q == completed_q && !cmd_out_completion_valid && !move_active;
+  assign old_removed = old_entry.valid && copies(old_after) == 0;
+  assign writer_deletes_old = writer_kind_q == KIND_EXACT_DELETE && writer_key_q == old_entry.key;
   assign writer_modifies_old = writer_kind_q == KIND_EXACT_MODIFY && writer_key_q == old_entry.key;
   assign writer_modifies_new = writer_kind_q == KIND_EXACT_MODIFY && writer_key_q == new_entry.key;
-  assign old_kept_action     = seen_action(old_after) == seen_action(old_before);
-  assign new_kept_action     = seen_action(new_after) == seen_action(new_before);
+  assign old_kept_action = seen_action(old_after) == seen_action(old_before);
+  assign new_kept_action = seen_action(new_after) == seen_action(new_before);
 
   a_visible :
   assert property (table_write && old_removed |-> writer_deletes_old)
@@ -311,7 +314,7 @@ module nfm_cmd_visibility_checker
 
   a_no_dup_idle :
   assert property (idle |-> duplicates_q == 0)
-  else $error("rule held twice with no command in flight");
+  else $error("rule held twice with no command or stash move in flight");
 
 endmodule
 
@@ -326,5 +329,6 @@ bind nfm_cmd nfm_cmd_visibility_checker u_nfm_cmd_visibility_checker (
     .commit_op_taken         (u_engine.commit_op_taken),
     .commit_cmd              (u_engine.commit_cmd),
     .cmd_out_completion_valid(cmd_out_completion_valid),
-    .cmd_out_completion_ready(cmd_out_completion_ready)
+    .cmd_out_completion_ready(cmd_out_completion_ready),
+    .move_active             (u_engine.move_active)
 );

@@ -218,6 +218,57 @@ class RuleTableModel:
         self.longest_path = 0
         self.walks = 0
 
+    def snapshot(self):
+        """A copy of the table state that shares the hash."""
+        other = RuleTableModel.__new__(RuleTableModel)
+        other.__dict__.update(self.__dict__)
+        other.ways = dict(self.ways)
+        other.stash = list(self.stash)
+        other.wild = list(self.wild)
+        return other
+
+    def stash_move(self, writes):
+        """Apply a stash move seen in the write stream, or return why it is not one.
+
+        A stash move is a run of slot writes, each a rule of the table written
+        to one of its own slots, the last one the rule of a stash entry, then
+        that entry cleared. Afterwards every rule is held once with its action.
+        """
+        if len(writes) < 2 or writes[-1][0] != TOP_WRITE_STASH or writes[-1][2] != 0:
+            return "not a run of slot writes ending in a stash clear"
+        entry = writes[-1][1]
+        held = self.stash[entry]
+        if held is None:
+            return f"stash entry {entry} is already empty"
+        if len(writes) - 2 > self.depth:
+            return f"{len(writes) - 2} moves past the depth {self.depth}"
+        before = dict(self.ways)
+        rules = {key: action for key, action in before.values()}
+        rules[held[0]] = held[1]
+        ways = dict(before)
+        for kind, slot, word in writes[:-1]:
+            if kind != TOP_WRITE_SLOT:
+                return "stash clear before the rule reached a slot"
+            fields = EXACT_ENTRY.unpack(word)
+            key = fields["key"]
+            if not fields["valid"] or key not in rules:
+                return f"slot {slot} written with a rule the table does not hold"
+            if self.hash.index(key, slot[0]) != slot[1]:
+                return f"rule written to slot {slot}, which is not its own"
+            if fields["action"] != ACTION.pack(action_fields(rules[key])):
+                return f"rule written to slot {slot} with another action"
+            ways[slot] = (key, rules[key])
+        if writes[-2][2] != self._entry_word(*held):
+            return "last slot write is not the rule of the stash entry"
+        placed = {}
+        for slot, (key, _) in ways.items():
+            placed[key] = placed.get(key, 0) + 1
+        if any(count != 1 for count in placed.values()) or set(placed) != set(rules):
+            return "a rule is lost or held twice after the move"
+        self.ways = ways
+        self.stash[entry] = None
+        return None
+
     def _find(self, key):
         for way in range(WAYS):
             slot = (way, self.hash.index(key, way))
@@ -345,13 +396,13 @@ class RuleTableModel:
                     if slot not in self.ways:
                         self.ways[slot] = (key, cmd.action)
                         return DONE, way, [(TOP_WRITE_SLOT, slot, self._entry_word(key, cmd.action))]
-                placed = self._displace(key, cmd.action)
-                if placed:
-                    return placed
                 for i in range(STASH):
                     if self.stash[i] is None:
                         self.stash[i] = (key, cmd.action)
                         return DONE, 4 + i, [(TOP_WRITE_STASH, i, self._entry_word(key, cmd.action))]
+                placed = self._displace(key, cmd.action)
+                if placed:
+                    return placed
                 return INSERT_FAIL, 0, []
             if not found:
                 return NOT_FOUND, 0, []

@@ -48,6 +48,8 @@ class ExactModel:
         self.pending = []
         self.move_from = None
         self.moves = 0
+        self.stash_moves = 0
+        self.stash_peak = 0
         self.reads = 0
         self.writes = 0
         self.ops = []
@@ -82,22 +84,25 @@ class ExactModel:
                                   "stash_hit_index": stash_hit_index, "stash_free": stash_free})
 
     def _check_slot_write(self, word, where):
-        """A move copies a rule before its old slot is overwritten, and no rule vanishes."""
+        """A move copies a rule before its old place is overwritten, and no rule vanishes."""
         new_key = self._entry_key(word)
         old_key = self._entry_key(self.ways.get(where, 0))
         if self.move_from is not None and where != self.move_from:
-            self.env.fail(f"copy to a new slot not followed by a write of its old slot {self.move_from}")
+            self.env.fail(f"copy to a new slot not followed by a write of its old place {self.move_from}")
         self.move_from = None
         if new_key is not None:
             copies = [slot for slot, other in self.ways.items()
                       if slot != where and self._entry_key(other) == new_key]
-            if any(self._entry_key(other) == new_key for other in self.stash):
-                self.env.fail(f"key written at {where} is also in the stash")
-            if len(copies) > 1:
-                self.env.fail(f"key written at {where} already in {copies}")
+            stashed = [i for i, other in enumerate(self.stash) if self._entry_key(other) == new_key]
+            if len(copies) + len(stashed) > 1:
+                self.env.fail(f"key written at {where} already in {copies} and stash {stashed}")
             if copies:
                 self.move_from = copies[0]
                 self.moves += 1
+            elif stashed:
+                # A stash move: the stash entry is cleared by the next write
+                self.move_from = ("stash", stashed[0])
+                self.stash_moves += 1
         self.ways[where] = word
         if old_key is not None and new_key is not None and old_key != new_key:
             visible = any(self._entry_key(other) == old_key for other in self.ways.values())
@@ -138,10 +143,14 @@ class ExactModel:
                 self.env.expect_write((TOP_WRITE_SLOT, where, word))
             elif op["kind"] == TOP_WRITE_STASH:
                 word = op["entry"]
-                if self.move_from is not None:
+                if self.move_from == ("stash", op["stash_index"]) and word == 0:
+                    self.move_from = None
+                elif self.move_from is not None:
                     self.env.fail("stash write in the middle of a move")
                 self._check_unique(word, ("stash", op["stash_index"]))
                 self.stash[op["stash_index"]] = word
+                in_use = sum(1 for other in self.stash if self._entry_key(other) is not None)
+                self.stash_peak = max(self.stash_peak, in_use)
                 self.env.expect_write((TOP_WRITE_STASH, op["stash_index"], word))
             elif op["kind"] == TOP_WRITE_WILD:
                 self.wild[op["wild_index"]] = op["rule"]
@@ -331,6 +340,8 @@ class Env:
         self.commands_pulses = 0
         self.read_error_pulses = 0
         self.replans = 0
+        self.stash_moves = 0
+        self.stash_move_displacements = 0
         self.fetch_cycles = []
         self.completion_cycles = {}
         self.insert_fail_pulses = 0
@@ -457,12 +468,21 @@ class Env:
             self.fail(f"completion with no command pending: {fields}")
         cmd = self.commands[index]
         self.check_order(cmd)
+        got = (fields["status"], fields["info"])
         if cmd.expected is None:
-            moved_before = self.model.displacements
-            status, info, writes = self.model.apply(cmd)
+            # Stash moves made before the command took effect come first
+            while True:
+                trial = self.model.snapshot()
+                moved_before = trial.displacements
+                status, info, writes = trial.apply(cmd)
+                seen = self.observed_writes[:len(writes)]
+                if (status, info) == got and seen == writes:
+                    break
+                if not self.take_stash_move():
+                    break
+            self.model = trial
             cmd.displaced = self.model.displacements - moved_before
             cmd.writes = writes
-            seen = self.observed_writes[:len(writes)]
             del self.observed_writes[:len(writes)]
             for expected, write in zip(writes, seen + [None] * len(writes)):
                 if write is None:
@@ -472,7 +492,6 @@ class Env:
                               f"expected {expected[:2]} (word {expected[2]:#x})")
         else:
             status, info = cmd.expected
-        got = (fields["status"], fields["info"])
         if got != (status, info):
             self.fail(f"command {index} opcode {cmd.opcode:#x}: completion {got}, "
                       f"expected {(status, info)}")
@@ -485,6 +504,21 @@ class Env:
         if status == INSERT_FAIL:
             self.insert_fails += 1
         self.completed += 1
+
+    def take_stash_move(self):
+        """Apply the stash move at the head of the write stream, if a whole one is there."""
+        end = next((i for i, write in enumerate(self.observed_writes)
+                    if write[0] != TOP_WRITE_SLOT), None)
+        if end is None or end == 0:
+            return False
+        writes = self.observed_writes[:end + 1]
+        error = self.model.stash_move(writes)
+        if error is not None:
+            return False
+        del self.observed_writes[:end + 1]
+        self.stash_moves += 1
+        self.stash_move_displacements += len(writes) - 2
+        return True
 
     def pauses(self, chance):
         rng = random.Random(self.rng.getrandbits(32))
@@ -625,12 +659,20 @@ class Env:
                 self.fail(f"watchdog: {self.completed} of {len(self.commands)} completions "
                           f"after {limit} cycles")
         await ClockCycles(self.dut.clk, 20)
+        # Stash moves still running end within the same limit
+        while value_of(self.dut.u_engine.move_active):
+            await RisingEdge(self.dut.clk)
+            if self.cycle - start > limit:
+                self.fail("watchdog: stash move still running")
+        while self.take_stash_move():
+            pass
 
     def final_checks(self):
         self.dut._log.info(
             f"{self.completed} completions, {self.exact.reads} reads, {self.exact.writes} writes, "
             f"{self.exact.moves} moves, {self.model.displacements} displaced, "
             f"{self.insert_fails} insert failures, {self.replans} plans made again, "
+            f"{self.stash_moves} stash moves, at most {self.exact.stash_peak} stash entries in use, "
             f"cycle {self.cycle}")
         assert not self.errors, self.errors
         assert not self.observed_writes, \
@@ -717,8 +759,13 @@ class Stimulus:
 
 
 def fill_table(env, load, ways_entries):
-    """Fill the table through the model alone, as if earlier commands had, and return the keys."""
+    """Fill the ways through the model alone, as if earlier commands had, and return the keys.
+
+    The stash is held full while filling, so that adds take displacement paths
+    and the engine starts with an empty stash of its own.
+    """
     present = []
+    env.model.stash = [(None, 0)] * STASH
     while len(present) < int(load * WAYS * ways_entries):
         key = random_key(env.rng)
         status, _, writes = env.model.apply(Command(OP_EXACT_ADD, 0, key=key, action=0))
@@ -729,6 +776,7 @@ def fill_table(env, load, ways_entries):
                 env.exact.ways[where] = word
             else:
                 env.exact.stash[where] = word
+    env.model.stash = [None] * STASH
     return present
 
 
@@ -903,7 +951,7 @@ async def test_stale_path(dut):
 
 @cocotb.test()
 async def test_cuckoo(dut):
-    """Displacement paths at several depth settings on a crowded table."""
+    """Displacement paths at several depth settings on a crowded table with a full stash."""
     env = Env(dut, seed=61, index_choices=(3, 9, 10239, 8191))
     await env.start()
     cocotb.start_soon(env.producer())
@@ -918,6 +966,14 @@ async def test_cuckoo(dut):
         dut.csr_cmd_cuckoo_depth.value = depth
         stress(env, level)
         await env.reset_block()
+        # The stash is loaded full behind the engine's back, so that its copy stays
+        # empty and adds with their slots taken search for paths
+        for i in range(STASH):
+            key = key_int(random_key(stim_rng))
+            action = random_action(stim_rng)
+            env.model.stash[i] = (key, action)
+            env.exact.stash[i] = EXACT_ENTRY.pack({"valid": 1, "key": key,
+                                                   "action": ACTION.pack(action_fields(action))})
         commands = [stim.exact(OP_EXACT_ADD) for _ in range(20)]
         for _ in range(60):
             commands.append(stim.exact(stim_rng.choice([OP_EXACT_ADD, OP_EXACT_ADD,
@@ -977,7 +1033,12 @@ class PathRows:
 
 @cocotb.test()
 async def test_cuckoo_depth_limit(dut):
-    """Adds whose shortest path is longer than a small depth setting."""
+    """Adds with a free stash entry or a full stash, against paths near the depth setting.
+
+    An add whose slots are taken goes to a free stash entry without a search,
+    and a stash move then takes the rule out along the path when the depth
+    setting allows it. With the stash full the add searches itself.
+    """
     env = Env(dut, seed=65)
     stress(env, 1)
     stim = Stimulus(env.rng, keys=0)
@@ -985,15 +1046,17 @@ async def test_cuckoo_depth_limit(dut):
 
     await env.start()
     cocotb.start_soon(env.producer())
-    # Depth setting, moves needed, stash full, outcome
-    cases = [(1, 2, False, "stash"), (8, 2, False, "path"), (0, 2, False, "stash"),
-             (2, 2, True, "path"), (2, 3, True, "fail"), (8, 3, True, "path"),
-             (3, 3, False, "path"), (1, 3, False, "stash")]
-    for number, (depth, moves, stash_full, outcome) in enumerate(cases):
+    # Depth setting, moves needed, stash full, outcome, moved out of the stash later
+    cases = [(1, 2, False, "stash", False), (8, 2, False, "stash", True),
+             (0, 2, False, "stash", False), (2, 2, True, "path", False),
+             (2, 3, True, "fail", False), (8, 3, True, "path", False),
+             (3, 3, False, "stash", True), (1, 3, False, "stash", False)]
+    for number, (depth, moves, stash_full, outcome, drained) in enumerate(cases):
         env.depth = depth
         dut.csr_cmd_cuckoo_depth.value = depth
         await env.reset_block()
         moves_before = env.exact.moves
+        stash_moves_before = env.exact.stash_moves
         new_key = rows.build(2000 + 256 * number, moves, stash_full)
         cmd = stim.exact(OP_EXACT_ADD, new_key)
         env.add_commands([cmd])
@@ -1010,8 +1073,11 @@ async def test_cuckoo_depth_limit(dut):
         else:
             assert status == INSERT_FAIL and not writes, (depth, moves, status)
         moved = env.exact.moves - moves_before
-        assert moved == (moves if outcome == "path" else 0), \
+        assert moved == (moves if outcome == "path" or drained else 0), \
             f"depth {depth}: {moved} rules moved for a path of {moves}"
+        stash_moved = env.exact.stash_moves - stash_moves_before
+        assert stash_moved == int(drained) and (env.model.stash[0] is None) == drained, \
+            f"depth {depth}: {stash_moved} stash moves for a path of {moves}"
 
 
 @cocotb.test()
