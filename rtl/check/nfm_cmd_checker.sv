@@ -234,6 +234,27 @@ module nfm_cmd_checker
   a_retire_valid :
   assert property (retire_load |-> slot_valid[retire_slot]);
 
+  // ===========================================================================
+  // Stash moves
+  // ===========================================================================
+
+  logic [CMD_OVERLAP-1:0] move_slots;
+
+  always_comb begin
+    for (int s = 0; s < CMD_OVERLAP; s++) begin
+      move_slots[s] = slot_valid[s] && slot_cmd[s].kind == KIND_STASH_MOVE;
+    end
+  end
+
+  a_one_move :
+  assert property ($countones(move_slots) <= 1);
+
+  a_move_silent :
+  assert property (retire_load |-> slot_cmd[retire_slot].kind != KIND_STASH_MOVE);
+
+  a_move_no_conflict :
+  assert property ((slot_conflict & {CMD_OVERLAP{move_slots}}) == '0);
+
 endmodule
 
 bind nfm_cmd nfm_cmd_checker #(

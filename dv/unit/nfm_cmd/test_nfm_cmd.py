@@ -1182,7 +1182,8 @@ async def test_completion_latency(dut, seed):
 
 @cocotb.test()
 async def test_stash_add_latency(dut):
-    """An add whose search ends without a path at depth 8 goes to the stash within 64 cycles."""
+    """Adds whose slots are taken and whose only path is longer than depth 8 go to the stash
+    within 64 cycles, and stay there."""
     env = Env(dut, seed=66)
     env.exact.ready_chance = 0.48
     env.exact.delay = (8, 12)
@@ -1198,8 +1199,9 @@ async def test_stash_add_latency(dut):
     env.final_checks()
     assert all(c.result[0] == DONE and c.result[1] & 0xF >= WAYS for c in commands), \
         [c.result for c in commands]
+    assert env.stash_moves == 0, f"{env.stash_moves} rules moved out of the stash with no path"
     late, worst = late_completions(env, commands)
-    dut._log.info(f"adds placed in the stash after a failed search: worst {worst} cycles past 64")
+    dut._log.info(f"adds placed in the stash: worst {worst} cycles past 64")
     assert not late, f"late completions (index, cycles, moves): {late}"
 
 
