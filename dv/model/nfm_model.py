@@ -876,11 +876,10 @@ class ExactTable:
             return AddResult(None, place=-1, allowed=tuple(sorted({way for way, _ in options})),
                              options=options)
         # Loose layout: the design's report is taken and checked for sense. A stash
-        # move may have emptied any entry the model still fills, so the design's
-        # lowest free entry is at most the model's.
-        free_stash = self._free_stash()
-        last_entry = STASH_ENTRIES - 1 if free_stash is None else free_stash
-        stash_places = tuple(4 + entry for entry in range(last_entry + 1))
+        # move may have emptied any entry the model still fills, and adds still in
+        # flight ahead of this one may have taken entries the model sees free, so
+        # any stash entry is allowed.
+        stash_places = tuple(4 + entry for entry in range(STASH_ENTRIES))
         allowed = tuple(range(EXACT_WAYS)) + stash_places
         options = frozenset((way, moves) for way in range(EXACT_WAYS) for moves in range(depth + 1))
         options |= {(place, 0) for place in stash_places}

@@ -148,7 +148,7 @@ def test_exact_ways_path_stash_fail():
     table.delete(2)
     assert not table.layout_exact
     result = table.add(7, 7, 8)
-    assert result.status is None and set(result.allowed) == {0, 1, 2, 3, 4, 5, 6}
+    assert result.status is None and set(result.allowed) == set(range(4 + m.STASH_ENTRIES))
     table.commit_reported(7, 7, m.DONE, 1)
     for entry, key in enumerate(range(10, 16), start=2):
         assert (m.DONE, 4 + entry) in table.allowed_outcomes(table.add(key, key, 8))
