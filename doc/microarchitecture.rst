@@ -338,12 +338,14 @@ per cycle whatever the writers do.
 
 The link of a cell is read early enough to be known before the cell's last beat
 leaves, because a link lookup of several cycles would otherwise stall the read
-after each cell. The links are kept per bank (256 words of 11 bits) in one
-RAM that the reader and the free walker share. The reader reads a link once
-per cell and has the port first, and the walker waits a cycle when both want
-one bank. Each side captures its link in the cycle after the read. Because
-the two ports write into different banks, each bank takes at most one link
-write per cycle. A trimmed read returns the first N bytes and frees all cells
+after each cell. The links of all cells are kept in one 1R1W RAM (2,048 words
+of 11 bits, large enough for a macro) that the reader and the free walker
+share. The reader reads a link once per cell and has the read port first, and
+the walker waits a cycle when both want it. Each side captures its link in the
+cycle after the read. A port writes a link at most once per cell, so at most
+once in four cycles. When both ports write a link in the same cycle, the link
+of port 1 is held in a register and written in the next cycle, and the walker
+waits for that cycle. A trimmed read returns the first N bytes and frees all cells
 of the frame. A free by handle (drops, aggregated frames and ring-full drops)
 returns all cells of the frame to their free lists.
 
@@ -781,6 +783,12 @@ and their tiling intent are listed below.
      - 1R1W
      - fakeregfile_128x64, 8 deep x 8 wide per bank
      - 512
+   * - Cell links
+     - ``nfm_pbuf``
+     - 2,048 x 11
+     - 1R1W
+     - fakeregfile_128x64, 16 deep x 1 wide
+     - 16
    * - Cache data
      - ``nfm_rcache``
      - 8,192 x 512
@@ -848,7 +856,8 @@ clear after reset. The chain buffer word is a ``record_op_t`` and a 7-bit link.
 The write-back buffer word is a line and its 20-bit record index. The
 descriptor queues keep one 512-bit RAM per window beat, and their metadata
 (below 4,096 bits) in flops. The stash, the wildcard rules, the record FIFO,
-the per-bank links and the ring state are flops. Two arrays above 4,096 bits
+the last-cell flags and free bitmaps of the packet buffer and the ring state are
+flops. Two arrays above 4,096 bits
 are flops as well. The 64 wildcard rules (64 x 622 bits) are all compared in
 every cycle, so no RAM can hold them. The ring assembly registers of
 ``nfm_out`` (17 x 512 bits) are read and written for one ring per cycle, and

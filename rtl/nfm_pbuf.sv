@@ -115,24 +115,26 @@ module nfm_pbuf
   end
 
   // ===========================================================================
-  // Data and link banks
+  // Data banks and link RAM
   // ===========================================================================
 
-  logic [      BANKS-1:0]                  data_write_enable;
-  logic [      BANKS-1:0][BANK_ADDR_W-1:0] data_write_address;
-  logic [      BANKS-1:0][     DATA_W-1:0] data_write_data;
-  logic [      BANKS-1:0]                  data_read_enable;
-  logic [BANK_ADDR_W-1:0]                  data_read_address;
-  logic [      BANKS-1:0][     DATA_W-1:0] data_read_data;
+  logic       [      BANKS-1:0]                  data_write_enable;
+  logic       [      BANKS-1:0][BANK_ADDR_W-1:0] data_write_address;
+  logic       [      BANKS-1:0][     DATA_W-1:0] data_write_data;
+  logic       [      BANKS-1:0]                  data_read_enable;
+  logic       [BANK_ADDR_W-1:0]                  data_read_address;
+  logic       [      BANKS-1:0][     DATA_W-1:0] data_read_data;
 
-  logic [      BANKS-1:0]                  link_write_enable;
-  logic [      BANKS-1:0][     SLOT_W-1:0] link_write_slot;
-  logic [      BANKS-1:0][     CELL_W-1:0] link_write_next;
-  logic [      BANKS-1:0]                  walk_link_read_enable;
-  logic [     SLOT_W-1:0]                  walk_link_read_slot;
-  logic [      BANKS-1:0]                  read_link_read_enable;
-  logic [     SLOT_W-1:0]                  read_link_read_slot;
-  logic [      BANKS-1:0][     CELL_W-1:0] link_read_data;
+  logic                                          link_write_enable;
+  cell_link_t                                    link_write;
+  logic                                          link_hold_valid_q;
+  cell_link_t                                    link_hold_q;
+  logic                                          walk_link_read_enable;
+  logic       [    INDEX_W-1:0]                  walk_link_read_cell;
+  logic                                          read_link_read_enable;
+  logic       [    INDEX_W-1:0]                  read_link_read_cell;
+  logic       [     CELL_W-1:0]                  link_read_data;
+  logic                                          walk_link_blocked;
 
   // The ports never write one bank in the same cycle, so each bank takes the
   // write of the port that holds it.
@@ -140,9 +142,6 @@ module nfm_pbuf
     data_write_enable  = '0;
     data_write_address = '0;
     data_write_data    = '0;
-    link_write_enable  = '0;
-    link_write_slot    = '0;
-    link_write_next    = '0;
     for (int port = 0; port < NFM_PORTS; port++) begin
       if (rx_pbuf_write_valid[port]) begin
         data_write_enable[cell_bank(rx_pbuf_write[port].cell_index)] = 1'b1;
@@ -150,17 +149,35 @@ module nfm_pbuf
             SLOT_W'(cell_slot(rx_pbuf_write[port].cell_index)), rx_pbuf_write[port].beat};
         data_write_data[cell_bank(rx_pbuf_write[port].cell_index)] = rx_pbuf_write[port].data;
       end
-      if (rx_pbuf_link_valid[port]) begin
-        link_write_enable[cell_bank(rx_pbuf_link[port].cell_index)] = 1'b1;
-        link_write_slot[cell_bank(rx_pbuf_link[port].cell_index)] =
-            SLOT_W'(cell_slot(rx_pbuf_link[port].cell_index));
-        link_write_next[cell_bank(rx_pbuf_link[port].cell_index)] = rx_pbuf_link[port].next;
-      end
     end
   end
 
-  // The reader and the free walker share one link RAM per bank. The reader
-  // reads a link once per cell and goes first, and the walker waits a cycle.
+  // When both ports link in one cycle, port 1 is held and written in the
+  // next. A port links once per cell, four beats apart, so the hold is always
+  // empty again before either port links next.
+  always_comb begin
+    link_write_enable = 1'b1;
+    link_write        = link_hold_q;
+    if (!link_hold_valid_q) begin
+      link_write_enable = |rx_pbuf_link_valid;
+      link_write        = rx_pbuf_link_valid[0] ? rx_pbuf_link[0] : rx_pbuf_link[1];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_hold_valid_q <= 1'b0;
+    end else begin
+      link_hold_valid_q <= &rx_pbuf_link_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (&rx_pbuf_link_valid) begin
+      link_hold_q <= rx_pbuf_link[1];
+    end
+  end
+
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
     nfm_ram_1r1w #(
         .WIDTH(DATA_W),
@@ -174,20 +191,26 @@ module nfm_pbuf
         .read_address (data_read_address),
         .read_data    (data_read_data[bank])
     );
-
-    nfm_ram_1r1w #(
-        .WIDTH(CELL_W),
-        .DEPTH(BANK_CELLS)
-    ) u_link_ram (
-        .clk          (clk),
-        .write_enable (link_write_enable[bank]),
-        .write_address(link_write_slot[bank]),
-        .write_data   (link_write_next[bank]),
-        .read_enable  (read_link_read_enable[bank] || walk_link_read_enable[bank]),
-        .read_address (read_link_read_enable[bank] ? read_link_read_slot : walk_link_read_slot),
-        .read_data    (link_read_data[bank])
-    );
   end
+
+  // One link RAM for every cell, so it is large enough for a macro. The
+  // reader reads a link once per cell and goes first, and the walker waits.
+  nfm_ram_1r1w #(
+      .WIDTH(CELL_W),
+      .DEPTH(CELL_COUNT)
+  ) u_link_ram (
+      .clk          (clk),
+      .write_enable (link_write_enable),
+      .write_address(INDEX_W'(link_write.cell_index)),
+      .write_data   (link_write.next),
+      .read_enable  (read_link_read_enable || walk_link_read_enable),
+      .read_address (read_link_read_enable ? read_link_read_cell : walk_link_read_cell),
+      .read_data    (link_read_data)
+  );
+
+  // The walker also waits while a link is held, so it never reads a link
+  // before the link is written.
+  assign walk_link_blocked = read_link_read_enable || link_hold_valid_q;
 
   // ===========================================================================
   // Reader
@@ -215,7 +238,7 @@ module nfm_pbuf
       .data_read_address       (data_read_address),
       .data_read_data          (data_read_data),
       .link_read_enable        (read_link_read_enable),
-      .link_read_slot          (read_link_read_slot),
+      .link_read_cell          (read_link_read_cell),
       .link_read_data          (link_read_data),
       .read_free_valid         (read_free_valid),
       .read_free_ready         (read_free_ready),
@@ -243,9 +266,9 @@ module nfm_pbuf
       .read_free_ready       (read_free_ready),
       .read_free_handle      (read_free_handle),
       .cell_last             (cell_last_q),
-      .reader_link_enable    (read_link_read_enable),
+      .link_read_blocked     (walk_link_blocked),
       .link_read_enable      (walk_link_read_enable),
-      .link_read_slot        (walk_link_read_slot),
+      .link_read_cell        (walk_link_read_cell),
       .link_read_data        (link_read_data),
       .free_push_valid       (free_push_valid),
       .free_push_slot        (free_push_slot)

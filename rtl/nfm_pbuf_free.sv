@@ -8,7 +8,8 @@ module nfm_pbuf_free
 #(
     parameter  int unsigned CELL_COUNT     = CELLS,
     parameter  int unsigned RX_QUEUE_DEPTH = 16,
-    localparam int unsigned SLOT_W         = $clog2(CELL_COUNT) - BANK_W
+    localparam int unsigned INDEX_W        = $clog2(CELL_COUNT),
+    localparam int unsigned SLOT_W         = INDEX_W - BANK_W
 ) (
     input  logic                                    clk,
     input  logic                                    rst_n,
@@ -24,10 +25,10 @@ module nfm_pbuf_free
     output logic                                    read_free_ready,
     input  logic       [    CELL_W-1:0]             read_free_handle,
     input  logic       [CELL_COUNT-1:0]             cell_last,
-    input  logic       [     BANKS-1:0]             reader_link_enable,
-    output logic       [     BANKS-1:0]             link_read_enable,
-    output logic       [    SLOT_W-1:0]             link_read_slot,
-    input  logic       [     BANKS-1:0][CELL_W-1:0] link_read_data,
+    input  logic                                    link_read_blocked,
+    output logic                                    link_read_enable,
+    output logic       [   INDEX_W-1:0]             link_read_cell,
+    input  logic       [    CELL_W-1:0]             link_read_data,
     output logic       [     BANKS-1:0]             free_push_valid,
     output logic       [     BANKS-1:0][SLOT_W-1:0] free_push_slot
 );
@@ -191,7 +192,6 @@ module nfm_pbuf_free
   // The link of the cell being freed is read in the same cycle, and the next
   // cycle frees the cell that the link RAM returns.
   logic              chain_q;
-  logic [BANK_W-1:0] chain_bank_q;
   logic              walk_cell_valid;
   logic [CELL_W-1:0] walk_cell;
   logic              walk_stall_bank;
@@ -202,10 +202,9 @@ module nfm_pbuf_free
   logic [CELL_W-1:0] walk_hold_q;
 
   assign walk_cell_valid = chain_q || walk_valid_q;
-  assign walk_cell       = !chain_q ? walk_handle_q
-                         : walk_hold_valid_q ? walk_hold_q : link_read_data[chain_bank_q];
+  assign walk_cell = !chain_q ? walk_handle_q : walk_hold_valid_q ? walk_hold_q : link_read_data;
   assign walk_step = walk_cell_valid && !walk_stall_bank;
-  assign walk_more = !cell_last[$clog2(CELL_COUNT)'(walk_cell)];
+  assign walk_more = !cell_last[INDEX_W'(walk_cell)];
 
   // The input stage is consumed by a rule on its own register, so the ready
   // signals of the sources do not wait for the link RAM.
@@ -219,7 +218,7 @@ module nfm_pbuf_free
     end
   end
 
-  // The reader shares the link RAMs and may read the bank of a stalled walk,
+  // The reader shares the link RAM and may read it while a walk is stalled,
   // so a link that waits is held here.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -235,22 +234,8 @@ module nfm_pbuf_free
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      chain_bank_q <= '0;
-    end else if (walk_step && walk_more) begin
-      chain_bank_q <= cell_bank(walk_cell);
-    end
-  end
-
-  always_comb begin
-    link_read_enable = '0;
-    if (walk_step && walk_more) begin
-      link_read_enable[cell_bank(walk_cell)] = 1'b1;
-    end
-  end
-
-  assign link_read_slot = SLOT_W'(cell_slot(walk_cell));
+  assign link_read_enable = walk_step && walk_more;
+  assign link_read_cell   = INDEX_W'(walk_cell);
 
   // ===========================================================================
   // Bank list pushes
@@ -289,11 +274,10 @@ module nfm_pbuf_free
         free_push_slot[single_bank[port]]  = SLOT_W'(cell_slot(single_handle[port]));
       end
     end
-    // The reader has the link RAM of its bank first
-    handle_stall_bank = free_push_valid[cell_bank(walk_handle_q)] ||
-        reader_link_enable[cell_bank(walk_handle_q)];
+    // The reader has the link RAM first
+    handle_stall_bank = free_push_valid[cell_bank(walk_handle_q)] || link_read_blocked;
     if (walk_cell_valid) begin
-      if (free_push_valid[cell_bank(walk_cell)] || reader_link_enable[cell_bank(walk_cell)]) begin
+      if (free_push_valid[cell_bank(walk_cell)] || link_read_blocked) begin
         walk_stall_bank = 1'b1;
       end else begin
         free_push_valid[cell_bank(walk_cell)] = 1'b1;

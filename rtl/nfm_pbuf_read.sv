@@ -8,7 +8,8 @@ module nfm_pbuf_read
 #(
     parameter  int unsigned CELL_COUNT = CELLS,
     parameter  int unsigned OUT_DEPTH  = 4,
-    localparam int unsigned SLOT_W     = $clog2(CELL_COUNT) - BANK_W
+    localparam int unsigned INDEX_W    = $clog2(CELL_COUNT),
+    localparam int unsigned SLOT_W     = INDEX_W - BANK_W
 ) (
     input  logic                                 clk,
     input  logic                                 rst_n,
@@ -24,9 +25,9 @@ module nfm_pbuf_read
     output logic [        BANKS-1:0]             data_read_enable,
     output logic [SLOT_W+BEAT_W-1:0]             data_read_address,
     input  logic [        BANKS-1:0][DATA_W-1:0] data_read_data,
-    output logic [        BANKS-1:0]             link_read_enable,
-    output logic [       SLOT_W-1:0]             link_read_slot,
-    input  logic [        BANKS-1:0][CELL_W-1:0] link_read_data,
+    output logic                                 link_read_enable,
+    output logic [      INDEX_W-1:0]             link_read_cell,
+    input  logic [       CELL_W-1:0]             link_read_data,
     output logic                                 read_free_valid,
     input  logic                                 read_free_ready,
     output logic [       CELL_W-1:0]             read_free_handle
@@ -87,7 +88,6 @@ module nfm_pbuf_read
   logic [   BEATS_W-1:0]             active_left_q;
   logic [   BYTES_W-1:0]             active_last_bytes_q;
   logic [    CELL_W-1:0]             active_handle_q;
-  logic [    BANK_W-1:0]             link_bank_q;
   logic                              free_space;
   logic                              credit_ok;
   logic                              issue;
@@ -148,37 +148,32 @@ module nfm_pbuf_read
   // ===========================================================================
 
   // The link of a cell is read with its first beat, three cycles before the
-  // reader moves on. The free walker shares the link RAMs, so the link is
-  // captured in the cycle after the read.
+  // reader moves on. The free walker shares the link RAM, so the link is
+  // captured in the cycle after the read, and it is read only when the frame
+  // goes on past this cell.
   always_comb begin
     data_read_enable = '0;
-    link_read_enable = '0;
     if (issue) begin
       data_read_enable[cell_bank(active_cell_q)] = 1'b1;
-      if (active_beat_q == '0) begin
-        link_read_enable[cell_bank(active_cell_q)] = 1'b1;
-      end
     end
   end
 
   assign data_read_address = {SLOT_W'(cell_slot(active_cell_q)), active_beat_q};
-  assign link_read_slot    = SLOT_W'(cell_slot(active_cell_q));
+  assign link_read_enable  = issue && (active_beat_q == '0) &&
+      (active_left_q > BEATS_W'(CELL_BEATS));
+  assign link_read_cell = INDEX_W'(active_cell_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      link_bank_q    <= '0;
       link_pending_q <= 1'b0;
     end else begin
-      link_pending_q <= issue && (active_beat_q == '0);
-      if (issue && (active_beat_q == '0)) begin
-        link_bank_q <= cell_bank(active_cell_q);
-      end
+      link_pending_q <= link_read_enable;
     end
   end
 
   always_ff @(posedge clk) begin
     if (link_pending_q) begin
-      link_next_q <= link_read_data[link_bank_q];
+      link_next_q <= link_read_data;
     end
   end
 

@@ -37,6 +37,7 @@ module nfm_pbuf_checker
     input logic                                      pbuf_out_data_last,
     input logic        [      BANKS-1:0]             free_push_valid,
     input logic        [      BANKS-1:0][SLOT_W-1:0] free_push_slot,
+    input logic                                      link_hold_valid,
     input logic        [  NFM_PORTS-1:0]             rx_pbuf_free_single,
     input logic        [  NFM_PORTS-1:0][       4:0] single_count,
     input logic        [  NFM_PORTS-1:0][       4:0] chain_count
@@ -108,6 +109,9 @@ module nfm_pbuf_checker
   ) != cell_bank(
       rx_pbuf_link[1].cell_index
   ));
+
+  a_link_hold_alone :
+  assert property (link_hold_valid |-> rx_pbuf_link_valid == '0);
 
   a_link_to_offer :
   assert property (rx_pbuf_link_valid[0] |-> pbuf_rx_cell_valid[0] &&
@@ -205,6 +209,7 @@ bind nfm_pbuf nfm_pbuf_checker #(
     .pbuf_out_data_last(pbuf_out_data_last),
     .free_push_valid(free_push_valid),
     .free_push_slot(free_push_slot),
+    .link_hold_valid(link_hold_valid_q),
     .rx_pbuf_free_single({rx_pbuf_free[1].single, rx_pbuf_free[0].single}),
     .single_count({
       u_free.g_queue[1].u_single_queue.count_q, u_free.g_queue[0].u_single_queue.count_q
