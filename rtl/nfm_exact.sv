@@ -58,6 +58,10 @@ module nfm_exact
     $error("EXACT_STASH_DEPTH must be a power of two from 2 to %0d", STASH_ENTRIES);
   end
 
+  if (TABLE_WRITE_W > PACKET_INFO_W) begin : g_write_fit_check
+    $error("table_write_t must fit in packet_info_t");
+  end
+
   typedef logic [EXACT_WAYS-1:0][EXACT_INDEX_W-1:0] way_index_t;
 
   logic                                   stage_advance;
@@ -69,16 +73,13 @@ module nfm_exact
   // Stage 0 to 3
   logic                                   item_valid_s0;
   lookup_item_t                           item_s0;
-  table_write_t                           write_s0;
   logic                                   item_valid_s1_q;
   lookup_item_t                           item_s1_q;
-  table_write_t                           write_s1_q;
   logic                                   item_valid_s2_q;
   lookup_item_t                           item_s2_q;
-  table_write_t                           write_s2_q;
   logic                                   item_valid_s3_q;
   lookup_item_t                           item_s3_q;
-  table_write_t                           write_s3_q;
+  table_write_t                           write_s3;
   way_index_t                             hash_index_s3;
 
   // Read point
@@ -142,8 +143,7 @@ module nfm_exact
       .cmd_exact_op_ready(cmd_exact_op_ready),
       .cmd_exact_op      (cmd_exact_op),
       .arb_item_valid_s0 (item_valid_s0),
-      .arb_item_s0       (item_s0),
-      .arb_write_s0      (write_s0)
+      .arb_item_s0       (item_s0)
   );
 
   // ===========================================================================
@@ -164,12 +164,9 @@ module nfm_exact
 
   always_ff @(posedge clk) begin
     if (stage_advance) begin
-      item_s1_q  <= item_s0;
-      write_s1_q <= write_s0;
-      item_s2_q  <= item_s1_q;
-      write_s2_q <= write_s1_q;
-      item_s3_q  <= item_s2_q;
-      write_s3_q <= write_s2_q;
+      item_s1_q <= item_s0;
+      item_s2_q <= item_s1_q;
+      item_s3_q <= item_s2_q;
     end
   end
 
@@ -205,6 +202,8 @@ module nfm_exact
   // Stage 3: read point
   // ===========================================================================
 
+  assign write_s3 = table_write_t'(item_s3_q.packet[TABLE_WRITE_W-1:0]);
+
   // Every item reads or writes the ways, the stash and the wildcard rules in
   // this stage, in stream order. The ways are enabled only when the pipeline
   // advances, so their read data stays valid through a stall.
@@ -215,9 +214,9 @@ module nfm_exact
   assign wild_write_s3 = stage_advance && item_valid_s3_q && item_s3_q.kind == ITEM_WRITE_WILD;
 
   always_comb begin
-    way_write_data_s3.valid  = write_s3_q.valid;
+    way_write_data_s3.valid  = write_s3.valid;
     way_write_data_s3.key    = item_s3_q.key;
-    way_write_data_s3.action = write_s3_q.action;
+    way_write_data_s3.action = write_s3.action;
     if (clear_active_q) begin
       way_write_data_s3 = '0;
     end
@@ -226,11 +225,11 @@ module nfm_exact
   for (genvar way = 0; way < EXACT_WAYS; way++) begin : g_way
     logic slot_write_way_s3;
 
-    assign slot_write_way_s3 = slot_write_s3 && write_s3_q.way == EXACT_WAY_W'(way);
+    assign slot_write_way_s3 = slot_write_s3 && write_s3.way == EXACT_WAY_W'(way);
     assign way_write_enable_s3[way] = clear_active_q || (stage_advance && slot_write_way_s3);
     assign way_enable_s3[way] = clear_active_q || (stage_advance && (read_s3 || slot_write_way_s3));
     assign way_address_s3[way] = clear_active_q ? clear_index_q :
-        slot_write_way_s3 ? write_s3_q.index : hash_index_s3[way];
+        slot_write_way_s3 ? write_s3.index : hash_index_s3[way];
 
     nfm_ram_1rw #(
         .WIDTH(EXACT_ENTRY_W),
@@ -249,21 +248,21 @@ module nfm_exact
   for (genvar entry = 0; entry < EXACT_STASH_DEPTH; entry++) begin : g_stash
     logic stash_write_entry_s3;
 
-    assign stash_write_entry_s3  = stash_write_s3 && write_s3_q.stash_index == STASH_W'(entry);
+    assign stash_write_entry_s3  = stash_write_s3 && write_s3.stash_index == STASH_W'(entry);
     assign stash_match_s3[entry] = stash_valid_q[entry] && stash_key_q[entry] == item_s3_q.key;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         stash_valid_q[entry] <= 1'b0;
       end else if (stash_write_entry_s3) begin
-        stash_valid_q[entry] <= write_s3_q.valid;
+        stash_valid_q[entry] <= write_s3.valid;
       end
     end
 
     always_ff @(posedge clk) begin
       if (stash_write_entry_s3) begin
         stash_key_q[entry]    <= item_s3_q.key;
-        stash_action_q[entry] <= write_s3_q.action;
+        stash_action_q[entry] <= write_s3.action;
       end
     end
   end
@@ -294,15 +293,15 @@ module nfm_exact
 
   // Wildcard rules, result in stage 6
   nfm_wild u_wild (
-      .clk(clk),
-      .rst_n(rst_n),
-      .exact_wild_advance(stage_advance),
-      .exact_wild_key_s3(item_s3_q.key),
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .exact_wild_advance    (stage_advance),
+      .exact_wild_key_s3     (item_s3_q.key),
       .exact_wild_write_valid(wild_write_s3),
-      .exact_wild_write_index(write_s3_q.wild_index),
-      .exact_wild_write_rule({write_s3_q.valid, item_s3_q.key, write_s3_q.mask, write_s3_q.action}),
-      .wild_exact_hit_s6(wild_hit_s6),
-      .wild_exact_action_s6(wild_action_s6)
+      .exact_wild_write_index(write_s3.wild_index),
+      .exact_wild_write_rule ({write_s3.valid, item_s3_q.key, write_s3.mask, write_s3.action}),
+      .wild_exact_hit_s6     (wild_hit_s6),
+      .wild_exact_action_s6  (wild_action_s6)
   );
 
   // ===========================================================================

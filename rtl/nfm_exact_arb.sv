@@ -21,19 +21,20 @@ module nfm_exact_arb
     input  table_op_t cmd_exact_op,
 
     output logic         arb_item_valid_s0,
-    output lookup_item_t arb_item_s0,
-    output table_write_t arb_write_s0
+    output lookup_item_t arb_item_s0
 );
 
   localparam int unsigned WAIT_W = $clog2(TABLE_OP_AGE_LIMIT + 1);
   localparam logic [WAIT_W-1:0] WAIT_LIMIT = WAIT_W'(TABLE_OP_AGE_LIMIT);
 
-  logic [WAIT_W-1:0] op_wait_q;
-  logic              op_eligible_s0;
-  logic              op_due_s0;
-  logic              op_grant_s0;
-  logic              op_kind_legal_s0;
-  logic              packet_take_s0;
+  logic         [WAIT_W-1:0] op_wait_q;
+  logic                      op_eligible_s0;
+  logic                      op_due_s0;
+  logic                      op_grant_s0;
+  logic                      op_kind_legal_s0;
+  logic                      packet_take_s0;
+  table_write_t              op_write_s0;
+  flow_key_t                 op_key_s0;
 
   // ===========================================================================
   // Grant: packets first, an op in an idle slot or once it is due
@@ -66,21 +67,29 @@ module nfm_exact_arb
   assign arb_item_valid_s0 = packet_take_s0 | (op_grant_s0 & op_kind_legal_s0);
 
   always_comb begin
+    op_write_s0.way         = cmd_exact_op.way;
+    op_write_s0.index       = cmd_exact_op.index;
+    op_write_s0.stash_index = cmd_exact_op.stash_index;
+    op_write_s0.wild_index  = cmd_exact_op.wild_index;
+    if (cmd_exact_op.kind == TOP_WRITE_WILD) begin
+      op_key_s0          = cmd_exact_op.rule.value;
+      op_write_s0.valid  = cmd_exact_op.rule.valid;
+      op_write_s0.mask   = cmd_exact_op.rule.mask;
+      op_write_s0.action = cmd_exact_op.rule.action;
+    end else begin
+      op_key_s0          = cmd_exact_op.entry.key;
+      op_write_s0.valid  = cmd_exact_op.entry.valid;
+      op_write_s0.mask   = '0;
+      op_write_s0.action = cmd_exact_op.entry.action;
+    end
+  end
+
+  always_comb begin
     if (op_grant_s0) begin
       arb_item_s0.kind     = item_kind_e'(cmd_exact_op.kind);
       arb_item_s0.cmd_slot = cmd_exact_op.cmd_slot;
-      arb_item_s0.packet   = '0;
-      if (cmd_exact_op.kind == TOP_WRITE_WILD) begin
-        arb_item_s0.key     = cmd_exact_op.rule.value;
-        arb_write_s0.valid  = cmd_exact_op.rule.valid;
-        arb_write_s0.mask   = cmd_exact_op.rule.mask;
-        arb_write_s0.action = cmd_exact_op.rule.action;
-      end else begin
-        arb_item_s0.key     = cmd_exact_op.entry.key;
-        arb_write_s0.valid  = cmd_exact_op.entry.valid;
-        arb_write_s0.mask   = '0;
-        arb_write_s0.action = cmd_exact_op.entry.action;
-      end
+      arb_item_s0.packet   = packet_info_t'(PACKET_INFO_W'(op_write_s0));
+      arb_item_s0.key      = op_key_s0;
     end else begin
       arb_item_s0.kind             = parse_exact_parsed.marker ? ITEM_MARKER : ITEM_PACKET;
       arb_item_s0.cmd_slot         = '0;
@@ -90,14 +99,7 @@ module nfm_exact_arb
       arb_item_s0.packet.handle    = parse_exact_parsed.handle;
       arb_item_s0.packet.header    = parse_exact_parsed.header;
       arb_item_s0.key              = parse_exact_parsed.key;
-      arb_write_s0.valid           = 1'b0;
-      arb_write_s0.mask            = '0;
-      arb_write_s0.action          = '0;
     end
-    arb_write_s0.way         = cmd_exact_op.way;
-    arb_write_s0.index       = cmd_exact_op.index;
-    arb_write_s0.stash_index = cmd_exact_op.stash_index;
-    arb_write_s0.wild_index  = cmd_exact_op.wild_index;
   end
 
 endmodule

@@ -43,7 +43,8 @@ package nfm_exact_pkg;
     packet_info_t          packet;
   } tail_item_t;
 
-  // Table write fields, needed up to the read point only
+  // Table write fields, needed up to the read point only. A table operation
+  // has no packet fields, so they ride in the low bits of lookup_item_t.packet.
   typedef struct packed {
     logic [EXACT_WAY_W-1:0]   way;
     logic [EXACT_INDEX_W-1:0] index;
@@ -53,6 +54,9 @@ package nfm_exact_pkg;
     flow_key_t                mask;
     action_t                  action;
   } table_write_t;
+
+  localparam int unsigned TABLE_WRITE_W = $bits(table_write_t);
+  localparam int unsigned PACKET_INFO_W = $bits(packet_info_t);
 
   typedef struct packed {
     logic                     hit;
