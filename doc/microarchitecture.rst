@@ -412,6 +412,9 @@ Each way is 10,240 words of 355 bits, built from five macro rows of 2,048
 words, and index bits 13:11 select the row. The read point is one stage for
 every read of a packet, so a write to any slot, stash entry or wildcard rule
 takes effect between two packets and never between the reads of one packet.
+A table operation has no packet fields, so its write fields (slot, stash and
+rule index, valid bit, mask and action) travel in the packet bits of its
+lookup item up to the read point.
 
 8.2 Dispatch and Record FIFO
 ----------------------------
