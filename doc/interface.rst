@@ -2164,7 +2164,26 @@ records after a reset flushes first, or invalidates and rebuilds them.
 A commit takes effect for packets at its marker in the merged order (section
 11.4). Each packet is handled under one version of the settings.
 
-13.12 Registers
+13.12 Miss on a Stalled Set
+---------------------------
+
+A miss can find every way of its set in use, held by a miss tracker, by an
+operation between tag check and data write, or by a flushed line whose B
+response has not returned. A miss can also meet the write-back of its own
+record before the B response. Such a miss is parked beside the tag stage, and
+operations on other sets pass it. Every later operation on a parked record,
+and every later miss of a set with a parked operation, is parked behind it.
+Hits and chain joins on other records of the set are not held. The parked
+operations of one set are retried in arrival order, so the order of each
+record (section 13.4) is kept. A parked operation is counted in ``CACHE_HIT``
+or ``CACHE_MISS`` once, when it leaves the park.
+
+The park holds 16 operations. The record arbiter accepts a new operation only
+while more than 5 entries are free, so misses that pile up behind stalled sets
+hold back all record operations, as a full tracker table does. The flush point
+(section 13.6) covers parked operations like any other accepted operation.
+
+13.13 Registers
 ---------------
 
 A ``HEAD`` write and a tail update of one ring in the same cycle are both

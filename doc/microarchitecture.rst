@@ -529,7 +529,7 @@ listed below.
      - 64 x 20-bit compare.
    * - T1
      - Tag compare, hit or miss, victim choice, tracker allocation or chain
-       join, write-back buffer match.
+       join, write-back buffer match, park compare.
      - 8-way compare, pseudo-LRU.
    * - T2
      - Data read of the hit line or the dirty victim. DRAM read for a miss.
@@ -585,9 +585,18 @@ cycle the chain ends joins it or follows it, and never passes it. Operations on
 other records pass (hit under miss).
 
 With one operation in its chain a tracker lives for the round trip plus at most
-8 cycles. A miss that finds no free tracker, no way without a tracker in its
-set, or a full write-back buffer waits at the tag stage. Fills, replays and
-write-backs do not pass that stage, so they keep draining and the wait ends.
+8 cycles. A miss that finds no free tracker, no free chain entry or a full
+write-back buffer waits at the tag stage. Fills, replays and write-backs do not
+pass that stage, so they keep draining and the wait ends. A miss whose set has
+no way to take, or whose record waits for its B response, is parked instead
+(section 10.6).
+
+The DRAM read beat is registered before it is written into the fill RAM,
+because a path from the port straight into the macro misses its hold time at
+the fast corner. The fill still costs no cycle. The ready FIFO and the current
+tracker register stand between the beat and the first replay read, so that
+read comes two cycles after the beat at the earliest, one cycle after the
+registered write.
 
 10.3 Write-Back Buffer
 ----------------------
@@ -620,6 +629,58 @@ read into the write-back buffer and marked clean. The flush completes when each
 write-back that was pending at the flush point or issued by the walk has its B
 response. Lines dirtied after the flush point can be written by the walk or
 left dirty.
+
+Parked operations carry the epoch of their acceptance, so the drain waits for
+the parked operations of the old epoch as well.
+
+10.6 Parked Misses
+------------------
+
+A miss that cannot take a way waits in ``nfm_rcache_park`` beside the tag
+stage, and T1 moves on. Such a miss finds every eligible way of its set held
+by a tracker, by an operation between tag check and data write, or by a
+flushed line waiting for its B response, or it meets the write-back of its own
+record. The park has 16 entries, each with an ``rcache_op_t``, a ready bit and
+a mask of the older entries of its set. T1 compares its record and its set
+with every entry. A record match parks any operation, and a set match parks a
+miss, while a hit or a chain join on another record of the set goes on. This
+keeps the order of each record, and a later miss cannot take a way that an
+older miss of its set is waiting for.
+
+An entry is eligible to retry when no older entry of its set is parked and its
+ready bit is set. One retry is in flight at a time. It takes T0 in a cycle in
+which the arbiter passes nothing, and otherwise the arbiter ready drops for one
+cycle so that the retry goes next. Each eligible entry is tried once before
+any is tried again. A retry that still finds its set stalled returns to its
+own entry. A retry that leaves frees its entry and sets the ready bits of the
+other entries of its set.
+
+The ready bits are set by events, not by polling. The events are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Event
+     - Entries woken
+   * - A tracker is freed
+     - Entries of the tracker's set
+   * - A B response frees a write-back slot
+     - Entries of the slot's set and entries of its record
+   * - A retry leaves the park
+     - Entries of its set
+   * - A way of the set is held only by an operation between tag check and
+       data write, which frees it without an event
+     - The parking operation itself, at once
+
+At most one tracker and one write-back slot are freed per cycle. The events are
+registered, so they also reach an entry written in the cycle of the event,
+whose T1 decision still saw the tracker or slot in use.
+
+The arbiter ready drops while 5 or fewer entries are free. The free count is
+registered, so the reserve covers the skid register, T0, T1 and one operation
+taken on the old count. An operation that must park therefore always finds an
+entry, and T1 never waits for the park.
 
 
 11 Record Execution
@@ -848,7 +909,7 @@ clear after reset. The chain buffer word is a ``record_op_t`` and a 7-bit link.
 The write-back buffer word is a line and its 20-bit record index. The
 descriptor queues keep one 512-bit RAM per window beat, and their metadata
 (below 4,096 bits) in flops. The stash, the wildcard rules, the record FIFO,
-the per-bank links and the ring state are flops. Two arrays above 4,096 bits
+the per-bank links, the parked misses and the ring state are flops. Two arrays above 4,096 bits
 are flops as well. The 64 wildcard rules (64 x 622 bits) are all compared in
 every cycle, so no RAM can hold them. The ring assembly registers of
 ``nfm_out`` (17 x 512 bits) are read and written for one ring per cycle, and

@@ -209,6 +209,8 @@ module nfm_rcache
   logic                                                track_tag_free_valid;
   logic       [TRACKER_INDEX_W-1:0]                    track_tag_free_id;
   logic                                                track_tag_chain_free;
+  logic                                                track_tag_release_valid;
+  logic       [         LINE_W-1:0]                    track_tag_release_line;
   logic                                                tag_track_alloc_valid;
   logic                                                tag_track_alloc_victim;
   logic                                                data_track_victim_done;
@@ -224,6 +226,9 @@ module nfm_rcache
   logic       [     SLOT_COUNT-1:0][       LINE_W-1:0] wb_tag_line;
   logic                                                wb_tag_free_valid;
   logic       [         SLOT_W-1:0]                    wb_tag_free_slot;
+  logic                                                wb_tag_release_valid;
+  logic       [        INDEX_W-1:0]                    wb_tag_release_record;
+  logic       [         LINE_W-1:0]                    wb_tag_release_line;
   logic                                                tag_wb_alloc_valid;
   logic       [        INDEX_W-1:0]                    tag_wb_record;
   logic       [         LINE_W-1:0]                    tag_wb_line;
@@ -259,6 +264,8 @@ module nfm_rcache
       .track_tag_free_valid   (track_tag_free_valid),
       .track_tag_free_id      (track_tag_free_id),
       .track_tag_chain_free   (track_tag_chain_free),
+      .track_tag_release_valid(track_tag_release_valid),
+      .track_tag_release_line (track_tag_release_line),
       .tag_track_alloc_valid  (tag_track_alloc_valid),
       .tag_track_alloc_victim (tag_track_alloc_victim),
       .tag_track_join_valid   (tag_track_join_valid),
@@ -271,6 +278,9 @@ module nfm_rcache
       .wb_tag_line            (wb_tag_line),
       .wb_tag_free_valid      (wb_tag_free_valid),
       .wb_tag_free_slot       (wb_tag_free_slot),
+      .wb_tag_release_valid   (wb_tag_release_valid),
+      .wb_tag_release_record  (wb_tag_release_record),
+      .wb_tag_release_line    (wb_tag_release_line),
       .tag_wb_alloc_valid     (tag_wb_alloc_valid),
       .tag_wb_record          (tag_wb_record),
       .tag_wb_line            (tag_wb_line),
@@ -324,6 +334,8 @@ module nfm_rcache
       .track_tag_free_valid   (track_tag_free_valid),
       .track_tag_free_id      (track_tag_free_id),
       .track_tag_chain_free   (track_tag_chain_free),
+      .track_tag_release_valid(track_tag_release_valid),
+      .track_tag_release_line (track_tag_release_line),
       .tag_track_alloc_valid  (tag_track_alloc_valid),
       .tag_track_alloc_victim (tag_track_alloc_victim),
       .tag_track_join_valid   (tag_track_join_valid),
@@ -416,6 +428,9 @@ module nfm_rcache
       .wb_tag_line           (wb_tag_line),
       .wb_tag_free_valid     (wb_tag_free_valid),
       .wb_tag_free_slot      (wb_tag_free_slot),
+      .wb_tag_release_valid  (wb_tag_release_valid),
+      .wb_tag_release_record (wb_tag_release_record),
+      .wb_tag_release_line   (wb_tag_release_line),
       .tag_wb_alloc_valid    (tag_wb_alloc_valid),
       .tag_wb_record         (tag_wb_record),
       .tag_wb_line           (tag_wb_line),

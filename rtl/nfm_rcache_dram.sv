@@ -33,6 +33,9 @@ module nfm_rcache_dram
     output logic [SLOT_COUNT-1:0][ LINE_W-1:0] wb_tag_line,
     output logic                               wb_tag_free_valid,
     output logic [    SLOT_W-1:0]              wb_tag_free_slot,
+    output logic                               wb_tag_release_valid,
+    output logic [   INDEX_W-1:0]              wb_tag_release_record,
+    output logic [    LINE_W-1:0]              wb_tag_release_line,
     input  logic                               tag_wb_alloc_valid,
     input  logic [   INDEX_W-1:0]              tag_wb_record,
     input  logic [    LINE_W-1:0]              tag_wb_line,
@@ -226,16 +229,20 @@ module nfm_rcache_dram
     end
   end
 
-  assign m_dram_bready    = open_q;
-  assign b_take           = m_dram_bvalid && open_q;
-  assign dram_write_error = b_take && m_dram_bresp[1];
-  assign b_slot           = m_dram_bid[SLOT_W-1:0];
+  assign m_dram_bready         = open_q;
+  assign b_take                = m_dram_bvalid && open_q;
+  assign dram_write_error      = b_take && m_dram_bresp[1];
+  assign b_slot                = m_dram_bid[SLOT_W-1:0];
 
-  assign wb_tag_valid     = valid_q;
-  assign wb_tag_record    = record_q;
-  assign wb_tag_keep      = keep_q;
-  assign wb_tag_line      = line_q;
-  assign wb_flush_waiting = |flush_wait_q;
+  assign wb_tag_valid          = valid_q;
+  assign wb_tag_record         = record_q;
+  assign wb_tag_keep           = keep_q;
+  assign wb_tag_line           = line_q;
+  assign wb_flush_waiting      = |flush_wait_q;
+
+  assign wb_tag_release_valid  = b_take;
+  assign wb_tag_release_record = record_q[b_slot];
+  assign wb_tag_release_line   = line_q[b_slot];
 
   // ===========================================================================
   // Write address and data channels

@@ -21,10 +21,18 @@ package nfm_rcache_pkg;
   localparam int unsigned EXEC_STAGES = 5;
   localparam int unsigned DATA_FLIGHT = 3;
   localparam int unsigned FLIGHT_W = 10;
+  localparam int unsigned PARK_COUNT = 16;
+  localparam int unsigned PARK_SMALL_COUNT = 8;
+  localparam int unsigned PARK_RESERVE = 5;
 
   localparam logic [DRAM_ID_W-1:0] WRITE_ID_BASE = DRAM_ID_W'(TRACKERS);
 
   /* verilator lint_on UNUSEDPARAM */
+
+  // Parked misses, fewer for builds with few trackers
+  function automatic int unsigned park_entries(input int unsigned tracker_count);
+    return (tracker_count < 16) ? PARK_SMALL_COUNT : PARK_COUNT;
+  endfunction
 
   // ===========================================================================
   // Operations inside the record path

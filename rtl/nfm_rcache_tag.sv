@@ -16,7 +16,9 @@ module nfm_rcache_tag
     localparam int unsigned TRACKER_INDEX_W = $clog2(TRACKER_COUNT),
     localparam int unsigned SLOT_COUNT      = TRACKER_COUNT,
     localparam int unsigned SLOT_W          = $clog2(SLOT_COUNT),
-    localparam int unsigned CHAIN_COUNT_W   = $clog2(2 * TRACKER_COUNT) + 1
+    localparam int unsigned CHAIN_COUNT_W   = $clog2(2 * TRACKER_COUNT) + 1,
+    localparam int unsigned PARK_ENTRIES    = park_entries(TRACKER_COUNT),
+    localparam int unsigned PARK_INDEX_W    = $clog2(PARK_ENTRIES)
 ) (
     input logic clk,
     input logic rst_n,
@@ -36,6 +38,11 @@ module nfm_rcache_tag
     input  logic                                                track_tag_free_valid,
     input  logic       [TRACKER_INDEX_W-1:0]                    track_tag_free_id,
     input  logic                                                track_tag_chain_free,
+    input  logic                                                track_tag_release_valid,
+    // Only the set of a freed tracker line or write-back line is read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic       [         LINE_W-1:0]                    track_tag_release_line,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic                                                tag_track_alloc_valid,
     output logic                                                tag_track_alloc_victim,
     output logic                                                tag_track_join_valid,
@@ -50,6 +57,11 @@ module nfm_rcache_tag
     input  logic [SLOT_COUNT-1:0][ LINE_W-1:0] wb_tag_line,
     input  logic                               wb_tag_free_valid,
     input  logic [    SLOT_W-1:0]              wb_tag_free_slot,
+    input  logic                               wb_tag_release_valid,
+    input  logic [   INDEX_W-1:0]              wb_tag_release_record,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [    LINE_W-1:0]              wb_tag_release_line,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic                               tag_wb_alloc_valid,
     output logic [   INDEX_W-1:0]              tag_wb_record,
     output logic [    LINE_W-1:0]              tag_wb_line,
@@ -154,23 +166,39 @@ module nfm_rcache_tag
   logic                                                  tag_write;
   tag_word_t                                             tag_write_word;
   logic                                                  arb_take;
+  logic                                                  retry_take;
+  logic                                                  retry_claim_q;
+  logic                                                  t0_retry_q;
+  logic       [   PARK_INDEX_W-1:0]                      t0_retry_index_q;
+  logic                                                  park_record_match;
+  logic                                                  park_set_match;
+  logic                                                  park_free_valid;
+  logic                                                  park_space;
+  logic                                                  park_retry_valid;
+  rcache_op_t                                            park_retry_op;
+  logic       [   PARK_INDEX_W-1:0]                      park_retry_index;
 
   // The skid register keeps the arbiter ready a flop, so the tag decision
-  // does not reach back into the arbiter and the record FIFO.
+  // does not reach back into the arbiter and the record FIFO. A woken parked
+  // operation takes T0 in a cycle without a new operation, or claims the next
+  // cycle from the arbiter.
   assign t0_advance    = t0_valid_q && (!t1_valid_q || t1_advance);
   assign t0_load       = !t0_valid_q || t0_advance;
-  assign tag_arb_ready = open_q && !skid_valid_q;
+  assign tag_arb_ready = open_q && !skid_valid_q && park_space && !retry_claim_q;
   assign arb_take      = tag_arb_ready && arb_tag_valid;
+  assign retry_take    = t0_load && !skid_valid_q && !arb_take && park_retry_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      t0_valid_q   <= 1'b0;
-      skid_valid_q <= 1'b0;
-      open_q       <= 1'b0;
+      t0_valid_q    <= 1'b0;
+      skid_valid_q  <= 1'b0;
+      open_q        <= 1'b0;
+      retry_claim_q <= 1'b0;
     end else begin
-      open_q <= 1'b1;
+      open_q        <= 1'b1;
+      retry_claim_q <= park_retry_valid && !retry_take;
       if (t0_load) begin
-        t0_valid_q   <= skid_valid_q || arb_take;
+        t0_valid_q   <= skid_valid_q || arb_take || retry_take;
         skid_valid_q <= skid_valid_q && arb_take;
       end else if (arb_take) begin
         skid_valid_q <= 1'b1;
@@ -180,7 +208,9 @@ module nfm_rcache_tag
 
   always_ff @(posedge clk) begin
     if (t0_load) begin
-      t0_op_q <= skid_valid_q ? skid_op_q : arb_tag_op;
+      t0_op_q          <= skid_valid_q ? skid_op_q : (arb_take ? arb_tag_op : park_retry_op);
+      t0_retry_q       <= !skid_valid_q && !arb_take;
+      t0_retry_index_q <= park_retry_index;
     end
     if (arb_take && !(t0_load && !skid_valid_q)) begin
       skid_op_q <= arb_tag_op;
@@ -192,6 +222,8 @@ module nfm_rcache_tag
   // ===========================================================================
 
   rcache_op_t                       t1_op_q;
+  logic                             t1_retry_q;
+  logic       [   PARK_INDEX_W-1:0] t1_retry_index_q;
   logic                             t1_first_q;
   tag_word_t                        t1_word_q;
   logic       [CACHE_WAY_COUNT-1:0] t1_done_mask_q;
@@ -214,6 +246,7 @@ module nfm_rcache_tag
   logic                             chain_join;
   logic                             wb_match;
   logic       [CACHE_WAY_COUNT-1:0] held;
+  logic       [CACHE_WAY_COUNT-1:0] flight_held;
   logic       [CACHE_WAY_COUNT-1:0] keep_mask;
   logic       [CACHE_WAY_COUNT-1:0] avail;
   logic       [CACHE_WAY_COUNT-1:0] invalid_avail;
@@ -271,8 +304,9 @@ module nfm_rcache_tag
 
   // Ways that cannot be victims
   always_comb begin
-    held      = '0;
-    keep_mask = '0;
+    held        = '0;
+    flight_held = '0;
+    keep_mask   = '0;
     for (int t = 0; t < TRACKER_COUNT; t++) begin
       if (track_tag_valid[t] && (track_tag_line[t][WAY_W+:SET_W] == set)) begin
         held[track_tag_line[t][WAY_W-1:0]] = 1'b1;
@@ -285,17 +319,17 @@ module nfm_rcache_tag
     end
     for (int i = 0; i < DATA_FLIGHT; i++) begin
       if (data_tag_flight_valid[i] && (data_tag_flight_line[i][WAY_W+:SET_W] == set)) begin
-        held[data_tag_flight_line[i][WAY_W-1:0]] = 1'b1;
+        flight_held[data_tag_flight_line[i][WAY_W-1:0]] = 1'b1;
       end
     end
     for (int i = 0; i < EXEC_STAGES; i++) begin
       if (exec_tag_flight_valid[i] && (exec_tag_flight_line[i][WAY_W+:SET_W] == set)) begin
-        held[exec_tag_flight_line[i][WAY_W-1:0]] = 1'b1;
+        flight_held[exec_tag_flight_line[i][WAY_W-1:0]] = 1'b1;
       end
     end
   end
 
-  assign avail         = ~(held | keep_mask);
+  assign avail         = ~(held | flight_held | keep_mask);
   assign invalid_avail = avail & ~set_valid;
   assign victim_any    = |avail;
 
@@ -334,15 +368,24 @@ module nfm_rcache_tag
     ACTION_JOIN       = 3'd2,
     ACTION_MISS       = 3'd3,
     ACTION_FLUSH_LINE = 3'd4,
-    ACTION_FLUSH_DONE = 3'd5
+    ACTION_FLUSH_DONE = 3'd5,
+    ACTION_PARK       = 3'd6,
+    ACTION_REPARK     = 3'd7
   } action_e;
 
   action_e action;
   logic    miss_no_fetch;
   logic    flush_more;
+  logic    set_stalled;
+  logic    stall_short;
 
   assign miss_no_fetch = t1_op_q.op.kind == ROP_INVALIDATE;
   assign flush_more    = |(flush_candidates & ~flush_way_mask);
+  assign set_stalled   = wb_match || !victim_any;
+
+  // A way held only between tag check and data write frees within a few
+  // cycles and sends no event, so such a miss is ready to retry at once.
+  assign stall_short   = !wb_match && |(flight_held & ~(held | keep_mask));
 
   always_comb begin
     action = ACTION_WAIT;
@@ -355,6 +398,10 @@ module nfm_rcache_tag
         end else if (!(|flush_candidates)) begin
           action = ACTION_FLUSH_DONE;
         end
+      end else if (!t1_retry_q && park_record_match) begin
+        if (park_free_valid) begin
+          action = ACTION_PARK;
+        end
       end else if (follow || (hit && !tracker_match)) begin
         if (data_tag_ready) begin
           action = ACTION_HIT;
@@ -363,8 +410,13 @@ module nfm_rcache_tag
         if (track_tag_chain_free) begin
           action = ACTION_JOIN;
         end
-      end else if (!wb_match && victim_any
-                   && (!victim_dirty || (wb_tag_free_valid && data_tag_ready))
+      end else if (!t1_retry_q && (park_set_match || set_stalled)) begin
+        if (park_free_valid) begin
+          action = ACTION_PARK;
+        end
+      end else if (set_stalled) begin
+        action = ACTION_REPARK;
+      end else if ((!victim_dirty || (wb_tag_free_valid && data_tag_ready))
                    && (miss_no_fetch ? data_tag_ready
                                      : (track_tag_free_valid && track_tag_chain_free))) begin
         action = ACTION_MISS;
@@ -373,7 +425,8 @@ module nfm_rcache_tag
   end
 
   assign t1_advance = (action == ACTION_HIT) || (action == ACTION_JOIN) || (action == ACTION_MISS)
-      || (action == ACTION_FLUSH_DONE) || ((action == ACTION_FLUSH_LINE) && !flush_more);
+      || (action == ACTION_PARK) || (action == ACTION_REPARK) || (action == ACTION_FLUSH_DONE)
+      || ((action == ACTION_FLUSH_LINE) && !flush_more);
 
   // Tag word update
   always_comb begin
@@ -510,8 +563,10 @@ module nfm_rcache_tag
 
   always_ff @(posedge clk) begin
     if (t0_advance) begin
-      t1_op_q        <= t0_op_q;
-      t1_wb_vector_q <= t0_wb_vector;
+      t1_op_q          <= t0_op_q;
+      t1_retry_q       <= t0_retry_q;
+      t1_retry_index_q <= t0_retry_index_q;
+      t1_wb_vector_q   <= t0_wb_vector;
       if (t0_tracker_follow) begin
         t1_tracker_vector_q <= TRACKER_COUNT'(1) << track_tag_free_id;
         t1_tracker_id_q     <= track_tag_free_id;
@@ -552,6 +607,44 @@ module nfm_rcache_tag
       end
     end
   end
+
+  // ===========================================================================
+  // Parked misses
+  // ===========================================================================
+
+  // A miss whose set has no way to take, or whose record still waits for the
+  // B response of its write-back, is parked so that other sets pass it. Every
+  // later operation of a parked record and every later miss of its set parks
+  // behind it, which keeps the order of each record.
+  nfm_rcache_park #(
+      .CACHE_SET_COUNT(CACHE_SET_COUNT),
+      .RECORD_COUNT   (RECORD_COUNT),
+      .ENTRY_COUNT    (PARK_ENTRIES)
+  ) u_park (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .tag_park_record         (t1_op_q.op.record_index[INDEX_W-1:0]),
+      .park_tag_record_match   (park_record_match),
+      .park_tag_set_match      (park_set_match),
+      .park_tag_free_valid     (park_free_valid),
+      .park_tag_space          (park_space),
+      .tag_park_write          (action == ACTION_PARK),
+      .tag_park_write_ready    (stall_short && !park_record_match && !park_set_match),
+      .tag_park_op             (t1_op_q),
+      .tag_park_repark         (action == ACTION_REPARK),
+      .tag_park_repark_ready   (stall_short),
+      .tag_park_release        (t1_retry_q && t1_advance && (action != ACTION_REPARK)),
+      .tag_park_index          (t1_retry_index_q),
+      .park_tag_retry_valid    (park_retry_valid),
+      .park_tag_retry_op       (park_retry_op),
+      .park_tag_retry_index    (park_retry_index),
+      .tag_park_retry_take     (retry_take),
+      .track_park_release_valid(track_tag_release_valid),
+      .track_park_release_set  (track_tag_release_line[WAY_W+:SET_W]),
+      .wb_park_release_valid   (wb_tag_release_valid),
+      .wb_park_release_record  (wb_tag_release_record),
+      .wb_park_release_set     (wb_tag_release_line[WAY_W+:SET_W])
+  );
 
   // ===========================================================================
   // Tag RAM

@@ -25,6 +25,8 @@ module nfm_rcache_track
     output logic                                                track_tag_free_valid,
     output logic       [TRACKER_INDEX_W-1:0]                    track_tag_free_id,
     output logic                                                track_tag_chain_free,
+    output logic                                                track_tag_release_valid,
+    output logic       [         LINE_W-1:0]                    track_tag_release_line,
     input  logic                                                tag_track_alloc_valid,
     input  logic                                                tag_track_alloc_victim,
     input  logic                                                tag_track_join_valid,
@@ -282,14 +284,37 @@ module nfm_rcache_track
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
+  // The beat is registered before the fill RAM, whose hold time a path
+  // straight from the DRAM port misses at the fast corner. The replay reads
+  // the slot two cycles after the beat at the earliest, behind the ready FIFO
+  // and the current tracker register, so the write is still in time.
+  logic                       fill_write_q;
+  logic [TRACKER_INDEX_W-1:0] fill_id_q;
+  logic [         DATA_W-1:0] fill_data_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_write_q <= 1'b0;
+    end else begin
+      fill_write_q <= dram_track_fill_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (dram_track_fill_valid) begin
+      fill_id_q   <= dram_track_fill_id;
+      fill_data_q <= dram_track_fill_data;
+    end
+  end
+
   nfm_ram_1r1w #(
       .WIDTH(DATA_W),
       .DEPTH(TRACKER_COUNT)
   ) u_fill_ram (
       .clk          (clk),
-      .write_enable (dram_track_fill_valid),
-      .write_address(dram_track_fill_id),
-      .write_data   (dram_track_fill_data),
+      .write_enable (fill_write_q),
+      .write_address(fill_id_q),
+      .write_data   (fill_data_q),
       .read_enable  (pop && !started_q[current_q]),
       .read_address (current_q),
       .read_data    (track_exec_data)
@@ -340,5 +365,7 @@ module nfm_rcache_track
   assign track_tag_free_valid    = free_valid;
   assign track_tag_free_id       = free_id;
   assign track_tag_chain_free    = chain_slot_valid;
+  assign track_tag_release_valid = r1_take && r1_last_q;
+  assign track_tag_release_line  = r1_line_q;
 
 endmodule

@@ -13,7 +13,9 @@ module nfm_rcache_checker
     localparam int unsigned SLOT_COUNT      = TRACKER_COUNT,
     localparam int unsigned CHAIN_COUNT     = 2 * TRACKER_COUNT,
     localparam int unsigned CHAIN_W         = $clog2(CHAIN_COUNT),
-    localparam int unsigned CHAIN_COUNT_W   = CHAIN_W + 1
+    localparam int unsigned CHAIN_COUNT_W   = CHAIN_W + 1,
+    localparam int unsigned PARK_ENTRIES    = park_entries(TRACKER_COUNT),
+    localparam int unsigned PARK_INDEX_W    = $clog2(PARK_ENTRIES)
 ) (
     input logic clk,
     input logic rst_n,
@@ -60,6 +62,10 @@ module nfm_rcache_checker
     input logic [        CHAIN_W-1:0]                    chain_write_entry,
     input logic [TRACKER_INDEX_W-1:0]                    alloc_id,
     input logic [    CHAIN_COUNT-1:0]                    chain_free,
+    input logic                                          fill_write,
+    input logic [TRACKER_INDEX_W-1:0]                    fill_write_id,
+    input logic                                          fill_read,
+    input logic [TRACKER_INDEX_W-1:0]                    fill_read_id,
 
     // Write-back buffer
     input logic [SLOT_COUNT-1:0]              wb_tag_valid,
@@ -71,6 +77,17 @@ module nfm_rcache_checker
     input logic t1_valid,
     input logic t1_follow,
     input logic t1_hit,
+
+    // Parked misses
+    input logic [PARK_ENTRIES-1:0] park_valid,
+    input logic                    park_write,
+    input logic                    park_free_valid,
+    input logic                    park_release,
+    input logic [PARK_INDEX_W-1:0] park_release_index,
+    input logic                    tag_skid_valid,
+    input logic                    t0_valid,
+    input logic                    t0_retry,
+    input logic                    t1_retry,
 
     // Data stage
     input logic                    exec_write_valid,
@@ -222,6 +239,9 @@ module nfm_rcache_checker
                    && !filled_q[dram_track_fill_id])
   else $error("fill for a tracker that is free or filled");
 
+  assert property (fill_read |-> !(fill_write && (fill_write_id == fill_read_id)))
+  else $error("replay read a fill slot in the cycle of its registered write");
+
   // ===========================================================================
   // One DRAM transaction per record
   // ===========================================================================
@@ -318,6 +338,29 @@ module nfm_rcache_checker
   assert property (chain_pop |-> entry_sequence_q[chain_pop_entry] == left_q[chain_pop_tracker])
   else $error("chain replayed out of order");
 
+  // ===========================================================================
+  // Parked misses
+  // ===========================================================================
+
+  // Every new operation between the arbiter and T1 must find an entry if it
+  // parks, or T1 would wait on the park and stop the retries behind it.
+  int unsigned park_free_total;
+  int unsigned park_claims;
+
+  always_comb begin
+    park_free_total = PARK_ENTRIES - $countones(park_valid);
+    park_claims = int'(tag_skid_valid) + int'(t0_valid && !t0_retry) + int'(t1_valid && !t1_retry);
+  end
+
+  assert property (park_free_total >= park_claims)
+  else $error("park reserve too small for the operations in the tag stage");
+
+  assert property (park_write |-> park_free_valid)
+  else $error("operation parked without a free entry");
+
+  assert property (park_release |-> park_valid[park_release_index])
+  else $error("free park entry released");
+
 endmodule
 
 bind nfm_rcache nfm_rcache_checker #(
@@ -363,6 +406,10 @@ bind nfm_rcache nfm_rcache_checker #(
     .chain_write_entry     (u_track.chain_slot),
     .alloc_id              (u_track.free_id),
     .chain_free            (u_track.chain_free_q),
+    .fill_write            (u_track.fill_write_q),
+    .fill_write_id         (u_track.fill_id_q),
+    .fill_read             (u_track.pop && !u_track.started_q[u_track.current_q]),
+    .fill_read_id          (u_track.current_q),
     .wb_tag_valid          (wb_tag_valid),
     .wb_tag_record         (wb_tag_record),
     .export_rcache_op_valid(export_rcache_op_valid),
@@ -370,6 +417,15 @@ bind nfm_rcache nfm_rcache_checker #(
     .t1_valid              (u_tag.t1_valid_q),
     .t1_follow             (u_tag.follow),
     .t1_hit                (u_tag.hit),
+    .park_valid            (u_tag.u_park.valid_q),
+    .park_write            (u_tag.u_park.tag_park_write),
+    .park_free_valid       (u_tag.u_park.park_tag_free_valid),
+    .park_release          (u_tag.u_park.tag_park_release),
+    .park_release_index    (u_tag.u_park.tag_park_index),
+    .tag_skid_valid        (u_tag.skid_valid_q),
+    .t0_valid              (u_tag.t0_valid_q),
+    .t0_retry              (u_tag.t0_retry_q),
+    .t1_retry              (u_tag.t1_retry_q),
     .exec_write_valid      (exec_write_valid),
     .exec_write_line       (exec_write_line),
     .skid_valid            (u_data.skid_valid_q),

@@ -12,7 +12,7 @@ import cocotb
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 from rcache_env import (  # noqa: E402
-    DRAM_LATENCY, RECORDS, SETS, TRACKERS, CheckFailure, Env, make_op)
+    DRAM_LATENCY, RECORDS, SETS, TRACKERS, WAYS, CheckFailure, Env, make_op)
 from rcache_model import (  # noqa: E402
     ROP_EXPORT,
     ROP_EXPORT_RESET,
@@ -368,6 +368,80 @@ async def test_full_set(dut):
         ops += [flows.update(index) for index in order]
     ops += [flows.update(rng.randrange(RECORDS)) for _ in range(50)]
     await offer_packets(env, ops, rate=1.0)
+    await finish(env)
+
+
+def parked_count(dut):
+    try:
+        return bin(int(dut.u_tag.u_park.valid_q.value)).count("1")
+    except AttributeError:
+        return 0
+
+
+@cocotb.test()
+async def test_stalled_set_passed(dut):
+    """Misses on a set that stays full, or on records whose write-back waits
+    for its B response, are parked while traffic on other sets runs on."""
+    env = Env(dut, SEED + 22)
+    await env.start(80_000)
+    rng = env.rng
+    flows = Flows(rng)
+    hot_set = 123 % SETS
+    others = [s for s in range(SETS) if s != hot_set]
+
+    def spread(count):
+        return [flows.update(rng.choice(others) + SETS * rng.randrange(RECORDS // SETS))
+                for _ in range(count)]
+
+    async def traffic_with(hot_ops, cycles):
+        parked = 0
+        pending = spread(int(cycles * RATE))
+        for position, op in zip(sorted(rng.sample(range(len(pending)), len(hot_ops))),
+                                hot_ops):
+            pending.insert(position, op)
+        start = env.backpressure
+        credit = 0.0
+        while pending:
+            credit += RATE
+            while credit >= 1.0 and pending:
+                env.packets.append(pending.pop(0))
+                credit -= 1.0
+            await env.step()
+            parked = max(parked, parked_count(dut))
+        return env.backpressure - start, parked
+
+    # Write-backs of every way of the set wait 2,000 cycles for B
+    first = one_set(hot_set, WAYS)
+    await offer_packets(env, [flows.update(index) for index in first], rate=1.0)
+    await env.settle()
+    env.dram.b_latency = (2000, 2400)
+    await offer_packets(env, [flows.update(index) for index in one_set(hot_set, WAYS, WAYS)],
+                        rate=1.0)
+    await env.run(200)
+    env.dram.b_latency = (1, 40)
+    hot = [flows.update(first[k % 3]) for k in range(7)]
+    pushed, parked = await traffic_with(hot, 1500)
+    dut._log.info(f"write-back wait: {parked} misses parked, backpressure {pushed} cycles")
+    if not parked or pushed:
+        raise CheckFailure(f"{parked} parked, record FIFO pushed back {pushed} cycles")
+    await env.settle()
+
+    # Every way of the set kept by a flush whose B responses wait, with the
+    # rest of the cache clean so that the write-back buffer keeps room
+    await env.flush()
+    await offer_packets(env, [flows.update(index) for index in first], rate=1.0)
+    await env.settle()
+    env.dram.b_latency = (2000, 2400)
+    env.flush_request = True
+    await env.run(1100)
+    env.dram.b_latency = (1, 40)
+    hot = [flows.update(index) for index in one_set(hot_set, 5, 3 * WAYS)]
+    pushed, parked = await traffic_with(hot, 700)
+    dut._log.info(f"full set: {parked} misses parked, backpressure {pushed} cycles")
+    if not parked or pushed:
+        raise CheckFailure(f"{parked} parked, record FIFO pushed back {pushed} cycles")
+    while int(dut.rcache_csr_flush_busy.value):
+        await env.step()
     await finish(env)
 
 

@@ -1,0 +1,221 @@
+// =============================================================================
+// nfm_rcache_park.sv : parked misses beside the tag stage
+// =============================================================================
+
+module nfm_rcache_park
+  import nfm_pkg::*;
+  import nfm_rcache_pkg::*;
+#(
+    parameter  int unsigned CACHE_SET_COUNT = CACHE_SETS,
+    parameter  int unsigned RECORD_COUNT    = RECORDS,
+    parameter  int unsigned ENTRY_COUNT     = PARK_COUNT,
+    localparam int unsigned SET_W           = $clog2(CACHE_SET_COUNT),
+    localparam int unsigned INDEX_W         = $clog2(RECORD_COUNT),
+    localparam int unsigned ENTRY_W         = $clog2(ENTRY_COUNT)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // T1 compare and park
+    input  logic       [INDEX_W-1:0] tag_park_record,
+    output logic                     park_tag_record_match,
+    output logic                     park_tag_set_match,
+    output logic                     park_tag_free_valid,
+    output logic                     park_tag_space,
+    input  logic                     tag_park_write,
+    input  logic                     tag_park_write_ready,
+    input  rcache_op_t               tag_park_op,
+    input  logic                     tag_park_repark,
+    input  logic                     tag_park_repark_ready,
+    input  logic                     tag_park_release,
+    input  logic       [ENTRY_W-1:0] tag_park_index,
+
+    // Retry into T0
+    output logic                     park_tag_retry_valid,
+    output rcache_op_t               park_tag_retry_op,
+    output logic       [ENTRY_W-1:0] park_tag_retry_index,
+    input  logic                     tag_park_retry_take,
+
+    // Ways and write-backs that become free
+    input logic               track_park_release_valid,
+    input logic [  SET_W-1:0] track_park_release_set,
+    input logic               wb_park_release_valid,
+    input logic [INDEX_W-1:0] wb_park_release_record,
+    input logic [  SET_W-1:0] wb_park_release_set
+);
+
+  // ===========================================================================
+  // Entries
+  // ===========================================================================
+
+  logic       [ENTRY_COUNT-1:0]                  valid_q;
+  logic       [ENTRY_COUNT-1:0]                  ready_q;
+  logic       [ENTRY_COUNT-1:0]                  tried_q;
+  logic       [ENTRY_COUNT-1:0][ENTRY_COUNT-1:0] behind_q;
+  rcache_op_t                                    op_q        [ENTRY_COUNT];
+  logic                                          busy_q;
+  logic                                          space_q;
+
+  logic       [      SET_W-1:0]                  tag_set;
+  logic       [ENTRY_COUNT-1:0]                  same_set;
+  logic       [ENTRY_COUNT-1:0]                  same_record;
+  logic       [ENTRY_COUNT-1:0]                  eligible;
+  logic       [      ENTRY_W:0]                  free_count;
+  logic       [    ENTRY_W-1:0]                  free_index;
+
+  assign tag_set = tag_park_record[SET_W-1:0];
+
+  always_comb begin
+    for (int i = 0; i < ENTRY_COUNT; i++) begin
+      same_record[i] = valid_q[i] && (op_q[i].op.record_index[INDEX_W-1:0] == tag_park_record);
+      same_set[i]    = valid_q[i] && (op_q[i].op.record_index[SET_W-1:0] == tag_set);
+      eligible[i]    = valid_q[i] && ((behind_q[i] & valid_q) == '0);
+    end
+  end
+
+  assign park_tag_record_match = |same_record;
+  assign park_tag_set_match    = |same_set;
+
+  always_comb begin
+    free_count          = '0;
+    park_tag_free_valid = 1'b0;
+    free_index          = '0;
+    for (int i = ENTRY_COUNT - 1; i >= 0; i--) begin
+      free_count += (ENTRY_W + 1)'(!valid_q[i]);
+      if (!valid_q[i]) begin
+        park_tag_free_valid = 1'b1;
+        free_index          = ENTRY_W'(i);
+      end
+    end
+  end
+
+  // The count is a cycle old. The reserve covers the skid register, T0 and
+  // T1, and one more operation taken on the old count.
+  assign park_tag_space = space_q;
+
+  // ===========================================================================
+  // Wake events
+  // ===========================================================================
+
+  // Events are registered and meet entries written up to the edge of the
+  // event itself, whose T1 decision still saw the way or slot in use.
+  logic               track_event_q;
+  logic [  SET_W-1:0] track_event_set_q;
+  logic               wb_event_q;
+  logic [  SET_W-1:0] wb_event_set_q;
+  logic [INDEX_W-1:0] wb_event_record_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      track_event_q <= 1'b0;
+      wb_event_q    <= 1'b0;
+    end else begin
+      track_event_q <= track_park_release_valid;
+      wb_event_q    <= wb_park_release_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (track_park_release_valid) begin
+      track_event_set_q <= track_park_release_set;
+    end
+    if (wb_park_release_valid) begin
+      wb_event_set_q    <= wb_park_release_set;
+      wb_event_record_q <= wb_park_release_record;
+    end
+  end
+
+  logic [ENTRY_COUNT-1:0] wake;
+
+  always_comb begin
+    for (int i = 0; i < ENTRY_COUNT; i++) begin
+      wake[i] = valid_q[i] && ((track_event_q
+          && (op_q[i].op.record_index[SET_W-1:0] == track_event_set_q)) || (wb_event_q
+          && ((op_q[i].op.record_index[SET_W-1:0] == wb_event_set_q)
+          || (op_q[i].op.record_index[INDEX_W-1:0] == wb_event_record_q))));
+    end
+    // The entries behind a retry that leaves may take the way it leaves free
+    if (tag_park_release) begin
+      wake = wake | same_set;
+    end
+  end
+
+  // ===========================================================================
+  // Retry choice
+  // ===========================================================================
+
+  // Each ready entry is tried once before any is tried again, so that a set
+  // woken often cannot starve the others.
+  logic [ENTRY_COUNT-1:0] candidates;
+  logic [ENTRY_COUNT-1:0] untried;
+  logic [ENTRY_COUNT-1:0] pick;
+  logic [    ENTRY_W-1:0] pick_index;
+
+  assign candidates = eligible & ready_q;
+  assign untried    = candidates & ~tried_q;
+  assign pick       = (untried != '0) ? untried : candidates;
+
+  always_comb begin
+    pick_index = '0;
+    for (int i = ENTRY_COUNT - 1; i >= 0; i--) begin
+      if (pick[i]) begin
+        pick_index = ENTRY_W'(i);
+      end
+    end
+  end
+
+  assign park_tag_retry_valid = !busy_q && (candidates != '0);
+  assign park_tag_retry_op    = op_q[pick_index];
+  assign park_tag_retry_index = pick_index;
+
+  // ===========================================================================
+  // Updates
+  // ===========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+      ready_q <= '0;
+      tried_q <= '0;
+      busy_q  <= 1'b0;
+      space_q <= 1'b0;
+    end else begin
+      space_q <= free_count > (ENTRY_W + 1)'(PARK_RESERVE);
+
+      if (tag_park_retry_take) begin
+        busy_q  <= 1'b1;
+        tried_q <= ((untried != '0) ? tried_q : '0) | (ENTRY_COUNT'(1) << pick_index);
+      end else if (tag_park_release || tag_park_repark) begin
+        busy_q <= 1'b0;
+      end
+
+      // A wake in the cycle of the take wins, so the retry runs again
+      ready_q <= (ready_q & ~(tag_park_retry_take ? ENTRY_COUNT'(1) << pick_index : '0)) | wake;
+
+      if (tag_park_repark && tag_park_repark_ready) begin
+        ready_q[tag_park_index] <= 1'b1;
+      end
+      if (tag_park_release) begin
+        valid_q[tag_park_index] <= 1'b0;
+      end
+      if (tag_park_write) begin
+        valid_q[free_index] <= 1'b1;
+        ready_q[free_index] <= tag_park_write_ready;
+        tried_q[free_index] <= 1'b0;
+      end
+    end
+  end
+
+  // An entry waits behind every older entry of its set. A reused entry is
+  // younger than all others, so its column is cleared when it is written.
+  always_ff @(posedge clk) begin
+    if (tag_park_write) begin
+      op_q[free_index] <= tag_park_op;
+      for (int i = 0; i < ENTRY_COUNT; i++) begin
+        behind_q[i][free_index] <= 1'b0;
+      end
+      behind_q[free_index] <= same_set;
+    end
+  end
+
+endmodule
