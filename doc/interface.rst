@@ -2178,10 +2178,11 @@ operations of one set are retried in arrival order, so the order of each
 record (section 13.4) is kept. A parked operation is counted in ``CACHE_HIT``
 or ``CACHE_MISS`` once, when it leaves the park.
 
-The park holds 16 operations. The record arbiter accepts a new operation only
-while more than 5 entries are free, so misses that pile up behind stalled sets
-hold back all record operations, as a full tracker table does. The flush point
-(section 13.6) covers parked operations like any other accepted operation.
+The park holds 16 operations (8 in a build with fewer than 16 miss trackers).
+The record arbiter accepts a new operation only while more than 5 entries are
+free, so misses that pile up behind stalled sets hold back all record
+operations, as a full tracker table does. The flush point (section 13.6)
+covers parked operations like any other accepted operation.
 
 13.13 Registers
 ---------------

@@ -561,7 +561,8 @@ CACHE_SET_COUNT    1,024    set index width, tag width, flush walk length
 CACHE_WAY_COUNT    8        way index width, pseudo-LRU tree of
                             CACHE_WAY_COUNT - 1 bits
 TRACKER_COUNT      64       tracker index, write-back slots (the same
-                            count), chain entries (twice the count)
+                            count), chain entries (twice the count), park
+                            entries (8 below 16 trackers)
 RECORD_COUNT       2^20     record index width and tag width
 =================  =======  ===============================================
 
@@ -640,8 +641,9 @@ A miss that cannot take a way waits in ``nfm_rcache_park`` beside the tag
 stage, and T1 moves on. Such a miss finds every eligible way of its set held
 by a tracker, by an operation between tag check and data write, or by a
 flushed line waiting for its B response, or it meets the write-back of its own
-record. The park has 16 entries, each with an ``rcache_op_t``, a ready bit and
-a mask of the older entries of its set. T1 compares its record and its set
+record. The park has 16 entries, or 8 in a build with fewer than 16 trackers.
+Each entry holds an ``rcache_op_t``, a ready bit and a mask of the older
+entries of its set. T1 compares its record and its set
 with every entry. A record match parks any operation, and a set match parks a
 miss, while a hit or a chain join on another record of the set goes on. This
 keeps the order of each record, and a later miss cannot take a way that an
@@ -909,8 +911,8 @@ clear after reset. The chain buffer word is a ``record_op_t`` and a 7-bit link.
 The write-back buffer word is a line and its 20-bit record index. The
 descriptor queues keep one 512-bit RAM per window beat, and their metadata
 (below 4,096 bits) in flops. The stash, the wildcard rules, the record FIFO,
-the per-bank links, the parked misses and the ring state are flops. Two arrays above 4,096 bits
-are flops as well. The 64 wildcard rules (64 x 622 bits) are all compared in
+the per-bank links, the parked misses and the ring state are flops. Two arrays
+above 4,096 bits are flops as well. The 64 wildcard rules (64 x 622 bits) are all compared in
 every cycle, so no RAM can hold them. The ring assembly registers of
 ``nfm_out`` (17 x 512 bits) are read and written for one ring per cycle, and
 moving them to a RAM needs the ring of the next entry a cycle ahead.
