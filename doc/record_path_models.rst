@@ -2,7 +2,7 @@
 Record Path Models
 ==================
 
-The record path (nfm_rcache and nfm_exec) was model-checked in Murphi before its RTL was written. Two models cover it. The message model checks the protocol between record operations, miss trackers, DRAM, the write-back buffer, nfm_out and the flush. The pipeline model follows the same path cycle by cycle through the tag stage, the exec input register and the two nfm_exec stages. Both run at the smallest size at which requests collide: three records share one set of two ways, and two trackers share one chain buffer.
+The record path (nfm_rcache and nfm_exec) was model-checked in Murphi before its RTL was written. Two models cover it. The message model checks the protocol between record operations, miss trackers, DRAM, the write-back buffer, nfm_out and the flush. The pipeline model follows the same path cycle by cycle through the tag stage, the exec input register and the two nfm_exec stages. Both run at small sizes at which requests collide, with every record in one set. The sizes are listed in section 1.
 
 ``make model`` runs both models through ``model/run.sh``. The script also builds a copy of each model with one rule removed, and it fails unless every copy stops with the expected counterexample. Every counterexample is listed as a directed test for the RTL in section 6.
 
@@ -31,7 +31,7 @@ Item                           Size
 Records (one set)              3
 Ways                           2
 Miss trackers                  2
-Chain buffer entries, shared   3
+Chain buffer entries, shared   2
 Write-back buffer entries      1
 Tag stage                      1
 Export ring free entries       1
@@ -41,29 +41,33 @@ Flushes in progress            1
 1.2 Pipeline model
 ------------------
 
-``model/nfm_rcache_pipe.m`` advances the whole record path by one clock edge per step. DRAM fills, B responses and new operations arrive between edges at any time, so every DRAM latency is covered. The stages are these:
+``model/nfm_rcache_pipe.m`` advances the whole record path by one clock edge per step. DRAM fills and B responses arrive between edges at any time, so every DRAM latency is covered. The arbiter input is a choice of each edge: a record operation, the flush request or nothing. An operation that finds the tag stage busy is offered again at a later edge. The stages are these:
 
-- the arbiter input, which holds the head of the record-update FIFO or a command,
 - the tag stage (T), which checks tags and makes the one data array read of the cycle (hit line, dirty victim or flush step),
 - the exec input register (X), which holds a hit with its line,
 - nfm_exec stage 1 (E1), which takes the replay port first and X otherwise, and computes the new line,
 - nfm_exec stage 2 (E2), which makes the one data array write of the cycle and forwards its line to E1.
 
-The tables are the tags and dirty bits, the trackers with their chains and fill data, the fill-order queue of the replay port, the write-back buffer, and the flush state. The data array read returns the line as it was at the start of the cycle. The two 32-bit halves of nfm_exec are one step.
+The tables are the tags and dirty bits, the trackers with their chains and fill data, the fill-order queue of the replay port, the write-back buffer, the park, and the flush state. The data array read returns the line as it was at the start of the cycle. The two 32-bit halves of nfm_exec are one step.
 
-The sizes of the pipeline model are listed below.
+A miss that finds no eligible way, or whose record waits for its B response, is parked at the tail of the park, and so is every later miss and every later operation of a parked record. Since all records share one set, only the head of the park can retry. The head is woken by a freed tracker, by a B response, by the departure of the retry ahead of it, or at once when a way is held only by X or E2. A woken head takes the tag stage ahead of the arbiter at any later edge, and a retry that still finds no way returns to the head. An event that comes while the head is in the tag stage is kept for it.
 
-=============================  =========
-Item                           Size
-=============================  =========
-Records (one set)              3
-Ways                           2
-Miss trackers                  2
-Chain buffer entries, shared   2
-Write-back buffer entries      1
-Arbiter input                  1
-Stages                         T, X, E1, E2
-=============================  =========
+The model runs at two sizes, listed below. Size B is the one written in the file. Size A is a copy made by ``model/run.sh`` that trades a way for a record, so that misses of several records park in a full set.
+
+=============================  =========  =========
+Item                           Size B     Size A
+=============================  =========  =========
+Records (one set)              2          3
+Ways                           2          1
+Miss trackers                  1          1
+Chain buffer entries, shared   2          2
+Park entries                   2          2
+Operations per record in
+flight                         2          2
+Write-back buffer entries      1          1
+Stages                         T, X,      T, X,
+                               E1, E2     E1, E2
+=============================  =========  =========
 
 2 Properties
 ============
@@ -84,6 +88,8 @@ The properties and their checks are listed below.
      - Every operation that nfm_exec applies uses a fresh copy. Every accepted operation is applied exactly once. The copy that owns each record is fresh at all times in the message model, and at rest in the pipeline model.
    * - Order
      - nfm_exec applies the operations of one record in the order in which they passed the arbiter.
+   * - Park
+     - An operation that must park always finds an entry, because the arbiter takes a record operation only while the park has room for it.
    * - Flush
      - When the flush completes, DRAM holds every record with every operation accepted before the flush point.
    * - Deadlock
@@ -91,21 +97,22 @@ The properties and their checks are listed below.
    * - Unexpected message
      - A message that its receiver does not expect stops the message model (section 1.1).
 
-Cover properties make sure that the runs reach the collisions of interest. Both runs reach a miss waiting for a B response, a miss waiting in a full set, a full chain buffer and a flush waiting for a noted tracker. The message model also reaches an invalidate allocating without a fetch, an export meeting a full ring and a flush waiting for its own write-back. The pipeline model also reaches an operation held in X by the replay port behind an operation on its own line, and a flush step meeting a dirty line. A cover that is never reached fails the run.
+Cover properties make sure that the runs reach the collisions of interest. Both models reach a full chain buffer and a flush waiting for a noted tracker. The message model also reaches a miss waiting for a B response, a miss waiting in a full set, an invalidate allocating without a fetch, an export meeting a full ring and a flush waiting for its own write-back. The pipeline model also reaches a miss parked in a full set, a miss parked behind its write-back, an operation parked behind one of its own record, a retry that allocates, a retry that parks again, and a flush step meeting a dirty line. At size B it also reaches an operation held in X by the replay port behind an operation on its own line. A cover that is never reached fails the run.
 
 3 Results
 =========
 
-The results below come from ``model/run.sh``, which ``make model`` runs, with the build folder ``/work/build/model``. Each model is translated with ``rumur FILE --output X.c``, compiled with ``cc -O2 -mcx16 -o X X.c -lpthread`` and run with a limit of 300 s. The machine had 8 hardware threads and was shared with other work. The two verifiers used about 4.5 minutes of processor time each, so a machine with two threads also stays within the limit.
+The results below come from ``model/run.sh``, which ``make model`` runs. Each model is translated with ``rumur FILE --output X.c``, compiled with ``cc -O2 -mcx16 -o X X.c -lpthread`` and run with a limit of 300 s. The machine had 8 hardware threads and was shared with other work at a load average between 27 and 44, so the times are those of a heavily loaded machine.
 
 =====================  ===========  ==========  ===========  =========
 Model                  States       Rules       State size   Time
 =====================  ===========  ==========  ===========  =========
-nfm_rcache_msg         5,493,314    23,686,348  171 bits     55 s
-nfm_rcache_pipe        9,134,046    27,124,350  187 bits     65 s
+nfm_rcache_msg         953,218      3,981,072   151 bits     62 s
+nfm_rcache_pipe        675,128      5,915,556   156 bits     85 s
+nfm_rcache_pipe_a      305,808      3,938,486   142 bits     63 s
 =====================  ===========  ==========  ===========  =========
 
-Both models passed with every cover reached. Each bug copy removes one rule from a model and is translated with ``--symmetry-reduction off --counterexample-trace full``, so that the records and trackers keep their names along the trace. The whole run, including 20 compilations, took 308 s. The bug copies and the properties that stopped them are listed below. The traces are left in the build folder as ``NAME.log`` and ``NAME.trace``, and the test numbers refer to section 6.
+Every model passed with every cover reached. Each bug copy removes one rule from a model and is translated with ``--symmetry-reduction off --counterexample-trace full``, so that the records and trackers keep their names along the trace. The bug copies and the properties that stopped them are listed below. The traces are left in the build folder as ``NAME.log`` and ``NAME.trace``, and the test numbers refer to section 6.
 
 .. list-table::
    :header-rows: 1
@@ -151,8 +158,8 @@ Both models passed with every cover reached. Each bug copy removes one rule from
      - Completion waits for write-backs issued after the flush point
      - Flush
      - 8
-   * - pipe_snoop_hold
-     - X snoops the write port while held
+   * - pipe_snoop_hold_b
+     - X snoops the write port while held (size B)
      - Data, stale copy
      - 9
    * - pipe_snoop_read
@@ -187,6 +194,22 @@ Both models passed with every cover reached. Each bug copy removes one rule from
      - A flush step waits while E2 writes its way
      - Flush
      - 16
+   * - pipe_park_record
+     - A later operation of a parked record parks behind it
+     - Order
+     - 17
+   * - pipe_park_room
+     - A record operation is accepted only while the park has room
+     - Park
+     - 18
+   * - pipe_wake_tracker
+     - A freed tracker wakes the parked operations
+     - Deadlock
+     - 18
+   * - pipe_wake_b
+     - A B response wakes the parked operations
+     - Deadlock
+     - 17
 
 In the pipeline model the walk is also kept off a chain under replay by decision 14 of section 4, because E2 writes a replaying line in every cycle. Removing the noted-tracker rules there changes no result, so only the message model has bug copies for them. For the same reason a flush step never clears a dirty bit in the cycle in which E2 writes that line.
 
@@ -201,15 +224,20 @@ The models forced the following decisions. Each is stated as it should read in t
 4. Once the replay port starts a chain it sends one operation per cycle until the chain is empty, and no other chain comes between. Each operation after the first takes its line from the forwarding of decision 3. Fills are replayed in the order in which they return.
 5. A tracker is freed in the cycle its last chained operation enters nfm_exec, unless an operation joins its chain in that cycle. The joining operation replays in the next cycle (test 11).
 6. A victim way has no tracker, no operation in the exec input register and no write in the nfm_exec write stage (tests 4 and 12).
-7. A miss on a record whose write-back waits for its B response takes a tracker and a way at once. The tracker issues its DRAM read after that B response and never takes the data from the write-back buffer (test 1).
+7. A miss on a record whose write-back waits for its B response is parked until that B response, and its DRAM read follows it. The miss never takes the data from the write-back buffer (test 1). The message model still lets such a miss take a tracker that waits for the B response, which orders the DRAM read the same way.
 8. An invalidate that misses takes a tracker and a victim like any miss. It marks its line dirty, issues no DRAM read and is ready for replay at once, and later operations on the record join its chain.
-9. A miss waits at the tag stage when it finds no free tracker, no eligible way, no free chain entry, or a dirty victim and a full write-back buffer. A join waits there while the chain buffer is full, and a hit waits while the exec input register is held. Replays, fills and write-backs never wait for the tag stage (tests 5 and 13).
+9. A miss waits at the tag stage when it finds no free tracker, no free chain entry, or a dirty victim and a full write-back buffer. A join waits there while the chain buffer is full, and a hit waits while the exec input register is held. A miss that finds no eligible way is parked (decision 16). Replays, fills and write-backs never wait for the tag stage (tests 5 and 13).
 10. A refused export credit claim leaves the line and its dirty bit unchanged (test 2).
 11. A write that changes a record sets the dirty bit. A line that has been filled and then only exported stays clean, and a clean line always equals the write-back entry of its record, or DRAM when there is none.
 12. The flush request takes the arbiter grant in its own cycle, which is the flush point. Every operation passes the arbiter either before or after it.
 13. At the flush point the flush notes every operation between the arbiter and the data write (tag stage, exec input register, chains, nfm_exec) and every busy tracker. A tracker that a noted operation allocates or joins later is noted too. The walk starts when every noted operation has written its line and every noted tracker has been freed. This settles the flush that missed an update waiting for a fill (tests 6, 7 and 14). Waiting for the noted operations alone is not enough, because a line whose chain still replays later operations stays reserved, and the walk skips reserved lines (test 7).
 14. A flush step skips a way that a tracker holds. It waits at the tag stage while the nfm_exec write stage writes its way. Otherwise it reads a line allocated by an invalidate before its first write, which still holds the victim's bytes (test 16).
 15. The flush completes when the walk has ended and every write-back issued from the flush point to the end of the walk has its B response, whether it was pending at the flush point or came from an eviction or from the walk. Waiting only for write-backs pending at the flush point loses a line that was dirty at the flush point and is evicted before the walk reaches it (tests 8 and 15).
+
+16. A miss that finds no eligible way, or meets its record's write-back, is parked. Every later operation of a parked record is parked behind it, and so is every later miss of its set. Hits and chain joins on other records pass. Without the record compare, a later operation joins the chain of a tracker that the oldest parked operation of its record has just allocated, and overtakes the operations still parked (test 17).
+17. A parked operation retries only when it is woken, by a freed tracker of its set, by a B response of its set or record, by the departure of the retry ahead of it, or at once when a way is held only between tag check and data write. An event that comes while the operation is on its retry is kept for it. Without the tracker or B response event a parked operation waits for ever (tests 17 and 18).
+18. A record operation is accepted only while every operation that may still park finds an entry (test 18).
+19. The flush point notes the parked operations as well, and the walk waits for them.
 
 5 What the models leave out
 ===========================
@@ -224,14 +252,18 @@ The models leave out the following, to stay within the time limit or because the
 - arbiter priorities between packets, commands, timeout checks and flush steps, and the age limit, so starvation is not checked (the deadlock check lets the sources stop),
 - the fence, which appears only through the flush point at the arbiter,
 - AXI IDs, bursts, error responses and reset,
-- export and timeout check as kinds of their own. They take the path of an export-and-reset whose claim is refused or granted, so the message model issues export-and-reset only.
+- export and timeout check as kinds of their own. They take the path of an export-and-reset whose claim is refused or granted, so the message model issues export-and-reset only,
+- a third chain buffer entry (cut from three to two to stay within the limit on a loaded machine).
 
 The pipeline model also leaves out the following:
 
 - the export credit (an operation that keeps its line stands for a refused claim),
 - the clean-line invariant of the message model,
-- a third chain buffer entry (cut from three to two to stay within the limit),
-- separate packet and command inputs to the arbiter, which are one input register here,
+- a second miss tracker, and more than two operations of one record in flight (the arbiter holds back a third), both cut to stay within the limit on a loaded machine,
+- two ways and three records in one run, which are covered by the two sizes instead,
+- separate packet and command inputs to the arbiter, which are one choice per edge here,
+- T0, T1 and the skid register of the RTL tag stage, which are one stage T here. The RTL race of a retry in T0 or T1 with a new operation of its record in the other stage is therefore not modelled. The RTL keeps the entry of a retry valid until the retry leaves, so the new operation still finds it,
+- the park reserve of 5 entries and the retry choice among sets, because the model has one tag stage and one set. The reserve is checked by an assertion in the RTL checker instead,
 - the two 32-bit halves of nfm_exec,
 - the hold of an operation in the first nfm_exec stage behind an export-and-reset or timeout check of its line, because the model applies every result in E1 and has no late reset decision.
 
@@ -262,8 +294,8 @@ The tests are listed below.
      - Send misses on records A and B of one set back to back, holding A's fill.
      - B takes a different way, and A's fill lands in A's way.
    * - 5
-     - Invalidate records of one set that are not cached until trackers hold every way. Send an update of one more record C of that set, and return the fills while C waits at the tag stage.
-     - The replays drain, a way becomes free and C completes. Nothing hangs.
+     - Invalidate records of one set that are not cached until trackers hold every way. Send an update of one more record C of that set, and return the fills while C is parked.
+     - The replays drain, a way becomes free, C is woken and completes. Nothing hangs.
    * - 6
      - Accept an export-and-reset on record A just before a flush request.
      - The flush completes only after A's operation has written its line and A has been written back and acknowledged.
@@ -284,7 +316,7 @@ The tests are listed below.
      - Both operations apply in order. The tracker is freed one cycle later, after the joined operation enters nfm_exec.
    * - 12
      - Record A is cached. Send an update of A, then a miss on record B of A's set in the next cycle, with every other way held by a tracker.
-     - B does not take A's way while A's update is in X or nfm_exec. It waits at the tag stage while no other way is eligible.
+     - B does not take A's way while A's update is in X or nfm_exec. It is parked while no other way is eligible, and retries once A's update has been written.
    * - 13
      - Update record A, which is not cached, until A's chain fills the chain buffer, and send one more operation on A. Return A's fill while that operation waits at the tag stage.
      - The fill replays A's chain, the freed entries take the waiting operation, and all of them apply in order.
@@ -297,3 +329,9 @@ The tests are listed below.
    * - 16
      - After the flush point, invalidate record A, which is not cached, so that it takes a way that held another record. Time the walk so that its step on that way meets the invalidate's write.
      - The flush step waits one cycle and writes back the invalidated A. DRAM never receives the other record's bytes as A.
+   * - 17
+     - Update every way of one set, then evict them with misses on other records of the set while every B response is held for 2,000 cycles. Send seven updates of three of the evicted records among line-rate updates of other sets (``test_stalled_set_passed``, first part).
+     - The updates of the evicted records are parked behind their write-backs and apply in order after the B responses. The record FIFO never pushes back.
+   * - 18
+     - Fill every way of one set with lines that a flush writes back, holding every B response for 2,000 cycles, and send misses on other records of that set among line-rate updates of other sets (``test_stalled_set_passed``, second part).
+     - The misses are parked until the B responses free the ways, and the record FIFO never pushes back. The park never overflows.

@@ -10,7 +10,7 @@ const
   REC_COUNT     : 3;
   WAY_COUNT     : 2;
   TRACKER_COUNT : 2;
-  CHAIN_SIZE    : 3;
+  CHAIN_SIZE    : 2;
   INFLIGHT_MAX  : 4;
 
 type

@@ -11,12 +11,27 @@
 -- next cycle and forwards it to E1. The data array read returns the line as
 -- it was at the start of the cycle. The two 32-bit halves are one step here.
 
+-- Parking
+-- All records share one set. A miss that finds no eligible way, or whose
+-- record waits for the B response of its write-back, is parked, and every
+-- later miss parks behind it in arrival order. The head of the park retries
+-- through the tag stage once it is woken: by a freed tracker, by a B
+-- response, by the departure of the entry ahead of it, or at once when a way
+-- is held only between tag check and data write. A woken head takes the tag
+-- stage ahead of the arbiter, at any cycle.
+
+-- Sizes
+-- Two records in two ways, so that a hit waits in X while a chain replays.
+-- model/run.sh also checks a copy with three records in one way, so that
+-- misses of several records park in a full set.
+
 const
-  REC_COUNT     : 3;
+  REC_COUNT     : 2;
   WAY_COUNT     : 2;
-  TRACKER_COUNT : 2;
+  TRACKER_COUNT : 1;
   CHAIN_SIZE    : 2;
-  INFLIGHT_MAX  : 4;
+  INFLIGHT_MAX  : 2;
+  PARK_SIZE     : 2;
 
 type
   rec_t       : scalarset(REC_COUNT);
@@ -28,6 +43,8 @@ type
   chain_cnt_t : 0..CHAIN_SIZE;
   fillq_idx_t : 0..TRACKER_COUNT-1;
   fillq_cnt_t : 0..TRACKER_COUNT;
+  park_idx_t  : 0..PARK_SIZE-1;
+  park_cnt_t  : 0..PARK_SIZE;
 
   -- EXP keeps the line (an export, an unexpired timeout check, or any
   -- export whose credit claim is refused). FLUSH is the flush request from
@@ -61,7 +78,7 @@ type
     trk   : trk_t;
   end;
 
-  trk_state_t : enum { T_WAIT_B, T_READ, T_FILL };
+  trk_state_t : enum { T_READ, T_FILL };
 
   tracker_t : record
     state : trk_state_t;
@@ -92,20 +109,18 @@ type
     flag : boolean;
   end;
 
-  input_t : record
-    kind : kind_t;
-    rec  : rec_t;
-  end;
-
   flush_state_t : enum { F_IDLE, F_DRAIN, F_WALK, F_WAIT };
 
 var
-  -- head of the record-update FIFO or a command, at the arbiter
-  input      : input_t;
   draining   : boolean;
 
   -- pipeline
   tstage     : op_t;
+  tretry     : boolean;
+  twoken     : boolean;
+  park       : array[park_idx_t] of op_t;
+  park_count : park_cnt_t;
+  park_ready : boolean;
   xreg       : xreg_t;
   e2         : e2_t;
 
@@ -161,6 +176,11 @@ begin
   if !isundefined(xreg.op.kind) then
     if xreg.op.rec = r & (xreg.op.pre | !pre_only) then n := n + 1; end;
   end;
+  for p: park_idx_t do
+    if p < park_count then
+      if park[p].rec = r & (park[p].pre | !pre_only) then n := n + 1; end;
+    end;
+  end;
   for t: trk_t do
     if Busy(t) then
       if trackers[t].rec = r then
@@ -205,20 +225,40 @@ begin
   return exists t: trk_t do !Busy(t) end;
 end;
 
+-- A miss on this record can take no way now
+function Stalled(r: rec_t): boolean;
+begin
+  if WbHolds(r) then return true; end; -- [wait-b]
+  return !(exists v: way_t do Eligible(v) end);
+end;
+
+-- A way is held only between tag check and data write, which ends without
+-- an event
+function StallShort(r: rec_t): boolean;
+begin
+  return !WbHolds(r)
+       & exists w: way_t do
+           lines[w].state != L_RSV
+           & ((!isundefined(xreg.op.kind) & xreg.op.way = w)
+              | (!isundefined(e2.way) & e2.way = w))
+         end;
+end;
+
 -- The tag stage holds a miss that can allocate this cycle
 function Allocates(): boolean;
 begin
   return IsRecordOp(tstage)
        & !Cached(tstage.rec)
+       & (tretry | park_count = 0)
        & FreeTracker()
        & ChainTotal() < CHAIN_SIZE
-       & (exists v: way_t do Eligible(v) end);
+       & !Stalled(tstage.rec);
 end;
 
 function Quiescent(): boolean;
 begin
-  return isundefined(input.kind)
-       & isundefined(tstage.kind)
+  return isundefined(tstage.kind)
+       & park_count = 0
        & isundefined(xreg.op.kind)
        & isundefined(e2.way)
        & (forall t: trk_t do !Busy(t) end)
@@ -256,6 +296,14 @@ begin
     if xreg.op.rec = r then
       assert xreg.op.seq > 0 "order: younger operation ahead of an older one";
       xreg.op.seq := xreg.op.seq - 1;
+    end;
+  end;
+  for p: park_idx_t do
+    if p < park_count then
+      if park[p].rec = r then
+        assert park[p].seq > 0 "order: younger operation ahead of an older one";
+        park[p].seq := park[p].seq - 1;
+      end;
     end;
   end;
   for t: trk_t do
@@ -323,6 +371,9 @@ procedure FlushPoint();
 begin
   if IsRecordOp(tstage) then tstage.pre := true; end;
   if !isundefined(xreg.op.kind) then xreg.op.pre := true; end;
+  for p: park_idx_t do
+    if p < park_count then park[p].pre := true; end;
+  end;
   for t: trk_t do
     if Busy(t) then
       trackers[t].noted := true;
@@ -373,6 +424,9 @@ begin
     e2.pre := false;
   end;
   if IsRecordOp(tstage) then tstage.pre := false; end;
+  for p: park_idx_t do
+    if p < park_count then park[p].pre := false; end;
+  end;
   for t: trk_t do
     if Busy(t) then
       trackers[t].noted := false;
@@ -390,9 +444,13 @@ end;
 
 startstate "after reset"
 begin
-  undefine input;
   draining := false;
   undefine tstage;
+  tretry := false;
+  twoken := false;
+  undefine park;
+  park_count := 0;
+  park_ready := false;
   undefine xreg;
   undefine e2;
   for w: way_t do
@@ -415,23 +473,6 @@ end;
 -- =============================================================================
 -- Environment, between clock edges
 -- =============================================================================
-
-ruleset k: kind_t; r: rec_t do
-  rule "operation arrives"
-    k != FLS & k != FLUSH & isundefined(input.kind) & !draining
-  ==>
-  begin
-    input.kind := k;
-    input.rec := r;
-  end;
-end;
-
-rule "flush request"
-  fl_state = F_IDLE & isundefined(input.kind) & !draining
-==>
-begin
-  input.kind := FLUSH;
-end;
 
 -- Deadlock check: once the sources stop, the record path must drain to
 -- rest, or the run stops in a state where no rule changes anything
@@ -469,22 +510,23 @@ begin
   r := wb.rec;
   dram[r] := wb.data;
   undefine wb;
-  for t: trk_t do
-    if Busy(t) then
-      if trackers[t].state = T_WAIT_B & trackers[t].rec = r then
-        trackers[t].state := T_READ;
-      end;
-    end;
-  end;
+  if park_count > 0 then park_ready := true; end; -- [wake-b]
+  if tretry then twoken := true; end; -- [wake-b]
 end;
 
 -- =============================================================================
 -- Clock edge
 -- =============================================================================
 
-ruleset v: way_t do
+-- The arbiter input is a parameter of the edge: an operation or the flush
+-- request (FLUSH) offered in this cycle, or nothing (FLS). An operation that
+-- finds the tag stage busy is offered again later.
+ruleset v: way_t; retry: boolean; ak: kind_t; ar: rec_t do
   rule "cycle"
     (Allocates() -> Eligible(v)) & (!Allocates() -> v = 0)
+    & (retry -> park_count > 0 & park_ready)
+    & (ak != FLS -> !draining)
+    & (ak = FLUSH -> fl_state = F_IDLE)
   ==>
   var
     e_valid  : boolean;
@@ -501,6 +543,10 @@ ruleset v: way_t do
     t_alloc  : boolean;
     t_clear  : boolean;
     t_way    : way_t;
+    t_park   : boolean;
+    t_repark : boolean;
+    t_short  : boolean;
+    t_freed  : boolean;
     t_jtrk   : trk_t;
     t_read   : data_t;
     spec     : boolean;
@@ -547,6 +593,10 @@ ruleset v: way_t do
     t_join := false;
     t_alloc := false;
     t_clear := false;
+    t_park := false;
+    t_repark := false;
+    t_short := false;
+    t_freed := false;
     undefine t_way;
     undefine t_jtrk;
     undefine t_read;
@@ -570,8 +620,18 @@ ruleset v: way_t do
             t_way := w2;
           end;
         end;
-        if isundefined(t_way) then
-          if Allocates() then
+        if !tretry & (exists p: park_idx_t do p < park_count & park[p].rec = tstage.rec end) then -- [park-record]
+          t_done := true;
+          t_park := true;
+        elsif isundefined(t_way) then
+          if !tretry & park_count > 0 then
+            t_done := true;
+            t_park := true;
+          elsif Stalled(tstage.rec) then
+            t_done := true;
+            t_short := StallShort(tstage.rec);
+            if tretry then t_repark := true; else t_park := true; end;
+          elsif Allocates() then
             t_done := true;
             t_alloc := true;
           end;
@@ -670,11 +730,34 @@ ruleset v: way_t do
         trackers[new_trk].state := T_FILL;
         fillq[fillq_count] := new_trk;
         fillq_count := fillq_count + 1;
-      elsif WbHolds(r) then -- [wait-b]
-        trackers[new_trk].state := T_WAIT_B; -- [wait-b]
       else
         trackers[new_trk].state := T_READ;
       end;
+    end;
+
+    ----------------------------------------------------------------------------
+    -- Park: a new entry goes to the tail, a repark back to the head, and a
+    -- retry that leaves wakes the entry behind it
+    if t_park then
+      if park_count = PARK_SIZE then
+        error "park: parked operation without room";
+      end;
+      if park_count = 0 then park_ready := t_short; end;
+      park[park_count] := tstage;
+      park_count := park_count + 1;
+    end;
+    if t_repark then
+      for p: park_idx_t do
+        if PARK_SIZE - 1 - p > 0 & PARK_SIZE - 1 - p < park_count + 1 then
+          park[PARK_SIZE - 1 - p] := park[PARK_SIZE - 2 - p];
+        end;
+      end;
+      park[0] := tstage;
+      park_count := park_count + 1;
+      park_ready := t_short | twoken;
+    end;
+    if tretry & t_done & !t_repark & park_count > 0 then
+      park_ready := true; -- [wake-behind]
     end;
     if t_done & tstage.kind = FLS then
       if fl_way = WAY_COUNT - 1 then
@@ -717,6 +800,8 @@ ruleset v: way_t do
     end;
     if t_done then
       undefine tstage;
+      tretry := false;
+      twoken := false;
     end;
     e2 := e_next;
 
@@ -726,6 +811,7 @@ ruleset v: way_t do
     if e_replay then
       if e_last & !(t_join & t_jtrk = e_trk) then -- [join-last]
         w := trackers[e_trk].way;
+        t_freed := true;
         undefine trackers[e_trk];
         lines[w].state := L_VALID;
         undefine lines[w].trk;
@@ -736,22 +822,36 @@ ruleset v: way_t do
         undefine fillq[fillq_count];
       end;
     end;
+    if t_freed & park_count > 0 then
+      park_ready := true; -- [wake-tracker]
+    end;
+    if t_freed & tretry then
+      twoken := true; -- [wake-tracker]
+    end;
 
     ----------------------------------------------------------------------------
-    -- Arbiter: record operations, then the flush
-    if isundefined(tstage.kind) then
-      if !isundefined(input.kind) & input.kind = FLUSH then
-        undefine input;
+    -- Arbiter: a woken parked operation, record operations, then the
+    -- flush. A record operation is taken only while the park has room.
+    if isundefined(tstage.kind) & retry then
+      tstage := park[0];
+      tretry := true;
+      for p: park_idx_t do
+        if p + 1 < park_count then park[p] := park[p + 1]; end;
+      end;
+      park_count := park_count - 1;
+      undefine park[park_count];
+      park_ready := false;
+    elsif isundefined(tstage.kind) then
+      if ak = FLUSH then
         FlushPoint();
-      elsif !isundefined(input.kind) then
-        r := input.rec;
-        n := InFlight(r, false);
-        tstage.kind := input.kind;
-        tstage.rec := r;
+      elsif ak != FLS & park_count < PARK_SIZE -- [park-room]
+            & InFlight(ar, false) < INFLIGHT_MAX then
+        n := InFlight(ar, false);
+        tstage.kind := ak;
+        tstage.rec := ar;
         tstage.seq := n;
         tstage.pre := false;
-        owed[r] := owed[r] + 1;
-        undefine input;
+        owed[ar] := owed[ar] + 1;
       elsif fl_state = F_WALK then
         tstage.kind := FLS;
         tstage.way := fl_way;
@@ -819,7 +919,7 @@ invariant "data: every accepted operation is applied exactly once"
   forall r: rec_t do owed[r] = InFlight(r, false) end;
 
 invariant "data: at rest every record is current"
-  (isundefined(tstage.kind) & isundefined(xreg.op.kind) & isundefined(e2.way)
+  (isundefined(tstage.kind) & park_count = 0 & isundefined(xreg.op.kind) & isundefined(e2.way)
    & (forall t: trk_t do !Busy(t) end))
   -> (forall r: rec_t do OwnerFresh(r) end);
 
@@ -831,12 +931,20 @@ cover "held operation behind one on its own line"
   !isundefined(xreg.op.kind) & fillq_count > 0
   & !isundefined(e2.way) & e2.way = xreg.op.way;
 
-cover "miss waits in a full set"
-  IsRecordOp(tstage) & !Cached(tstage.rec)
-  & (forall w: way_t do lines[w].state = L_RSV end);
+cover "miss parked in a full set"
+  park_count > 0 & !WbHolds(park[0].rec) & (forall w: way_t do !Eligible(w) end);
 
-cover "miss waits for a B response"
-  exists t: trk_t do Busy(t) & trackers[t].state = T_WAIT_B end;
+cover "miss parked behind its write-back"
+  park_count > 0 & WbHolds(park[0].rec);
+
+cover "operation parked behind one of its own record"
+  park_count = PARK_SIZE & park[0].rec = park[1].rec;
+
+cover "parked miss retries and allocates"
+  tretry & Allocates();
+
+cover "parked miss retries and parks again"
+  tretry & IsRecordOp(tstage) & !Cached(tstage.rec) & Stalled(tstage.rec);
 
 cover "chain buffer full"
   ChainTotal() = CHAIN_SIZE;

@@ -61,20 +61,34 @@ check() {
   case $verdict in pass|caught) ;; *) failures=$((failures + 1)) ;; esac
 }
 
-# Copy a model with one rule removed; the sed script must change the text
+# Copy a model with one rule removed; the sed script must change the text.
+# $1 names a model in the model folder or a sized copy in the build folder.
 mutate() {
-  local base=$1 name=$2 script=$3
-  sed -e "$script" "$model_dir/$base.m" > "$build_dir/$name.m"
-  if cmp -s "$build_dir/$name.m" "$model_dir/$base.m"; then
+  local base=$1 name=$2 script=$3 source
+  source=$model_dir/$base.m
+  [ -f "$source" ] || source=$build_dir/$base.m
+  sed -e "$script" "$source" > "$build_dir/$name.m"
+  if cmp -s "$build_dir/$name.m" "$source"; then
     printf '%-28s %s\n' "$name" "FAIL bug copy is identical to $base" | tee -a "$summary"
     failures=$((failures + 1))
     return 1
   fi
 }
 
+# The pipeline model runs at two sizes. Size B, as written, has two ways and
+# two records, so that a hit waits in X while a chain replays. Size A has one
+# way and three records, so that misses of several records park in a full
+# set, and it drops the two covers of a hit held in X, which need two ways.
+pipe_a_script='s/^  REC_COUNT     : 2;/  REC_COUNT     : 3;/
+s/^  WAY_COUNT     : 2;/  WAY_COUNT     : 1;/
+/^cover "operation held in X by the replay port"$/,/;$/d
+/^cover "held operation behind one on its own line"$/,/;$/d'
+mutate nfm_rcache_pipe nfm_rcache_pipe_a "$pipe_a_script"
+
 # Models, translated with the default options
-check nfm_rcache_msg  "$model_dir/nfm_rcache_msg.m"  pass
-check nfm_rcache_pipe "$model_dir/nfm_rcache_pipe.m" pass
+check nfm_rcache_msg    "$model_dir/nfm_rcache_msg.m"    pass
+check nfm_rcache_pipe   "$model_dir/nfm_rcache_pipe.m"   pass
+check nfm_rcache_pipe_a "$build_dir/nfm_rcache_pipe_a.m" pass
 
 # Bug copies, with full states in their traces and without symmetry
 # reduction, so that each record and tracker keeps its name along the trace
@@ -98,14 +112,16 @@ msg_flush_joined#/-- \[note-joined\]$/d#flush:
 msg_flush_evict#s/wb.flag := fl_state = F_DRAIN | fl_state = F_WALK; -- \[flag-new\]/wb.flag := false;/#flush:
 EOF
 
-# Bug copies of the pipeline model
+# Bug copies of the pipeline model, at size A unless named with _b
 while IFS='#' read -r name script expect; do
   [ -z "$name" ] && continue
-  if mutate nfm_rcache_pipe "$name" "$script"; then
+  base=nfm_rcache_pipe_a
+  [[ $name == *_b ]] && base=nfm_rcache_pipe
+  if mutate "$base" "$name" "$script"; then
     check "$name" "$build_dir/$name.m" "$expect" $trace_options
   fi
 done <<'EOF'
-pipe_snoop_hold#/-- \[snoop-hold\]$/d#data:
+pipe_snoop_hold_b#/-- \[snoop-hold\]$/d#data:
 pipe_snoop_read#/-- \[snoop-read\]$/d#data:
 pipe_join_last#s/ \& !(t_join \& t_jtrk = e_trk) then -- \[join-last\]/ then/#data: every accepted operation
 pipe_victim_inflight#/-- \[victim-inflight\]$/d#ownership:
@@ -114,6 +130,10 @@ pipe_wait_b#/-- \[wait-b\]$/d#ownership: one DRAM transaction per record
 pipe_flush_point#s/fl_state := F_DRAIN; -- \[drain\]/fl_state := F_WALK; fl_way := 0;/#flush:
 pipe_flush_evict#s/wb.flag := fl_state = F_DRAIN | fl_state = F_WALK; -- \[flag-new\]/wb.flag := false;/#flush:
 pipe_flush_write#s/if !isundefined(e2.way) \& e2.way = t_way then -- \[flush-wait-write\]/if false then/#flush:
+pipe_park_record#s/ then -- \[park-record\]/ \& false then/#order:
+pipe_park_room#s/ \& park_count < PARK_SIZE -- \[park-room\]//#park:
+pipe_wake_tracker#/-- \[wake-tracker\]$/d#deadlock
+pipe_wake_b#/-- \[wake-b\]$/d#deadlock
 EOF
 
 echo "all checks took $(( $(date +%s) - run_start ))s, summary in $summary"
