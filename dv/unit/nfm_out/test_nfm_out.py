@@ -25,6 +25,7 @@ LONG = os.environ.get("NFM_LONG", "0") == "1"
 CLOCK_NS = 2
 CELLS = 2048
 ENTRY_DEPTH = 32
+EXPORT_SLOTS = 4
 RING_CONFIG_W = 64 + 5 + 32 + 1
 PORTS_OPEN_CYCLES = 4
 MEMORY_BYTES = 1 << 23
@@ -175,6 +176,7 @@ class Env:
         self.claim_rate = 0.0
         self.claim_channels = list(range(CHANNELS))
         self.claim_waits = 0
+        self.claim_grants = 0
         self.waits_with_room = 0
         self.counters = [0] * 64
         self.expected_counters = [0] * 64
@@ -185,6 +187,7 @@ class Env:
         self.completion_stalls = 0
         self.bursts = 0
         self.tails = [0] * RINGS
+        self.size_override = {}
 
     # -------------------------------------------------------------------------
     # Ring settings
@@ -193,7 +196,9 @@ class Env:
     def drive_config(self):
         value = 0
         for ring in self.rings:
-            field = pack([(ring.base, 64), (ring.size_log2, 5), (ring.head, 32), (int(ring.enable), 1)])
+            size_log2 = self.size_override.get(ring.index, ring.size_log2)
+            field = pack([(ring.base, 64), (size_log2, 5), (ring.head, 32), (int(ring.enable), 1)])
+            ring.drive_enable(self.cycle)
             value |= field << (RING_CONFIG_W * ring.index)
         self.dut.csr_ring_config.value = value
 
@@ -385,11 +390,11 @@ class Env:
         # Completions
         if self.completion_valid and not int(dut.cmd_out_completion_ready.value):
             ring = self.rings[COMPLETION_RING]
-            if ring.enable and ring.free_units(cycle) < 1:
+            if ring.enabled(cycle) and ring.free_units(cycle) < 1:
                 self.completion_stalls += 1
         if self.completion_valid and int(dut.cmd_out_completion_ready.value):
             ring = self.rings[COMPLETION_RING]
-            assert ring.enable and ring.free_units(cycle) >= 1, "completion accepted into a full ring"
+            assert ring.enabled(cycle) and ring.free_units(cycle) >= 1, "completion accepted into a full ring"
             ring.reserve += 1
             completion = self.completions.pop(0)
             ring.place(completion_entry(completion))
@@ -449,7 +454,7 @@ class Env:
             tail = (tails >> (32 * ring.index)) & 0xFFFFFFFF
             moved = tail != self.tails[ring.index]
             pulse = bool((irq >> ring.index) & 1)
-            if moved and not pulse and not ring.enable:
+            if moved and not pulse and not ring.enabled(cycle):
                 # A disabled ring with nothing in flight follows its head
                 assert not ring.expected and not ring.credits, f"ring {ring.index}: reloaded while busy"
                 assert tail == ring.head_at(cycle - 3), f"ring {ring.index}: reloaded to {tail}"
@@ -465,7 +470,7 @@ class Env:
         count = delivery_payload_bytes(delivery)
         entry = delivery_entry(delivery, self.frames[delivery["handle"]])
         units = len(entry) // UNIT_BYTES
-        if ring.enable and ring.free_units(cycle) >= units:
+        if ring.enabled(cycle) and ring.free_units(cycle) >= units:
             ring.reserve += units
             ring.place(entry)
             self.expected_counters[CNT_DELIVERED + ring.index] += 1
@@ -485,7 +490,7 @@ class Env:
             assert not granted and not ready, "claim taken before the ports open"
             self.claim_held = channel
             return
-        space = ring.enable and ring.free_units(cycle) >= EXPORT_UNITS
+        space = ring.enabled(cycle) and ring.free_units(cycle) >= EXPORT_UNITS
         blocked = decided is not None and decided["channel"] == channel
         queued = sum(len(r.expected) + r.credits for r in self.rings[:CHANNELS])
         if not ready:
@@ -502,6 +507,7 @@ class Env:
             assert space and not blocked, f"channel {channel}: grant without space"
             ring.reserve += EXPORT_UNITS
             ring.credits += 1
+            self.claim_grants += 1
             self.exports.append({
                 "due": self.cycle + self.rng.randint(1, 40), "channel": channel,
                 "record": self.rng.getrandbits(20), "reason": self.rng.randint(0, 3),
@@ -760,6 +766,35 @@ async def test_claim_waits_for_queue(dut):
 
 
 @cocotb.test(timeout_time=2, timeout_unit="ms")
+async def test_export_slots_kept(dut):
+    """Deliveries that fill the entry queue leave EXPORT_SLOTS slots, which claims take at once."""
+    env = await start(dut, 23, ring_sizes=[16] * RINGS, reorder_latency=8)
+    env.enable_rings(list(range(RINGS)))
+    env.claim_channels = [0]
+    await env.run(50)
+    env.host.backpressure = 1.0
+    offer = offer_paced([2, 3], 0.5, 200)
+    await env.run(600, offer)
+    assert env.delivery_valid and not int(dut.exact_out_delivery_ready.value), \
+        "deliveries still taken with the host stopped"
+    assert env.claim_grants == 0 and env.claim_waits == 0
+
+    # Claims on a ring with room: the kept slots are granted, then claims wait
+    env.claim_rate = 1.0
+    await env.run(100, offer)
+    dut._log.info("with the host stopped: %d claims granted, %d cycles of wait, %d missed",
+                  env.claim_grants, env.claim_waits, env.grants_missed)
+    assert env.claim_grants == EXPORT_SLOTS, f"{env.claim_grants} claims granted"
+    assert env.claim_waits > 0 and env.grants_missed == 0
+
+    env.host.backpressure = 0.0
+    await env.run(400, offer)
+    await env.drain(20000)
+    env.check_final()
+    assert sum(env.expected_counters[CNT_RING_FULL + c] for c in range(CHANNELS)) == 0
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
 async def test_completion_latency(dut):
     """Completions between full-rate deliveries, with their latency in cycles."""
     env = await start(dut, 4, ring_sizes=[16] * RINGS)
@@ -953,6 +988,70 @@ async def test_host_write_errors(dut):
     env.check_final()
     await env.quiesce()
     assert env.b_errors > 0 and env.counters[CNT_HOST_ERROR] == env.b_errors
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def test_reserved_size_while_disabled(dut):
+    """Disabled rings hold SIZE values above 24, drop their deliveries, then run at a legal size."""
+    env = await start(dut, 12, ring_sizes=[12] * RINGS, backpressure=0.1, b_delay=0.2)
+    reserved = {1: 25, 2: 28, 3: 31}
+    env.size_override = dict(reserved)
+    env.enable_rings([0, COMPLETION_RING])
+    env.claim_rate = 0.05
+    env.claim_channels = [0, 1, 2, 3]
+    offer = offer_random([0, 1, 2, 3], 0.5, 0.05)
+    await env.run(1500, offer)
+    for index in reserved:
+        assert env.expected_counters[CNT_RING_FULL + index] > 0, f"ring {index} took no delivery"
+        assert env.expected_counters[CNT_DELIVERED + index] == 0
+        assert env.tails[index] == 0, f"ring {index}: tail moved while disabled"
+
+    # Legal size first, enable afterwards
+    env.size_override = {}
+    env.drive_config()
+    await env.run(10, offer)
+    env.enable_rings(list(reserved))
+    await env.run(2500, offer)
+    await env.drain(40000)
+    env.check_final()
+    await env.quiesce()
+    for index in reserved:
+        ring = env.rings[index]
+        assert env.expected_counters[CNT_DELIVERED + index] > 0, f"ring {index} delivered nothing"
+        assert ring.placed_units > ring.units, f"ring {index} did not wrap at its legal size"
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def test_partial_beat_behind_stalled_host(dut):
+    """A lone partial beat waits while the host takes no write, and is written once it does."""
+    env = await start(dut, 13, ring_sizes=[16] * RINGS, reorder_latency=8)
+    env.enable_rings([0, 1, COMPLETION_RING])
+    env.drain_delay = [(0, 10)] * RINGS
+    env.host.backpressure = 1.0
+
+    # One entry of five units leaves one lane of ring 1 in its assembly register
+    env.offer(env.new_delivery(1, kind=ACT_WHOLE, frame_len=60))
+    ring = env.rings[1]
+    for _ in range(20):
+        await env.run(1)
+        if ring.expected:
+            break
+    assert ring.expected, "ring 1 entry not accepted"
+
+    # Ring 0 fills the queued beats, so nothing more reaches the host side
+    await env.run(60, offer_paced([0], 0.5, 200))
+    stalled = 0
+    for _ in range(300):
+        await env.run(1)
+        stalled += int(dut.beat_room.value) == 0
+    assert stalled > 200, f"packer had room in {300 - stalled} of 300 stalled cycles"
+    assert env.tails[1] == 0 and len(ring.expected) == 1, "ring 1 entry written without the host"
+
+    env.host.backpressure = 0.0
+    await env.drain(20000)
+    assert not ring.expected and env.tails[1] == 5, f"ring 1 tail {env.tails[1]}"
+    env.check_final()
+    await env.quiesce()
 
 
 def skip_check(env, ring, tail):
