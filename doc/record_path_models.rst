@@ -112,7 +112,7 @@ nfm_rcache_pipe        675,128      5,915,556   156 bits     85 s
 nfm_rcache_pipe_a      305,808      3,938,486   142 bits     63 s
 =====================  ===========  ==========  ===========  =========
 
-Every model passed with every cover reached. Each bug copy removes one rule from a model and is translated with ``--symmetry-reduction off --counterexample-trace full``, so that the records and trackers keep their names along the trace. The bug copies and the properties that stopped them are listed below. The traces are left in the build folder as ``NAME.log`` and ``NAME.trace``, and the test numbers refer to section 6.
+Every model passed with every cover reached. Each bug copy removes one rule from a model and is translated with ``--symmetry-reduction off --counterexample-trace full``, so that the records and trackers keep their names along the trace. The whole run, including 25 compilations, took 2,251 s, most of it in the compiler on the loaded machine. Every bug copy stopped with its expected counterexample, except that pipe_replay_port stopped on the data property while the script still expected a deadlock. The script now expects that counterexample (see below), and that copy was not run again. The bug copies and the properties that stopped them are listed below. The traces are left in the build folder as ``NAME.log`` and ``NAME.trace``, and the test numbers refer to section 6.
 
 .. list-table::
    :header-rows: 1
@@ -176,7 +176,7 @@ Every model passed with every cover reached. Each bug copy removes one rule from
      - 12
    * - pipe_replay_port
      - Replays do not wait for the tag stage
-     - Deadlock
+     - Data, operation without its line
      - 13
    * - pipe_wait_b
      - A miss behind its record's write-back waits for the B response
@@ -211,7 +211,7 @@ Every model passed with every cover reached. Each bug copy removes one rule from
      - Deadlock
      - 17
 
-In the pipeline model the walk is also kept off a chain under replay by decision 14 of section 4, because E2 writes a replaying line in every cycle. Removing the noted-tracker rules there changes no result, so only the message model has bug copies for them. For the same reason a flush step never clears a dirty bit in the cycle in which E2 writes that line.
+At the present sizes the shortest counterexample of pipe_replay_port is a chain whose replay the tag stage interrupts, so that its second operation enters nfm_exec with neither its fill nor the forwarded line. The deadlock of test 13, a join that waits for chain space while the replay waits for the tag stage, is longer, and the earlier sizes stopped there first. In the pipeline model the walk is also kept off a chain under replay by decision 14 of section 4, because E2 writes a replaying line in every cycle. Removing the noted-tracker rules there changes no result, so only the message model has bug copies for them. For the same reason a flush step never clears a dirty bit in the cycle in which E2 writes that line.
 
 4 Decisions
 ===========

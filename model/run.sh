@@ -125,7 +125,7 @@ pipe_snoop_hold_b#/-- \[snoop-hold\]$/d#data:
 pipe_snoop_read#/-- \[snoop-read\]$/d#data:
 pipe_join_last#s/ \& !(t_join \& t_jtrk = e_trk) then -- \[join-last\]/ then/#data: every accepted operation
 pipe_victim_inflight#/-- \[victim-inflight\]$/d#ownership:
-pipe_replay_port#s/if fillq_count > 0 then -- \[replay-port\]/if fillq_count > 0 \& isundefined(tstage.kind) then/#deadlock
+pipe_replay_port#s/if fillq_count > 0 then -- \[replay-port\]/if fillq_count > 0 \& isundefined(tstage.kind) then/#data: operation reached nfm_exec without its line
 pipe_wait_b#/-- \[wait-b\]$/d#ownership: one DRAM transaction per record
 pipe_flush_point#s/fl_state := F_DRAIN; -- \[drain\]/fl_state := F_WALK; fl_way := 0;/#flush:
 pipe_flush_evict#s/wb.flag := fl_state = F_DRAIN | fl_state = F_WALK; -- \[flag-new\]/wb.flag := false;/#flush:
