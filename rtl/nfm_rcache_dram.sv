@@ -221,6 +221,11 @@ module nfm_rcache_dram
     end
   end
 
+  // Slot freed by a B response, for the parked misses
+  assign wb_tag_release_valid  = b_take;
+  assign wb_tag_release_record = record_q[b_slot];
+  assign wb_tag_release_line   = line_q[b_slot];
+
   always_ff @(posedge clk) begin
     if (tag_wb_alloc_valid) begin
       record_q[wb_tag_free_slot] <= tag_wb_record;
@@ -229,20 +234,16 @@ module nfm_rcache_dram
     end
   end
 
-  assign m_dram_bready         = open_q;
-  assign b_take                = m_dram_bvalid && open_q;
-  assign dram_write_error      = b_take && m_dram_bresp[1];
-  assign b_slot                = m_dram_bid[SLOT_W-1:0];
+  assign m_dram_bready    = open_q;
+  assign b_take           = m_dram_bvalid && open_q;
+  assign dram_write_error = b_take && m_dram_bresp[1];
+  assign b_slot           = m_dram_bid[SLOT_W-1:0];
 
-  assign wb_tag_valid          = valid_q;
-  assign wb_tag_record         = record_q;
-  assign wb_tag_keep           = keep_q;
-  assign wb_tag_line           = line_q;
-  assign wb_flush_waiting      = |flush_wait_q;
-
-  assign wb_tag_release_valid  = b_take;
-  assign wb_tag_release_record = record_q[b_slot];
-  assign wb_tag_release_line   = line_q[b_slot];
+  assign wb_tag_valid     = valid_q;
+  assign wb_tag_record    = record_q;
+  assign wb_tag_keep      = keep_q;
+  assign wb_tag_line      = line_q;
+  assign wb_flush_waiting = |flush_wait_q;
 
   // ===========================================================================
   // Write address and data channels
