@@ -112,7 +112,7 @@ nfm_rcache_pipe        675,128      5,915,556   156 bits     85 s
 nfm_rcache_pipe_a      305,808      3,938,486   142 bits     63 s
 =====================  ===========  ==========  ===========  =========
 
-Every model passed with every cover reached. Each bug copy removes one rule from a model and is translated with ``--symmetry-reduction off --counterexample-trace full``, so that the records and trackers keep their names along the trace. The whole run, including 25 compilations, took 2,251 s, most of it in the compiler on the loaded machine. Every bug copy stopped with its expected counterexample, except that pipe_replay_port stopped on the data property while the script still expected a deadlock. The script now expects that counterexample (see below), and that copy was not run again. The bug copies and the properties that stopped them are listed below. The traces are left in the build folder as ``NAME.log`` and ``NAME.trace``, and the test numbers refer to section 6.
+Every model passed with every cover reached. Each bug copy removes one rule from a model and is translated with ``--symmetry-reduction off --counterexample-trace full``, so that the records and trackers keep their names along the trace. The whole run, including 25 compilations, took 2,251 s, most of it in the compiler on the loaded machine. Every bug copy stopped with its expected counterexample, except that pipe_replay_port stopped on the data property while the script still expected a deadlock. The script now expects that counterexample (see below), and the copy, run again alone with the same options, stopped with it. The bug copies and the properties that stopped them are listed below. The traces are left in the build folder as ``NAME.log`` and ``NAME.trace``, and the test numbers refer to section 6.
 
 .. list-table::
    :header-rows: 1
