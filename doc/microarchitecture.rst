@@ -527,11 +527,11 @@ listed below.
      - Record arbiter.
      - Priority with age.
    * - T0
-     - Tag read of the set. Tracker match on the record index.
+     - Tag read of the set. Tracker and park match on the record index.
      - 64 x 20-bit compare.
    * - T1
      - Tag compare, hit or miss, victim choice, tracker allocation or chain
-       join, write-back buffer match, park compare.
+       join, write-back buffer match, park decision.
      - 8-way compare, pseudo-LRU.
    * - T2
      - Data read of the hit line or the dirty victim. DRAM read for a miss.
@@ -645,9 +645,11 @@ by a tracker, by an operation between tag check and data write, or by a
 flushed line waiting for its B response, or it meets the write-back of its own
 record. The park has 16 entries, or 8 in a build with fewer than 16 trackers.
 Each entry holds an ``rcache_op_t``, a ready bit and a mask of the older
-entries of its set. T1 compares its record and its set
-with every entry. A record match parks any operation, and a set match parks a
-miss, while a hit or a chain join on another record of the set goes on. This
+entries of its set. T0 compares the record and the set of its operation with
+every entry, and the two match vectors are registered into T1 like the
+tracker match. T1 masks entries released since and adds the entry written in
+that cycle. A record match parks any operation, and a set match parks a miss,
+while a hit or a chain join on another record of the set goes on. This
 keeps the order of each record, and a later miss cannot take a way that an
 older miss of its set is waiting for.
 

@@ -16,11 +16,18 @@ module nfm_rcache_park
     input logic clk,
     input logic rst_n,
 
-    // T1 compare and park
-    input  logic       [INDEX_W-1:0] tag_park_record,
+    // T0 compare, registered into T1
+    input  logic [    INDEX_W-1:0] tag_park_lookup_record,
+    output logic [ENTRY_COUNT-1:0] park_tag_lookup_record_hits,
+    output logic [ENTRY_COUNT-1:0] park_tag_lookup_set_hits,
+    input  logic [ENTRY_COUNT-1:0] tag_park_record_hits,
+    input  logic [ENTRY_COUNT-1:0] tag_park_set_hits,
+
+    // T1 decision and park
     output logic                     park_tag_record_match,
     output logic                     park_tag_set_match,
     output logic                     park_tag_free_valid,
+    output logic       [ENTRY_W-1:0] park_tag_free_index,
     output logic                     park_tag_space,
     input  logic                     tag_park_write,
     input  logic                     tag_park_write_ready,
@@ -56,22 +63,26 @@ module nfm_rcache_park
   logic                                          busy_q;
   logic                                          space_q;
 
-  logic       [      SET_W-1:0]                  tag_set;
   logic       [ENTRY_COUNT-1:0]                  same_set;
   logic       [ENTRY_COUNT-1:0]                  same_record;
   logic       [ENTRY_COUNT-1:0]                  eligible;
   logic       [      ENTRY_W:0]                  free_count;
   logic       [    ENTRY_W-1:0]                  free_index;
 
-  assign tag_set = tag_park_record[SET_W-1:0];
-
+  // The T1 operation was compared in T0. Entries released since drop out
+  // here, and the tag stage adds the entry written in that cycle.
   always_comb begin
     for (int i = 0; i < ENTRY_COUNT; i++) begin
-      same_record[i] = valid_q[i] && (op_q[i].op.record_index[INDEX_W-1:0] == tag_park_record);
-      same_set[i]    = valid_q[i] && (op_q[i].op.record_index[SET_W-1:0] == tag_set);
-      eligible[i]    = valid_q[i] && ((behind_q[i] & valid_q) == '0);
+      park_tag_lookup_record_hits[i] = valid_q[i]
+          && (op_q[i].op.record_index[INDEX_W-1:0] == tag_park_lookup_record);
+      park_tag_lookup_set_hits[i] = valid_q[i]
+          && (op_q[i].op.record_index[SET_W-1:0] == tag_park_lookup_record[SET_W-1:0]);
+      eligible[i] = valid_q[i] && ((behind_q[i] & valid_q) == '0);
     end
   end
+
+  assign same_record           = tag_park_record_hits & valid_q;
+  assign same_set              = tag_park_set_hits & valid_q;
 
   assign park_tag_record_match = |same_record;
   assign park_tag_set_match    = |same_set;
@@ -89,9 +100,11 @@ module nfm_rcache_park
     end
   end
 
+  assign park_tag_free_index = free_index;
+
   // The count is a cycle old. The reserve covers the skid register, T0 and
   // T1, and one more operation taken on the old count.
-  assign park_tag_space = space_q;
+  assign park_tag_space      = space_q;
 
   // ===========================================================================
   // Wake events

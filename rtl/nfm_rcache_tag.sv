@@ -172,6 +172,12 @@ module nfm_rcache_tag
   logic       [   PARK_INDEX_W-1:0]                      t0_retry_index_q;
   logic                                                  park_record_match;
   logic                                                  park_set_match;
+  logic       [   PARK_ENTRIES-1:0]                      park_lookup_record_hits;
+  logic       [   PARK_ENTRIES-1:0]                      park_lookup_set_hits;
+  logic       [   PARK_ENTRIES-1:0]                      t1_park_record_hits_q;
+  logic       [   PARK_ENTRIES-1:0]                      t1_park_set_hits_q;
+  logic       [   PARK_INDEX_W-1:0]                      park_free_index;
+  logic       [   PARK_ENTRIES-1:0]                      park_written;
   logic                                                  park_free_valid;
   logic                                                  park_space;
   logic                                                  park_retry_valid;
@@ -503,11 +509,14 @@ module nfm_rcache_tag
   logic [     SLOT_COUNT-1:0] t0_wb_vector;
   logic [        INDEX_W-1:0] t0_index;
   logic                       t0_same_record;
+  logic                       t0_same_set;
   logic [CACHE_WAY_COUNT-1:0] t0_way_record;
 
   assign t0_index          = t0_op_q.op.record_index[INDEX_W-1:0];
   assign t0_same_record    = t0_op_q.op.record_index == t1_op_q.op.record_index;
+  assign t0_same_set       = t0_op_q.op.record_index[SET_W-1:0] == set;
   assign t0_tracker_follow = tag_track_alloc_valid && t0_same_record;
+  assign park_written      = (action == ACTION_PARK) ? PARK_ENTRIES'(1) << park_free_index : '0;
 
   always_comb begin
     for (int w = 0; w < CACHE_WAY_COUNT; w++) begin
@@ -563,10 +572,12 @@ module nfm_rcache_tag
 
   always_ff @(posedge clk) begin
     if (t0_advance) begin
-      t1_op_q          <= t0_op_q;
-      t1_retry_q       <= t0_retry_q;
-      t1_retry_index_q <= t0_retry_index_q;
-      t1_wb_vector_q   <= t0_wb_vector;
+      t1_op_q               <= t0_op_q;
+      t1_retry_q            <= t0_retry_q;
+      t1_retry_index_q      <= t0_retry_index_q;
+      t1_wb_vector_q        <= t0_wb_vector;
+      t1_park_record_hits_q <= park_lookup_record_hits | (t0_same_record ? park_written : '0);
+      t1_park_set_hits_q    <= park_lookup_set_hits | (t0_same_set ? park_written : '0);
       if (t0_tracker_follow) begin
         t1_tracker_vector_q <= TRACKER_COUNT'(1) << track_tag_free_id;
         t1_tracker_id_q     <= track_tag_free_id;
@@ -621,29 +632,34 @@ module nfm_rcache_tag
       .RECORD_COUNT   (RECORD_COUNT),
       .ENTRY_COUNT    (PARK_ENTRIES)
   ) u_park (
-      .clk                     (clk),
-      .rst_n                   (rst_n),
-      .tag_park_record         (t1_op_q.op.record_index[INDEX_W-1:0]),
-      .park_tag_record_match   (park_record_match),
-      .park_tag_set_match      (park_set_match),
-      .park_tag_free_valid     (park_free_valid),
-      .park_tag_space          (park_space),
-      .tag_park_write          (action == ACTION_PARK),
-      .tag_park_write_ready    (stall_short && !park_record_match && !park_set_match),
-      .tag_park_op             (t1_op_q),
-      .tag_park_repark         (action == ACTION_REPARK),
-      .tag_park_repark_ready   (stall_short),
-      .tag_park_release        (t1_retry_q && t1_advance && (action != ACTION_REPARK)),
-      .tag_park_index          (t1_retry_index_q),
-      .park_tag_retry_valid    (park_retry_valid),
-      .park_tag_retry_op       (park_retry_op),
-      .park_tag_retry_index    (park_retry_index),
-      .tag_park_retry_take     (retry_take),
-      .track_park_release_valid(track_tag_release_valid),
-      .track_park_release_set  (track_tag_release_line[WAY_W+:SET_W]),
-      .wb_park_release_valid   (wb_tag_release_valid),
-      .wb_park_release_record  (wb_tag_release_record),
-      .wb_park_release_set     (wb_tag_release_line[WAY_W+:SET_W])
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .tag_park_lookup_record     (t0_op_q.op.record_index[INDEX_W-1:0]),
+      .park_tag_lookup_record_hits(park_lookup_record_hits),
+      .park_tag_lookup_set_hits   (park_lookup_set_hits),
+      .tag_park_record_hits       (t1_park_record_hits_q),
+      .tag_park_set_hits          (t1_park_set_hits_q),
+      .park_tag_record_match      (park_record_match),
+      .park_tag_set_match         (park_set_match),
+      .park_tag_free_valid        (park_free_valid),
+      .park_tag_free_index        (park_free_index),
+      .park_tag_space             (park_space),
+      .tag_park_write             (action == ACTION_PARK),
+      .tag_park_write_ready       (stall_short && !park_record_match && !park_set_match),
+      .tag_park_op                (t1_op_q),
+      .tag_park_repark            (action == ACTION_REPARK),
+      .tag_park_repark_ready      (stall_short),
+      .tag_park_release           (t1_retry_q && t1_advance && (action != ACTION_REPARK)),
+      .tag_park_index             (t1_retry_index_q),
+      .park_tag_retry_valid       (park_retry_valid),
+      .park_tag_retry_op          (park_retry_op),
+      .park_tag_retry_index       (park_retry_index),
+      .tag_park_retry_take        (retry_take),
+      .track_park_release_valid   (track_tag_release_valid),
+      .track_park_release_set     (track_tag_release_line[WAY_W+:SET_W]),
+      .wb_park_release_valid      (wb_tag_release_valid),
+      .wb_park_release_record     (wb_tag_release_record),
+      .wb_park_release_set        (wb_tag_release_line[WAY_W+:SET_W])
   );
 
   // ===========================================================================
