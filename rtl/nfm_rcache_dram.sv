@@ -33,6 +33,9 @@ module nfm_rcache_dram
     output logic [SLOT_COUNT-1:0][ LINE_W-1:0] wb_tag_line,
     output logic                               wb_tag_free_valid,
     output logic [    SLOT_W-1:0]              wb_tag_free_slot,
+    output logic                               wb_tag_release_valid,
+    output logic [   INDEX_W-1:0]              wb_tag_release_record,
+    output logic [    LINE_W-1:0]              wb_tag_release_line,
     input  logic                               tag_wb_alloc_valid,
     input  logic [   INDEX_W-1:0]              tag_wb_record,
     input  logic [    LINE_W-1:0]              tag_wb_line,
@@ -217,6 +220,11 @@ module nfm_rcache_dram
       end
     end
   end
+
+  // Slot freed by a B response, for the parked misses
+  assign wb_tag_release_valid  = b_take;
+  assign wb_tag_release_record = record_q[b_slot];
+  assign wb_tag_release_line   = line_q[b_slot];
 
   always_ff @(posedge clk) begin
     if (tag_wb_alloc_valid) begin
