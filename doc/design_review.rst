@@ -202,8 +202,11 @@ The findings are listed below.
 The faults listed below were found after the review, by tests, synthesis and
 the formal checkers. The changes to the command order and to the record
 commands alter the architecture. They are specified in the Nectarine-FMU
-Interface Specification (sections 7 and 13) but have not yet had a review by
-reviewers outside the design work.
+Interface Specification (sections 6.4, 7 and 13). Those sections were later
+read against the requirements apart from the design work, and a randomized
+top-level test (``RuleRace``) was written from them alone. The three faults
+with failing cases from that reading are rows below, and its other points are
+listed in section 4.
 
 .. list-table::
    :header-rows: 1
@@ -236,18 +239,21 @@ reviewers outside the design work.
      - An exact add whose search finds no path within depth 8 makes nine
        dependent table reads and goes to the stash with no move. It
        completes 108 to 177 cycles after fetch against 64.
-     - None yet. A move out of the stash in the background would let the add
-       complete at once.
-     - Command engine ``test_stash_add_latency`` and top level ``StashAddBothPorts`` (``make test``, both known failures).
+     - An add whose four candidate slots are taken writes the lowest free
+       stash entry at once, with no move. The engine moves stash rules into
+       the ways in the background, between commands. A path search runs only
+       when the stash is full.
+     - Command engine ``test_stash_add_latency`` (worst 28 cycles) and top level ``StashAddBothPorts`` (27 cycles) (``make test``).
    * - export-claim-queue
      - major
      - An export claims a credit while its ring has room but the output
        unit's entry queue is full. The claim is refused, and the command
        completes with ring full.
-     - ``nfm_out`` tells a full queue from a full ring (``out_exec_claim_ready``).
-       ``nfm_exec`` does not yet hold a claim while the queue is full, and the
-       output is not connected.
-     - Output unit ``test_claim_waits_for_queue`` and top level ``ExportCreditQueueFull`` (``make test``, known failure).
+     - A claim is refused only for a full or disabled ring. ``nfm_exec``
+       holds its stages while ``out_exec_claim_ready`` is low, and ``nfm_out``
+       keeps four entry queue slots for exports, so a packet delivery never
+       fills the queue ahead of a claim.
+     - Record execution ``test_claims_wait_*``, output unit ``test_claim_waits_for_queue`` and ``test_export_slots_kept``, top level ``ExportCreditQueueFull`` (``make test``).
    * - timeout-reexport
      - major
      - An active timeout resets a record, which keeps its code. Every later
@@ -267,10 +273,11 @@ reviewers outside the design work.
        all-miss traffic. A miss that finds its set full waits at the tag
        stage and stops every operation behind it, so 470 frames of other
        records (5.05 %) are dropped in 20,000 cycles.
-     - None yet. A queue of parked misses beside the tag stage, which would
-       delay only operations on the stalled set or record, is designed but
-       not built.
-     - Top level ``HotSetMixed`` (``make targets``).
+     - A miss on a full set, or on a record whose write-back waits for its
+       B response, parks in a 16-entry queue beside the tag stage. Later
+       operations on its set or record park behind it in order, and other
+       sets pass. HotSetMixed drops no frame.
+     - Top level ``HotSetMixed`` and ``FullSetFlows`` (``make targets``), record cache ``test_stalled_set_passed`` (``make test``), pipeline model (``make model``).
    * - port-path-timing
      - major
      - Unit synthesis at the slow corner. The packet buffer ready reaches
@@ -280,7 +287,71 @@ reviewers outside the design work.
      - A register slice on the buffer read data, the bank choice searched on
        flops, a registered node RAM write, and a held follower in the first
        execution stage.
-     - ``make synth UNIT=nfm_out`` (-89.5 ps, on another path), ``make synth UNIT=nfm_exec`` (+30.1 ps), and unit tests of the packet buffer, output unit, command engine and record execution (``make test``).
+     - ``make synth UNIT=nfm_out`` (+122.6 ps after the ring enables were registered), ``make synth UNIT=nfm_exec`` (+166.2 ps), ``make synth UNIT=nfm_pbuf`` (+35.4 ps), ``make synth UNIT=nfm_cmd`` (engine +121.9 ps after the table result was registered), and unit tests of the packet buffer, output unit, command engine and record execution (``make test``).
+   * - overload-after-export
+     - major
+     - Every packet update misses and the 64 miss trackers have about one to
+       spare. An export's operations taken at the record arbiter's age limit
+       hold trackers that packet updates need, so ``NoOverloadAllMiss``
+       dropped 29 of 10,350 frames once the export started 4 cycles later
+       than before.
+     - After an operation of a record range waits 32 cycles at the record
+       arbiter, the range offers one operation per 256 cycles for the next
+       256 cycles.
+     - Top level ``NoOverloadAllMiss`` (``make targets``), command engine ``test_records_paced`` (``make test``).
+   * - early-table-write
+     - major
+     - A wildcard add or delete is ready at once and reaches the lookup read
+       point ahead of frames still in the frame check, merge and parser. A
+       frame whose last beat was accepted 2 to 4 cycles before the command's
+       fetch sees the change, against section 13.1 of the interface
+       specification.
+     - None yet. The table write must wait until the frames accepted before
+       the fetch have passed the read point, for example behind a marker
+       inserted at the merge.
+     - Top level ``WildcardWritesLineRate`` and ``RuleRace1`` to ``RuleRace3`` (``make test``, known failures).
+   * - record-commands-fill-slots
+     - major
+     - Four record commands hold all four command slots while they issue, so
+       an exact add behind them completes 2,085 cycles after fetch.
+     - None yet.
+     - Top level ``AddBehindFourRecordCommands`` (``make test``, known failure).
+   * - replan-latency
+     - major
+     - An add that started its reads before a delete of another key wrote
+       its slot reads and plans again. It completes 70 cycles after fetch
+       with no move to count.
+     - None yet.
+     - Top level ``RuleRace2`` (``make test``, known failure).
+   * - export-wait-stall
+     - minor
+     - While an export claim waits for queue space, the whole record path
+       waits with it. More than four export entries queued behind slow host
+       writes slow packet updates to the host write rate.
+     - None. Section 9.6 of the interface specification bounds the wait.
+     - Record execution ``test_claims_wait_*`` (``make test``). The effect on
+       overload drops is not measured.
+   * - fill-ram-hold
+     - minor
+     - At the fast corner ``m_dram_rdata`` reaches the fill RAM macro with
+       -12.8 ps of hold slack.
+     - The read beat is registered before the fill RAM, with no added fill
+       latency.
+     - ``make synth UNIT=nfm_rcache NFM_SIZE=reduced`` (BC hold +10.9 ps).
+   * - tag-decision-setup
+     - major
+     - The parked-miss compare added to the tag decision gave -132.1 ps at
+       the slow corner.
+     - The park compare moved to T0 with its matches registered into T1
+       (-35.0 ps left, in the tracker and write-back slot allocation).
+     - ``make synth UNIT=nfm_rcache NFM_SIZE=reduced``.
+   * - pbuf-link-flops
+     - minor
+     - The eight per-bank cell link arrays (256 x 11 bits each) sat below
+       the macro threshold and took 22,528 flip-flops and about 125,000
+       cells with their read multiplexers.
+     - One link RAM of 2,048 x 11 bits for all cells, on a macro.
+     - ``make synth UNIT=nfm_pbuf`` (252,113 to 127,510 cells), packet buffer unit tests (``make test``).
 
 
 3 Changes to the Architecture
@@ -296,7 +367,7 @@ The fixes changed the plan in the ways listed below.
      - Change
    * - Record path
      - A replay port from the fill side straight into ``nfm_exec``. Misses
-       that cannot allocate wait at the tag stage. The data array is one 1R1W
+       that cannot allocate park beside the tag stage. The data array is one 1R1W
        memory. Held operations snoop the write port of ``nfm_exec``. A flush
        drains the trackers and operations in flight at its flush point before
        it walks.
@@ -304,7 +375,8 @@ The fixes changed the plan in the ways listed below.
      - At least 16 record updates between dispatch and the record arbiter.
    * - Exports
      - Per-ring export credits, claimed by ``nfm_exec`` once the channel is
-       known, with retry on the next scan pass.
+       known, with retry on the next scan pass. A claim waits for entry queue
+       space, and four queue slots are kept for exports.
    * - Lookup arbiter
      - Packets first, table operations in idle cycles or after 32 cycles of
        waiting.
@@ -326,7 +398,60 @@ The fixes changed the plan in the ways listed below.
      - Completion once the marker has passed the record arbiter.
    * - Command order
      - Rule commands on different rules commit and complete in the order in
-       which they take effect, and record ranges issue beside them.
+       which they take effect, and record ranges issue beside them, paced
+       while packet updates back up. An add into a full candidate set goes
+       to the stash at once, and stash rules move into the ways in the
+       background.
    * - Reset
      - A second reset input ``por_n`` for the in-frame flags, and discard of a
        cut frame's tail.
+
+
+4 Open Points in the Command Sections
+=====================================
+
+The reading of the command sections against the requirements (section 2)
+raised the points below beyond its three failing cases. None has a failing
+test, and each is a gap in the specification rather than a fault shown in
+the design. Sections are those of the Nectarine-FMU Interface
+Specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Sections
+     - Point
+   * - 13.9, 7.5
+     - A rule command behind a fence, or behind an older command on its own
+       key or index, starts only when that command completes. The point from
+       which its 64 cycles are counted is not stated. ``RuleRace`` counts from
+       the later of its fetch and that completion.
+   * - 8.5, 7.1
+     - The engine waits while the completion ring is full, and commands
+       fetched in a burst of 16 wait for a slot. The target does not exempt
+       either, and fetch and write are not defined at the ports.
+   * - 6.4, 13.9
+     - An add's outcome is judged against the table as it stands when the
+       add takes effect. The text implies this but does not say it.
+   * - 7.5, 13.7
+     - Which packets are ahead of a fence marker is not given in port terms.
+   * - 7.4, 13.4
+     - Which packet updates of a record precede a record command's operation
+       on it is not bounded at the ports on the early side.
+   * - 13.9
+     - A fence starts when earlier commands have made their last table write
+       or handed over their record command. The microarchitecture says
+       committed, and whether a hand-over counts is not stated.
+   * - 6.4
+     - The path choice is free, while the moves of the chosen path set the
+       command's own latency bound. The shortest path could be made the rule.
+   * - 13.9
+     - A rule command that completes with unsupported is not covered by the
+       ordering rule.
+   * - 13.9
+     - Whether record command completions are written in ring order is not
+       stated.
+   * - 2, 7
+     - Rule commands fetched in the first 10,240 cycles after reset wait for
+       the table clear, which the latency target does not exempt.
