@@ -45,6 +45,15 @@ export SYNTH_MEMORY_MAX_BITS  = 4096
 export SYNTH_CANONICALIZE_TCL = $(NFM_ROOT)/syn/ram/ram_map.tcl
 export ADDER_MAP_FILE         =
 
+# The whole block keeps its larger units as modules, so ABC maps them one at a
+# time. A flat nfm_top hands ABC one netlist of several hundred thousand gates,
+# which runs for hours. Units below the keep size are flattened into their
+# parent.
+ifeq ($(UNIT),nfm_top)
+export SYNTH_HIERARCHICAL      ?= 1
+export SYNTH_MINIMUM_KEEP_SIZE ?= 10000
+endif
+
 # -----------------------------------------------------------------------------
 # Libraries and corners
 # -----------------------------------------------------------------------------

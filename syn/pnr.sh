@@ -20,7 +20,7 @@ flow=(make --no-print-directory -C "$flow_home"
   UNIT="$unit"
   NFM_SIZE=reduced
   WORK_HOME="$build"
-  NUM_CORES="${NUM_CORES:-4}")
+  NUM_CORES="${NUM_CORES:-3}")
 
 # Synthesis through routing and the final reports
 "${flow[@]}" finish

@@ -22,7 +22,7 @@ flow=(make --no-print-directory -C "$flow_home"
   UNIT="$unit"
   NFM_SIZE="${NFM_SIZE:-full}"
   WORK_HOME="$build"
-  NUM_CORES="${NUM_CORES:-4}")
+  NUM_CORES="${NUM_CORES:-3}")
 
 reports=$build/reports/asap7/$unit/base
 
@@ -45,24 +45,40 @@ done
 # Cells and area
 # -----------------------------------------------------------------------------
 
-# Only the statistics of the flat top module are read, and every line of
-# them must be understood.
+# A flat netlist is read from the statistics of its top module. A netlist
+# with kept modules is read from the design hierarchy section, which counts
+# the cells of every module below the top. Every line of the section read
+# must be understood.
 declare -A macro_count
+declare -A module_names
+section=$unit
+while IFS= read -r line; do
+  if [[ $line =~ ^===\ (.*)\ ===$ ]]; then
+    module_names[${BASH_REMATCH[1]}]=1
+    [[ ${BASH_REMATCH[1]} == "design hierarchy" ]] && section="design hierarchy"
+  fi
+done < "$reports/synth_stat.txt"
+
 logic=0
 flops=0
 latches=0
 macros=0
 cells=""
 area=""
-in_top=0
+in_section=0
 while IFS= read -r line; do
   if [[ $line =~ ^===\ (.*)\ ===$ ]]; then
-    [[ ${BASH_REMATCH[1]} == "$unit" ]] && in_top=1 || in_top=0
+    [[ ${BASH_REMATCH[1]} == "$section" ]] && in_section=1 || in_section=0
     continue
   fi
-  ((in_top)) || continue
+  ((in_section)) || continue
   if [[ $line =~ ^\ +([0-9]+)\ +([0-9][0-9.Ee+-]*)\ +cells$ ]]; then
     cells=${BASH_REMATCH[1]}
+  elif [[ $line =~ ^\ +[0-9]+\ +([0-9][0-9.Ee+-]*\ +)?([A-Za-z0-9_$\\.]+)$ ]] \
+    && [[ -n ${module_names[${BASH_REMATCH[2]}]:-} ]]; then
+    :
+  elif [[ $line =~ ^\ +[0-9]+\ +([0-9][0-9.Ee+-]*\ +)?submodules$ ]]; then
+    :
   elif [[ $line =~ ^\ +([0-9]+)\ +[0-9][0-9.Ee+-]*\ +([A-Za-z0-9_]+)$ ]]; then
     count=${BASH_REMATCH[1]}
     type=${BASH_REMATCH[2]}
@@ -75,6 +91,8 @@ while IFS= read -r line; do
   elif [[ $line =~ ^\ +Chip\ area\ for\ (top\ )?module\ .*:\ ([0-9][0-9.Ee+-]*)$ ]]; then
     area=${BASH_REMATCH[2]}
   elif [[ $line =~ ^\ +[0-9]+\ +-\ +(wires|wire\ bits|public\ wires|public\ wire\ bits|ports|port\ bits)$ ]] \
+    || [[ $line =~ ^\ +[0-9]+\ +(wires|wire\ bits|public\ wires|public\ wire\ bits|ports|port\ bits)$ ]] \
+    || [[ $line =~ ^\ +-\ +(memories|memory\ bits|processes)$ ]] \
     || [[ $line =~ ^\ +of\ which\ used\ for\ sequential\ elements: ]] \
     || [[ $line =~ ^\ +[+|] ]] || [[ $line =~ ^\ *$ ]]; then
     :

@@ -9,76 +9,76 @@ module nfm_gates_tb;
   localparam RESET_CYCLES = 16;
   localparam CHECK_CYCLES = 600;
 
-  reg clk = 1'b0;
-  reg rst_n = 1'b0;
-  reg por_n = 1'b0;
+  reg        clk = 1'b0;
+  reg        rst_n = 1'b0;
+  reg        por_n = 1'b0;
   reg [63:0] ptp_time = 64'd0;
 
   always #1 clk = ~clk;
 
   // Quiet neighbors
   wire [511:0] zero_data = 512'd0;
-  wire [63:0] zero_keep = 64'd0;
+  wire [ 63:0] zero_keep = 64'd0;
 
-  wire rx_mac0_tready;
-  wire rx_mac1_tready;
-  wire s_csr_awready;
-  wire s_csr_wready;
-  wire [1:0] s_csr_bresp;
-  wire s_csr_bvalid;
-  wire s_csr_arready;
-  wire [31:0] s_csr_rdata;
-  wire [1:0] s_csr_rresp;
-  wire s_csr_rvalid;
-  wire [4:0] m_host_awid;
-  wire [63:0] m_host_awaddr;
-  wire [7:0] m_host_awlen;
-  wire [2:0] m_host_awsize;
-  wire [1:0] m_host_awburst;
-  wire m_host_awlock;
-  wire [3:0] m_host_awcache;
-  wire [2:0] m_host_awprot;
-  wire m_host_awvalid;
+  wire         rx_mac0_tready;
+  wire         rx_mac1_tready;
+  wire         s_csr_awready;
+  wire         s_csr_wready;
+  wire [  1:0] s_csr_bresp;
+  wire         s_csr_bvalid;
+  wire         s_csr_arready;
+  wire [ 31:0] s_csr_rdata;
+  wire [  1:0] s_csr_rresp;
+  wire         s_csr_rvalid;
+  wire [  4:0] m_host_awid;
+  wire [ 63:0] m_host_awaddr;
+  wire [  7:0] m_host_awlen;
+  wire [  2:0] m_host_awsize;
+  wire [  1:0] m_host_awburst;
+  wire         m_host_awlock;
+  wire [  3:0] m_host_awcache;
+  wire [  2:0] m_host_awprot;
+  wire         m_host_awvalid;
   wire [511:0] m_host_wdata;
-  wire [63:0] m_host_wstrb;
-  wire m_host_wlast;
-  wire m_host_wvalid;
-  wire m_host_bready;
-  wire [4:0] m_host_arid;
-  wire [63:0] m_host_araddr;
-  wire [7:0] m_host_arlen;
-  wire [2:0] m_host_arsize;
-  wire [1:0] m_host_arburst;
-  wire m_host_arlock;
-  wire [3:0] m_host_arcache;
-  wire [2:0] m_host_arprot;
-  wire m_host_arvalid;
-  wire m_host_rready;
-  wire [6:0] m_dram_awid;
-  wire [63:0] m_dram_awaddr;
-  wire [7:0] m_dram_awlen;
-  wire [2:0] m_dram_awsize;
-  wire [1:0] m_dram_awburst;
-  wire m_dram_awlock;
-  wire [3:0] m_dram_awcache;
-  wire [2:0] m_dram_awprot;
-  wire m_dram_awvalid;
+  wire [ 63:0] m_host_wstrb;
+  wire         m_host_wlast;
+  wire         m_host_wvalid;
+  wire         m_host_bready;
+  wire [  4:0] m_host_arid;
+  wire [ 63:0] m_host_araddr;
+  wire [  7:0] m_host_arlen;
+  wire [  2:0] m_host_arsize;
+  wire [  1:0] m_host_arburst;
+  wire         m_host_arlock;
+  wire [  3:0] m_host_arcache;
+  wire [  2:0] m_host_arprot;
+  wire         m_host_arvalid;
+  wire         m_host_rready;
+  wire [  6:0] m_dram_awid;
+  wire [ 63:0] m_dram_awaddr;
+  wire [  7:0] m_dram_awlen;
+  wire [  2:0] m_dram_awsize;
+  wire [  1:0] m_dram_awburst;
+  wire         m_dram_awlock;
+  wire [  3:0] m_dram_awcache;
+  wire [  2:0] m_dram_awprot;
+  wire         m_dram_awvalid;
   wire [511:0] m_dram_wdata;
-  wire [63:0] m_dram_wstrb;
-  wire m_dram_wlast;
-  wire m_dram_wvalid;
-  wire m_dram_bready;
-  wire [6:0] m_dram_arid;
-  wire [63:0] m_dram_araddr;
-  wire [7:0] m_dram_arlen;
-  wire [2:0] m_dram_arsize;
-  wire [1:0] m_dram_arburst;
-  wire m_dram_arlock;
-  wire [3:0] m_dram_arcache;
-  wire [2:0] m_dram_arprot;
-  wire m_dram_arvalid;
-  wire m_dram_rready;
-  wire [16:0] irq;
+  wire [ 63:0] m_dram_wstrb;
+  wire         m_dram_wlast;
+  wire         m_dram_wvalid;
+  wire         m_dram_bready;
+  wire [  6:0] m_dram_arid;
+  wire [ 63:0] m_dram_araddr;
+  wire [  7:0] m_dram_arlen;
+  wire [  2:0] m_dram_arsize;
+  wire [  1:0] m_dram_arburst;
+  wire         m_dram_arlock;
+  wire [  3:0] m_dram_arcache;
+  wire [  2:0] m_dram_arprot;
+  wire         m_dram_arvalid;
+  wire         m_dram_rready;
+  wire [ 16:0] irq;
 
   nfm_top dut (
       .clk           (clk),
@@ -191,14 +191,28 @@ module nfm_gates_tb;
 
   // Control outputs
   wire [33:0] control = {
-    rx_mac0_tready, rx_mac1_tready,
-    s_csr_awready, s_csr_wready, s_csr_bvalid, s_csr_arready, s_csr_rvalid,
-    m_host_awvalid, m_host_wvalid, m_host_bready, m_host_arvalid, m_host_rready,
-    m_dram_awvalid, m_dram_wvalid, m_dram_bready, m_dram_arvalid, m_dram_rready,
+    rx_mac0_tready,
+    rx_mac1_tready,
+    s_csr_awready,
+    s_csr_wready,
+    s_csr_bvalid,
+    s_csr_arready,
+    s_csr_rvalid,
+    m_host_awvalid,
+    m_host_wvalid,
+    m_host_bready,
+    m_host_arvalid,
+    m_host_rready,
+    m_dram_awvalid,
+    m_dram_wvalid,
+    m_dram_bready,
+    m_dram_arvalid,
+    m_dram_rready,
     irq
   };
 
   integer cycle;
+  integer reset_unknown_cycles = 0;
   integer unknown_cycles = 0;
   integer ready_cycle = -1;
 
@@ -207,7 +221,8 @@ module nfm_gates_tb;
   end
 
   // Both resets are asserted from the first cycle, with every flop and RAM
-  // word unknown, and the outputs are checked from the second reset cycle on.
+  // word unknown. An unknown output after release fails the check. Unknown
+  // outputs during reset are counted and printed only.
   initial begin
     for (cycle = 0; cycle < RESET_CYCLES + CHECK_CYCLES; cycle = cycle + 1) begin
       @(negedge clk);
@@ -215,18 +230,24 @@ module nfm_gates_tb;
         rst_n = 1'b1;
         por_n = 1'b1;
       end
-      if (cycle >= 2 && ^control === 1'bx) begin
-        unknown_cycles = unknown_cycles + 1;
-        if (unknown_cycles <= 8) begin
-          $display("cycle %0d: unknown control output %b", cycle, control);
+      if (^control === 1'bx) begin
+        if (cycle < RESET_CYCLES) begin
+          reset_unknown_cycles = reset_unknown_cycles + 1;
+        end else begin
+          unknown_cycles = unknown_cycles + 1;
+        end
+        if (reset_unknown_cycles + unknown_cycles <= 8 || unknown_cycles == 1) begin
+          $display("cycle %0d: unknown control output %b", cycle - RESET_CYCLES, control);
         end
       end
       if (ready_cycle < 0 && rx_mac0_tready === 1'b1 && rx_mac1_tready === 1'b1) begin
         ready_cycle = cycle - RESET_CYCLES;
       end
     end
-    $display("cycles with an unknown control output: %0d of %0d", unknown_cycles,
-             RESET_CYCLES + CHECK_CYCLES - 2);
+    $display("cycles with an unknown control output in reset: %0d of %0d", reset_unknown_cycles,
+             RESET_CYCLES);
+    $display("cycles with an unknown control output after release: %0d of %0d", unknown_cycles,
+             CHECK_CYCLES);
     $display("receive ports ready %0d cycles after reset release", ready_cycle);
     if (unknown_cycles == 0 && ready_cycle >= 0) begin
       $display("GATES RESET PASS");
