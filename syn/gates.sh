@@ -23,7 +23,11 @@ done
 
 # Netlist of nfm_top at the layout size. SKIP_SYNTH=1 keeps a netlist
 # already in the build directory.
-NFM_SIZE=reduced "$root/syn/run.sh" nfm_top "$build/syn"
+# ABC maps with its area script here. The speed script runs five rounds of
+# restructuring per module and took 45 minutes for the first seven modules
+# of the block on a loaded machine. Both checks are functional, so the
+# mapping only has to be correct.
+NFM_SIZE=reduced ABC_AREA=1 "$root/syn/run.sh" nfm_top "$build/syn"
 [[ -s $netlist ]] || fail "missing netlist $netlist"
 
 models=("$stdcell"/asap7sc7p5t_*_RVT_*.v "$stdcell/empty.v" "$root/dv/gates/nfm_fakeram_models.v")
@@ -42,8 +46,12 @@ vvp -n "$build/icarus/nfm_gates_tb.vvp" | tee "$build/icarus/reset.log"
 grep -qx "GATES RESET PASS" "$build/icarus/reset.log" || fail "reset check failed"
 
 # -----------------------------------------------------------------------------
-# Top-level test on the netlist in Verilator
+# Top-level test on the netlist in Icarus
 # -----------------------------------------------------------------------------
 
-NFM_GATE_NETLIST=$netlist NFM_BUILD_DIR=$build \
-  "$python" -m pytest -q -s -p no:cacheprovider "$root/dv/top/test_nfm_reduced.py"
+# The test runs in Icarus through cocotb. With the cell models, Verilator
+# wrote 199 MB of C++ for the 24,000-cell nfm_exec netlist alone, where
+# Icarus compiled it in seconds.
+"$python" "$root/dv/gates/run_gates_test.py" --netlist "$netlist" --build "$build/icarus_top" \
+  "${models[@]}" | tee "$build/icarus/test.log"
+grep -qx "GATES TEST PASS" "$build/icarus/test.log" || fail "top-level test failed"
