@@ -22,12 +22,14 @@ for tool in iverilog vvp; do
 done
 
 # Netlist of nfm_top at the layout size. SKIP_SYNTH=1 keeps a netlist
-# already in the build directory.
+# already in the build directory and skips its corner timing.
 # ABC maps with its area script here. The speed script runs five rounds of
 # restructuring per module and took 45 minutes for the first seven modules
 # of the block on a loaded machine. Both checks are functional, so the
 # mapping only has to be correct.
-NFM_SIZE=reduced ABC_AREA=1 "$root/syn/run.sh" nfm_top "$build/syn"
+if [[ ${SKIP_SYNTH:-0} != 1 ]]; then
+  NFM_SIZE=reduced ABC_AREA=1 "$root/syn/run.sh" nfm_top "$build/syn"
+fi
 [[ -s $netlist ]] || fail "missing netlist $netlist"
 
 models=("$stdcell"/asap7sc7p5t_*_RVT_*.v "$stdcell/empty.v" "$root/dv/gates/nfm_fakeram_models.v")
@@ -42,8 +44,9 @@ done
 mkdir -p "$build/icarus"
 iverilog -g2005 -s nfm_gates_tb -o "$build/icarus/nfm_gates_tb.vvp" \
   "${models[@]}" "$netlist" "$root/dv/gates/nfm_gates_tb.v"
-vvp -n "$build/icarus/nfm_gates_tb.vvp" | tee "$build/icarus/reset.log"
-grep -qx "GATES RESET PASS" "$build/icarus/reset.log" || fail "reset check failed"
+vvp -n "$build/icarus/nfm_gates_tb.vvp" | tee "$build/icarus/reset.log" || true
+failed=()
+grep -qx "GATES RESET PASS" "$build/icarus/reset.log" || failed+=(reset)
 
 # -----------------------------------------------------------------------------
 # Top-level test on the netlist in Icarus
@@ -53,5 +56,8 @@ grep -qx "GATES RESET PASS" "$build/icarus/reset.log" || fail "reset check faile
 # wrote 199 MB of C++ for the 24,000-cell nfm_exec netlist alone, where
 # Icarus compiled it in seconds.
 "$python" "$root/dv/gates/run_gates_test.py" --netlist "$netlist" --build "$build/icarus_top" \
-  "${models[@]}" | tee "$build/icarus/test.log"
-grep -qx "GATES TEST PASS" "$build/icarus/test.log" || fail "top-level test failed"
+  "${models[@]}" | tee "$build/icarus/test.log" || true
+grep -qx "GATES TEST PASS" "$build/icarus/test.log" || failed+=("top-level test")
+
+((${#failed[@]} == 0)) || fail "failed: ${failed[*]}"
+echo "gates.sh: reset check and top-level test pass"
