@@ -74,7 +74,7 @@ while IFS= read -r line; do
   ((in_section)) || continue
   if [[ $line =~ ^\ +([0-9]+)\ +([0-9][0-9.Ee+-]*)\ +cells$ ]]; then
     cells=${BASH_REMATCH[1]}
-  elif [[ $line =~ ^\ +[0-9]+\ +([0-9][0-9.Ee+-]*\ +)?([A-Za-z0-9_$\\.]+)$ ]] \
+  elif [[ $line =~ ^\ +[0-9]+\ +([0-9][0-9.Ee+-]*\ +)?([^\ ]+)$ ]] \
     && [[ -n ${module_names[${BASH_REMATCH[2]}]:-} ]]; then
     :
   elif [[ $line =~ ^\ +[0-9]+\ +([0-9][0-9.Ee+-]*\ +)?submodules$ ]]; then
@@ -92,7 +92,7 @@ while IFS= read -r line; do
     area=${BASH_REMATCH[2]}
   elif [[ $line =~ ^\ +[0-9]+\ +-\ +(wires|wire\ bits|public\ wires|public\ wire\ bits|ports|port\ bits)$ ]] \
     || [[ $line =~ ^\ +[0-9]+\ +(wires|wire\ bits|public\ wires|public\ wire\ bits|ports|port\ bits)$ ]] \
-    || [[ $line =~ ^\ +-\ +(memories|memory\ bits|processes)$ ]] \
+    || [[ $line =~ ^\ +-\ +(-\ +)?(memories|memory\ bits|processes)$ ]] \
     || [[ $line =~ ^\ +of\ which\ used\ for\ sequential\ elements: ]] \
     || [[ $line =~ ^\ +[+|] ]] || [[ $line =~ ^\ *$ ]]; then
     :
