@@ -41,6 +41,8 @@ done
 # Reset from unknown state in Icarus
 # -----------------------------------------------------------------------------
 
+# The reduced block has about 918,000 cells. Its Icarus compile passed 7 GB
+# within four minutes, so run this target on a machine with memory to spare.
 mkdir -p "$build/icarus"
 iverilog -g2005 -s nfm_gates_tb -o "$build/icarus/nfm_gates_tb.vvp" \
   "${models[@]}" "$netlist" "$root/dv/gates/nfm_gates_tb.v"
