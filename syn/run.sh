@@ -22,7 +22,7 @@ flow=(make --no-print-directory -C "$flow_home"
   UNIT="$unit"
   NFM_SIZE="${NFM_SIZE:-full}"
   WORK_HOME="$build"
-  NUM_CORES="${NUM_CORES:-4}")
+  NUM_CORES="${NUM_CORES:-3}")
 
 reports=$build/reports/asap7/$unit/base
 
@@ -45,45 +45,39 @@ done
 # Cells and area
 # -----------------------------------------------------------------------------
 
-# A flat netlist is read from the top module's statistics. A hierarchical
-# one (SYNTH_HIERARCHICAL=1) is read from the design hierarchy totals, where
-# the kept modules follow the cell types and are not cells of their own.
-# Every line of the section read must be understood.
+# A flat netlist is read from the statistics of its top module. A netlist
+# with kept modules is read from the design hierarchy section, which counts
+# the cells of every module below the top. Every line of the section read
+# must be understood.
 declare -A macro_count
+declare -A module_names
+section=$unit
+while IFS= read -r line; do
+  if [[ $line =~ ^===\ (.*)\ ===$ ]]; then
+    module_names[${BASH_REMATCH[1]}]=1
+    [[ ${BASH_REMATCH[1]} == "design hierarchy" ]] && section="design hierarchy"
+  fi
+done < "$reports/synth_stat.txt"
+
 logic=0
 flops=0
 latches=0
 macros=0
 cells=""
 area=""
-section=""
-headers=0
-in_modules=0
-hierarchical=0
-grep -q '^=== design hierarchy ===$' "$reports/synth_stat.txt" && hierarchical=1
+in_section=0
 while IFS= read -r line; do
   if [[ $line =~ ^===\ (.*)\ ===$ ]]; then
-    section=${BASH_REMATCH[1]}
-    headers=0
-    in_modules=0
+    [[ ${BASH_REMATCH[1]} == "$section" ]] && in_section=1 || in_section=0
     continue
   fi
-  if ((hierarchical)); then
-    [[ $section == "design hierarchy" ]] || continue
-    if [[ $line =~ Count\ including\ submodules ]]; then
-      headers=$((headers + 1))
-      continue
-    fi
-    # The first table lists each module with its totals.
-    ((headers >= 2)) || continue
-  else
-    [[ $section == "$unit" ]] || continue
-  fi
+  ((in_section)) || continue
   if [[ $line =~ ^\ +([0-9]+)\ +([0-9][0-9.Ee+-]*)\ +cells$ ]]; then
     cells=${BASH_REMATCH[1]}
-  elif [[ $line =~ ^\ +[0-9]+\ +[0-9][0-9.Ee+-]*\ +submodules$ ]]; then
-    in_modules=1
-  elif ((in_modules)) && [[ $line =~ ^\ +[0-9]+\ +[0-9][0-9.Ee+-]*\ +[^\ ]+$ ]]; then
+  elif [[ $line =~ ^\ +[0-9]+\ +([0-9][0-9.Ee+-]*\ +)?([^\ ]+)$ ]] \
+    && [[ -n ${module_names[${BASH_REMATCH[2]}]:-} ]]; then
+    :
+  elif [[ $line =~ ^\ +[0-9]+\ +([0-9][0-9.Ee+-]*\ +)?submodules$ ]]; then
     :
   elif [[ $line =~ ^\ +([0-9]+)\ +[0-9][0-9.Ee+-]*\ +([A-Za-z0-9_]+)$ ]]; then
     count=${BASH_REMATCH[1]}
@@ -97,7 +91,8 @@ while IFS= read -r line; do
   elif [[ $line =~ ^\ +Chip\ area\ for\ (top\ )?module\ .*:\ ([0-9][0-9.Ee+-]*)$ ]]; then
     area=${BASH_REMATCH[2]}
   elif [[ $line =~ ^\ +[0-9]+\ +-\ +(wires|wire\ bits|public\ wires|public\ wire\ bits|ports|port\ bits)$ ]] \
-    || [[ $line =~ ^\ +(-|[0-9]+)\ +-\ +(memories|memory\ bits|processes)$ ]] \
+    || [[ $line =~ ^\ +[0-9]+\ +(wires|wire\ bits|public\ wires|public\ wire\ bits|ports|port\ bits)$ ]] \
+    || [[ $line =~ ^\ +-\ +(-\ +)?(memories|memory\ bits|processes)$ ]] \
     || [[ $line =~ ^\ +of\ which\ used\ for\ sequential\ elements: ]] \
     || [[ $line =~ ^\ +[+|] ]] || [[ $line =~ ^\ *$ ]]; then
     :
