@@ -111,12 +111,12 @@ Every unit below is in `nfm_top` and runs in the top-level tests.
 |---|---|
 | `nfm_rx` | Two receive ports, time stamps at the first beat, frame checks with a counter per cause, cell writes, 256-byte window capture, descriptor FIFOs, round-robin merge with settings-commit markers, reset-cut frames through the power-on in-frame flag |
 | `nfm_parse` | Header walk at one packet per cycle: Ethernet, two VLAN tags, four MPLS labels, IPv4 with options, IPv6 with four extension headers, fragments, TCP, UDP, ICMP, ICMPv6; flow key and the 48-byte parsed-header record |
-| `nfm_pbuf` | 2,048 cells of 256 bytes in eight 1R1W banks, writers kept in different banks by a choice searched on flops, chained reads at one beat per cycle, trimming, frees from four sources into per-bank bitmaps |
+| `nfm_pbuf` | 2,048 cells of 256 bytes in eight 1R1W banks, writers kept in different banks by a choice searched on flops, one cell link RAM, chained reads at one beat per cycle, trimming, frees from four sources into per-bank bitmaps |
 | `nfm_exact`, `nfm_wild` | Lookup arbiter with packets first and a 32-slot age limit, four H3-hashed ways of 10,240 entries, 8-entry stash, 64 ternary rules, one read point, dispatch |
-| `nfm_cmd` | Command ring fetch, every opcode, duplicate check, four parallel cuckoo walks up to the depth setting, re-plan check against older writes, rule commands committed by rule (ring order per rule), move count in add completions, record ranges and flushes issued beside rule commands, fence |
-| `nfm_rcache`, `nfm_exec` | Record FIFO and arbiter, 1,024 x 8 tags, 8,192-line 1R1W data array, 64 miss trackers with wait chains and a replay port, write-back buffer, flush walker, DRAM master; NetFlow, NetFlow Extended, TCP flag counters and inter-arrival times with forwarding, export, export-and-reset, invalidate and timeouts that skip records with no packet since their reset |
+| `nfm_cmd` | Command ring fetch, every opcode, duplicate check, four parallel cuckoo walks up to the depth setting, re-plan check against older writes, rule commands committed by rule (ring order per rule), adds into a full candidate set placed in the stash at once and moved into the ways in the background, move count in add completions, record ranges and flushes issued beside rule commands and paced while packet updates back up, fence |
+| `nfm_rcache`, `nfm_exec` | Record FIFO and arbiter, 1,024 x 8 tags, 8,192-line 1R1W data array, 64 miss trackers with wait chains and a replay port, 16 parked misses for stalled sets and records, write-back buffer, flush walker, DRAM master; NetFlow, NetFlow Extended, TCP flag counters and inter-arrival times with forwarding, export, export-and-reset, invalidate and timeouts that skip records with no packet since their reset |
 | `nfm_export` | Timeout scan over the configured record range |
-| `nfm_out` | Register slice on the buffer read data, 17 rings, entries packed on 16-byte boundaries through assembly registers, export credits refused only by a full or disabled ring, ring-full drops, bursts within 4 KB, tails and interrupts on B responses |
+| `nfm_out` | Register slice on the buffer read data, 17 rings, entries packed on 16-byte boundaries through assembly registers, export credits refused only by a full or disabled ring (a claim waits for queue space, and four queue slots are kept for exports), ring-full drops, bursts within 4 KB, tails and interrupts on B responses |
 | `nfm_csr` | AXI4-Lite registers, shadow settings and commit, 64 counters of 64 bits, ring and command-ring registers, interrupts and errors |
 
 ## Measured results
