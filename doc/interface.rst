@@ -2140,8 +2140,10 @@ delivery or an export takes the last space of a ring is free.
 13.9 Command Order
 ------------------
 
-Commands are started in ring order, and up to four are in progress at a time.
-Rule commands that name different rules can take effect and complete in any
+Commands are started in ring order. Up to four commands hold a command slot at
+a time, and a record command or flush gives up its slot when it is handed to
+record issue. Up to four handed-over record commands and flushes wait or issue
+beside the four slots. Rule commands that name different rules can take effect and complete in any
 order, so a command that needs a long displacement path does not hold back the
 commands behind it. The orders listed below are kept.
 
@@ -2153,8 +2155,8 @@ commands behind it. The orders listed below are kept.
 * Rule commands complete in the order in which they take effect. When a
   completion is written, every rule command that completed before it has taken
   effect as well.
-* Record commands and flushes issue in ring order among themselves, one at a
-  time. Two record commands on one record therefore apply in ring order, and a
+* Record commands and flushes issue and complete in ring order among
+  themselves, and they issue one at a time. Two record commands on one record therefore apply in ring order, and a
   flush covers the operations of every record command ahead of it.
 * A fence starts when every earlier command has made its last table write or
   handed over its record command, and it completes after every earlier command
@@ -2168,7 +2170,8 @@ command or flush, the order is free. A packet can see the change of a younger
 rule command before that of an older one that has not completed yet. Software
 that needs an order there waits for the completion of the first command or
 places a fence between them. A record command does not hold back later rule
-commands while it issues its operations, and they complete meanwhile.
+commands while it waits for record issue or issues its operations, and they
+complete meanwhile.
 
 13.10 Reset
 -----------

@@ -189,7 +189,7 @@ receiver must take the transfer. The streams are listed below.
      - ``record_op_t``: timeout checks.
    * - ``rcache_cmd_done``
      - ``nfm_rcache``, ``nfm_cmd``
-     - Valid only: command slot, exported, ring full.
+     - Valid only: record queue entry, exported, ring full.
    * - ``rcache_cmd_fence``
      - ``nfm_rcache``, ``nfm_cmd``
      - Pulse: a fence marker passed the record arbiter.
@@ -485,10 +485,15 @@ command that arrives while a move commits waits for the move's last write, at
 most ``CUCKOO_DEPTH`` + 2 writes.
 
 Record commands and flushes are handed over, oldest first, to a record issue
-block that runs one at a time beside the commit stage. It sends one operation
-per record in index order to ``nfm_rcache``, and the command's completion is
-counted from ``rcache_cmd_done``. The slot stays in use until then, so a long
-export leaves three slots to rule commands.
+block beside the commit stage, and the command slot is freed at the hand-over.
+The block keeps a four-entry queue of its own, and a record command waits in
+its slot only while that queue is full. Each entry holds the tag, the range,
+the count of operations still to report and the export and ring-full results.
+The entries issue one at a time in queue order. A range sends one operation per
+record in index order to ``nfm_rcache``, with the entry number in the
+``cmd_slot`` field, and ``rcache_cmd_done`` reports each operation against its
+entry. Rule commands therefore keep all four slots behind any number of record
+commands.
 
 The record issue block slows down while packet updates back up in front of
 the record arbiter. An operation that waits 32 cycles for the arbiter shows
@@ -530,9 +535,12 @@ Younger commands are fetched meanwhile but not started. A flush is handed to
 
 Commands finished by the commit stage enter a four-entry queue of slots, and
 their completions are written in that order, which is the order of their
-table writes. Record commands and flushes complete from their slots as soon as
-they are done, between the queued completions. A completion waits while a
-table write is still in the output register. Completions go to ``nfm_out``,
+table writes. Record commands and flushes complete from the record queue in
+hand-over order, once the range has reported every operation or the flush is
+done. Their completions are written in cycles where no rule command
+completes. A completion of a rule command waits while a table write is still
+in the output register. A fence completes only when the record queue is empty,
+so every record command ahead of it has completed. Completions go to ``nfm_out``,
 and the engine stops starting commands while the completion ring is full.
 
 

@@ -79,12 +79,8 @@ module nfm_cmd_engine
   slot_read_t    [     SLOTS-1:0]                    slot_read_q;
   logic          [     SLOTS-1:0][WRITE_COUNT_W-1:0] slot_writes_q;
   logic          [     SLOTS-1:0]                    slot_issued_q;
-  logic          [     SLOTS-1:0]                    slot_final_q;
   cmd_status_e   [     SLOTS-1:0]                    slot_status_q;
   logic          [     SLOTS-1:0][       INFO_W-1:0] slot_info_q;
-  logic          [     SLOTS-1:0][      COUNT_W-1:0] slot_remaining_q;
-  logic          [     SLOTS-1:0][      COUNT_W-1:0] slot_exported_q;
-  logic          [     SLOTS-1:0]                    slot_ring_full_q;
 
   logic          [CMD_SLOT_W-1:0]                    alloc_slot;
   logic                                              alloc_valid;
@@ -92,10 +88,11 @@ module nfm_cmd_engine
   logic          [CMD_SLOT_W-1:0]                    retire_slot;
   logic                                              retire_ready;
   logic                                              retire_load;
-  logic                                              retire_record;
-  logic                                              records_busy;
-  logic                                              records_flush_finish;
-  logic          [CMD_SLOT_W-1:0]                    records_flush_slot;
+  logic                                              records_full;
+  logic                                              records_empty;
+  logic                                              records_done_valid;
+  logic                                              records_done_take;
+  completion_t                                       records_done;
 
   logic                                              op_valid_q;
   table_op_t                                         op_q;
@@ -554,22 +551,28 @@ module nfm_cmd_engine
   nfm_cmd_records #(
       .RECORD_COUNT(RECORD_COUNT)
   ) u_records (
-      .clk                     (clk),
-      .rst_n                   (rst_n),
-      .records_range_start     (commit_records_range),
-      .records_flush_start     (commit_records_flush),
-      .records_slot            (commit_pointer),
-      .records_kind            (commit_cmd.record_kind),
-      .records_first           (commit_cmd.first_record),
-      .records_count           (COUNT_W'(commit_cmd.record_count)),
-      .records_busy            (records_busy),
-      .records_flush_finish    (records_flush_finish),
-      .records_flush_slot      (records_flush_slot),
-      .cmd_rcache_op_valid     (cmd_rcache_op_valid),
-      .cmd_rcache_op_ready     (cmd_rcache_op_ready),
-      .cmd_rcache_op           (cmd_rcache_op),
-      .cmd_rcache_flush_request(cmd_rcache_flush_request),
-      .rcache_cmd_flush_done   (rcache_cmd_flush_done)
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .records_range_start      (commit_records_range),
+      .records_flush_start      (commit_records_flush),
+      .records_tag              (commit_cmd.tag),
+      .records_kind             (commit_cmd.record_kind),
+      .records_first            (commit_cmd.first_record),
+      .records_count            (COUNT_W'(commit_cmd.record_count)),
+      .records_full             (records_full),
+      .records_empty            (records_empty),
+      .records_done_valid       (records_done_valid),
+      .records_done_take        (records_done_take),
+      .records_done             (records_done),
+      .cmd_rcache_op_valid      (cmd_rcache_op_valid),
+      .cmd_rcache_op_ready      (cmd_rcache_op_ready),
+      .cmd_rcache_op            (cmd_rcache_op),
+      .rcache_cmd_done_valid    (rcache_cmd_done_valid),
+      .rcache_cmd_done_slot     (rcache_cmd_done_slot),
+      .rcache_cmd_done_exported (rcache_cmd_done_exported),
+      .rcache_cmd_done_ring_full(rcache_cmd_done_ring_full),
+      .cmd_rcache_flush_request (cmd_rcache_flush_request),
+      .rcache_cmd_flush_done    (rcache_cmd_flush_done)
   );
 
   // ===========================================================================
@@ -598,20 +601,17 @@ module nfm_cmd_engine
   // Slot order
   // ===========================================================================
 
-  nfm_cmd_order #(
-      .RECORD_COUNT(RECORD_COUNT)
-  ) u_order (
+  nfm_cmd_order u_order (
       .clk                    (clk),
       .rst_n                  (rst_n),
       .order_valid            (slot_valid_q),
       .order_issued           (slot_issued_q),
-      .order_final            (slot_final_q),
       .order_have_result      (slot_have_result_q),
-      .order_remaining        (slot_remaining_q),
       .order_cmd              (slot_cmd_q),
       .order_new_cmd          (dispatch_cmd),
       .order_new_conflict     (new_conflict),
-      .order_records_busy     (records_busy),
+      .order_records_full     (records_full),
+      .order_records_empty    (records_empty),
       .order_dispatch         (dispatch_fire),
       .order_alloc_valid      (alloc_valid),
       .order_alloc_slot       (alloc_slot),
@@ -642,7 +642,6 @@ module nfm_cmd_engine
       slot_have_result_q  <= '0;
       slot_writes_q       <= '0;
       slot_issued_q       <= '0;
-      slot_final_q        <= '0;
     end else begin
       for (int s = 0; s < SLOTS; s++) begin
         if (dispatch_fire && alloc_slot == CMD_SLOT_W'(s)) begin
@@ -652,11 +651,12 @@ module nfm_cmd_engine
           slot_read_pending_q[s] <= 1'b0;
           slot_have_result_q[s] <= 1'b0;
           slot_issued_q[s] <= 1'b0;
-          slot_final_q[s] <= 1'b0;
         end else begin
-          // A stash move leaves its slot when it ends, with no completion
+          // A stash move leaves its slot when it ends, with no completion, and
+          // a record command or flush when it is handed over
           if ((retire_load && retire_slot == CMD_SLOT_W'(s))
-              || (move_end && commit_pointer == CMD_SLOT_W'(s))) begin
+              || ((move_end || commit_records_range || commit_records_flush)
+                  && commit_pointer == CMD_SLOT_W'(s))) begin
             slot_valid_q[s]       <= 1'b0;
             slot_have_result_q[s] <= 1'b0;
           end
@@ -676,9 +676,6 @@ module nfm_cmd_engine
 
           if (commit_issued && commit_pointer == CMD_SLOT_W'(s)) begin
             slot_issued_q[s] <= 1'b1;
-            slot_final_q[s]  <= commit_finish;
-          end else if (records_flush_finish && records_flush_slot == CMD_SLOT_W'(s)) begin
-            slot_final_q[s] <= 1'b1;
           end
         end
 
@@ -700,30 +697,6 @@ module nfm_cmd_engine
       if (commit_finish && commit_pointer == CMD_SLOT_W'(s)) begin
         slot_status_q[s] <= commit_status;
         slot_info_q[s]   <= commit_info;
-      end else if (records_flush_finish && records_flush_slot == CMD_SLOT_W'(s)) begin
-        slot_status_q[s] <= STATUS_DONE;
-        slot_info_q[s]   <= '0;
-      end
-    end
-  end
-
-  // Record done reports, one per issued operation
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      slot_remaining_q <= '0;
-      slot_exported_q  <= '0;
-      slot_ring_full_q <= '0;
-    end else begin
-      for (int s = 0; s < SLOTS; s++) begin
-        if (dispatch_fire && alloc_slot == CMD_SLOT_W'(s)) begin
-          slot_remaining_q[s] <= COUNT_W'(dispatch_cmd.record_count);
-          slot_exported_q[s]  <= '0;
-          slot_ring_full_q[s] <= 1'b0;
-        end else if (rcache_cmd_done_valid && rcache_cmd_done_slot == CMD_SLOT_W'(s)) begin
-          slot_remaining_q[s] <= slot_remaining_q[s] - 1'b1;
-          slot_exported_q[s]  <= slot_exported_q[s] + COUNT_W'(rcache_cmd_done_exported);
-          slot_ring_full_q[s] <= slot_ring_full_q[s] || rcache_cmd_done_ring_full;
-        end
       end
     end
   end
@@ -733,22 +706,23 @@ module nfm_cmd_engine
   // ===========================================================================
 
   logic completion_fire;
+  logic completion_free;
   logic write_pending;
 
-  assign retire_record = slot_cmd_q[retire_slot].kind == KIND_RECORD;
   // A completion waits until the table has taken the command's last write, so
-  // that no packet behind the completion can miss the change.
-  assign write_pending = op_valid_q && (op_q.kind != TOP_READ);
-  assign retire_load = retire_ready && !write_pending
-      && (!completion_valid_q || cmd_out_completion_ready);
-  assign completion_fire = cmd_out_completion_valid && cmd_out_completion_ready;
-
+  // that no packet behind the completion can miss the change. Record commands
+  // and flushes have no table write and go when no rule command retires.
+  assign write_pending     = op_valid_q && (op_q.kind != TOP_READ);
+  assign completion_free   = !completion_valid_q || cmd_out_completion_ready;
+  assign retire_load       = retire_ready && !write_pending && completion_free;
+  assign records_done_take = records_done_valid && completion_free && !retire_load;
+  assign completion_fire   = cmd_out_completion_valid && cmd_out_completion_ready;
 
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       completion_valid_q <= 1'b0;
-    end else if (retire_load) begin
+    end else if (retire_load || records_done_take) begin
       completion_valid_q <= 1'b1;
     end else if (completion_fire) begin
       completion_valid_q <= 1'b0;
@@ -757,14 +731,11 @@ module nfm_cmd_engine
 
   always_ff @(posedge clk) begin
     if (retire_load) begin
-      completion_q.tag <= slot_cmd_q[retire_slot].tag;
-      if (retire_record) begin
-        completion_q.status <= slot_ring_full_q[retire_slot] ? STATUS_RING_FULL : STATUS_DONE;
-        completion_q.info   <= 64'(slot_exported_q[retire_slot]);
-      end else begin
-        completion_q.status <= slot_status_q[retire_slot];
-        completion_q.info   <= 64'(slot_info_q[retire_slot]);
-      end
+      completion_q.tag    <= slot_cmd_q[retire_slot].tag;
+      completion_q.status <= slot_status_q[retire_slot];
+      completion_q.info   <= 64'(slot_info_q[retire_slot]);
+    end else if (records_done_take) begin
+      completion_q <= records_done;
     end
   end
 

@@ -6,26 +6,23 @@ module nfm_cmd_order
   import nfm_pkg::*;
   import nfm_cmd_pkg::*;
 #(
-    parameter  int unsigned RECORD_COUNT = RECORDS,
-    localparam int unsigned COUNT_W      = $clog2(RECORD_COUNT) + 1,
-    localparam int unsigned SLOTS        = CMD_OVERLAP
+    localparam int unsigned SLOTS = CMD_OVERLAP
 ) (
     input logic clk,
     input logic rst_n,
 
     // Slot state
-    input  logic         [SLOTS-1:0]              order_valid,
-    input  logic         [SLOTS-1:0]              order_issued,
-    input  logic         [SLOTS-1:0]              order_final,
-    input  logic         [SLOTS-1:0]              order_have_result,
-    input  logic         [SLOTS-1:0][COUNT_W-1:0] order_remaining,
+    input  logic         [SLOTS-1:0] order_valid,
+    input  logic         [SLOTS-1:0] order_issued,
+    input  logic         [SLOTS-1:0] order_have_result,
     // Only the kind, key and wildcard index are compared
     /* verilator lint_off UNUSEDSIGNAL */
-    input  cmd_decoded_t [SLOTS-1:0]              order_cmd,
-    input  cmd_decoded_t                          order_new_cmd,
+    input  cmd_decoded_t [SLOTS-1:0] order_cmd,
+    input  cmd_decoded_t             order_new_cmd,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                  order_records_busy,
-    output logic                                  order_new_conflict,
+    input  logic                     order_records_full,
+    input  logic                     order_records_empty,
+    output logic                     order_new_conflict,
 
     // Dispatch into the lowest free slot
     input  logic                  order_dispatch,
@@ -148,7 +145,8 @@ module nfm_cmd_order
 
   // A command can commit when nothing older that is not yet issued names the
   // same rule. Record ranges and flushes keep ring order among themselves and
-  // wait for the record issue to be free. A fence waits for everything older.
+  // wait for a free entry of the record queue. A fence waits for everything
+  // older.
   logic [SLOTS-1:0] pending;
   logic [SLOTS-1:0] record_kind;
   logic [SLOTS-1:0] ready;
@@ -197,7 +195,7 @@ module nfm_cmd_order
           ready[s] = !blocked;
         end
         KIND_RECORD, KIND_FLUSH: begin
-          ready[s] = !order_records_busy && !record_ahead;
+          ready[s] = !order_records_full && !record_ahead;
         end
         KIND_FENCE: begin
           ready[s] = !any_ahead;
@@ -234,27 +232,19 @@ module nfm_cmd_order
   // ===========================================================================
 
   // Commands finished by the commit stage complete in the order they finished,
-  // which is the order their table writes entered the lookup stream. Record
-  // ranges and flushes complete as soon as they are done.
+  // which is the order their table writes entered the lookup stream. A fence
+  // also waits for the record queue to drain.
   logic [     SLOTS-1:0][CMD_SLOT_W-1:0] finished_q;
   logic [  CMD_SLOT_W:0]                 finished_count_q;
   logic                                  head_valid;
   logic [CMD_SLOT_W-1:0]                 head_slot;
   logic                                  head_ready;
-  logic [     SLOTS-1:0]                 record_done;
   logic                                  pop;
 
   assign head_valid = finished_count_q != '0;
   assign head_slot = finished_q[0];
   assign head_ready = head_valid && (order_cmd[head_slot].kind != KIND_FENCE
-      || (order_valid & ~(SLOTS'(1) << head_slot)) == '0);
-
-  always_comb begin
-    for (int s = 0; s < SLOTS; s++) begin
-      record_done[s] = order_valid[s] && order_issued[s] && ((order_cmd[s].kind == KIND_RECORD
-          && order_remaining[s] == '0) || (order_cmd[s].kind == KIND_FLUSH && order_final[s]));
-    end
-  end
+      || ((order_valid & ~(SLOTS'(1) << head_slot)) == '0 && order_records_empty));
 
   assign pop = order_retire && head_ready;
 
@@ -277,7 +267,7 @@ module nfm_cmd_order
     end
   end
 
-  assign order_retire_ready = head_ready || (record_done != '0);
-  assign order_retire_slot  = head_ready ? head_slot : encode(oldest(record_done, older_q));
+  assign order_retire_ready = head_ready;
+  assign order_retire_slot  = head_slot;
 
 endmodule

@@ -62,7 +62,11 @@ module nfm_cmd_checker
     input logic         [CMD_OVERLAP-1:0]                   slot_read_pending,
     input logic         [CMD_OVERLAP-1:0]                   slot_need_read,
     input logic         [CMD_OVERLAP-1:0]                   slot_have_result,
-    input logic         [CMD_OVERLAP-1:0][     COUNT_W-1:0] slot_remaining,
+    input logic                                             record_push,
+    input logic                                             record_full,
+    input logic                                             record_flush_wait,
+    input logic         [CMD_OVERLAP-1:0]                   record_entry_valid,
+    input logic         [CMD_OVERLAP-1:0][     COUNT_W-1:0] record_remaining,
     input logic         [   CMD_FIFO_W:0]                   fifo_space,
     input logic         [   CMD_FIFO_W:0]                   fifo_outstanding,
     input logic         [   CMD_FIFO_W:0]                   fifo_stored,
@@ -149,8 +153,8 @@ module nfm_cmd_checker
   assert property ((tag_drop & ~tag_busy) == '0);
 
   a_done_expected :
-  assert property (rcache_cmd_done_valid |-> slot_valid[rcache_cmd_done_slot]
-                   && slot_remaining[rcache_cmd_done_slot] != '0);
+  assert property (rcache_cmd_done_valid |-> record_entry_valid[rcache_cmd_done_slot]
+                   && record_remaining[rcache_cmd_done_slot] != '0);
 
   a_one_read :
   assert property ((slot_read_pending & (slot_need_read | slot_have_result)) == '0);
@@ -188,7 +192,7 @@ module nfm_cmd_checker
   assert property (cmd_out_completion_valid |-> cmd_out_completion.status <= STATUS_UNSUPPORTED);
 
   a_record_slot :
-  assert property (cmd_rcache_op_valid |-> slot_valid[cmd_rcache_op.cmd_slot]);
+  assert property (cmd_rcache_op_valid |-> record_entry_valid[cmd_rcache_op.cmd_slot]);
 
   // ===========================================================================
   // Command order
@@ -223,7 +227,14 @@ module nfm_cmd_checker
 
   a_fence_alone :
   assert property (retire_load && slot_cmd[retire_slot].kind == KIND_FENCE
-                   |-> slot_valid == CMD_OVERLAP'(1) << retire_slot);
+                   |-> slot_valid == CMD_OVERLAP'(1) << retire_slot && record_entry_valid == '0);
+
+  a_record_queue_room :
+  assert property (record_push |-> !record_full);
+
+  // Record operations and flushes go out one command at a time
+  a_record_one_issue :
+  assert property (!(cmd_rcache_op_valid && record_flush_wait));
 
   a_age_total :
   assert property (!age_broken);
@@ -302,7 +313,11 @@ bind nfm_cmd nfm_cmd_checker #(
     .slot_read_pending       (u_engine.slot_read_pending_q),
     .slot_need_read          (u_engine.slot_need_read_q),
     .slot_have_result        (u_engine.slot_have_result_q),
-    .slot_remaining          (u_engine.slot_remaining_q),
+    .record_push             (u_engine.u_records.push),
+    .record_full             (u_engine.u_records.records_full),
+    .record_flush_wait       (u_engine.u_records.flush_wait_q),
+    .record_entry_valid      (u_engine.u_records.entry_valid_q),
+    .record_remaining        (u_engine.u_records.entry_remaining_q),
     .fifo_space              (u_fetch.space_q),
     .fifo_outstanding        (u_fetch.outstanding_q),
     .fifo_stored             (u_fetch.stored_q),
