@@ -868,9 +868,13 @@ An exact add runs the steps below. All the reads come before any write.
 
 The block moves rules out of the stash on its own, in the background. A stash
 move is started only while no command waits to start and no command in
-progress names the rule's key, and its reads and writes wait for those of any
-command. It takes the lowest-numbered stash entry that has not been tried
-since the last write that cleared a slot or a stash entry. Its rule is placed
+progress names the rule's key. It reads and starts its writes only while no
+command other than a fence is in progress. A move that has made no write when
+a command starts gives way and reads again later. Once a move has made its
+first write, its writes follow one another without a command write between
+them, so a command waits for at most ``CUCKOO_DEPTH`` + 2 move writes. It
+takes the lowest-numbered stash entry that has not been tried since the last
+write that cleared a slot or a stash entry. Its rule is placed
 by step 2, or else by steps 4 and 5, with the rule written to s0 last. The
 stash entry is cleared by the next table write. From the slot write to that
 clear the rule is held twice with one action, so a lookup sees the rule with

@@ -473,9 +473,13 @@ held and no slot holds a command on the key, the engine places a move of the
 lowest-numbered untried entry in the free slot. The entry choice is
 registered, so a move can name a rule that has just left the stash and then
 ends without a write. The move reads and searches like an add whose stash is
-full, but its reads go after every command read, and the commit stage takes it
-only while no command is ready. It writes the rule to a free slot or along its
-path, then clears the entry, and leaves its slot without a completion. The
+full, but it issues reads only while no command other than a fence holds a
+slot, and it keeps at most two reads in flight. A command that arrives during
+the search therefore finds two free read tags. The commit stage takes the move
+only while no command holds a slot, and a move that is still in its plan
+cycle when a command arrives reads and plans again later. It writes the rule to
+a free slot or along its path, then clears the entry, and leaves its slot
+without a completion. The
 slot write takes the action from the stash copy at commit, so a modify that
 reached the entry after the move started is carried along. A move that finds
 no place sets the entry's tried bit, and every write that clears a slot or a

@@ -34,6 +34,7 @@ module nfm_cmd_commit
     input  logic         [  SEARCH_SETS-1:0]                              commit_set_valid,
     input  logic                                                          commit_path_found,
     input  action_t                                                       commit_stash_action,
+    input  logic                                                          commit_yield,
     output logic                                                          commit_stale,
     output logic                                                          commit_finish,
     output cmd_status_e                                                   commit_status,
@@ -178,6 +179,12 @@ module nfm_cmd_commit
   assign stash_planned = (commit_cmd.kind == KIND_EXACT_ADD && !commit_found && !read.stash_hit
       && !free_found) || stash_move;
 
+  // A stash move that has made no write yet gives way to a command that has
+  // arrived since it was picked, and reads again later
+  logic replan;
+
+  assign replan = stale_q || (stash_move && commit_yield);
+
   assign commit_write_load = commit_op_taken && (op_q.kind inside {TOP_WRITE_SLOT, TOP_WRITE_STASH});
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -300,7 +307,7 @@ module nfm_cmd_commit
 
       COMMIT_PLAN: begin
         state_next = COMMIT_IDLE;
-        if (!stale_q) begin
+        if (!replan) begin
           op_next.entry = new_entry;
           if (commit_cmd.kind == KIND_EXACT_ADD) begin
             if (commit_found || read.stash_hit) begin
@@ -512,7 +519,7 @@ module nfm_cmd_commit
   // ===========================================================================
 
   assign commit_pointer = commit_pointer_q;
-  assign commit_stale = commit_state_q == COMMIT_PLAN && stale_q;
+  assign commit_stale = commit_state_q == COMMIT_PLAN && replan;
   assign commit_finish = finish;
   assign commit_status = finish_status;
   assign commit_info              = (commit_state_q == COMMIT_WRITE || commit_state_q == COMMIT_MOVE)

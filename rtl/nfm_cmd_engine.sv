@@ -176,6 +176,7 @@ module nfm_cmd_engine
   logic                     move_end;
   logic                     move_busy;
   logic         [SLOTS-1:0] slot_move;
+  logic                     command_present;
   action_t                  move_action;
 
   // Nothing after a fence enters until the fence has completed
@@ -206,8 +207,12 @@ module nfm_cmd_engine
   end
 
   always_comb begin
+    command_present = 1'b0;
     for (int s = 0; s < SLOTS; s++) begin
       slot_move[s] = slot_cmd_q[s].kind == KIND_STASH_MOVE;
+      if (slot_valid_q[s] && !(slot_cmd_q[s].kind inside {KIND_STASH_MOVE, KIND_FENCE})) begin
+        command_present = 1'b1;
+      end
     end
   end
 
@@ -215,23 +220,25 @@ module nfm_cmd_engine
   // Table operation output
   // ===========================================================================
 
-  logic                                   op_load;
-  logic                                   commit_op_taken;
-  logic                                   read_request;
-  logic      [CMD_SLOT_W-1:0]             read_slot;
-  logic                                   read_candidate;
-  logic      [    WALK_W-1:0]             read_walk;
-  logic                                   tag_free;
-  logic      [CMD_SLOT_W-1:0]             tag_next;
-  logic                                   read_load;
-  table_op_t                              read_op;
-  logic      [     SLOTS-1:0]             slot_walk_want;
-  logic      [     SLOTS-1:0]             slot_read_want;
-  logic      [     SLOTS-1:0]             slot_candidate_want;
-  logic      [     SLOTS-1:0]             slot_command_walk;
-  logic      [     SLOTS-1:0]             slot_move_want;
-  logic      [     SLOTS-1:0]             slot_blocked;
-  logic      [     SLOTS-1:0][WALK_W-1:0] slot_read_walk;
+  logic                                     op_load;
+  logic                                     commit_op_taken;
+  logic                                     read_request;
+  logic        [CMD_SLOT_W-1:0]             read_slot;
+  logic                                     read_candidate;
+  logic        [    WALK_W-1:0]             read_walk;
+  logic                                     tag_free;
+  logic        [CMD_SLOT_W-1:0]             tag_next;
+  logic                                     read_load;
+  table_op_t                                read_op;
+  logic        [     SLOTS-1:0]             slot_walk_want;
+  logic        [     SLOTS-1:0]             slot_read_want;
+  logic        [     SLOTS-1:0]             slot_candidate_want;
+  logic        [     SLOTS-1:0]             slot_command_walk;
+  logic        [     SLOTS-1:0]             slot_move_want;
+  logic        [     SLOTS-1:0]             slot_blocked;
+  logic        [     SLOTS-1:0][WALK_W-1:0] slot_read_walk;
+  logic                                     move_read_open;
+  int unsigned                              move_tags;
 
   // Lowest walk of each slot that needs a read
   always_comb begin
@@ -246,14 +253,30 @@ module nfm_cmd_engine
     end
   end
 
+  // A stash move reads only while no command holds a slot, and it keeps at
+  // most MOVE_TAGS reads in flight. A command that arrives meanwhile then
+  // finds a free read tag at once instead of waiting for a round trip.
+  localparam int unsigned MOVE_TAGS = READ_TAGS / 2;
+
+  always_comb begin
+    move_tags = 0;
+    for (int t = 0; t < READ_TAGS; t++) begin
+      if (tag_busy_q[t] && slot_move[tag_slot_q[t]]) begin
+        move_tags++;
+      end
+    end
+  end
+
+  assign move_read_open = !command_present && move_tags < MOVE_TAGS;
+
   // Oldest slot first among those waiting to read. A slot has either its
   // candidate read or walk reads to make, never both. Candidate reads go
-  // ahead of walk reads, so a short command is not held behind a long search,
-  // and a stash move reads only when no command wants to. A command reads
-  // only once every older command on its rule has committed.
+  // ahead of walk reads, so a short command is not held behind a long search.
+  // A command reads only once every older command on its rule has committed.
   assign slot_candidate_want = slot_need_read_q & ~slot_blocked & ~slot_move;
   assign slot_command_walk = slot_walk_want & ~slot_move;
-  assign slot_move_want = ((slot_need_read_q & ~slot_blocked) | slot_walk_want) & slot_move;
+  assign slot_move_want = ((slot_need_read_q & ~slot_blocked) | slot_walk_want) & slot_move
+      & {SLOTS{move_read_open}};
   assign slot_read_want      = (slot_candidate_want != '0) ? slot_candidate_want
       : (slot_command_walk != '0) ? slot_command_walk : slot_move_want;
   assign read_request = slot_read_want != '0;
@@ -522,6 +545,7 @@ module nfm_cmd_engine
       .commit_set_valid       (path_set_valid[commit_pointer]),
       .commit_path_found      (path_found[commit_pointer]),
       .commit_stash_action    (move_action),
+      .commit_yield           (command_present),
       .commit_stale           (commit_stale),
       .commit_finish          (commit_finish),
       .commit_status          (commit_status),
@@ -612,6 +636,7 @@ module nfm_cmd_engine
       .order_new_conflict     (new_conflict),
       .order_records_full     (records_full),
       .order_records_empty    (records_empty),
+      .order_command_present  (command_present),
       .order_dispatch         (dispatch_fire),
       .order_alloc_valid      (alloc_valid),
       .order_alloc_slot       (alloc_slot),

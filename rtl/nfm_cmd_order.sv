@@ -22,6 +22,7 @@ module nfm_cmd_order
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                     order_records_full,
     input  logic                     order_records_empty,
+    input  logic                     order_command_present,
     output logic                     order_new_conflict,
 
     // Dispatch into the lowest free slot
@@ -188,8 +189,11 @@ module nfm_cmd_order
         end
       end
       unique case (order_cmd[s].kind)
-        KIND_EXACT_ADD, KIND_EXACT_DELETE, KIND_EXACT_MODIFY, KIND_STASH_MOVE: begin
+        KIND_EXACT_ADD, KIND_EXACT_DELETE, KIND_EXACT_MODIFY: begin
           ready[s] = order_have_result[s] && !blocked;
+        end
+        KIND_STASH_MOVE: begin
+          ready[s] = order_have_result[s] && !order_command_present;
         end
         KIND_WILD_ADD, KIND_WILD_DELETE, KIND_WILD_MODIFY: begin
           ready[s] = !blocked;
@@ -209,9 +213,9 @@ module nfm_cmd_order
     end
   end
 
-  // A stash move commits only while every command has made its writes, so
-  // that a command arriving meanwhile waits for at most one move's writes. A
-  // fence waits for an older move, so it does not hold the move back.
+  // A stash move commits only while no command holds a slot, so that a
+  // command arriving meanwhile waits for at most one move's writes. A fence
+  // waits for an older move, so it does not hold the move back.
   assign command_ready = ready & ~move_kind;
   assign eligible      = ((pending & ~move_kind & ~fence_kind) != '0) ? command_ready : ready;
 
