@@ -342,17 +342,20 @@ below with the design-review findings and requirements they cover.
        keys and miss the failed ones.
      - Section 6.4 steps 5 and 6, ``INSERT_FAIL``.
    * - ``ContestedAdds``
-     - In one doorbell, an add whose only path has eight moves and ends in
-       the only free slot of a second add. Two outcomes are allowed: ring
-       order (the chain moves and the second add goes to the stash), or the
-       second add first (it takes the slot, and the first plans again and
-       goes to the stash). Frames on both ports then hit all fourteen rules.
+     - Twelve rules on one closed slot tuple fill its slots and the stash.
+       Then, in one doorbell, an add whose only path has eight moves and ends
+       in the only free slot of a second add. Two outcomes are allowed: ring
+       order (the chain moves and the second add fails), or the second add
+       first (it takes the slot, and the first plans again and fails).
+       Frames on both ports hit the 25 held rules and miss the failed one,
+       and ``INSERT_FAIL`` is 1.
      - Section 13.9, stale-cuckoo-path.
    * - ``ContestedDelete``
-     - The same rule set, with a delete of the third rule on the path in
-       place of the second add. The add completes with eight moves in ring
-       order, or with two when the delete takes effect first. Frames on
-       both ports hit every held rule and miss the deleted one.
+     - The same rule set with the stash full, and a delete of the third
+       rule on the path in place of the second add. The add completes with
+       eight moves in ring order, or with two when the delete takes effect
+       first. Frames on both ports hit every held rule and miss the deleted
+       one.
      - Section 13.9, stale-cuckoo-path.
 
 The long runs are enabled by ``NFM_LONG=1`` and carry the pytest marker
@@ -687,13 +690,13 @@ command engine with the revised order and the move count.
        checked by the test.
      - 64 cycles.
    * - ``ContestedAdds``
-     - The second add took the free slot 28 cycles after fetch. The first
-       planned again and went to stash entry 0 after 186 cycles. Reported,
-       not checked by the test.
+     - With the stash full, the second add took the free slot 29 cycles
+       after fetch. The first planned again and failed after 202 cycles.
+       Reported, not checked by the test.
      - 64 cycles.
    * - ``ContestedDelete``
-     - The delete completed 28 cycles after fetch and the add, after two
-       moves, 83 cycles after fetch.
+     - With the stash full, the delete completed 29 cycles after fetch and
+       the add, after two moves, 94 cycles after fetch.
      - 64 cycles plus 64 per move.
 
 6 Formal Proofs

@@ -364,12 +364,15 @@ class ExactInsertFail(NfmBaseTest):
 
 class ContendedSlot:
     """The first add has one displacement path of `length` moves, whose free end is the only
-    free slot of the second add. In ring order the first add moves its chain into that slot
-    and the second goes to the stash. If the second takes effect first, it takes the slot,
-    and the first plans again and goes to the stash."""
+    free slot of the second add. Twelve rules on a closed slot tuple fill its slots and the
+    stash first, so every add must search and a stash move never finds a way out. The add
+    that loses the slot has no path left and fails."""
 
     def __init__(self, solver, pool, length):
         self.length = length
+        closed = tuple(pool.fresh(way) for way in range(m.EXACT_WAYS))
+        self.stash_fill = [solver.key(closed) for _ in range(m.EXACT_WAYS + m.STASH_ENTRIES)]
+
         # The chain ends in way 0 and its free slot is in way 1
         self.ways = [(length - 1 - step) % 2 for step in range(length + 1)]
         self.indices = [pool.fresh(way) for way in self.ways]
@@ -391,25 +394,28 @@ class ContendedSlot:
         return slots
 
     def setup_order(self):
-        return self.group + self.chain[::-1]
+        return self.stash_fill + self.group + self.chain[::-1]
 
     def keys(self):
-        return self.group + self.chain + [self.first, self.second]
+        return self.stash_fill + self.group + self.chain + [self.first, self.second]
 
     def outcomes(self, rival, cut):
-        """(place, moves) of the adds in ring order, and with the rival command first. A delete
-        of chain rule `cut` frees a slot that the first add reaches in cut - 1 moves."""
+        """(status, place, moves) of the adds in ring order, and with the rival command first.
+        A delete of chain rule `cut` frees a slot that the first add reaches in cut - 1 moves."""
+        start = self.ways[0]
         if rival == "delete":
-            return ((self.ways[0], self.length),), ((self.ways[0], cut - 1),)
-        ring_order = ((self.ways[0], self.length), (m.EXACT_WAYS, 0))
-        second_first = ((m.EXACT_WAYS, 0), (self.ways[self.length], 0))
+            return ((m.DONE, start, self.length),), ((m.DONE, start, cut - 1),)
+        failed = (m.INSERT_FAIL, 0, 0)
+        ring_order = ((m.DONE, start, self.length), failed)
+        second_first = (failed, (m.DONE, self.ways[self.length], 0))
         return ring_order, second_first
 
 
 @pyuvm.test()
 class ContestedAdds(NfmBaseTest):
-    """Two adds in one doorbell contend for one free slot. The younger needs no search, so it
-    may take effect before the older one finishes its eight-move search."""
+    """Two adds in one doorbell contend for one free slot while the stash is full. The younger
+    needs no search, so it may take effect before the older one finishes its eight-move
+    search. Whichever add loses the slot fails."""
 
     rival = "add"
     cut = 3
@@ -431,10 +437,15 @@ class ContestedAdds(NfmBaseTest):
         if len(set(keys)) != len(keys):
             raise CheckFailure("solver gave one key twice")
         action = delivery_action(m.ACT_WHOLE, channel)
+
+        # Stash fill first, then the group and the chain from its free end
         for key in setup.setup_order():
             await env.add_exact(key, action)
         if not env.model.exact.layout_exact:
             raise CheckFailure("set-up adds left the model's layout open")
+        stash = [env.model.exact.where.get(key.pack()) for key in setup.stash_fill[m.EXACT_WAYS:]]
+        if stash != [("stash", entry) for entry in range(m.STASH_ENTRIES)]:
+            raise CheckFailure(f"stash fill at {stash}")
         for step, key in enumerate(setup.chain):
             where = env.model.exact.where.get(key.pack())
             if where != ("way", setup.ways[step], setup.indices[step]):
@@ -445,41 +456,55 @@ class ContestedAdds(NfmBaseTest):
                                           doorbell=False)
         if self.rival == "add":
             second = await env.commands.submit(m.exact_command(m.OP_EXACT_ADD, 0, setup.second, action))
-            adds, held = (first, second), keys
+            adds = (first, second)
         else:
             deleted = setup.chain[self.cut - 1]
             second = await env.commands.submit(m.exact_command(m.OP_EXACT_DELETE, 0, deleted))
-            adds, held = (first,), [key for key in keys if key not in (deleted, setup.second)]
+            adds = (first,)
         ring_order, rival_first = setup.outcomes(self.rival, self.cut)
-        predicted = tuple((command.expected.info, command.expected.displaced) for command in adds)
+        predicted = tuple((command.expected.status, command.expected.info, command.expected.displaced)
+                          for command in adds)
         if predicted != ring_order:
             raise CheckFailure(f"model predicts {predicted}, planned {ring_order}")
         await env.commands.wait(first)
         await env.commands.wait(second)
-        seen = tuple(m.completion_place(m.OP_EXACT_ADD, command.completion["flags"],
-                                        command.completion["time"]) for command in adds)
-        statuses = (first.completion["flags"], second.completion["flags"])
-        env.check(statuses == (m.DONE, m.DONE) and seen in (ring_order, rival_first),
-                  f"add and {self.rival} in contention: statuses {statuses}, (place, moves) {seen}, "
+        seen = tuple((command.completion["flags"],)
+                     + m.completion_place(m.OP_EXACT_ADD, command.completion["flags"],
+                                          command.completion["time"])
+                     for command in adds)
+        env.check(seen in (ring_order, rival_first),
+                  f"add and {self.rival} in contention: (status, place, moves) {seen}, "
                   f"allowed {ring_order} or {rival_first}")
+        if self.rival == "delete":
+            env.check(second.completion["flags"] == m.DONE,
+                      f"delete in contention: status {second.completion['flags']}")
 
-        # Every rule held is found from both ports, and a deleted one is not
-        probes = keys if self.rival == "add" else held + [deleted]
+        # Every rule held is found from both ports, and a deleted or failed one is not
+        if self.rival == "add":
+            missing = setup.second if seen == ring_order else setup.first
+            held = [key for key in keys if key != missing]
+        else:
+            missing = deleted
+            held = [key for key in keys if key not in (deleted, setup.second)]
         for port in range(m.PORTS):
-            await env.rx[port].send_paced([key_frame(key, port) for key in probes], env, rate=0.5)
-        await env.finish()
+            await env.rx[port].send_paced([key_frame(key, port) for key in held + [missing]], env, rate=0.5)
+        counters = await env.finish()
         env.check(env.model.counters[m.CNT_EXACT_HIT] == 2 * len(held),
                   f"{env.model.counters[m.CNT_EXACT_HIT]} exact hits for {2 * len(held)} held keys")
+        failures = 1 if self.rival == "add" else 0
+        env.check(counters[m.CNT_INSERT_FAIL] == failures,
+                  f"INSERT_FAIL {counters[m.CNT_INSERT_FAIL]}, expected {failures}")
         rival = "an add" if self.rival == "add" else "a delete"
         order = "ring order" if seen == ring_order else f"{rival} first"
-        report(env, [f"add contending with {rival}: {order}, (place, moves) {seen}, "
+        report(env, [f"add contending with {rival}: {order}, (status, place, moves) {seen}, "
                      f"latencies {first.latency} and {second.latency} cycles"])
 
 
 @pyuvm.test()
 class ContestedDelete(ContestedAdds):
-    """An add with an eight-move search and, in the same doorbell, a delete of the third rule
-    on its path. If the delete takes effect first, the add plans again and needs two moves."""
+    """An add with an eight-move search, the stash full, and in the same doorbell a delete of
+    the third rule on its path. If the delete takes effect first, the add plans again and
+    needs two moves."""
 
     rival = "delete"
 
