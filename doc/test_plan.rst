@@ -696,7 +696,7 @@ command engine with the revised order and the move count.
      - 64 cycles.
    * - ``ContestedDelete``
      - With the stash full, the delete completed 29 cycles after fetch and
-       the add, after two moves, 94 cycles after fetch.
+       the add, after two moves, 89 cycles after fetch.
      - 64 cycles plus 64 per move.
 
 6 Formal Proofs
