@@ -2,51 +2,70 @@
 # nfm_cmd_visibility.sby : rule visibility through the engine's table writes
 # =============================================================================
 
-# bmc: any exact commands at any time, 4 slots per way, bounded at 9 cycles.
-# That holds the first table write of a delete, a modify, or an add into a
-# free slot or the stash, from any legal table, but no move.
-# move: one add whose candidate slots are all taken, 2 slots per way, 3-bit
-# keys, bounded at 16 cycles. The first move write comes in cycle 13 and the
-# last write of a one-move path in cycle 15, so every write of a one-move
-# path and every stash fallback lies in the proof. A two-move path writes
-# from cycle 17 on and is not reached.
-# A second add that plans again after the first one moved a rule commits
-# after cycle 15, so the move task has one command only.
-# cover: the move covers of the move task within 16 cycles.
-# The move and cover tasks give every register without reset a zero
-# start value, let Yosys remove the bits that then stay constant (the wide
-# key, action and index bits that the narrow commands never set), and take
-# the start value off the remaining registers again. Without that the move
-# depth does not finish within the task limit.
+# bmc: any exact commands at any time, 4 slots per way, 10 cycles. The first
+# table write of a command comes in cycle 9, because the engine registers
+# each table result, so the depth holds the first write of a delete, a
+# modify, or an add into a free slot or the stash.
+# reach: the covers of those first writes within the bmc depth.
+# move: one add into a full candidate set with both stash entries taken, so
+# the add searches for a path. 2 slots per way, 3-bit keys, 18 cycles. The
+# first move write comes in cycle 15 and the last write of a one-move path
+# in cycle 17.
+# cover: the move covers within 18 cycles.
+# stash: the engine's stash copy starts equal to the table's stash, so a
+# background stash move into a free way slot writes in cycles 10 and 11.
+# One exact command of any kind runs beside it. 2 slots per way, 3-bit keys,
+# 12 cycles.
+# stash_cover: the slot write and the stash clear of that move.
+# The small tasks give every register without reset a zero start value, let
+# Yosys remove the bits that then stay constant, and take the start value off
+# the remaining registers again. Without that the move task does not finish
+# within the task limit.
 
 [tasks]
-bmc
-move deep
-cover deep
+bmc wide
+reach wide
+move deep small
+cover deep small
+stash seeded small
+stash_cover seeded small
 
 [options]
 bmc: mode bmc
-bmc: depth 9
+bmc: depth 10
+reach: mode cover
+reach: depth 10
 move: mode bmc
-move: depth 16
+move: depth 18
 cover: mode cover
-cover: depth 16
+cover: depth 18
+stash: mode bmc
+stash: depth 12
+stash_cover: mode cover
+stash_cover: depth 12
 
 [engines]
-smtbmc yices
+bmc: abc bmc3
+move: abc bmc3
+stash: abc bmc3
+reach: smtbmc yices
+cover: smtbmc yices
+stash_cover: smtbmc yices
 
 [script]
-bmc: read_slang -F rtl/nfm_cmd.f nfm_cmd_visibility_harness.sv --top nfm_cmd_visibility_harness
-deep: read_slang -F rtl/nfm_cmd.f nfm_cmd_visibility_harness.sv --top nfm_cmd_visibility_harness -G COMMAND_LIMIT=1 -G FULL_ADDS=1 -G DEPTH=2 -G KEY_BITS=3
+wide: read_slang -F rtl/nfm_cmd.f nfm_cmd_visibility_harness.sv --top nfm_cmd_visibility_harness
+deep: read_slang -F rtl/nfm_cmd.f nfm_cmd_visibility_harness.sv --top nfm_cmd_visibility_harness -G COMMAND_LIMIT=1 -G FULL_ADDS=1 -G STASH_FULL=1 -G DEPTH=2 -G KEY_BITS=3
+seeded: read_slang -F rtl/nfm_cmd.f nfm_cmd_visibility_harness.sv --top nfm_cmd_visibility_harness -G COMMAND_LIMIT=1 -G STASH_SEEDED=1 -G DEPTH=2 -G KEY_BITS=3
 prep -top nfm_cmd_visibility_harness
-deep: flatten
-deep: memory_map
-deep: opt_clean
-deep: select -set started a:init
-deep: zinit -all
-deep: opt -full
-deep: setattr -unset init w:* @started %d
-deep: opt_clean
+small: flatten
+seeded: connect -port $driver$u_engine.u_stash.valid_q \ALOAD 1'1
+small: memory_map
+small: opt_clean
+small: select -set started a:init
+small: zinit -all
+small: opt -full
+small: setattr -unset init w:* @started %d
+small: opt_clean
 
 [files]
 rtl ../rtl

@@ -4,18 +4,24 @@
 
 // The whole command engine runs against an abstract rule table of four ways
 // of DEPTH slots and a stash of two entries. The table starts from any legal
-// contents, because the engine keeps nothing about the table between
-// commands, so an engine leaving reset meets every table that earlier
-// commands could have built. Keys, actions and the hash are narrow symbols.
+// contents. Apart from its stash copy the engine keeps nothing about the
+// table between commands, so an engine leaving reset meets every table that
+// earlier commands could have built. The stash copy starts empty unless
+// STASH_SEEDED is set, and then no start stash rule is moved in the
+// background. Keys, actions and the hash are narrow symbols.
 // COMMAND_LIMIT caps the number of commands (zero for no cap). FULL_ADDS
-// makes every command an add whose candidate slots are all taken, so each
-// one searches for a path.
+// makes every command an add whose candidate slots are all taken.
+// STASH_FULL starts with both stash entries taken, so such an add searches
+// for a path. STASH_SEEDED starts the engine's stash copy from the table's
+// stash, so a background stash move can start in the first cycles.
 module nfm_cmd_visibility_harness
   import nfm_pkg::*;
   import nfm_cmd_pkg::*;
 #(
     parameter  int unsigned COMMAND_LIMIT = 0,
     parameter  bit          FULL_ADDS     = 1'b0,
+    parameter  bit          STASH_FULL    = 1'b0,
+    parameter  bit          STASH_SEEDED  = 1'b0,
     parameter  int unsigned DEPTH         = 4,
     parameter  int unsigned KEY_BITS      = 4,
     localparam int unsigned WAYS          = EXACT_WAYS,
@@ -225,6 +231,11 @@ module nfm_cmd_visibility_harness
         end
       end
       assume (symbol_depth_limit >= 4'd1 && symbol_depth_limit <= 4'(MAX_DEPTH));
+      if (STASH_FULL) begin
+        for (int e = 0; e < STASH_DEPTH; e++) begin
+          assume (symbol_stash[e][ENTRY_W-1]);
+        end
+      end
     end
   end
 
@@ -276,6 +287,22 @@ module nfm_cmd_visibility_harness
       .cmd_csr_counter_inc      ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
+
+  // The script takes the reset off the valid bits of the engine's stash copy,
+  // so with STASH_SEEDED the copy starts equal to the table's stash. Every
+  // stash rule then starts untried, as after a write that freed a slot.
+  if (STASH_SEEDED) begin : g_seeded
+    always_comb begin
+      if (!rst_n) begin
+        for (int e = 0; e < STASH_DEPTH; e++) begin
+          assume (u_engine.u_stash.valid_q[e] == symbol_stash[e][ENTRY_W-1]);
+          if (symbol_stash[e][ENTRY_W-1]) begin
+            assume (u_engine.u_stash.entry_q[e] == full_entry(small_entry_t'(symbol_stash[e])));
+          end
+        end
+      end
+    end
+  end
 
   // ===========================================================================
   // Commands in flight
@@ -551,7 +578,8 @@ module nfm_cmd_visibility_harness
       if (table_write && writer_last_q) begin
         a_no_dup_after_write : assert (copies_after <= COPIES_W'(1));
       end
-      if (idle) begin
+      // A background stash move holds its rule twice between its two writes
+      if (idle && !u_engine.move_active) begin
         a_no_dup_idle : assert (copies_before <= COPIES_W'(1));
       end
 
@@ -562,18 +590,21 @@ module nfm_cmd_visibility_harness
   // Covers
   // ===========================================================================
 
-  always_comb begin
-    if (rst_n) begin
-      c_stash_write : cover (stash_write && write_entry.valid && write_entry.key == watch_key);
-      c_move_first : cover (table_write && writer_moves_q != '0 && !writer_last_q);
-      c_move_last : cover (table_write && writer_moves_q != '0 && writer_last_q);
-      c_watch_moved : cover (table_write && writer_moves_q != '0 && copies_after == COPIES_W'(2));
+  if (FULL_ADDS) begin : g_move_covers
+    always_comb begin
+      if (rst_n) begin
+        c_move_first : cover (table_write && writer_moves_q != '0 && !writer_last_q);
+        c_move_last : cover (table_write && writer_moves_q != '0 && writer_last_q);
+        c_watch_moved : cover (table_write && writer_moves_q != '0 && copies_after == COPIES_W'(2));
+      end
     end
   end
 
-  if (!FULL_ADDS) begin : g_other_covers
+  if (!FULL_ADDS && !STASH_SEEDED) begin : g_write_covers
     always_comb begin
       if (rst_n) begin
+        c_first_write : cover (table_write);
+        c_stash_write : cover (stash_write && write_entry.valid && write_entry.key == watch_key);
         c_delete : cover (table_write && copies_before != '0 && copies_after == '0);
         c_modify :
         cover (table_write && watch_modified && seen_action(
@@ -581,6 +612,18 @@ module nfm_cmd_visibility_harness
         ) != seen_action(
             table_q, stash_q, watch_key
         ));
+      end
+    end
+  end
+
+  if (STASH_SEEDED) begin : g_stash_move_covers
+    always_comb begin
+      if (rst_n) begin
+        c_stash_move_slot :
+        cover (slot_write && writer_kind_q == KIND_STASH_MOVE && copies_after == COPIES_W'(2));
+        c_stash_move_clear :
+        cover (stash_write && writer_kind_q == KIND_STASH_MOVE && writer_last_q
+               && copies_before == COPIES_W'(2));
       end
     end
   end
