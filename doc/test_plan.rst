@@ -728,17 +728,23 @@ properties are reached within its depth. The tasks are listed below.
        none twice.
      - Bounded, 16 cycles, from any cache contents with dirty lines.
      - 2 sets, 2 ways, 2 trackers, 6 records.
-   * - ``nfm_cmd_visibility`` bmc
+   * - ``nfm_cmd_visibility`` bmc, reach
      - A rule stays visible with its action through every table write until
        its delete, and no rule is held twice after the last write of a
        command or once the commands are done.
-     - Bounded, 9 cycles, first table writes of any exact command.
+     - Bounded, 10 cycles, first table writes of any exact command.
      - 4 ways of 4 slots, 2 stash entries, 4-bit keys.
    * - ``nfm_cmd_visibility`` move, cover
      - The same properties through every write of a displacement.
-     - Bounded, 16 cycles, which hold both writes of a one-move path.
-     - One add into a full candidate set, 4 ways of 2 slots, 2 stash
-       entries, 3-bit keys.
+     - Bounded, 18 cycles, which hold both writes of a one-move path.
+     - One add into a full candidate set with a full stash, 4 ways of 2
+       slots, 2 stash entries, 3-bit keys.
+   * - ``nfm_cmd_visibility`` stash, stash_cover
+     - The same properties through a background stash move, with the end
+       of the move in place of the last write of a command.
+     - Bounded, 12 cycles, which hold the slot write and the stash clear.
+     - One stash move into a free slot beside one exact command, 4 ways of
+       2 slots, 2 stash entries, 3-bit keys.
 
 6.1 Record Order
 ----------------
@@ -822,19 +828,19 @@ every path.
 -------------------
 
 ``formal/nfm_cmd_visibility_harness.sv`` runs the whole ``nfm_cmd_engine``
-(command slots, read tags, four path searches, re-plan check and commit)
-against an abstract rule table, so this is a proof of the engine's write
-sequence against an abstract table. The table answers each read with the
+(command slots, read tags, four path searches, re-plan check, commit and
+stash moves) against an abstract rule table, so this is a proof of the
+engine's write sequence against an abstract table. The table answers each read with the
 slots that the table holds when the read passes the read point, and applies
 each write at its place in the stream, as the lookup read point of
 ``nfm_exact`` does. Every lookup read point therefore sees the table after
 some number of whole writes, and a property that holds after every write
 holds at every read point.
 
-The table starts from any legal contents. The engine keeps no table state
-between commands, so an engine leaving reset meets every table that earlier
-commands could have built, and a nearly full table needs no long run of
-adds. Keys and actions are narrow, and the hash of each key to its slot in
+The table starts from any legal contents. Apart from its copy of the stash,
+the engine keeps no table state between commands, so an engine leaving reset
+meets every table that earlier commands could have built, and a nearly full
+table needs no long run of adds. The stash copy is treated below. Keys and actions are narrow, and the hash of each key to its slot in
 each way is a free symbol. One key is watched, and since it is a free symbol
 too, the properties hold for every key. The properties are these:
 
@@ -853,62 +859,102 @@ The environment of the tasks is listed below.
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 36 36
+   :widths: 22 26 26 26
 
    * - Input
      - bmc
      - move
+     - stash
    * - Commands
      - Exact add, delete and modify, with any key and action, at any time.
      - One exact add, at any time, whose four candidate slots are taken
        when it is issued.
+     - One exact add, delete or modify, with any key and action, at any
+       time.
    * - Table
      - 4 ways of 4 slots, 2 stash entries, 4-bit keys.
+     - 4 ways of 2 slots, 2 stash entries, both taken, 3-bit keys.
      - 4 ways of 2 slots, 2 stash entries, 3-bit keys.
+   * - Engine stash copy
+     - Empty after reset.
+     - Empty after reset.
+     - Equal to the table's stash, every entry untried.
    * - Table operation ready
+     - Free in every cycle.
      - Free in every cycle.
      - Free in every cycle.
    * - Read results
      - In stream order, one cycle or more after the read was taken.
      - In stream order, one cycle or more after the read was taken.
+     - In stream order, one cycle or more after the read was taken.
    * - Cuckoo depth
+     - 1 or 2.
      - 1 or 2.
      - 1 or 2.
    * - Completion ready
      - Free in every cycle.
      - Free in every cycle.
+     - Free in every cycle.
 
-The first table write of a command comes 8 cycles after reset at the
-earliest, so the 9-cycle ``bmc`` task holds the first write of a delete, a
-modify, or an add into a free slot or the stash, from any legal table, with
-other commands in flight. A displacement needs a candidate read and a round
-of walk reads before its first move. The first move write comes in cycle 13
-and the last write of a one-move path in cycle 15, so the 16-cycle ``move``
-task holds every write of a one-move path, and a stash fallback or an insert
-failure when no path is found. A two-move path writes from cycle 17 on and
-is not reached. Its moves are covered by the path proof of
-``nfm_cmd_path``, which drives the path search and its moves against an
-abstract table, and by the visibility checker in the command engine tests.
+The engine registers each table result on entry, so every read takes one
+cycle more than in the earlier version of this proof. The first table write
+of a command comes in cycle 9 at the earliest, so the 10-cycle ``bmc`` task
+holds the first write of a delete, a modify, or an add into a free slot or
+the stash, from any legal table, with other commands in flight. The
+``reach`` task covers a write, a delete, a modify and a stash write of the
+watched rule within the same 10 cycles. The 9-cycle depth of the earlier
+version holds no table write on this engine.
 
-A second add that plans again after the first one moved a rule on its path
-commits after cycle 15, so that case lies past the depth and the ``move``
-task has one command. The task constrains the design in three ways, each
-needed to finish within the task limit:
+An add whose candidate slots are taken goes to the lowest free stash entry
+at once and searches for a path only when the stash is full. The ``move``
+task therefore starts with both stash entries taken. A displacement needs a
+candidate read and a round of walk reads before its first move. The first
+move write comes in cycle 15 and the last write of a one-move path in cycle
+17, so the 18-cycle ``move`` task holds every write of a one-move path, and
+an insert failure when no path is found. A two-move path writes from cycle 19
+on and is not reached. Its moves are covered by the path proof of
+``nfm_cmd_path`` and by the visibility checker in the command engine tests.
+A second add that plans again after the first one moved a rule commits past
+the depth, so the ``move`` task has one command. The task constrains the
+design in three ways:
 
-- one add into a full candidate set, so deletes, modifies, adds into a free
-  slot and overlapping commands are left to the ``bmc`` task, the write-log
-  proof and the command engine tests,
+- one add into a full candidate set with a full stash, so deletes,
+  modifies, adds into a free slot or the stash and overlapping commands are
+  left to the ``bmc`` task, the write-log proof and the command engine
+  tests,
 - 2 slots per way and 3-bit keys,
 - every register without reset gets a zero start value, Yosys removes the
   bits that then stay constant (the wide key, action and index bits that the
   narrow commands never set), and the start value is taken off the
   remaining registers again, which start free.
 
+The engine moves stash rules into the ways in the background, with an
+internal command of kind ``KIND_STASH_MOVE``. Its slot write holds the rule
+twice and its stash clear, the last write of the move, removes the stash
+copy (Nectarine-FMU Interface Specification, section 6.4). The engine flags
+the clear as the move's last write, so ``a_no_dup_after_write`` is checked at
+the end of the move. While the move is in flight the commands can all be
+complete, so ``a_no_dup_idle`` applies only when ``u_engine.move_active`` is
+low. After reset the engine's copy of the stash is empty, and it learns only
+of the stash writes it makes itself. In the ``bmc`` and ``move`` tasks the
+rules of the start stash are therefore never moved in the background, and a
+background move starts only after an add into the stash, past their depths.
+These tasks leave out a background move beside the commands, and the
+``stash`` task adds it. The ``stash`` task
+takes the reset off the valid bits of that copy in its script and starts the
+copy equal to the table's stash, with every entry untried, which is the
+state after a write that freed a slot. A stash rule with a free candidate
+slot is then moved with its slot write in cycle 10 and its clear in cycle
+11, so the 12-cycle task holds both writes beside one command of any kind.
+A stash move whose candidate slots are all taken searches for a path, and
+its moves lie past this depth.
+
 The ``cover`` task reaches the first move write, a moved watched rule held
-twice, a stash write and the last write of a path within 16 cycles. A copy
-of the design whose add writes the free way at the slot index of way 0
-failed ``a_own_slot`` in the 9-cycle check of the earlier version of this
-proof, and it was not run again.
+twice and the last write of a path within 18 cycles. The ``stash_cover``
+task reaches the slot write with the rule held twice and the stash clear
+that ends the move within 12 cycles. A copy of the design whose add writes
+the free way at the slot index of way 0 failed ``a_own_slot`` in the 9-cycle
+check of an earlier version of this proof, and it was not run again.
 
 The rule that commands on one key complete in ring order (Nectarine-FMU
 Interface Specification, section 13.9) is not in the proofs, because no two
@@ -919,8 +965,10 @@ visibility checker in simulation.
 -----------
 
 The results below come from ``formal/run.sh`` on main with this revision
-merged, on a shared machine with a load of 20 to 40 on 8 threads, so the
-wall times are longer than a 2-core machine with no other work needs.
+merged, on a shared machine with a load of 8 to 15 on 8 threads, so the
+wall times are longer than a 2-core machine with no other work needs. The
+proof engine is ``abc bmc3`` for the bounded tasks of ``nfm_cmd_visibility``
+and ``smtbmc`` with Yices for its cover tasks.
 
 .. list-table::
    :header-rows: 1
@@ -935,53 +983,77 @@ wall times are longer than a 2-core machine with no other work needs.
      - 12 cycles
      - PASS
      - 43 s
-     - 82 s
+     - 47 s
    * - ``nfm_cmd_path`` cover
      - 16 cycles
      - PASS, 8 covers
-     - 121 s
-     - 301 s
+     - 104 s
+     - 107 s
    * - ``nfm_cmd_visibility`` bmc
-     - 9 cycles
+     - 10 cycles
      - PASS
-     - 75 s
-     - 170 s
-   * - ``nfm_cmd_visibility`` move
-     - 16 cycles
-     - PASS
-     - 147 s
-     - 255 s
-   * - ``nfm_cmd_visibility`` cover
-     - 16 cycles
+     - 133 s
+     - 127 s
+   * - ``nfm_cmd_visibility`` reach
+     - 10 cycles
      - PASS, 4 covers
-     - 75 s
-     - 109 s
+     - 316 s
+     - 320 s
+   * - ``nfm_cmd_visibility`` move
+     - 18 cycles
+     - PASS
+     - 167 s
+     - 161 s
+   * - ``nfm_cmd_visibility`` cover
+     - 18 cycles
+     - PASS, 3 covers
+     - 89 s
+     - 80 s
+   * - ``nfm_cmd_visibility`` stash
+     - 12 cycles
+     - PASS
+     - 121 s
+     - 115 s
+   * - ``nfm_cmd_visibility`` stash_cover
+     - 12 cycles
+     - PASS, 2 covers
+     - 62 s
+     - 56 s
    * - ``nfm_cmd_write_log`` prove
      - k-induction, 20 steps
      - PASS
-     - 22 s
+     - 23 s
      - 17 s
    * - ``nfm_cmd_write_log`` cover
      - 20 cycles
      - PASS, 3 covers
-     - 21 s
      - 25 s
+     - 27 s
    * - ``nfm_rcache_order`` bmc
      - 16 cycles
-     - PASS
-     - 61 s
-     - 110 s
+     - RCB_R
+     - RCB_P
+     - RCB_W
    * - ``nfm_rcache_order`` cover
      - 16 cycles
-     - PASS, 6 covers
-     - 23 s
-     - 30 s
+     - RCC_R
+     - RCC_P
+     - RCC_W
 
-Two copies of the command engine with a fault in the commit stage were run
-in the ``move`` task. A copy that writes the new rule in place of every moved
-rule fails ``a_own_slot`` in cycle 13, and a copy that writes an empty entry
-in place of every moved rule fails ``a_visible`` in cycle 15, when the new
-rule overwrites the last copy of the rule that was to move. A copy of the
+The earlier version of this proof was run on the merged engine before the
+rework. Its 9-cycle ``bmc`` task passed in 136 s but holds no table write,
+its 16-cycle ``move`` task passed in 343 s without reaching the last write of
+a path, and its ``cover`` task failed, because ``c_move_last`` is reached
+only in cycle 17.
+
+A copy of the command engine whose stash move ends at its slot write,
+without the stash clear, fails ``a_no_dup_after_write`` of the ``stash``
+task in cycle 10, when the move ends with its rule held twice. Two copies
+with a fault in the commit stage were run in the earlier ``move`` task,
+before the engine registered its table results. A copy that writes the new
+rule in place of every moved rule failed ``a_own_slot`` in cycle 13, and a
+copy that writes an empty entry in place of every moved rule failed
+``a_visible`` in cycle 15. They were not run again. A copy of the
 record cache whose tag stage lets a hit pass a record with a miss tracker
 failed ``a_order`` of the record order proof at cycle 7, on the earlier
 version of that proof, which started from reset. It was not run again.

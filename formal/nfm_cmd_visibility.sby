@@ -19,8 +19,8 @@
 # stash_cover: the slot write and the stash clear of that move.
 # The small tasks give every register without reset a zero start value, let
 # Yosys remove the bits that then stay constant, and take the start value off
-# the remaining registers again. Without that the move task does not finish
-# within the task limit.
+# the remaining registers again. The earlier move task needed that to
+# finish within the task limit.
 
 [tasks]
 bmc wide
