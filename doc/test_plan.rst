@@ -1031,20 +1031,27 @@ and ``smtbmc`` with Yices for its cover tasks.
      - 27 s
    * - ``nfm_rcache_order`` bmc
      - 16 cycles
-     - RCB_R
-     - RCB_P
-     - RCB_W
+     - PASS
+     - 308 s
+     - 311 s
    * - ``nfm_rcache_order`` cover
      - 16 cycles
-     - RCC_R
-     - RCC_P
-     - RCC_W
+     - FAIL, 5 of 6 covers
+     - 27 s
+     - 26 s
 
-The earlier version of this proof was run on the merged engine before the
-rework. Its 9-cycle ``bmc`` task passed in 136 s but holds no table write,
-its 16-cycle ``move`` task passed in 343 s without reaching the last write of
-a path, and its ``cover`` task failed, because ``c_move_last`` is reached
-only in cycle 17.
+The record cache with the queue of parked misses came into main with this
+run. On it ``c_first_after_writeback`` of the ``nfm_rcache_order`` cover task
+is not reached within 16 cycles, so that task fails and ``make formal``
+fails. The order proof of section 6.1 then no longer shows a miss that waits
+for the write-back of its own record and reaches ``nfm_exec`` within its
+depth, and its bounded task took 311 s against 70 s before.
+
+The earlier version of the visibility proof was run on the merged engine
+before the rework. Its 9-cycle ``bmc`` task passed in 136 s but holds no
+table write, its 16-cycle ``move`` task passed in 343 s without reaching the
+last write of a path, and its ``cover`` task failed, because ``c_move_last``
+is reached only in cycle 17.
 
 A copy of the command engine whose stash move ends at its slot write,
 without the stash clear, fails ``a_no_dup_after_write`` of the ``stash``
