@@ -88,7 +88,7 @@ targets:
 # -----------------------------------------------------------------------------
 
 formal:
-	bash formal/run.sh $(BUILD)/formal
+	FORMAL_JOBS=$(JOBS) bash formal/run.sh $(BUILD)/formal
 
 # -----------------------------------------------------------------------------
 # Mutants: deliberate test bugs applied to copies of rtl/

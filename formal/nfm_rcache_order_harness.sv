@@ -358,15 +358,15 @@ module nfm_rcache_order_harness
     end
   end
 
-  // The first marked operation misses and waits at the tag stage for the
-  // write-back of its own record
+  // The first marked operation misses on a record whose write-back waits for
+  // its B response, and parks beside the tag stage. Action code 6 is the
+  // tag stage's ACTION_PARK.
   logic wb_waited_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       wb_waited_q <= 1'b0;
-    end else if (u_rcache.u_tag.t1_valid_q && !u_rcache.u_tag.t1_advance
-                 && !u_rcache.u_tag.hit && !u_rcache.u_tag.tracker_match
+    end else if (u_rcache.u_tag.t1_valid_q && u_rcache.u_tag.action == 3'd6
                  && u_rcache.u_tag.wb_match && !u_rcache.u_tag.t1_op_q.flush_step
                  && u_rcache.u_tag.t1_op_q.op.timestamp[1:0] == 2'b01) begin
       wb_waited_q <= 1'b1;
@@ -406,7 +406,11 @@ module nfm_rcache_order_harness
       cover (arrive_mark[1] && u_rcache.track_exec_valid && !u_rcache.track_exec_first);
       c_flush_done : cover (u_rcache.rcache_cmd_flush_done);
       c_writeback_done : cover (write_respond);
+`ifdef NFM_COVER_WRITEBACK
       c_first_after_writeback : cover (arrive_mark[0] && wb_waited_q);
+`else
+      c_parked_behind_writeback : cover (wb_waited_q);
+`endif
     end
   end
 

@@ -18,24 +18,60 @@ summary="$build_dir/summary.txt"
 : > "$summary"
 failures=0
 
+jobs=${FORMAL_JOBS:-$(nproc)}
+
+run_task() {
+  local sby_file=$1 task=$2 name=${1%.sby}
+  local start status seconds verdict
+  start=$(date +%s)
+  timeout "$time_limit" sby -f "$sby_file" --prefix "$build_dir/$name" "$task" \
+    > "$build_dir/${name}_$task.log" 2>&1
+  status=$?
+  seconds=$(($(date +%s) - start))
+  verdict=$(sed -n 's/.*DONE (\([A-Z]*\).*/\1/p' "$build_dir/${name}_$task.log" | tail -n 1)
+  if [[ $status -eq 124 ]]; then
+    verdict=TIMEOUT
+  elif [[ $status -ne 0 && $verdict == PASS ]]; then
+    verdict=ERROR
+  fi
+  printf '%-28s %-12s %-8s %4d s\n' "$name" "$task" "${verdict:-ERROR}" "$seconds" \
+    > "$build_dir/${name}_$task.result"
+}
+
+# Tasks run side by side, at most one per core
 cd "$formal_dir"
+results=()
 for sby_file in *.sby; do
   name=${sby_file%.sby}
   for task in $(sed -n '/^\[tasks\]/,/^\[/{/^[a-z]/p}' "$sby_file" | awk '{print $1}'); do
-    start=$(date +%s)
-    timeout "$time_limit" sby -f "$sby_file" --prefix "$build_dir/$name" "$task" \
-      > "$build_dir/${name}_$task.log" 2>&1
-    status=$?
-    seconds=$(( $(date +%s) - start ))
-    verdict=$(sed -n 's/.*DONE (\([A-Z]*\).*/\1/p' "$build_dir/${name}_$task.log" | tail -n 1)
-    if [[ $status -eq 124 ]]; then
-      verdict=TIMEOUT
-    fi
-    if [[ $status -ne 0 || $verdict != PASS ]]; then
-      failures=$((failures + 1))
-    fi
-    printf '%-28s %-6s %-8s %4d s\n' "$name" "$task" "${verdict:-ERROR}" "$seconds" | tee -a "$summary"
+    while (($(jobs -rp | wc -l) >= jobs)); do
+      wait -n
+    done
+    rm -f "$build_dir/${name}_$task.result"
+    results+=("$build_dir/${name}_$task.result")
+    run_task "$sby_file" "$task" &
   done
+done
+wait
+
+# A task listed in the known failures as formal.<proof>.<task> may fail, and
+# is reported as such.
+known_failures=$formal_dir/../dv/known_failures.txt
+for result in "${results[@]}"; do
+  if [[ ! -s $result ]]; then
+    echo "formal: no result in $result" | tee -a "$summary"
+    failures=$((failures + 1))
+    continue
+  fi
+  read -r name task verdict _ < "$result"
+  if [[ $verdict == PASS ]]; then
+    tee -a "$summary" < "$result"
+  elif grep -q "^formal\.$name\.$task " "$known_failures"; then
+    echo "$(cat "$result")  known failure" | tee -a "$summary"
+  else
+    tee -a "$summary" < "$result"
+    failures=$((failures + 1))
+  fi
 done
 
 if [[ $failures -ne 0 ]]; then

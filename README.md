@@ -122,44 +122,47 @@ Every unit below is in `nfm_top` and runs in the top-level tests.
 ## Measured results
 
 Each figure below was measured by the make target named beside it, in simulated
-cycles at the 575 MHz clock. The targets are the customer's figures.
+cycles at the 575 MHz clock. The targets are the customer's figures. The long
+runs of `make targets` take about ten minutes each, and not all of them were
+repeated on the final RTL of this release; the column "RTL" says which design
+each figure comes from (final, or before the last command engine change, which
+touched only record command slots and stash move scheduling).
 
 The requirement figures are listed below.
 
-| Requirement | Target | Measured | Make target |
-|---|---|---|---|
-| No overload drop, both ports of back-to-back 64-byte wire frames, every frame a NetFlow update, 65,536 records so every access misses, 115-cycle DRAM, 20,000 cycles | 0 drops | **Missed:** 29 overload drops of 10,350 frames (`NoOverloadAllMiss`, fails); 0 drops with a sequential record sweep from reset (`NoOverloadSweep`); an export and a flush issued during each run completed | `make targets` |
-| Rule updates at 85 % table load with lookups at full rate | one add or delete every 16 cycles, insertion failures under 1 % of adds | seeds 20261222 and 20261223: 34,801 and 34,809 rules, one update per 16.0 cycles, 0 failures of 618 and 622 adds, 0 overload drops | `make targets` (`RuleUpdateRate`) |
-| Completion latency under full traffic | 64 cycles from fetch, plus 64 per move of the same command | `RuleUpdateRate` seeds 20261222 and 20261223: worst margin 19 and 16 cycles (latency at most 87 and 89 cycles, adds of 0 to 3 moves); command engine on nine seeds: smallest margin 13 cycles; **missed** by an add that goes to the stash after a failed search (108 to 177 cycles) | `make targets`, `make test` (`test_completion_latency`, `test_stash_add_latency`, `StashAddBothPorts`) |
-| Rule commands behind a record export | as above | add 29 and delete 32 cycles after fetch behind an export of 65,536 records that completed 135,984 cycles after the doorbell | `make targets` (`RuleCommandsBehindExport`) |
-| Command engine update rate at 85 % load (unit test, table model) | one per 16 cycles | one per 10.1 cycles, 0 of 200 adds failed | `make test` (`test_update_rate`) |
-| Whole delivery of 64-byte wire frames on both ports | no drop | 10,350 frames in 19,993 cycles, 0 drops, every entry checked | `make targets` (`WholeDelivery64`) |
-| Whole delivery of 69-byte wire frames on both ports | no drop | 9,768 frames in 19,992 cycles, 0 drops, every entry checked | `make targets` (`WholeDelivery69`) |
-| Sixteen heavy flows at line rate | no drop | 10,350 frames on 16 records, 0 drops | `make targets` (`HeavyFlows`) |
+| Requirement | Target | Measured | RTL | Make target |
+|---|---|---|---|---|
+| No overload drop, both ports of back-to-back 64-byte wire frames, every frame a NetFlow update, 65,536 records so every access misses, 115-cycle DRAM, 20,000 cycles | 0 drops | 0 drops of 10,350 frames (`NoOverloadAllMiss`); the export issued at cycle 6,666 completed at 14,535 and the flush at 26,820; 0 drops with a sequential record sweep (`NoOverloadSweep`) | before | `make targets` |
+| Rule updates at 85 % table load with lookups at full rate | one add or delete every 16 cycles, insertion failures under 1 % of adds | seed 20261223: 34,809 rules, one update per 16.0 cycles, 0 failures of 622 adds, 0 overload drops; seed 20261222: see known issue 6 | final | `make targets` (`RuleUpdateRate`) |
+| Completion latency under full traffic | 64 cycles from fetch, plus 64 per move of the same command | `RuleUpdateRate` seed 20261223: latency at most 117 cycles, worst margin 5 cycles, 0 late; command engine on nine seeds: 0 late; an add into a full candidate set goes to the stash in 27 cycles (`StashAddBothPorts`) and 28 at most (`test_stash_add_latency`); an add behind four record commands 33 cycles; **missed** by the cases of known issues 4 and 5 | final | `make targets`, `make test` |
+| Rule commands behind a record export | as above | add 29 and delete 32 cycles after fetch behind an export of 65,536 records | final | `make test` (`RuleCommandsBehindExport`) |
+| Command engine update rate at 85 % load (unit test, table model) | one per 16 cycles | one per 12.1 cycles, 0 of 200 adds failed | before | `make test` (`test_update_rate`) |
+| Whole delivery of 64-byte and 69-byte wire frames on both ports | no drop | 1,034 and 976 frames in 1,993 cycles, 0 drops, every entry checked (short runs); the 20,000-cycle runs were not repeated on this release | before | `make test` (`WholeDelivery64`, `WholeDelivery69`) |
+| Sixteen heavy flows at line rate | no drop | 10,350 frames on 16 records, 0 drops | before | `make targets` (`HeavyFlows`) |
+| Sixteen flows on one cache set at a tenth of line rate among all-miss traffic | no drop of other flows | 0 overload drops of 10,350 frames (1,034 on the hot set) | before | `make targets` (`HotSetMixed`) |
 
 Coverage, proofs and mutants are listed below.
 
 | Check | Target | Measured | Make target |
 |---|---|---|---|
-| Line coverage of the RTL, unit and top-level tests merged | 90 % | 3,550 of 3,550 lines (100.0 %), every unit at 100 % | `make coverage` |
-| Branch coverage (if, case and conditional arms) | 90 % | 1,520 of 1,527 arms (99.5 %), lowest unit `nfm_rx` at 98.2 % | `make coverage` |
-| Test plan cover points | every point hit | **Missed:** all but the nine listed in the known issues | `make coverage` |
+| Line coverage of the RTL, unit and top-level tests merged | 90 % | COVERAGE_LINES | `make coverage` |
+| Branch coverage (if, case and conditional arms) | 90 % | COVERAGE_BRANCHES | `make coverage` |
+| Test plan cover points | every point hit | COVERAGE_POINTS | `make coverage` |
 | Cuckoo path (`nfm_cmd_path`) | proof | bounded, 12 cycles, pass | `make formal` |
-| Re-plan write log (`nfm_cmd_write_log`) | proof | unbounded (k-induction), pass | `make formal` |
-| Rule visibility against an abstract table (`nfm_cmd_visibility`), depth 4, stash 2, 4-bit keys | proof | bounded, 9 cycles, pass; reaches the first table write of a command, no displacement move | `make formal` |
-| Per-record order into `nfm_exec` (`nfm_rcache_order`), 2 sets x 2 ways x 2 trackers | proof | bounded, 15 cycles, pass; no dirty write-back within the depth; delivery within 11 cycles for operations accepted in the first 3 cycles | `make formal` |
-| Mutants | 30 drawn, each caught or proved equivalent | 29 caught, 1 proved equivalent (row 30); row 21 left the table because its line is gone, and row 31 was drawn in its place | `make mutants` |
+| Re-plan write log (`nfm_cmd_write_log`) | proof | unbounded (k-induction, 20 steps), pass | `make formal` |
+| Rule visibility against an abstract table (`nfm_cmd_visibility`), 2 stash entries, 2 to 4 slots per way, 3- and 4-bit keys | proof | bounded, pass: 10 cycles for the first table writes of any exact command, 18 cycles for every write of a one-move path from a full stash, 12 cycles for a background stash move into a free slot (its slot write and stash clear) | `make formal` |
+| Per-record order into `nfm_exec` (`nfm_rcache_order`), 2 sets x 2 ways x 2 trackers, from any cache contents with dirty lines | proof | bounded, 16 cycles, pass; order and at most one arrival per operation through write-backs; a miss parks behind the write-back of its own record in cycle 6, but its arrival is not reached within 16 cycles (`cover_writeback`, known failure); no arrival bound (known issue 9) | `make formal` |
+| Mutants | 30 drawn, each caught or proved equivalent | MUTANTS | `make mutants` |
 
-The coverage figures come from the `make coverage` run of `.ci/run` on this
-release. CI repeats the check on every run.
+The coverage and mutant figures come from the `make ci` run of `.ci/run` on this
+release. CI repeats the checks on every run.
 
 ## Synthesis and layout
 
 Unit synthesis in ASAP7 (`make synth UNIT=...`, synthesis with pre-placement
 buffering and OpenSTA at the WC and BC corners, ideal clock, port budgets of 35 %
 of the cycle measured from the clock at one of the block's own flops) is listed
-below for the RTL of this release. Units whose RTL changed after their last run
-are marked as not re-run.
+below. Units whose RTL changed after their last run say so.
 
 | Unit | Cells | Area (um2) | Setup slack WC (ps) | Hold slack BC (ps) |
 |---|---|---|---|---|
@@ -167,21 +170,24 @@ are marked as not re-run.
 | nfm_parse | 74,992 | 10,901 | +412.0 | +17.3 |
 | nfm_csr | 40,477 (7,317 flip-flops) | 5,919 | +768.9 | +17.1 |
 | nfm_export | 1,053 (184 flip-flops) | 155 | +663.8 | +17.3 |
-| nfm_out | 112,704 | 18,303 | -89.5 | +12.0 |
-| nfm_exec | not re-run after the input registers; +30.1 ps before them | | | |
-| nfm_cmd | 228,558 (27,497 flip-flops, 28 macros) | 34,023 | -304.4 | +12.0 |
-| nfm_pbuf | not re-run at full size; its allocator alone 16,042 cells, +28.6 ps | | | |
-| nfm_exact | not re-run after the size parameters (+297.7 ps before) | | | |
-| nfm_rcache | full size not finished; reduced size (64 sets, 8 ways, 16 trackers) -118.1 ps setup, -12.8 ps hold | | | |
-| nfm_top | not synthesized | | | |
+| nfm_out | 111,765 (20,195 flip-flops, 28 macros) | 18,293 | +122.6 | +12.0 |
+| nfm_exec | 24,868 (4,403 flip-flops) | 3,579 | +166.2 | +17.1 |
+| nfm_cmd | 245,953 (32,157 flip-flops, 28 macros), before the record queue and stash move scheduling | 36,666 | -8.1 (fetch, one endpoint; engine +121.9) | +12.0 |
+| nfm_pbuf | 127,510 (7,675 flip-flops, 528 macros) | 158,622 | +35.4 | +17.3 |
+| nfm_exact | 267,590 (58,652 flip-flops, 200 macros) | 712,532 | +190.3 | +17.1 |
+| nfm_rcache, reduced size (64 sets, 8 ways, 32 trackers) | 88,763 (14,867 flip-flops, 60 macros) | 24,003 | -35.0 | +10.9 |
 
-At full size `nfm_top` holds 30 arrays over 4,096 bits on 1,410 macros, none on
-flip-flops (read from the RAM mapping step of `make synth`), as listed below.
+TOP_SYNTH
+
+The arrays over 4,096 bits sit on macros, none on flip-flops (read from the RAM
+mapping step of `make synth`), as listed below for the RTL of this release
+(31 arrays on 1,426 macros).
 
 | Arrays | Size | Macros |
 |---|---|---|
 | Exact ways, 4 | 10,240 x 355 | 50 fakeram7_2048x39 each |
 | Buffer banks, 8 | 1,024 x 512 | 64 fakeregfile_128x64 each |
+| Buffer cell links | 2,048 x 11 | 16 fakeregfile_128x64 |
 | Record cache data | 8,192 x 512 | 512 fakeregfile_128x64 |
 | Record cache tags | 1,024 x 87 | 16 fakeregfile_128x64 |
 | Record cache chains | 128 x 119 | 2 fakeregfile_128x64 |
@@ -193,78 +199,103 @@ flip-flops (read from the RAM mapping step of `make synth`), as listed below.
 | Output write queue | 32 x 577 | 13 fakeregfile_32x46 |
 | Output entry queue | 32 x 660 | 15 fakeregfile_32x46 |
 
+Most cells of the larger units are accounted for as follows (from the
+synthesis reports of the unit runs). In `nfm_pbuf` a 64:1 x 512-bit read
+multiplexer over the 128-word bank macros takes about 68,000 cells. In
+`nfm_exact` the 64 wildcard rules take 43,084 flip-flops and their compares
+about 20,000 XOR cells, the flop enables about 100,000 cells, and the 311-bit
+key is buffered to all 64 rules (29,414 buffers). `nfm_wild` stores a full
+311-bit mask per rule where two prefix lengths and six field enables would do,
+which is listed in the known issues.
+
 Layout runs unit by unit (`make pnr UNIT=<unit>`) at the reduced sizes, from one
-config (`syn/config.mk`) and one SDC (`syn/constraint.sdc`). `nfm_top` stays far
-above 40,000 cells at the reduced size, because the 512-bit datapaths of
-`nfm_rx`, `nfm_parse`, `nfm_pbuf` and `nfm_out` do not shrink. Only `nfm_export`
-has been laid out, as listed below.
+config (`syn/config.mk`) and one SDC (`syn/constraint.sdc`). `nfm_top` cannot be
+laid out as one block on this machine: at the reduced size it synthesizes to
+917,952 cells (153,883 flip-flops, 324 register file macros, 185,675 um2, with
+`SYNTH_MINIMUM_KEEP_SIZE` 10,000 and ABC's area script, as `make gates` ran it),
+far above the 40,000 cells of the requirement, because the 512-bit datapaths of
+`nfm_rx`, `nfm_parse`, `nfm_pbuf` and `nfm_out` do not shrink. The unit
+layouts are listed below.
 
 | Unit | Cells | Core (um2) | Utilization | Nets routed / unrouted | Router DRC | WC setup / hold (ps) | BC setup / hold (ps) |
 |---|---|---|---|---|---|---|---|
 | nfm_export | 1,168 | 381.1 | 43.4 % | 1,393 / 0 | 0 | +465.1 / +26.3 | +826.3 / +26.7 |
+| nfm_exec | 26,838 after clock tree synthesis | 8,692 | 43.3 % | EXEC_ROUTE | | after global routing +109.2 / +15.0 | after global routing hold +25.5 |
 
 ## Known issues
 
-Each open issue is listed with its reason. Tests that fail on the design, and
-coverage misses, are listed in `dv/known_failures.txt`, which the test runner
-and `make coverage` accept.
+Each open issue is listed with its reason. Tests that fail on the design are
+listed in `dv/known_failures.txt`, which the test runner and `make coverage`
+accept.
 
-1. Timing closure is incomplete. `nfm_top` has not been synthesized at full
-   size, and the full-size `nfm_rcache` run did not finish. `nfm_out` misses
-   setup by 89.5 ps on the ring-enable path from `nfm_csr` through the entry
-   decision. `nfm_cmd` misses setup by 304.4 ps from the table result port
-   into the walk-node register, which the registered node RAM write moved but
-   did not shorten. The reduced `nfm_rcache` misses setup by 118.1 ps from
-   `ptp_time` through a subtraction in `nfm_exec` (registered since, not
-   re-timed) and hold by 12.8 ps from `m_dram_rdata` into the fill RAM macro.
-   `nfm_pbuf`, `nfm_exact` and `nfm_exec` were changed after their last
-   full-size runs.
-2. Layout covers `nfm_export` only. The `nfm_exec` and `nfm_csr` layouts were
-   stopped before routing. The gate-level checks (`make gates`) have not run
-   to the end.
-3. Nine cover points of the test plan are not hit by any CI test:
-   `fate.ring_full.port1`, `parse.truncated`, `parse.mpls2`,
-   `parse.ipv6_ext3`, `ring.wrap.type2`, `ring.wrap.type3`,
-   `ring.wrap.type5`, `completion.status3` and `exact_add.contested`. Each
-   needs a new top-level test. Seven branch arms are not reached (test plan
-   section 3).
-4. An exact add whose search finds no path within depth 8 goes to the stash
-   with no move and completes 108 to 177 cycles after fetch, against 64
-   (`test_stash_add_latency`, `StashAddBothPorts`). Several such adds in a row
-   take up to 784 cycles.
-5. An export whose ring has room still completes with ring full when the
-   output unit's entry queue is full (`ExportCreditQueueFull`). `nfm_out` now
-   tells a full queue from a full ring, but `nfm_exec` does not yet hold a
-   claim while the queue is full, and the signal is not connected.
-6. A miss that finds its cache set full stops the whole record path. Sixteen
-   flows on one set at a tenth of line rate among all-miss traffic cause
-   overload drops of other frames (`HotSetMixed`), and sixteen flows on one set
-   at line rate lose 8,532 of 10,350 frames (`FullSetFlows`). Records stay
-   correct and nothing hangs.
-7. `NoOverloadAllMiss` now drops 29 of 10,350 frames for overload, where the
-   design at the start of this release dropped none with the same testbench.
-   With the command engine of the earlier design put back, the same run drops
-   none, while putting back the record path or the packet buffer leaves the
-   29 drops. The cause is therefore in the revised command engine and has not
-   been found yet. The model does not predict which frames are dropped for
-   overload, so 29 records differ from it. Whether anything beyond the
-   dropped frames differs was not checked.
-8. The formal proofs are bounded and shallow. The visibility proof reaches the
-   first table write of a command and no displacement move, and the record
-   order proof reaches no dirty write-back. Moves are covered by the path
-   proof, the write-log proof and the simulation checkers.
-9. The command order by rule and the record ranges issued beside rule commands
-   change the architecture and have not had an independent review.
-10. The parse window is the first 256 bytes. A header stack that ends past
+1. Timing closure is incomplete. TOP_ISSUE `nfm_cmd` misses setup by 8.1 ps
+   on one endpoint from the command ring settings into the fetch state. A
+   register on those settings was tried and taken out again, because it made
+   three seeds of `test_completion_latency` late. The reduced `nfm_rcache`
+   misses setup by 35.0 ps in the tag decision (tracker and write-back slot
+   allocation) since the parked misses were added. `nfm_cmd` was not
+   synthesized again after its record queue and stash move scheduling.
+2. Layout covers `nfm_export` only. The `nfm_exec` layout reached detailed
+   routing with positive slack after global routing and was not finished.
+   `make gates` has not run to the end, because the Icarus compile of the
+   918,000-cell reduced netlist needs more memory than was free (over 7 GB
+   after four minutes), so neither gate-level check has a result.
+3. A wildcard add or delete reaches the lookup read point ahead of frames
+   still in the frame check, merge and parser, so a frame whose last beat was
+   accepted 2 to 4 cycles before the command's fetch can see the change,
+   against section 13.1 of the interface specification (`RuleRace1` to
+   `RuleRace3`, `WildcardWritesLineRate`).
+4. An exact add that started its reads before another key's write to one of
+   them reads and plans again, and can complete after 64 cycles with no move
+   to count (70 cycles in `RuleRace2`).
+5. Stash moves run only while no command holds a slot, so under a steady
+   command stream the stash stays full and adds search for paths instead. An
+   add that then finds no path fails after more than 64 cycles (202 cycles in
+   `ContestedAdds`, which checks its outcome but not its latency).
+6. `RuleUpdateRate` on seed 20261222 RULE22_TEXT
+7. While an export claim waits for entry queue space, the whole record path
+   waits with it. More than four exports queued behind slow host writes slow
+   packet updates to the host write rate. The effect on overload drops has not
+   been measured.
+8. Sixteen flows on one cache set at line rate lose 6,693 of 10,350 frames for
+   overload (`FullSetFlows`), because misses on the set wait for its ways. The
+   other sets pass, and records stay correct.
+9. The formal proofs are bounded. The visibility proof reaches every write
+   of a one-move path and a background stash move into a free slot, but no
+   path of two or more moves, no stash move that needs a path, and no two
+   overlapping commands beyond one command beside a stash move. The record
+   order proof covers write-backs but proves no bound on the time an
+   operation takes to reach `nfm_exec`. A bound that covers a wait behind a flush write-back
+   needs about 20 cycles of depth, and 18 did not finish. Since misses park,
+   a miss that parked behind its own record's write-back is not seen to reach
+   `nfm_exec` within the 16 cycles of the proof (`cover_writeback` of
+   `nfm_rcache_order`, listed in `dv/known_failures.txt`).
+10. Record ranges are paced while packet updates back up, so a 64-record
+    export under all-miss traffic takes about 7,900 cycles instead of 2,200.
+    The pacing threshold of 32 cycles is a copy of the record arbiter's age
+    limit, not a shared constant.
+11. Section 4 of the design review lists points of the command sections that
+    the interface specification leaves open (how latency is counted behind a
+    fence, bounds on fence and record command order at the ports, and others).
+12. Three branch arms are unreachable by any legal stimulus and are listed in
+    the test plan (section 3) with their reasons. The exclusion file works by
+    line, and the other arm of each of these lines is reached, so they are
+    not excluded.
+13. `nfm_wild` stores a 311-bit mask per rule (18,496 flip-flops and about
+    37,000 cells) where two prefix lengths and six field enables would do, and
+    `nfm_ram_1rw` holds its read data during a write, which the macro does
+    not need (1,424 flip-flops in `nfm_exact`).
+14. The parse window is the first 256 bytes. A header stack that ends past
     byte 256 is flagged truncated and classified without its ports.
-11. The counter test of `nfm_csr`, the rule-visibility checker of `nfm_cmd` and
-    the receive unit test (buffer free lists) reach internal signal names, so
-    a rename there breaks them.
-12. At the reduced size Verilator warns that bits of `exec_write_line` are
+15. Several tests reach internal signal names: the counter test of `nfm_csr`,
+    the rule-visibility checker and the proofs of `nfm_cmd` and `nfm_rcache`,
+    the receive unit test (buffer free lists) and `RuleUpdateRate` (the
+    engine's stash copy). A rename there breaks them.
+16. At the reduced size Verilator warns that bits of `exec_write_line` are
     unused in `nfm_rcache_tag`, and `make lint` checks the full size only.
-13. `make model` takes longer than its five-minute limit on a loaded machine
-    (about 12 to 14 minutes each at a load of 50 on 8 cores); it was not
-    re-run on an idle machine.
+17. `make model` took 2,251 s on a machine at a load of 27 to 44, mostly in
+    compiling the models; each model checks in 62 to 85 s.
+18. CI has not been timed on a 2-core machine.
 
 ## Tools and packages
 
