@@ -63,7 +63,7 @@ The findings are listed below.
        duplicate-check slots, stash entry). At commit they are compared with
        the writes of older commands since the read, and a match makes the
        command read and plan again.
-     - Command engine tests ``test_stale_path``, ``test_overlap_stale`` and the random command streams with ``nfm_cmd_visibility_checker`` (``make test``), the write-log proof and the visibility proof ``nfm_cmd_visibility`` bmc (``make formal``, bounded at 9 cycles, first table writes of overlapping commands).
+     - Command engine tests ``test_stale_path``, ``test_overlap_stale`` and the random command streams with ``nfm_cmd_visibility_checker`` (``make test``), the write-log proof and the visibility proof ``nfm_cmd_visibility`` bmc (``make formal``, bounded at 10 cycles, first table writes of overlapping commands).
    * - data-bank-conflict
      - critical
      - After reset all sets have the same replacement state, so a sweep over
@@ -160,7 +160,7 @@ The findings are listed below.
      - A displacement path passes through one slot twice. The writes from
        the free end then delete one rule and leave another in two slots.
      - The path search rejects a slot that is already on the path.
-     - Path proof of ``nfm_cmd_path`` (``make formal``, bounded at 12 cycles), the visibility proof ``nfm_cmd_visibility`` move (``make formal``, bounded at 16 cycles, every write of a one-move path in the whole engine), the no-revisit assertion and ``nfm_cmd_visibility_checker`` in the command engine tests.
+     - Path proof of ``nfm_cmd_path`` (``make formal``, bounded at 12 cycles), the visibility proof ``nfm_cmd_visibility`` move (``make formal``, bounded at 18 cycles, every write of a one-move path in the whole engine, and the stash task at 12 cycles for a background stash move), the no-revisit assertion and ``nfm_cmd_visibility_checker`` in the command engine tests.
    * - flush-pending-fill
      - major
      - An update waits for a DRAM fill when a flush starts. The flush walk
