@@ -333,6 +333,12 @@ below with the design-review findings and requirements they cover.
        deliveries from port 1, with one entry that fills it exactly, then
        freed and filled past its end.
      - Sections 8.1, 8.5 and 11.6, ring full from port 1.
+   * - ``ExportRingFull``
+     - An export of 64 records into a 4 KB ring whose ``HEAD`` the host
+       never moves. The ring takes 51 entries of five units and keeps one
+       unit free, and the command completes with ring full and a count of
+       51.
+     - Sections 7.6 and 8.1, an export that finds its ring full.
    * - ``ExactInsertFail``
      - Keys solved from the hash matrices to share one slot tuple fill the
        four ways and the eight stash entries in order. The next add
@@ -429,13 +435,8 @@ assignment carries no line point, but each conditional operator in it counts
 as two branches. An arm counts as covered when any unit or top-level build
 reaches it, so a figure says nothing about which level of test did.
 
-The figures measured by ``make coverage`` are listed below, after the
-exclusions. The branch figures of ``nfm_rx`` and ``nfm_out`` come from a
-partial run of their unit tests with ``BothPortsAllDeliveries`` and
-``ParserStacks``, after ``test_long_frames``,
-``test_reserved_size_while_disabled`` and
-``test_partial_beat_behind_stalled_host`` were added. The block branch figure
-is the last full run with the four arms that these tests reach.
+The figures measured by ``make coverage`` in the ``make ci`` run of this
+release are listed below, after the exclusions.
 
 .. list-table::
    :header-rows: 1
@@ -451,26 +452,26 @@ is the last full run with the four arms that these tests reach.
      - 354 of 354 (100.0 %)
      - 134 of 134 (100.0 %)
    * - ``nfm_pbuf``
-     - 354 of 354 (100.0 %)
-     - 171 of 171 (100.0 %)
+     - 344 of 344 (100.0 %)
+     - 168 of 168 (100.0 %)
    * - ``nfm_exact``, ``nfm_wild``
-     - 292 of 292 (100.0 %)
+     - 288 of 288 (100.0 %)
      - 87 of 87 (100.0 %)
    * - ``nfm_cmd``
-     - 800 of 800 (100.0 %)
-     - 351 of 351 (100.0 %)
+     - 941 of 941 (100.0 %)
+     - 420 of 420 (100.0 %)
    * - ``nfm_rcache``
-     - 498 of 498 (100.0 %)
-     - 249 of 250 (99.6 %)
+     - 594 of 594 (100.0 %)
+     - 289 of 292 (99.0 %)
    * - ``nfm_exec``
-     - 219 of 219 (100.0 %)
-     - 78 of 78 (100.0 %)
+     - 224 of 224 (100.0 %)
+     - 82 of 82 (100.0 %)
    * - ``nfm_export``
      - 45 of 45 (100.0 %)
      - 28 of 28 (100.0 %)
    * - ``nfm_out``
-     - 464 of 464 (100.0 %)
-     - 197 of 198 (99.5 %)
+     - 469 of 469 (100.0 %)
+     - 199 of 200 (99.5 %)
    * - ``nfm_csr``
      - 271 of 271 (100.0 %)
      - 110 of 111 (99.1 %)
@@ -478,10 +479,10 @@ is the last full run with the four arms that these tests reach.
      - 29 of 29 (100.0 %)
      - 10 of 10 (100.0 %)
    * - Block
-     - 3,550 of 3,550 (100.0 %)
-     - 1,524 of 1,527 (99.8 %)
+     - 3,783 of 3,783 (100.0 %)
+     - 1,636 of 1,641 (99.7 %)
 
-The three arms that no test reaches are listed below with the test that
+The five arms that no test reaches are listed below with the test that
 would reach them.
 
 .. list-table::
@@ -493,8 +494,13 @@ would reach them.
    * - ``nfm_out_writer.sv:307``
      - A beat of an assembly register that neither ends an entry nor emits
        a write.
-   * - ``nfm_rcache_tag.sv:355``
+   * - ``nfm_rcache_tag.sv:404``
      - A flush step that finds lines still to flush but none ready.
+   * - ``nfm_rcache_tag.sv:408``, ``:420``
+     - A miss to park when no park entry is free. The record arbiter stops
+       taking operations once five or fewer entries are free, so this needs
+       more operations past the arbiter than that reserve, and no test
+       reaches it.
    * - ``nfm_csr_settings.sv:186``
      - A commit marker inserted in the cycle in which the exact table
        reports the commit done (unit test of ``nfm_csr``).
@@ -1040,13 +1046,13 @@ and ``smtbmc`` with Yices for its cover tasks.
    * - ``nfm_rcache_order`` cover
      - 16 cycles
      - PASS, 6 covers
-     - 44 s
      -
+     - 54 s
    * - ``nfm_rcache_order`` cover_writeback
      - 16 cycles
-     - FAIL_WRITEBACK
+     - FAIL, ``c_first_after_writeback`` not reached (known failure)
      -
-     -
+     - 456 s
 
 With the queue of parked misses in the record cache, a miss on a record
 whose write-back waits for its B response parks beside the tag stage (cover
@@ -1056,7 +1062,9 @@ That cover has a task of its own, ``cover_writeback``, which is listed as a
 known failure, so ``make formal`` reports it and passes. The order proof of
 section 6.1 therefore does not show such a miss reaching ``nfm_exec`` within
 its depth, and its bounded task took 311 s against 70 s before the queue.
-The tasks of ``formal/run.sh`` run side by side, one per core.
+The tasks of ``formal/run.sh`` run side by side, one per core. The two cover
+rows of ``nfm_rcache_order`` come from a run of that proof's three tasks
+alone, side by side, in which its bmc task passed in 347 s.
 
 The earlier version of the visibility proof was run on the merged engine
 before the rework. Its 9-cycle ``bmc`` task passed in 136 s but holds no

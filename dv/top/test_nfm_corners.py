@@ -21,7 +21,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
 import nfm_frames as frames  # noqa: E402
 from nfm_stimulus import Flow, delivery_action, m  # noqa: E402
-from nfm_tb import CheckFailure, NfmBaseTest, SentFrame, report  # noqa: E402
+from nfm_tb import CheckFailure, NfmBaseTest, RangeExport, SentFrame, report  # noqa: E402
 from test_nfm_commands import SlotPool, SlotSolver  # noqa: E402
 
 SEED = 20261226
@@ -288,6 +288,36 @@ class RingEnds(NfmBaseTest):
                      f"split entries {env.coverage.get('ring.wrap.type2', 0)} trimmed and "
                      f"{env.coverage.get('ring.wrap.type3', 0)} header, "
                      f"{env.coverage.get('ring.wrap.type4', 0)} export"])
+
+@pyuvm.test()
+class ExportRingFull(NfmBaseTest):
+    """An export of more records than its 4 KB ring can hold, with the host reading entries
+    but never moving HEAD. The ring keeps one unit free, so it takes 51 entries of five units,
+    and the command completes with ring full and a count of 51."""
+
+    async def body(self):
+        env = self.env
+        await env.configure()
+        await env.wait_exact_clear()
+
+        ring = 9
+        await place_ring(env, ring, 0, drain=False)
+        env.rings.watched.add(ring)
+        first, count = 3000, 64
+        for index in range(first, first + count):
+            image = m.record_update(bytes(64), m.INSTR_NETFLOW, ring, 100 + index, env.ptp_value - 50, 0x10)
+            env.dram.write_record(index, image)
+
+        export = RangeExport(env, first, count)
+        await export.run()
+        fits = (RING_UNITS_4K - 1) // (1 + m.units_of(64))
+        env.check(export.status == m.RING_FULL and export.info == fits,
+                  f"export of {count} records into a ring of {fits} entries: status {export.status}, "
+                  f"{export.info} sent")
+        await env.rings.release(ring)
+        await env.finish()
+        report(env, [f"export into a full ring: status {export.status}, {export.info} of {count} sent, "
+                     f"latency {export.command.latency} cycles"])
 
 # =============================================================================
 # 3. Insertion failure
