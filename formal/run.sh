@@ -24,7 +24,11 @@ run_task() {
   local sby_file=$1 task=$2 name=${1%.sby}
   local start status seconds verdict
   start=$(date +%s)
-  timeout "$time_limit" sby -f "$sby_file" --prefix "$build_dir/$name" "$task" \
+
+  # Each task gets a folder of its own, because sby keeps one status database
+  # per prefix and tasks that share it fail when they run side by side.
+  mkdir -p "$build_dir/$name.$task"
+  timeout "$time_limit" sby -f "$sby_file" --prefix "$build_dir/$name.$task/$name" "$task" \
     > "$build_dir/${name}_$task.log" 2>&1
   status=$?
   seconds=$(($(date +%s) - start))

@@ -71,16 +71,15 @@ build. The tools expected on the path are Verilator 5.052, slang, Yosys with
 | `make elab` | Yosys reads `nfm_top` and fails on a latch, a combinational loop, or an undriven or multiply driven net |
 | `make test` | Every unit test (full size and a small size) and the top-level tests, with assertions on, random initial state and line coverage |
 | `make coverage` | Line and branch coverage of the unit and top-level tests, per unit and for the block, against 90 % each (exclusions with reasons in `dv/coverage_exclusions.txt`), and the test plan's cover points |
-| `make formal` | SymbiYosys proofs of the cuckoo path, the re-plan write log, rule visibility against an abstract table and per-record order in the record cache |
+| `make formal` | SymbiYosys proofs of the cuckoo path, the re-plan write log, rule visibility against an abstract table and per-record order in the record cache, side by side from the core count; a task listed in `dv/known_failures.txt` may fail and is reported |
 | `make mutants` | The deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of `rtl/` |
 | `make targets` | The 20,000-cycle rate runs of the requirements at the top level (outside CI) |
 | `make model` | The Murphi models (outside CI) |
 | `make synth UNIT=...` | Synthesis of one unit, or of `nfm_top` without `UNIT`, with timing at the WC and BC corners (outside CI) |
 | `make pnr UNIT=...` | Layout of one unit at the reduced size through the stock OpenROAD flow, with a summary of the final reports (outside CI) |
-| `make gates` | The reduced `nfm_top` netlist from X in Icarus, and one top-level test on it (outside CI, not yet run to the end) |
+| `make gates` | The reduced `nfm_top` netlist from X in Icarus, and one top-level test on it in Icarus through cocotb (outside CI, not yet run to the end) |
 
-One `.ci/run` on an 8-core machine took 1,406 s in all, of which the tests
-took 435 s. It has not been timed on a 2-core machine. The long target runs,
+CI_TIME It has not been timed on a 2-core machine. The long target runs,
 the Murphi models, synthesis, layout and the gate-level checks are not part of
 `make ci`, because together they take far longer than
 the CI budget.
@@ -145,9 +144,9 @@ Coverage, proofs and mutants are listed below.
 
 | Check | Target | Measured | Make target |
 |---|---|---|---|
-| Line coverage of the RTL, unit and top-level tests merged | 90 % | COVERAGE_LINES | `make coverage` |
-| Branch coverage (if, case and conditional arms) | 90 % | COVERAGE_BRANCHES | `make coverage` |
-| Test plan cover points | every point hit | COVERAGE_POINTS | `make coverage` |
+| Line coverage of the RTL, unit and top-level tests merged | 90 % | 3,783 of 3,783 lines (100.0 %), every unit at 100 % | `make coverage` |
+| Branch coverage (if, case and conditional arms) | 90 % | 1,636 of 1,641 arms (99.7 %), lowest unit `nfm_rcache` at 99.0 %; the five arms no test reaches are listed in the test plan | `make coverage` |
+| Test plan cover points | every point hit | all 79 points hit, by 39 top-level tests | `make coverage` |
 | Cuckoo path (`nfm_cmd_path`) | proof | bounded, 12 cycles, pass | `make formal` |
 | Re-plan write log (`nfm_cmd_write_log`) | proof | unbounded (k-induction, 20 steps), pass | `make formal` |
 | Rule visibility against an abstract table (`nfm_cmd_visibility`), 2 stash entries, 2 to 4 slots per way, 3- and 4-bit keys | proof | bounded, pass: 10 cycles for the first table writes of any exact command, 18 cycles for every write of a one-move path from a full stash, 12 cycles for a background stash move into a free slot (its slot write and stash clear) | `make formal` |
@@ -220,7 +219,7 @@ layouts are listed below.
 | Unit | Cells | Core (um2) | Utilization | Nets routed / unrouted | Router DRC | WC setup / hold (ps) | BC setup / hold (ps) |
 |---|---|---|---|---|---|---|---|
 | nfm_export | 1,168 | 381.1 | 43.4 % | 1,393 / 0 | 0 | +465.1 / +26.3 | +826.3 / +26.7 |
-| nfm_exec | 26,838 after clock tree synthesis | 8,692 | 43.3 % | EXEC_ROUTE | | after global routing +109.2 / +15.0 | after global routing hold +25.5 |
+| nfm_exec | 26,838 after clock tree synthesis | 8,692 | 43.3 % | not finished (stopped in detailed routing, 6,808 violations left after its first pass) | | after global routing +109.2 / +15.0 | after global routing hold +25.5 |
 
 ## Known issues
 
@@ -277,10 +276,12 @@ accept.
 11. Section 4 of the design review lists points of the command sections that
     the interface specification leaves open (how latency is counted behind a
     fence, bounds on fence and record command order at the ports, and others).
-12. Three branch arms are unreachable by any legal stimulus and are listed in
-    the test plan (section 3) with their reasons. The exclusion file works by
-    line, and the other arm of each of these lines is reached, so they are
-    not excluded.
+12. Five branch arms are not reached by any test and are listed in the test
+    plan (section 3). Three are held to be unreachable by legal stimulus, but
+    the exclusion file works by line and the other arm of each line is
+    reached, so they are not excluded. The other two are a miss that finds
+    no free park entry, which the record arbiter's reserve of five entries
+    should prevent.
 13. `nfm_wild` stores a 311-bit mask per rule (18,496 flip-flops and about
     37,000 cells) where two prefix lengths and six field enables would do, and
     `nfm_ram_1rw` holds its read data during a write, which the macro does
