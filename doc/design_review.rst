@@ -314,8 +314,20 @@ listed in section 4.
      - major
      - Four record commands hold all four command slots while they issue, so
        an exact add behind them completes 2,085 cycles after fetch.
-     - None yet.
-     - Top level ``AddBehindFourRecordCommands`` (``make test``, known failure).
+     - A record command or flush frees its slot when it is handed to a
+       four-entry record queue, which issues one command at a time in ring
+       order. A fence completes once the queue is empty.
+     - Top level ``AddBehindFourRecordCommands`` (33 cycles) and ``AddBehindThreeRecordCommands`` (``make test``).
+   * - stash-move-latency
+     - major
+     - Background stash moves share the commit stage with commands, so an
+       add of seed 20261223 of ``RuleUpdateRate`` completed 65 cycles after
+       fetch with no move.
+     - A stash move reads and commits only while no command holds a slot,
+       and gives way before its first write. Under a steady command stream
+       the moves then rarely run, the stash stays full and adds search for
+       paths, so an add that finds no path still takes more than 64 cycles.
+     - Top level ``RuleUpdateRate`` on seeds 20261222 and 20261223 (``make targets``), command engine ``test_completion_latency`` (``make test``).
    * - replan-latency
      - major
      - An add that started its reads before a delete of another key wrote

@@ -122,21 +122,23 @@ Every unit below is in `nfm_top` and runs in the top-level tests.
 
 Each figure below was measured by the make target named beside it, in simulated
 cycles at the 575 MHz clock. The targets are the customer's figures. The long
-runs of `make targets` take about ten minutes each, and not all of them were
-repeated on the final RTL of this release; the column "RTL" says which design
-each figure comes from (final, or before the last command engine change, which
-touched only record command slots and stash move scheduling).
+runs of `make targets` take ten to thirty minutes each, and not all of them
+were repeated on the final RTL of this release. The column "RTL" says which
+design each figure comes from: "final", or "before" for the RTL before the
+last command engine change (the record command queue and the scheduling of
+stash moves), or "engine" for the final command engine with the record path
+and packet buffer of an earlier step of this release.
 
 The requirement figures are listed below.
 
 | Requirement | Target | Measured | RTL | Make target |
 |---|---|---|---|---|
 | No overload drop, both ports of back-to-back 64-byte wire frames, every frame a NetFlow update, 65,536 records so every access misses, 115-cycle DRAM, 20,000 cycles | 0 drops | 0 drops of 10,350 frames (`NoOverloadAllMiss`); the export issued at cycle 6,666 completed at 14,535 and the flush at 26,820; 0 drops with a sequential record sweep (`NoOverloadSweep`) | before | `make targets` |
-| Rule updates at 85 % table load with lookups at full rate | one add or delete every 16 cycles, insertion failures under 1 % of adds | seed 20261223: 34,809 rules, one update per 16.0 cycles, 0 failures of 622 adds, 0 overload drops; seed 20261222: see known issue 6 | final | `make targets` (`RuleUpdateRate`) |
-| Completion latency under full traffic | 64 cycles from fetch, plus 64 per move of the same command | `RuleUpdateRate` seed 20261223: latency at most 117 cycles, worst margin 5 cycles, 0 late; command engine on nine seeds: 0 late; an add into a full candidate set goes to the stash in 27 cycles (`StashAddBothPorts`) and 28 at most (`test_stash_add_latency`); an add behind four record commands 33 cycles; **missed** by the cases of known issues 4 and 5 | final | `make targets`, `make test` |
+| Rule updates at 85 % table load with lookups at full rate | one add or delete every 16 cycles, insertion failures under 1 % of adds | seeds 20261222 (final) and 20261223 (engine): 34,801 and 34,809 rules, one update per 16.0 cycles, 0 failures of 618 and 622 adds, 0 overload drops | final, engine | `make targets` (`RuleUpdateRate`) |
+| Completion latency under full traffic | 64 cycles from fetch, plus 64 per move of the same command | `RuleUpdateRate` seeds 20261222 and 20261223: latency at most 98 and 117 cycles, worst margin 7 and 5 cycles, 0 late; command engine on nine seeds: 0 late; an add into a full candidate set goes to the stash in 27 cycles (`StashAddBothPorts`) and 28 at most (`test_stash_add_latency`); an add behind four record commands 33 cycles; **missed** by the cases of known issues 4 and 5 | final, engine | `make targets`, `make test` |
 | Rule commands behind a record export | as above | add 29 and delete 32 cycles after fetch behind an export of 65,536 records | final | `make test` (`RuleCommandsBehindExport`) |
 | Command engine update rate at 85 % load (unit test, table model) | one per 16 cycles | one per 12.1 cycles, 0 of 200 adds failed | before | `make test` (`test_update_rate`) |
-| Whole delivery of 64-byte and 69-byte wire frames on both ports | no drop | 1,034 and 976 frames in 1,993 cycles, 0 drops, every entry checked (short runs); the 20,000-cycle runs were not repeated on this release | before | `make test` (`WholeDelivery64`, `WholeDelivery69`) |
+| Whole delivery of 64-byte and 69-byte wire frames on both ports | no drop | 1,034 and 976 frames in 1,993 cycles, 0 drops, every entry checked (short runs); the 20,000-cycle runs were not repeated on this release | final | `make test` (`WholeDelivery64`, `WholeDelivery69`) |
 | Sixteen heavy flows at line rate | no drop | 10,350 frames on 16 records, 0 drops | before | `make targets` (`HeavyFlows`) |
 | Sixteen flows on one cache set at a tenth of line rate among all-miss traffic | no drop of other flows | 0 overload drops of 10,350 frames (1,034 on the hot set) | before | `make targets` (`HotSetMixed`) |
 
@@ -150,7 +152,7 @@ Coverage, proofs and mutants are listed below.
 | Cuckoo path (`nfm_cmd_path`) | proof | bounded, 12 cycles, pass | `make formal` |
 | Re-plan write log (`nfm_cmd_write_log`) | proof | unbounded (k-induction, 20 steps), pass | `make formal` |
 | Rule visibility against an abstract table (`nfm_cmd_visibility`), 2 stash entries, 2 to 4 slots per way, 3- and 4-bit keys | proof | bounded, pass: 10 cycles for the first table writes of any exact command, 18 cycles for every write of a one-move path from a full stash, 12 cycles for a background stash move into a free slot (its slot write and stash clear) | `make formal` |
-| Per-record order into `nfm_exec` (`nfm_rcache_order`), 2 sets x 2 ways x 2 trackers, from any cache contents with dirty lines | proof | bounded, 16 cycles, pass; order and at most one arrival per operation through write-backs; a miss parks behind the write-back of its own record in cycle 6, but its arrival is not reached within 16 cycles (`cover_writeback`, known failure); no arrival bound (known issue 9) | `make formal` |
+| Per-record order into `nfm_exec` (`nfm_rcache_order`), 2 sets x 2 ways x 2 trackers, from any cache contents with dirty lines | proof | bounded, 16 cycles, pass; order and at most one arrival per operation through write-backs; a miss parks behind the write-back of its own record in cycle 6, but its arrival is not reached within 16 cycles (`cover_writeback`, known failure); no arrival bound (known issue 8) | `make formal` |
 | Mutants | 30 drawn, each caught or proved equivalent | MUTANTS | `make mutants` |
 
 The coverage and mutant figures come from the `make ci` run of `.ci/run` on this
@@ -176,7 +178,39 @@ below. Units whose RTL changed after their last run say so.
 | nfm_exact | 267,590 (58,652 flip-flops, 200 macros) | 712,532 | +190.3 | +17.1 |
 | nfm_rcache, reduced size (64 sets, 8 ways, 32 trackers) | 88,763 (14,867 flip-flops, 60 macros) | 24,003 | -35.0 | +10.9 |
 
-TOP_SYNTH
+`make synth` with no unit synthesizes `nfm_top` at full size with its larger
+modules kept for ABC (`SYNTH_MINIMUM_KEEP_SIZE` 20,000). It ran once, on the
+RTL at the start of this release (before every RTL change listed above) and
+with ABC's area script (`ABC_AREA=1`), because the speed script had not left
+the full-size `nfm_rcache_tag` after more than an hour. Its figures are listed
+below. The record cache paths it shows are those of the earlier record cache,
+and the hold path and the `nfm_out` path have been fixed in the RTL since.
+
+| Figure | Value |
+|---|---|
+| Cells | 1,381,594: 1,175,212 logic, 204,972 flip-flops, 1,410 macros (1,048 fakeregfile_128x64, 200 fakeram7_2048x39, 136 fakeregfile_32x46, 26 fakeregfile_64x64) |
+| Area | 1,162,147 um2 |
+| Worst setup slack, WC | -385.5 ps, `nfm_rcache` tag stage into the tracker count (25,309 failing endpoints) |
+| Worst hold slack, BC | -12.8 ps, `m_dram_rdata` into the fill RAM macro (512 endpoints) |
+
+The worst path of each unit in that run is listed below (setup at WC, hold at
+BC, with the cells and flip-flops of each unit instance).
+
+| Unit | Cells | Flip-flops | Macros | Setup WC (ps) | Hold BC (ps) |
+|---|---|---|---|---|---|
+| `u_rx` | 39,594 | 10,898 | 96 | +191.4 | +30.5 |
+| `u_parse` | 68,330 | 15,640 | 0 | +761.8 | +49.7 |
+| `u_pbuf` | 261,302 | 30,270 | 512 | +208.9 | +38.3 |
+| `u_exact` | 299,190 | 59,792 | 200 | +578.5 | +35.9 |
+| `u_cmd` | 253,084 | 27,764 | 28 | +28.4 | +11.6 |
+| `u_rcache` | 269,030 | 32,865 | 546 | -385.5 | -12.8 |
+| `u_out` | 120,088 | 20,238 | 28 | -27.5 | +12.0 |
+| `u_csr` | 54,297 | 7,317 | 0 | +860.0 | +29.5 |
+| `u_export` | 184 | 184 | 0 | +884.9 | +48.3 |
+| `nfm_top` and the reset synchronizers | 16,495 | 4 | 0 | +730.0 | +17.1 |
+
+Cells of a small module that synthesis flattened into the top module are
+counted with it, so `u_export` shows its flip-flops only.
 
 The arrays over 4,096 bits sit on macros, none on flip-flops (read from the RAM
 mapping step of `make synth`), as listed below for the RTL of this release
@@ -227,7 +261,11 @@ Each open issue is listed with its reason. Tests that fail on the design are
 listed in `dv/known_failures.txt`, which the test runner and `make coverage`
 accept.
 
-1. Timing closure is incomplete. TOP_ISSUE `nfm_cmd` misses setup by 8.1 ps
+1. Timing closure is incomplete. The one full-size `nfm_top` run (on the
+   RTL at the start of this release, ABC area script) misses setup by 385.5
+   ps in the record cache and 27.5 ps in `nfm_out`, and hold by 12.8 ps at the
+   fill RAM. The last two are fixed in the RTL since, and the record cache
+   has changed, but the block has not been synthesized again. `nfm_cmd` misses setup by 8.1 ps
    on one endpoint from the command ring settings into the fetch state. A
    register on those settings was tried and taken out again, because it made
    three seeds of `test_completion_latency` late. The reduced `nfm_rcache`
@@ -251,15 +289,14 @@ accept.
    command stream the stash stays full and adds search for paths instead. An
    add that then finds no path fails after more than 64 cycles (202 cycles in
    `ContestedAdds`, which checks its outcome but not its latency).
-6. `RuleUpdateRate` on seed 20261222 RULE22_TEXT
-7. While an export claim waits for entry queue space, the whole record path
+6. While an export claim waits for entry queue space, the whole record path
    waits with it. More than four exports queued behind slow host writes slow
    packet updates to the host write rate. The effect on overload drops has not
    been measured.
-8. Sixteen flows on one cache set at line rate lose 6,693 of 10,350 frames for
+7. Sixteen flows on one cache set at line rate lose 6,693 of 10,350 frames for
    overload (`FullSetFlows`), because misses on the set wait for its ways. The
    other sets pass, and records stay correct.
-9. The formal proofs are bounded. The visibility proof reaches every write
+8. The formal proofs are bounded. The visibility proof reaches every write
    of a one-move path and a background stash move into a free slot, but no
    path of two or more moves, no stash move that needs a path, and no two
    overlapping commands beyond one command beside a stash move. The record
@@ -269,34 +306,34 @@ accept.
    a miss that parked behind its own record's write-back is not seen to reach
    `nfm_exec` within the 16 cycles of the proof (`cover_writeback` of
    `nfm_rcache_order`, listed in `dv/known_failures.txt`).
-10. Record ranges are paced while packet updates back up, so a 64-record
+9. Record ranges are paced while packet updates back up, so a 64-record
     export under all-miss traffic takes about 7,900 cycles instead of 2,200.
     The pacing threshold of 32 cycles is a copy of the record arbiter's age
     limit, not a shared constant.
-11. Section 4 of the design review lists points of the command sections that
+10. Section 4 of the design review lists points of the command sections that
     the interface specification leaves open (how latency is counted behind a
     fence, bounds on fence and record command order at the ports, and others).
-12. Five branch arms are not reached by any test and are listed in the test
+11. Five branch arms are not reached by any test and are listed in the test
     plan (section 3). Three are held to be unreachable by legal stimulus, but
     the exclusion file works by line and the other arm of each line is
     reached, so they are not excluded. The other two are a miss that finds
     no free park entry, which the record arbiter's reserve of five entries
     should prevent.
-13. `nfm_wild` stores a 311-bit mask per rule (18,496 flip-flops and about
+12. `nfm_wild` stores a 311-bit mask per rule (18,496 flip-flops and about
     37,000 cells) where two prefix lengths and six field enables would do, and
     `nfm_ram_1rw` holds its read data during a write, which the macro does
     not need (1,424 flip-flops in `nfm_exact`).
-14. The parse window is the first 256 bytes. A header stack that ends past
+13. The parse window is the first 256 bytes. A header stack that ends past
     byte 256 is flagged truncated and classified without its ports.
-15. Several tests reach internal signal names: the counter test of `nfm_csr`,
+14. Several tests reach internal signal names: the counter test of `nfm_csr`,
     the rule-visibility checker and the proofs of `nfm_cmd` and `nfm_rcache`,
     the receive unit test (buffer free lists) and `RuleUpdateRate` (the
     engine's stash copy). A rename there breaks them.
-16. At the reduced size Verilator warns that bits of `exec_write_line` are
+15. At the reduced size Verilator warns that bits of `exec_write_line` are
     unused in `nfm_rcache_tag`, and `make lint` checks the full size only.
-17. `make model` took 2,251 s on a machine at a load of 27 to 44, mostly in
+16. `make model` took 2,251 s on a machine at a load of 27 to 44, mostly in
     compiling the models; each model checks in 62 to 85 s.
-18. CI has not been timed on a 2-core machine.
+17. CI has not been timed on a 2-core machine.
 
 ## Tools and packages
 
