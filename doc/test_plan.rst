@@ -581,10 +581,11 @@ listed below.
 =========
 
 ``nfm_top`` is built with all its units and every bound checker. The tests of
-section 2 pass in ``make test`` except ``FirstCycleAccesses``,
-``MasterReadyInReset`` and ``StashAddBothPorts``, which fail on the design and are listed in ``dv/known_failures.txt`` with
-their reasons. The 20,000-cycle
-runs pass in ``make targets``. The checkers ignore their evaluation at time
+section 2 pass in ``make test`` except ``RuleRace1`` to ``RuleRace3`` and
+``WildcardWritesLineRate``, which fail on the design and are listed in
+``dv/known_failures.txt`` with their reasons. The 20,000-cycle runs pass in
+``make targets`` except ``FullSetFlows``, whose drops are reported, not
+asserted. The checkers ignore their evaluation at time
 zero, which sees the random initial state before any reset. The measured
 figures of ``make targets`` are listed below.
 
@@ -596,9 +597,9 @@ figures of ``make targets`` are listed below.
      - Measured
      - Target
    * - ``NoOverloadAllMiss``, 20,000 cycles
-     - 10,350 frames, no overload drop, 11,307 DRAM reads. The export
-       issued at cycle 6,666 completed at cycle 9,011, and the flush at
-       cycle 26,072.
+     - 10,350 frames, no overload drop, 11,282 DRAM reads. The export
+       issued at cycle 6,666 completed at cycle 14,535, paced while packet
+       updates backed up, and the flush at cycle 26,820.
      - No overload drop, both commands complete.
    * - ``NoOverloadSweep``, 20,000 cycles
      - 10,350 frames, no overload drop.
@@ -614,10 +615,10 @@ figures of ``make targets`` are listed below.
    * - ``RuleUpdateRate``, seeds 20261222 and 20261223
      - 34,801 and 34,809 rules, one update per 16.0 cycles, 618 and 622
        adds, no insertion failure, no overload drop. Adds by reported moves
-       275, 309, 34 (0, 1, 2) and 284, 299, 38, 1 (0 to 3). Latency from
-       fetch of 87 and 89 cycles at most, 34.3 on average. Worst margin to
-       the own bound 19 and 16 cycles. Before the revised order the margin
-       was 0 and 4 (a delete in exactly 64 cycles).
+       279, 305, 34 (0, 1, 2) and 288, 295, 38, 1 (0 to 3), two of each
+       seed placed in the stash. Latency from fetch of 98 and 117 cycles at
+       most. Worst margin to the own bound 7 and 5 cycles. Seed 20261223 was
+       run with the final command engine and an earlier record path.
      - Under 1 % failures, 64 cycles plus 64 per move.
    * - ``WholeDelivery64``, 20,000 cycles
      - 10,350 frames, every entry checked, no overload drop.
