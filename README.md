@@ -260,15 +260,15 @@ layouts are listed below.
 ## Known issues
 
 Each open issue is listed with its reason. Tests that fail on the design are
-listed in `dv/known_failures.txt`, which the test runner and `make coverage`
-accept.
+listed in `dv/known_failures.txt`, with a proof task that fails, which the
+test runner, `make coverage` and `make formal` accept.
 
 1. Timing closure is incomplete. The one full-size `nfm_top` run (on the
    RTL at the start of this release, ABC area script) misses setup by 385.5
    ps in the record cache and 27.5 ps in `nfm_out`, and hold by 12.8 ps at the
    fill RAM. The last two are fixed in the RTL since, and the record cache
-   has changed, but the block has not been synthesized again. `nfm_cmd` misses setup by 8.1 ps
-   on one endpoint from the command ring settings into the fetch state. A
+   has changed, but the block has not been synthesized again. `nfm_cmd`
+   misses setup by 8.1 ps on one endpoint from the command ring settings into the fetch state. A
    register on those settings was tried and taken out again, because it made
    three seeds of `test_completion_latency` late. The reduced `nfm_rcache`
    misses setup by 35.0 ps in the tag decision (tracker and write-back slot
