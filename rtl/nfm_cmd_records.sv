@@ -50,6 +50,8 @@ module nfm_cmd_records
   logic                                            range_fire;
   logic                                            range_last;
   logic                                            range_offer;
+  logic                                            range_issue;
+  logic                                            flush_issue;
 
   // ===========================================================================
   // Queue
@@ -81,6 +83,8 @@ module nfm_cmd_records
   assign push = records_range_start || records_flush_start;
   assign issue_start = entry_valid_q[issue_q] && !entry_issued_q[issue_q] && !issue_active_q;
   assign issue_end = range_last || (flush_wait_q && rcache_cmd_flush_done);
+  assign range_issue = issue_start && !entry_flush_q[issue_q];
+  assign flush_issue = issue_start && entry_flush_q[issue_q];
   assign head_done   = entry_valid_q[head_q] && entry_issued_q[head_q]
       && (entry_flush_q[head_q] || entry_remaining_q[head_q] == '0);
 
@@ -164,11 +168,11 @@ module nfm_cmd_records
 
   // An operation on a missing record holds a miss tracker for a DRAM round
   // trip, and at full packet rate the trackers have about one to spare. An
-  // operation that waits PACE_WAIT cycles at the record arbiter shows that
+  // operation that waits out the record arbiter's age limit shows that
   // packet updates are backing up. For PACE_CYCLES after such a wait the range
   // offers one operation per PACE_CYCLES. An offered operation stays
   // valid until taken.
-  localparam int unsigned PACE_WAIT = 32;
+  localparam int unsigned PACE_WAIT = RECORD_OP_AGE_LIMIT;
   localparam int unsigned PACE_CYCLES = 256;
   localparam int unsigned PACE_W = $clog2(PACE_CYCLES + 1);
 
@@ -220,7 +224,7 @@ module nfm_cmd_records
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       range_valid_q <= 1'b0;
-    end else if (issue_start && !entry_flush_q[issue_q]) begin
+    end else if (range_issue) begin
       range_valid_q <= 1'b1;
     end else if (range_last) begin
       range_valid_q <= 1'b0;
@@ -249,8 +253,8 @@ module nfm_cmd_records
       flush_request_q <= 1'b0;
       flush_wait_q    <= 1'b0;
     end else begin
-      flush_request_q <= issue_start && entry_flush_q[issue_q];
-      if (issue_start && entry_flush_q[issue_q]) begin
+      flush_request_q <= flush_issue;
+      if (flush_issue) begin
         flush_wait_q <= 1'b1;
       end else if (rcache_cmd_flush_done) begin
         flush_wait_q <= 1'b0;

@@ -61,6 +61,7 @@ package nfm_pkg;
   localparam int unsigned CMD_OVERLAP = 4;
   localparam int unsigned CMD_SLOT_W = $clog2(CMD_OVERLAP);
   localparam int unsigned TABLE_OP_AGE_LIMIT = 32;
+  localparam int unsigned RECORD_OP_AGE_LIMIT = 32;
 
   localparam int unsigned CMD_BYTES = 64;
   localparam int unsigned ENTRY_UNIT_BYTES = 16;

@@ -16,7 +16,7 @@ package nfm_rcache_pkg;
   /* verilator lint_off UNUSEDPARAM */
   localparam int unsigned LINE_W = CACHE_SET_W + CACHE_WAY_W;
   localparam int unsigned WB_SLOT_W = TRACKER_W;
-  localparam int unsigned AGE_LIMIT = 32;
+  localparam int unsigned AGE_LIMIT = RECORD_OP_AGE_LIMIT;
   localparam int unsigned AGE_W = $clog2(AGE_LIMIT) + 1;
   localparam int unsigned EXEC_STAGES = 5;
   localparam int unsigned DATA_FLIGHT = 3;
