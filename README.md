@@ -310,8 +310,6 @@ test runner, `make coverage` and `make formal` accept.
    `nfm_rcache_order`, listed in `dv/known_failures.txt`).
 9. Record ranges are paced while packet updates back up, so a 64-record
     export under all-miss traffic takes about 7,900 cycles instead of 2,200.
-    The pacing threshold of 32 cycles is a copy of the record arbiter's age
-    limit, not a shared constant.
 10. Section 4 of the design review lists points of the command sections that
     the interface specification leaves open (how latency is counted behind a
     fence, bounds on fence and record command order at the ports, and others).
