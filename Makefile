@@ -7,7 +7,6 @@ BUILD       ?= $(CURDIR)/build
 JOBS        ?= $(shell nproc)
 TOP         := nfm_top
 RTL_FILES   := $(filter-out rtl/nfm_hash_table.sv,$(wildcard rtl/*.sv rtl/check/*.sv))
-LINT_BUILDS := $(basename $(notdir $(wildcard rtl/*.f)))
 
 VERIBLE_FLAGS := \
   --assignment_statement_alignment=align \
@@ -29,15 +28,12 @@ all: ci
 ci: format lint elab test coverage formal mutants
 
 # -----------------------------------------------------------------------------
-# Lint: Verilator -Wall and slang on every shipped build
+# Lint: Verilator -Wall and slang on every shipped build, at full size and
+# again at the reduced size where the build has size parameters
 # -----------------------------------------------------------------------------
 
 lint:
-	@set -e; for build in $(LINT_BUILDS); do \
-	  echo "lint $$build"; \
-	  verilator --lint-only -Wall lint/waivers.vlt -F rtl/$$build.f --top-module $$build; \
-	  slang --quiet -F rtl/$$build.f --top $$build; \
-	done
+	bash lint/run.sh
 
 # -----------------------------------------------------------------------------
 # Format: Verible, with the project's alignment settings
