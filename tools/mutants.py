@@ -6,25 +6,37 @@
 applied to a copy of rtl/ and run against the test named in the row; the
 product RTL is never changed.
 
-  mutants.py draw UNIT COUNT TEST   add COUNT rows for UNIT (half control)
-  mutants.py run [ID ...]           run rows, fail on an unwaived survivor
+  mutants.py draw COUNT --units U,U,...     weights from the units' line counts
+  mutants.py draw COUNT --weights U=W,...   fixed weights
+  mutants.py run [ID ...]                   run rows, fail on anything but a kill
 """
 
+import argparse
 import csv
+import json
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import tempfile
+import time
+import xml.etree.ElementTree as ElementTree
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 REPO = Path(__file__).resolve().parents[1]
 TABLE = REPO / "dv" / "mutants" / "mutants.tsv"
 WAIVERS = REPO / "dv" / "mutants" / "waivers.txt"
+KNOWN_FAILURES = REPO / "dv" / "known_failures.txt"
 FIELDS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test"]
-TIMEOUT_SECONDS = 1200
+WAIVER_LIMIT = 2
+
+# Wall-clock limit of one mutant run. A run that reaches it is an error,
+# never a kill, so the limit is set well above the slowest unit test on one
+# loaded core.
+TIMEOUT_SECONDS = int(os.environ.get("NFM_MUTANT_TIMEOUT", "2400"))
 
 # Edits above a drawn line move it; the row follows its old text this far
 MOVE_WINDOW = 64
@@ -52,26 +64,79 @@ OPERATORS = [
 CONTROL_WORDS = re.compile(r"\b(if|case)\b|valid|ready|state|enable|full|empty|grant|stall|busy|pending")
 SKIP = re.compile(r"^\s*(//|`|logic\b|localparam\b|parameter\b|input\b|output\b|import\b|typedef\b|module\b|for\b)")
 
+# Messages by which a failing test is told from a simulator that stopped on
+# its own. A checker assertion stops Verilator too, and counts as a failing
+# test.
+SIMULATOR_STOPPED = re.compile(r"SimFailure|simulation ended prematurely")
+ASSERTION_FIRED = re.compile(r"Assertion failed|%Error: .*\.sv:\d+|%Fatal: .*\.sv:\d+")
 
-def read_table():
-    if not TABLE.exists():
+
+# =============================================================================
+# Table and waivers
+# =============================================================================
+
+def read_table(table):
+    if not table.exists():
         return []
-    with TABLE.open() as handle:
+    with table.open() as handle:
         lines = [line for line in handle if not line.startswith("#")]
     return list(csv.DictReader(lines, delimiter="\t"))
 
 
-def write_table(rows):
-    with TABLE.open("w") as handle:
-        handle.write("# Deliberate test bugs: each row is applied to a copy of rtl/, never to the product.\n")
+def append_rows(table, rows):
+    """Rows are only ever added at the end, so earlier rows keep their ids and text."""
+    if not table.exists():
+        with table.open("w") as handle:
+            handle.write("# Deliberate test bugs: each row is applied to a copy of rtl/, never to the product.\n")
+            handle.write("\t".join(FIELDS) + "\n")
+    with table.open("a") as handle:
         writer = csv.DictWriter(handle, FIELDS, delimiter="\t", lineterminator="\n")
-        writer.writeheader()
         writer.writerows(rows)
+
+
+def read_waivers():
+    waived, problems = {}, []
+    if WAIVERS.exists():
+        for line in WAIVERS.read_text().splitlines():
+            if line.strip() and not line.startswith("#"):
+                number, _, reason = line.partition(" ")
+                if not reason.strip():
+                    problems.append(f"waiver of row {number} has no reason")
+                waived[number] = reason.strip()
+    if len(waived) > WAIVER_LIMIT:
+        problems.append(f"{len(waived)} waivers, at most {WAIVER_LIMIT} are allowed")
+    return waived, problems
+
+
+def known_failures():
+    names = set()
+    if KNOWN_FAILURES.exists():
+        for line in KNOWN_FAILURES.read_text().splitlines():
+            if line.strip() and not line.startswith("#"):
+                names.add(line.split()[0])
+    return names
+
+
+# =============================================================================
+# Drawing
+# =============================================================================
+
+def unit_files(unit):
+    return sorted((REPO / "rtl").glob(f"{unit}*.sv"))
+
+
+def line_count(unit):
+    """Lines of a unit's files that hold code, the default drawing weight."""
+    count = 0
+    for path in unit_files(unit):
+        count += sum(1 for text in path.read_text().splitlines()
+                     if text.strip() and not text.strip().startswith("//"))
+    return count
 
 
 def candidates(unit):
     found = {"control": [], "data": []}
-    for path in sorted((REPO / "rtl").glob(f"{unit}*.sv")):
+    for path in unit_files(unit):
         for number, text in enumerate(path.read_text().splitlines(), 1):
             if SKIP.match(text) or "//" in text:
                 continue
@@ -90,33 +155,127 @@ def shuffled(items, seed):
     return [item for item in result.stdout.splitlines() if item]
 
 
-def draw(unit, count, test):
-    rows = read_table()
-    used = {(row["file"], row["line"]) for row in rows}
-    next_id = max([int(row["id"]) for row in rows] + [0]) + 1
-    found = candidates(unit)
-    quota = {"control": (count + 1) // 2, "data": count // 2}
-    for line_class in ("control", "data"):
-        for place in shuffled(found[line_class], f"nfm-{unit}-{line_class}"):
-            if quota[line_class] == 0:
-                break
-            file_name, number = place.rsplit(":", 1)
-            if (file_name, number) in used:
-                continue
-            text = (REPO / file_name).read_text().splitlines()[int(number) - 1]
-            choices = [op for op in OPERATORS if re.search(op[2], text)]
-            preferred = [op for op in choices if op[1] == line_class] or choices
-            name = shuffled([op[0] for op in preferred], place)[0]
-            operator = next(op for op in OPERATORS if op[0] == name)
-            new_text = re.sub(operator[2], operator[3], text, count=1)
-            rows.append({"id": str(next_id), "unit": unit, "file": file_name, "line": number,
-                         "class": line_class, "operator": name, "old": text.strip(),
-                         "new": new_text.strip(), "test": test})
-            used.add((file_name, number))
-            next_id += 1
-            quota[line_class] -= 1
-    write_table(rows)
+def apportion(count, weights):
+    """Largest-remainder split of count over the units, then half of it in control lines."""
+    total = sum(weights.values())
+    exact = {unit: count * weight / total for unit, weight in weights.items()}
+    share = {unit: int(value) for unit, value in exact.items()}
+    by_remainder = sorted(weights, key=lambda unit: (share[unit] - exact[unit], -weights[unit], unit))
+    for unit in by_remainder[:count - sum(share.values())]:
+        share[unit] += 1
 
+    control = {unit: share[unit] // 2 for unit in share}
+    odd = sorted((unit for unit in share if share[unit] % 2), key=lambda unit: (-weights[unit], unit))
+    for unit in odd[:(count + 1) // 2 - sum(control.values())]:
+        control[unit] += 1
+    return {unit: {"control": control[unit], "data": share[unit] - control[unit]} for unit in share}
+
+
+def file_list_for(unit, file_name):
+    """The unit's own build if it holds the file, else the first build that does."""
+    name = Path(file_name).name
+    lists = [REPO / "rtl" / f"{unit}.f"] + sorted((REPO / "rtl").glob("*.f"))
+    for path in lists:
+        if path.exists() and name in path.read_text().split():
+            return path
+    return REPO / "rtl" / "nfm_top.f"
+
+
+def builds(unit, file_name, number, new_text):
+    """Verilator elaborates the unit's build with the mutant applied."""
+    with tempfile.TemporaryDirectory() as work:
+        copy = Path(work) / "rtl"
+        shutil.copytree(REPO / "rtl", copy)
+        target = Path(work) / file_name
+        lines = target.read_text().splitlines(keepends=True)
+        lines[number - 1] = new_text + "\n"
+        target.write_text("".join(lines))
+        file_list = file_list_for(unit, file_name)
+        result = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+                                 "-F", str(copy / file_list.name), "--top-module", file_list.stem],
+                                capture_output=True, text=True)
+    return result.returncode == 0
+
+
+def default_test(unit):
+    path = REPO / "dv" / "unit" / unit / f"test_{unit}.py"
+    return str(path.relative_to(REPO)) if path.exists() else None
+
+
+def draw(args):
+    table = Path(args.table)
+    if args.weights:
+        weights = {}
+        for item in args.weights.split(","):
+            unit, _, weight = item.partition("=")
+            weights[unit] = float(weight)
+    else:
+        weights = {unit: line_count(unit) for unit in args.units.split(",")}
+    tests = {unit: default_test(unit) for unit in weights}
+    for item in args.test or []:
+        unit, _, test = item.partition("=")
+        tests[unit] = test
+
+    problems = []
+    for unit, weight in weights.items():
+        if not unit_files(unit):
+            problems.append(f"{unit}: no rtl/{unit}*.sv files")
+        if weight <= 0:
+            problems.append(f"{unit}: weight {weight}")
+        if not tests.get(unit) or not (REPO / tests[unit].split("::")[0]).exists():
+            problems.append(f"{unit}: no test, give one with --test {unit}=PATH")
+    if problems:
+        print("\n".join(f"draw: {problem}" for problem in problems))
+        return 1
+
+    rows = read_table(table)
+    used = {(row["file"], row["line"]) for row in rows} | {(row["file"], row["old"]) for row in rows}
+    next_id = max([int(row["id"]) for row in rows] + [0]) + 1
+    quotas = apportion(args.count, weights)
+    drawn = []
+    for unit in weights:
+        found = candidates(unit)
+        for line_class in ("control", "data"):
+            quota = quotas[unit][line_class]
+            for place in shuffled(found[line_class], f"{args.seed}-{unit}-{line_class}"):
+                if quota == 0:
+                    break
+                file_name, number = place.rsplit(":", 1)
+                text = (REPO / file_name).read_text().splitlines()[int(number) - 1]
+                if (file_name, number) in used or (file_name, text.strip()) in used:
+                    continue
+                choices = [op for op in OPERATORS if re.search(op[2], text)]
+                preferred = [op for op in choices if op[1] == line_class] or choices
+                name = shuffled([op[0] for op in preferred], place)[0]
+                operator = next(op for op in OPERATORS if op[0] == name)
+                new_text = re.sub(operator[2], operator[3], text, count=1)
+                if not builds(unit, file_name, int(number), new_text):
+                    print(f"draw: {place} {name} does not build, next line taken")
+                    continue
+                drawn.append({"id": str(next_id), "unit": unit, "file": file_name, "line": number,
+                              "class": line_class, "operator": name, "old": text.strip(),
+                              "new": new_text.strip(), "test": tests[unit]})
+                used |= {(file_name, number), (file_name, text.strip())}
+                next_id += 1
+                quota -= 1
+            if quota:
+                problems.append(f"{unit}: {quota} {line_class} lines short")
+    if problems:
+        print("\n".join(f"draw: {problem}, nothing written" for problem in problems))
+        return 1
+
+    append_rows(table, drawn)
+    for unit in weights:
+        print(f"draw: {unit:<12} weight {weights[unit]:>8g}  control {quotas[unit]['control']:>2}  "
+              f"data {quotas[unit]['data']:>2}  test {tests[unit]}")
+    print(f"draw: {len(drawn)} rows appended to {table}, ids {drawn[0]['id']} to {drawn[-1]['id']}"
+          if drawn else "draw: no rows")
+    return 0
+
+
+# =============================================================================
+# Running
+# =============================================================================
 
 def moved_line(lines, index, old):
     """The row's line, or the nearest line within MOVE_WINDOW that still holds its old text."""
@@ -125,7 +284,42 @@ def moved_line(lines, index, old):
     return min(places, key=lambda number: abs(number - index)) if places else None
 
 
+def failing_tests(build_dir, log):
+    """Failing test cases of the mutant's simulations, less the known failures.
+
+    A case that failed only because the simulator stopped counts when the log
+    shows a checker assertion, and is a crash otherwise.
+    """
+    known = known_failures()
+    failures, crashes = [], []
+    for results in sorted(build_dir.glob("sim/*/*.results.xml")):
+        for case in ElementTree.parse(results).getroot().iter("testcase"):
+            problem = case.find("failure")
+            if problem is None:
+                problem = case.find("error")
+            if problem is None or case.get("name") in known:
+                continue
+            message = " ".join([problem.get("type") or "", problem.get("message") or "", problem.text or ""])
+            if SIMULATOR_STOPPED.search(message) and not ASSERTION_FIRED.search(log):
+                crashes.append(case.get("name"))
+            else:
+                failures.append(case.get("name"))
+    return failures, crashes
+
+
+def selection(test_file, testcase, env):
+    """Pytest items of a row. A top-level test named in the row is its own
+    parametrized item, and a unit test file runs whole with NFM_TESTCASE set."""
+    if not testcase:
+        return [test_file]
+    listing = subprocess.run([sys.executable, "-m", "pytest", "--collect-only", "-q", "-p", "no:cacheprovider",
+                              test_file], cwd=REPO, env=env, capture_output=True, text=True)
+    items = [line.strip() for line in listing.stdout.splitlines() if line.strip().endswith(f"[{testcase}]")]
+    return items or [test_file]
+
+
 def run_one(row):
+    start = time.monotonic()
     work = Path(os.environ.get("NFM_BUILD_DIR", REPO / "build")) / "mutants" / row["id"]
     shutil.rmtree(work, ignore_errors=True)
     shutil.copytree(REPO / "rtl", work / "rtl")
@@ -133,61 +327,119 @@ def run_one(row):
     lines = target.read_text().splitlines(keepends=True)
     index = moved_line(lines, int(row["line"]) - 1, row["old"])
     if index is None:
-        return row["id"], "line-gone"
-    if index != int(row["line"]) - 1:
-        print(f"mutant {row['id']}: line {row['line']} is now line {index + 1}")
+        return row["id"], "line-gone", "", 0
+    note = f"line {index + 1}" if index != int(row["line"]) - 1 else ""
     lines[index] = lines[index].replace(row["old"], row["new"], 1)
     target.write_text("".join(lines))
-    test_file, _, testcase = row["test"].partition("::")
+
     # One core for each mutant, which has its own copy of rtl/ and its own build
+    test_file, _, testcase = row["test"].partition("::")
     env = dict(os.environ, NFM_RTL_DIR=str(work / "rtl"), NFM_BUILD_DIR=str(work / "build"),
                NFM_JOBS="1", NFM_MAKE_JOBS="1", NFM_COVERAGE="0")
+    env.pop("PYTEST_XDIST_WORKER_COUNT", None)
+    env.setdefault("CCACHE_DIR", str(work.parents[1] / "ccache"))
     if testcase:
         env["NFM_TESTCASE"] = testcase
-    try:
-        result = subprocess.run([sys.executable, "-m", "pytest", "-x", "-q", "-p", "no:cacheprovider", test_file],
-                                cwd=REPO, env=env, capture_output=True, text=True, timeout=TIMEOUT_SECONDS)
-    except subprocess.TimeoutExpired:
-        return row["id"], "timeout"
-    (work / "pytest.log").write_text(result.stdout + result.stderr)
-    if "AssertionError: NFM BUILD FAILED" in result.stdout + result.stderr:
-        return row["id"], "build-error"
-    return row["id"], "killed" if result.returncode != 0 else "survived"
+    command = [sys.executable, "-m", "pytest", "-x", "-q", "-p", "no:cacheprovider"]
+    command += selection(test_file, testcase, env)
+    # The simulator is a grandchild, so a time-out ends the whole session
+    with (work / "pytest.log").open("w") as log_file:
+        process = subprocess.Popen(command, cwd=REPO, env=env, stdout=log_file, stderr=subprocess.STDOUT,
+                                   start_new_session=True)
+        try:
+            process.wait(timeout=TIMEOUT_SECONDS)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return row["id"], "timeout", note, time.monotonic() - start
+    log = (work / "pytest.log").read_text(errors="replace")
+    seconds = time.monotonic() - start
+
+    # Only a failing test or a watchdog in a test is a kill
+    if "AssertionError: NFM BUILD FAILED" in log:
+        return row["id"], "build-error", note, seconds
+    failures, crashes = failing_tests(work / "build", log)
+    if failures:
+        return row["id"], "killed", " ".join(filter(None, [note, failures[0]])), seconds
+    if crashes:
+        return row["id"], "crashed", " ".join(filter(None, [note, crashes[0]])), seconds
+    if process.returncode == 0:
+        return row["id"], "survived", note, seconds
+    return row["id"], "error", note, seconds
 
 
-def run(ids):
-    rows = [row for row in read_table() if not ids or row["id"] in ids]
-    waived = {}
-    if WAIVERS.exists():
-        for line in WAIVERS.read_text().splitlines():
-            if line.strip() and not line.startswith("#"):
-                number, _, reason = line.partition(" ")
-                waived[number] = reason
+def build_size(test):
+    """Bytes of RTL in the build a test compiles, nfm_top for a top-level test."""
+    path = Path(test.split("::")[0])
+    build = path.parent.name if path.parent.parent.name == "unit" else "nfm_top"
+    file_list = REPO / "rtl" / f"{build}.f"
+    if not file_list.exists():
+        return 0
+    names = [line.split("//")[0].strip() for line in file_list.read_text().splitlines()]
+    return sum((REPO / "rtl" / name).stat().st_size for name in names if name)
+
+
+def run(args):
+    rows = [row for row in read_table(Path(args.table)) if not args.ids or row["id"] in args.ids]
     if not rows:
         print("no mutant rows")
         return 1
-    jobs = int(os.environ.get("NFM_MUTANT_JOBS", os.cpu_count() or 2))
-    with ThreadPoolExecutor(max_workers=jobs) as pool:
-        results = dict(pool.map(run_one, rows))
+    missing = set(args.ids) - {row["id"] for row in rows}
+    waived, problems = read_waivers()
+    problems += [f"no row {number}" for number in sorted(missing)]
+
+    # Rows start in parallel, one core each. The rows on the biggest test
+    # build start first, so that none of them is left to run alone at the end.
+    jobs = int(os.environ.get("NFM_MUTANT_JOBS", len(os.sched_getaffinity(0))))
+    order = sorted(rows, key=lambda row: (-build_size(row["test"]), int(row["id"])))
+    print(f"mutants: {len(rows)} rows, {jobs} in parallel")
+    with ThreadPoolExecutor(max_workers=max(1, jobs)) as pool:
+        results = {number: (status, note, seconds)
+                   for number, status, note, seconds in pool.map(run_one, order)}
+
     failed = 0
     for row in rows:
-        status = results[row["id"]]
-        note = ""
-        if status != "killed":
-            if status == "survived" and row["id"] in waived:
-                note = f"waived: {waived[row['id']]}"
-            else:
-                failed += 1
-        print(f"mutant {row['id']:>3} {row['unit']:<12} {row['operator']:<16} {status:<12} {note}")
-    print(f"{len(rows) - failed} passed, {failed} failed")
-    return 1 if failed else 0
+        status, note, seconds = results[row["id"]]
+        if status == "survived" and row["id"] in waived:
+            note = f"waived: {waived[row['id']]}"
+        elif status != "killed":
+            failed += 1
+        print(f"mutant {row['id']:>3} {row['unit']:<12} {row['operator']:<16} {status:<12} "
+              f"{seconds:6.0f} s  {note}")
+    for number in sorted(waived):
+        if number in results and results[number][0] == "killed":
+            print(f"mutants: row {number} is killed, so its waiver is no longer needed")
+    for problem in problems:
+        print(f"mutants: {problem}")
+    summary = {number: results[number][0] for number in results}
+    log_dir = Path(os.environ.get("NFM_BUILD_DIR", REPO / "build")) / "mutants"
+    log_dir.mkdir(parents=True, exist_ok=True)
+    (log_dir / "summary.json").write_text(json.dumps(summary, indent=1) + "\n")
+    print(f"{len(rows) - failed} passed, {failed + len(problems)} failed")
+    return 1 if failed or problems else 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__, formatter_class=argparse.RawDescriptionHelpFormatter)
+    commands = parser.add_subparsers(dest="command", required=True)
+    common = argparse.ArgumentParser(add_help=False)
+    common.add_argument("--table", default=str(TABLE), help="mutant table (default %(default)s)")
+
+    drawing = commands.add_parser("draw", parents=[common], help="append COUNT rows drawn across units")
+    drawing.add_argument("count", type=int)
+    weighting = drawing.add_mutually_exclusive_group(required=True)
+    weighting.add_argument("--units", help="units weighted by their line counts, comma separated")
+    weighting.add_argument("--weights", help="fixed weights, UNIT=WEIGHT comma separated")
+    drawing.add_argument("--test", action="append", metavar="UNIT=PATH",
+                         help="test of a unit (default dv/unit/UNIT/test_UNIT.py)")
+    drawing.add_argument("--seed", default="nfm", help="text that seeds shuf (default %(default)s)")
+
+    running = commands.add_parser("run", parents=[common], help="run rows, fail on anything but a kill")
+    running.add_argument("ids", nargs="*")
+
+    args = parser.parse_args()
+    return draw(args) if args.command == "draw" else run(args)
 
 
 if __name__ == "__main__":
-    if len(sys.argv) >= 5 and sys.argv[1] == "draw":
-        draw(sys.argv[2], int(sys.argv[3]), sys.argv[4])
-    elif len(sys.argv) >= 2 and sys.argv[1] == "run":
-        sys.exit(run(set(sys.argv[2:])))
-    else:
-        print(__doc__)
-        sys.exit(2)
+    sys.exit(main())

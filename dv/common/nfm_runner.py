@@ -5,6 +5,7 @@
 import fcntl
 import os
 import re
+import shutil
 from pathlib import Path
 
 import cocotb_tools.runner
@@ -43,6 +44,14 @@ def make_jobs():
         return max(1, int(os.environ["NFM_MAKE_JOBS"]))
     workers = int(os.environ.get("PYTEST_XDIST_WORKER_COUNT", "1"))
     return max(2, (os.cpu_count() or 2) // workers)
+
+
+def use_compiler_cache(build_root):
+    """Every build compiles the same Verilator runtime files, and every mutant
+    build the same unit files but one, so builds share one ccache folder."""
+    if shutil.which("ccache") and "OBJCACHE" not in os.environ:
+        os.environ["OBJCACHE"] = "ccache"
+        os.environ.setdefault("CCACHE_DIR", str(build_root / "ccache"))
 
 
 def read_file_list(name):
@@ -97,6 +106,7 @@ def run(toplevel, test_module, sources, test_dir, parameters=None, seed=DEFAULT_
         coverage_file.parent.mkdir(parents=True, exist_ok=True)
         coverage_file.unlink(missing_ok=True)
     cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = make_jobs()
+    use_compiler_cache(build_root)
 
     # Two test modules may share one build, so one builds while the other waits
     with open(build_dir.parent / f"{build_dir.name}.lock", "w") as lock:
