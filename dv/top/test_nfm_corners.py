@@ -22,7 +22,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 import nfm_frames as frames  # noqa: E402
 from nfm_stimulus import Flow, delivery_action, m  # noqa: E402
 from nfm_tb import CheckFailure, NfmBaseTest, RangeExport, SentFrame, report  # noqa: E402
-from test_nfm_commands import SlotPool, SlotSolver  # noqa: E402
+from test_nfm_commands import SlotPool, SlotSolver, latency_lines  # noqa: E402
 
 SEED = 20261226
 RING_UNITS_4K = 256
@@ -469,8 +469,9 @@ class ContestedAdds(NfmBaseTest):
         action = delivery_action(m.ACT_WHOLE, channel)
 
         # Stash fill first, then the group and the chain from its free end
+        issued = []
         for key in setup.setup_order():
-            await env.add_exact(key, action)
+            issued.append(await env.add_exact(key, action))
         if not env.model.exact.layout_exact:
             raise CheckFailure("set-up adds left the model's layout open")
         stash = [env.model.exact.where.get(key.pack()) for key in setup.stash_fill[m.EXACT_WAYS:]]
@@ -498,6 +499,7 @@ class ContestedAdds(NfmBaseTest):
             raise CheckFailure(f"model predicts {predicted}, planned {ring_order}")
         await env.commands.wait(first)
         await env.commands.wait(second)
+        issued += [first, second]
         seen = tuple((command.completion["flags"],)
                      + m.completion_place(m.OP_EXACT_ADD, command.completion["flags"],
                                           command.completion["time"])
@@ -527,7 +529,14 @@ class ContestedAdds(NfmBaseTest):
         rival = "an add" if self.rival == "add" else "a delete"
         order = "ring order" if seen == ring_order else f"{rival} first"
         report(env, [f"add contending with {rival}: {order}, (status, place, moves) {seen}, "
-                     f"latencies {first.latency} and {second.latency} cycles"])
+                     f"latencies {first.latency} of {first.bound} and {second.latency} of "
+                     f"{second.bound} cycles"])
+
+        # Latency of every completion
+        unmeasured = [command for command in issued if command.latency < 0]
+        env.check(not unmeasured, f"latency not measured for tags {[hex(command.tag) for command in unmeasured]}")
+        late = env.commands.late(issued)
+        env.check(not late, "completions later than their bound:\n" + "\n".join(latency_lines(late)))
 
 
 @pyuvm.test()
