@@ -13,7 +13,7 @@ from pathlib import Path
 import cocotb
 import pytest
 import pyuvm
-from cocotb.triggers import ClockCycles
+from cocotb.triggers import ClockCycles, RisingEdge
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
@@ -847,6 +847,184 @@ class AddBehindThreeRecordCommands(AddBehindFourRecordCommands):
     """The same with three record commands, which leave the add a command slot."""
 
     ranges = 3
+
+# =============================================================================
+# Table writes fetched behind a descriptor backlog
+# =============================================================================
+
+# Kind of write, frames per port in the burst, and burst cycles before the command beat is
+# let through. The longest burst keeps each port's queue below 32 descriptors.
+BACKLOG_ROUNDS = (("wild", 40, 12), ("exact", 40, 12), ("wild", 40, 26), ("exact", 40, 26),
+                  ("wild", 56, 40), ("exact", 56, 40))
+BACKLOG_MINIMUM = 8
+AFTER_FRAMES = 16
+
+
+class EdgeLog:
+    """Last beats of both ports and command beats taken on R, counted on one clock so that a
+    fetch and a last beat compare exactly."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.cycle = 0
+        self.lasts = [[], []]
+        self.fetches = []
+        self.task = cocotb.start_soon(self.run())
+
+    async def run(self):
+        dut = self.dut
+        ports = [(dut.mac0_rx_tvalid, dut.rx_mac0_tready, dut.mac0_rx_tlast),
+                 (dut.mac1_rx_tvalid, dut.rx_mac1_tready, dut.mac1_rx_tlast)]
+        while True:
+            await RisingEdge(dut.clk)
+            for port, (valid, ready, last) in enumerate(ports):
+                if int(valid.value) and int(ready.value) and int(last.value):
+                    self.lasts[port].append(self.cycle)
+            if int(dut.m_host_rvalid.value) and int(dut.m_host_rready.value):
+                self.fetches.append(self.cycle)
+            self.cycle += 1
+
+
+@pyuvm.test()
+class WritesBehindBacklog(NfmBaseTest):
+    """A wildcard add, and in other rounds an exact add, is fetched while both ports burst
+    one-beat frames back to back, so the descriptor queues hold a backlog and the frame whose
+    last beat came one cycle before the fetch is still far from the read point. That frame, and
+    every earlier one, must be classified without the new rule (section 13.1), and frames that
+    start after the completion is read must see it."""
+
+    async def body(self):
+        env = self.env
+        old = m.Action(kind=m.ACT_TRIM, channel=1, trim_len=4)
+        await env.configure(commit={m.REG_KEY_CTRL: 1, m.REG_DEFAULT_ACTION_LO: old.word()})
+        env.rings.interval = 16
+        await env.wait_exact_clear()
+        edges = EdgeLog(env.dut)
+        frames, deliveries = [], {}
+
+        def capture(frame):
+            frames.append(frame)
+            return True
+
+        def delivery(ring, data, header):
+            key = (header["flags"] & 1, header["time"])
+            env.check(key not in deliveries, f"two deliveries of the frame of port {key[0]} stamped {key[1]}")
+            deliveries[key] = (ring, data)
+            return True
+
+        env.frame_hook = capture
+        env.scoreboard.delivery_hook = delivery
+        rounds = []
+        for number, (kind, burst, held) in enumerate(BACKLOG_ROUNDS):
+            flow = Flow(0, 7000 + number, kind=1)
+            new = m.Action(kind=m.ACT_TRIM, channel=2 + number, trim_len=8)
+            env.rings.watched.update((old.channel, new.channel))
+            if kind == "wild":
+                data = m.wild_command(m.OP_WILD_ADD, 0, 10 + number, flow.key(), new, 32, 32, 0x0F)
+            else:
+                data = m.exact_command(m.OP_EXACT_ADD, 0, flow.key(), new)
+
+            # The command beat waits on R until the burst has built a backlog
+            env.host.read_if.r_channel.pause = True
+            fetched = len(edges.fetches)
+            command = await env.commands.submit(data)
+            await env.wait_until(lambda: env.host.read_if.queued, 2000, "the command read", step=1)
+            first_sequence = [env.rx[port].sequence for port in range(m.PORTS)]
+            for port in range(m.PORTS):
+                for _ in range(burst):
+                    env.rx[port].send(tb.SentFrame(port, flow.frame(60), tag=flow))
+            await env.wait_until(lambda: all(len(edges.lasts[port]) > first_sequence[port]
+                                             for port in range(m.PORTS)), 200, "the burst", step=1)
+            await ClockCycles(env.dut.clk, held)
+            env.host.read_if.r_channel.pause = False
+            await env.commands.wait(command, 4000)
+            for agent in env.rx:
+                await agent.idle()
+            if len(edges.fetches) != fetched + 1:
+                raise CheckFailure(f"round {number}: {len(edges.fetches) - fetched} command beats taken")
+
+            # Frames that start once the completion has been read
+            after = [env.rx[port].send_paced([tb.SentFrame(port, flow.frame(60), tag=flow)
+                                              for _ in range(AFTER_FRAMES)], env)
+                     for port in range(m.PORTS)]
+            senders = [cocotb.start_soon(sender) for sender in after]
+            for sender in senders:
+                await sender
+            rounds.append((kind, flow, new, command, edges.fetches[-1], first_sequence))
+            await ClockCycles(env.dut.clk, 200)
+
+        for agent in env.rx:
+            await agent.idle()
+        await ClockCycles(env.dut.clk, 600)
+        await env.rings.poll()
+        lines = []
+        for number, round_data in enumerate(rounds):
+            lines.append(self.resolve(number, round_data, frames, deliveries, edges, old))
+        for (port, stamp), (ring, _) in deliveries.items():
+            env.fail(f"delivery on ring {ring} of port {port} stamped {stamp} matches no frame")
+        env.frame_hook = None
+        env.scoreboard.delivery_hook = None
+        edges.task.cancel()
+        await env.finish()
+        report(env, ["table writes behind a backlog:"] + lines)
+
+    def resolve(self, number, round_data, frames, deliveries, edges, old):
+        """Each frame of the round shows the old or the new action, frames ahead of the fetch
+        the old one, frames after the completion the new one, and never old after new."""
+        env = self.env
+        kind, flow, new, command, fetch, first_sequence = round_data
+        source = m.MATCH_WILD if kind == "wild" else m.MATCH_EXACT
+        counters = env.model.counters
+        ahead, first_last = 0, None
+        for port in range(m.PORTS):
+            own = sorted((frame for frame in frames if frame.tag is flow and frame.port == port),
+                         key=lambda frame: frame.sequence)
+            lasts = edges.lasts[port]
+            if not any(lasts[frame.sequence] == fetch - 1 for frame in own):
+                raise CheckFailure(f"round {number}: no last beat on port {port} one cycle before "
+                                   f"the fetch at {fetch}")
+            env.cover(f"backlog_write.{kind}.port{port}")
+            seen_new = None
+            for frame in own:
+                last = lasts[frame.sequence]
+                before = last < fetch
+                if before:
+                    ahead += 1
+                    first_last = last if first_last is None else min(first_last, last)
+                header = m.walk(frame.data)
+                choices = {"old": (m.MATCH_DEFAULT, old), "new": (source, new)}
+                shown = None
+                ring, data = deliveries.pop((port, frame.timestamp), (None, None))
+                for name, (match, action) in choices.items():
+                    entry = m.delivery_entry(action, frame.data, port, frame.timestamp, match, header)
+                    if ring == action.channel and data == entry.data:
+                        shown = name
+                label = (f"round {number} ({kind} add) port {port} frame {frame.sequence - first_sequence[port]} "
+                         f"last beat {last - fetch} cycles from the fetch")
+                if shown is None:
+                    env.fail(f"{label}: delivery on ring {ring} is neither outcome: "
+                             f"{data.hex() if data else 'none'}")
+                    continue
+                match, action = choices[shown]
+                counters[m.CNT_RX_FRAMES + port] += 1
+                counters[(m.CNT_DEFAULT_HIT, m.CNT_EXACT_HIT, m.CNT_WILD_HIT)[match]] += 1
+                counters[m.CNT_DELIVERED + action.channel] += 1
+                if before and shown == "new":
+                    env.fail(f"{label}: classified with the rule fetched after its last beat")
+                if frame.first_cycle > command.done_cycle + STAMP_SLACK and shown == "old":
+                    env.fail(f"{label}: classified without the rule completed before its first beat")
+                if seen_new is not None and shown == "old":
+                    env.fail(f"{label}: old action after frame {seen_new} saw the new rule")
+                if shown == "new" and seen_new is None:
+                    seen_new = frame.sequence - first_sequence[port]
+        # The merge emits one descriptor per cycle at most, so the frames ahead of the fetch
+        # beyond the cycles since the first of them were still queued at the fetch
+        backlog_frames = ahead - (fetch - first_last)
+        env.check(backlog_frames >= BACKLOG_MINIMUM,
+                  f"round {number}: only {backlog_frames} descriptors queued at the fetch")
+        return (f"  round {number}, {kind} add: {ahead} frames ahead of the fetch, at least "
+                f"{backlog_frames} of them queued, latency {command.latency} of {command.bound}")
+
 
 # =============================================================================
 # pytest entry
