@@ -354,15 +354,74 @@ below with the design-review findings and requirements they cover.
        order (the chain moves and the second add fails), or the second add
        first (it takes the slot, and the first plans again and fails).
        Frames on both ports hit the 25 held rules and miss the failed one,
-       and ``INSERT_FAIL`` is 1.
-     - Section 13.9, stale-cuckoo-path.
+       and ``INSERT_FAIL`` is 1. Every completion of the test, the set-up
+       adds included, must come within 64 cycles of its fetch plus 64 per
+       move it reports.
+     - Section 13.9, stale-cuckoo-path, completion-latency.
    * - ``ContestedDelete``
      - The same rule set with the stash full, and a delete of the third
        rule on the path in place of the second add. The add completes with
        eight moves in ring order, or with two when the delete takes effect
        first. Frames on both ports hit every held rule and miss the deleted
-       one.
-     - Section 13.9, stale-cuckoo-path.
+       one. Latency is checked as in ``ContestedAdds``.
+     - Section 13.9, stale-cuckoo-path, completion-latency.
+   * - ``WritesBehindBacklog``
+     - Six rounds, alternating a wildcard add and an exact add of one flow's
+       rule. Both ports send a burst of 40 or 56 one-beat frames of the flow
+       back to back, which fills the descriptor queues faster than the merge
+       empties them, and the command beat is held on R until 12, 26 or 40
+       cycles into the burst. The frame whose last beat came one cycle
+       before the fetch must exist on both ports, at least 8 descriptors
+       must still be queued at the fetch (frames ahead of it less the cycles
+       since the first of them), and every frame ahead of the fetch must
+       show the default action. Frames that start after the completion is
+       read must show the new rule, and no port may return to the default
+       after a frame saw the rule. Fetch and last beats are stamped by one
+       monitor, so the one-cycle distance is exact.
+     - Section 13.1 with queued descriptors.
+   * - ``StashChurn``
+     - 2,000 rules, then an add or delete every 16 cycles for 3,000 cycles
+       under lookups at full rate on both ports. The first eight are adds of
+       keys solved onto four slots that hold rules, which fill the stash
+       (a way with no rule first gets one on a slot whose lower ways are
+       taken). Each of them must be placed in the stash, or one must search
+       a path, which shows the stash full. A quarter of the deletes name a
+       rule reported in the stash.
+       Every completion must meet its own latency bound, fewer than 1 % of
+       adds may fail, and no stable flow may miss its rule. The stash is
+       followed from the add completions. An add placed in an entry still
+       held by an undeleted key shows a move out, and a delete of a key
+       reported in the stash frees its entry. An add that searched a path or
+       failed while an entry was surely free, or that took an entry above a
+       surely free one, breaks steps 2 and 3 of section 6.4. The entries
+       known held, placements, moves out and path searches are reported per
+       2,000 cycles.
+     - Section 6.4, stash-move-latency, replan-latency, completion-latency,
+       rule update target with the stash full.
+   * - ``SlowHostExports``
+     - All-miss NetFlow traffic of 60-byte frames on both ports at line rate
+       for 3,000 cycles, with ``wready`` high on one cycle in four. A
+       timeout scan at one check per cycle over 512 records that are all
+       due exports into a 4 KB ring, and an export-and-reset of 256
+       records runs into another. Software holds both heads until half the
+       traffic has passed, so both rings fill. Every export must equal the model's
+       image. Every timeout record must be exported exactly once, and
+       ``EXPORT_RETRY`` must be at least the number of records exported after
+       one of higher index. The export-and-reset completes with done or ring
+       full as its count says, and a second export of the range must send
+       every record, so that a record that missed keeps its image. No frame
+       may be dropped for overload, and after a flush every traffic record
+       in DRAM must equal the model.
+     - Sections 9.4, 9.6 and 13.8 with a slow host, no-overload target.
+   * - ``HostWriteStall``
+     - All-miss NetFlow traffic on both ports at line rate for 4,000 cycles
+       and an export of 512 records. Once the first export entry is read,
+       ``awready`` and ``wready`` stay low for 1,000 cycles. ``AGGREGATED``
+       must rise during the stall by at least the frames whose last beat
+       came in it up to 300 cycles before its end, no frame may be dropped
+       for overload, every export must equal the model, and after a flush
+       every traffic record in DRAM must equal the model.
+     - Sections 9.6 and 13.8 with a stalled host, no-overload target.
 
 The long runs are enabled by ``NFM_LONG=1`` and carry the pytest marker
 ``long``. They are listed below.
@@ -385,6 +444,11 @@ The long runs are enabled by ``NFM_LONG=1`` and carry the pytest marker
        20261222 and 20261223.
    * - ``test_nfm_commands_export_long``
      - ``RuleCommandsBehindExport`` with an export of 65,536 records.
+   * - ``test_nfm_stash_churn_long``
+     - ``StashChurn`` at 34,816 rules over 20,000 cycles.
+   * - ``test_nfm_slow_host_long``
+     - ``SlowHostExports`` over 20,000 cycles, with 4,096 timeout records
+       and an export-and-reset of 1,024 records.
 
 ``HotSetMixed`` sends 60-byte frames at line rate on both ports. A tenth of
 them belong to sixteen flows whose records share cache set 7, and every other
@@ -523,6 +587,9 @@ each of its values. The points are listed below.
      - A frame fails each check of section 4.2 on each port.
    * - ``fate.{delivered,ring_full,aggregated,rule_drop,error,overload}.port{0,1}``
      - A frame ends in each fate of section 12 on each port.
+   * - ``backlog_write.{wild,exact}.port{0,1}``
+     - A wildcard or an exact add fetched one cycle after a last beat on
+       each port, with descriptors queued.
    * - ``match.{exact,wild,default}``
      - Exact, wildcard and default classification.
    * - ``action.{whole,trim,header,record,drop}``
