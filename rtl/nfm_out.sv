@@ -25,13 +25,18 @@ module nfm_out
     output logic                                  out_pbuf_free_valid,
     input  logic                                  out_pbuf_free_ready,
     output logic          [     CELL_W-1:0]       out_pbuf_free_handle,
-    // Export credits and entries
+    // Entry reservations at the export issuers
+    output logic                                  out_export_reserve_ready,
+    input  logic                                  export_out_reserve,
+    output logic                                  out_cmd_reserve_ready,
+    input  logic                                  cmd_out_reserve,
+    // Export credits, entries and returned reservations
     input  logic                                  exec_out_claim_valid,
     input  logic          [  CHANNEL_W-1:0]       exec_out_claim_channel,
-    output logic                                  out_exec_claim_ready,
     output logic                                  out_exec_claim_grant,
     input  logic                                  exec_out_export_valid,
     input  export_entry_t                         exec_out_export,
+    input  logic                                  exec_out_reserve_return,
     // Command completions
     input  logic                                  cmd_out_completion_valid,
     output logic                                  cmd_out_completion_ready,
@@ -144,8 +149,8 @@ module nfm_out
   logic [  FRAME_LEN_W-1:0] delivery_bytes;
   logic [ENTRY_UNITS_W-1:0] delivery_units;
   logic                     delivery_room;
-  logic                     claim_wait_q;
   logic [       SLOT_W-1:0] slots_q;
+  logic [       SLOT_W-1:0] open_q;
   logic [ SIDE_COUNT_W-1:0] read_count;
   logic [ SIDE_COUNT_W-1:0] free_count;
 
@@ -163,10 +168,10 @@ module nfm_out
                         + ENTRY_UNITS_W'((15'(delivery_bytes) + 15'(ENTRY_UNIT_BYTES - 1)) >> 4);
 
   // Exports own the entry queue write port in the cycle after they arrive.
-  // Deliveries leave the last EXPORT_SLOTS slots to export entries, so a claim
-  // waits for a slot only behind exports that are already queued.
-  assign delivery_room = port_enable_q && !exec_out_export_valid && !claim_wait_q
-                      && (slots_q > SLOT_W'(EXPORT_SLOTS))
+  // Deliveries leave the last EXPORT_SLOTS open slots to reservations, so that
+  // a stream of deliveries cannot starve the export issuers.
+  assign delivery_room = port_enable_q && !exec_out_export_valid
+                      && (open_q > SLOT_W'(EXPORT_SLOTS))
                       && (read_count <= SIDE_COUNT_W'(SIDE_DEPTH - 2))
                       && (free_count <= SIDE_COUNT_W'(SIDE_DEPTH - 2));
   assign exact_out_delivery_ready = delivery_room;
@@ -175,6 +180,7 @@ module nfm_out
   logic                          d1_valid_q;
   decision_t                     d1_delivery_q;
   logic      [ENTRY_UNITS_W-1:0] d1_units_q;
+  logic      [  ENTRY_UNITS_W:0] d1_units_export_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -196,6 +202,7 @@ module nfm_out
       d1_delivery_q.match_source  <= exact_out_delivery.match_source;
       d1_delivery_q.header        <= exact_out_delivery.header;
       d1_units_q                  <= delivery_units;
+      d1_units_export_q           <= {1'b0, delivery_units} + (ENTRY_UNITS_W + 1)'(EXPORT_UNITS);
     end
   end
 
@@ -215,6 +222,9 @@ module nfm_out
   logic          [      RING_W-1:0]                claim_ring;
   logic          [      RING_W-1:0]                export_ring;
   logic                                            d1_fits;
+  logic                                            d1_fits_alone;
+  logic                                            d1_fits_export;
+  logic                                            d1_after_grant;
   logic                                            d1_deliver;
   logic                                            d1_drop;
   logic                                            grant;
@@ -225,18 +235,22 @@ module nfm_out
   entry_t                                          entry_head;
   logic          [COMP_COUNT_W-1:0]                completion_count;
 
-  assign d1_ring = RING_W'(d1_delivery_q.channel);
-  assign d1_fits = ring_enable_q[d1_ring] && (free_q[d1_ring] >= UNIT_W'(d1_units_q));
-  assign d1_deliver = d1_valid_q && d1_fits;
-  assign d1_drop = d1_valid_q && !d1_fits;
-
-  // Claims wait for a queue slot and for a delivery decision on their channel
+  // A claim is decided in its own cycle from the ring alone, because its
+  // queue entry was reserved at issue. It goes ahead of a delivery to the
+  // same ring, which is then decided on the space the export leaves. Both
+  // compares start from flops and the late grant only selects between them.
   assign claim_ring = RING_W'(exec_out_claim_channel);
-  assign out_exec_claim_ready = port_enable_q && (slots_q != '0)
-                             && !(d1_valid_q && (d1_delivery_q.channel == exec_out_claim_channel));
-  assign grant = exec_out_claim_valid && out_exec_claim_ready && space_ok_q[claim_ring]
+  assign grant = exec_out_claim_valid && port_enable_q && space_ok_q[claim_ring]
               && ring_enable_q[claim_ring];
   assign out_exec_claim_grant = grant;
+
+  assign d1_ring = RING_W'(d1_delivery_q.channel);
+  assign d1_fits_alone = free_q[d1_ring] >= UNIT_W'(d1_units_q);
+  assign d1_fits_export = {1'b0, free_q[d1_ring]} >= (UNIT_W + 1)'(d1_units_export_q);
+  assign d1_after_grant = grant && (claim_ring == d1_ring);
+  assign d1_fits = ring_enable_q[d1_ring] && (d1_after_grant ? d1_fits_export : d1_fits_alone);
+  assign d1_deliver = d1_valid_q && d1_fits;
+  assign d1_drop = d1_valid_q && !d1_fits;
 
   logic [RINGS-1:0][   UNIT_W-1:0] free_next;
   logic [RINGS-1:0]                space_ok_next;
@@ -249,11 +263,13 @@ module nfm_out
     for (int r = 0; r < RINGS; r++) begin
       logic [UNIT_W-1:0] grown;
       logic [UNIT_W-1:0] after_delivery;
+      logic [UNIT_W-1:0] after_both;
       logic [UNIT_W-1:0] after_grant;
       logic [UNIT_W-1:0] after_completion;
       logic [UNIT_W-1:0] needed;
       grown            = free_q[r] + head_delta_q[r];
       after_delivery   = free_q[r] + head_delta_q[r] - UNIT_W'(d1_units_q);
+      after_both       = free_q[r] + head_delta_q[r] - UNIT_W'(d1_units_export_q);
       after_grant      = free_q[r] + head_delta_q[r] - UNIT_W'(EXPORT_UNITS);
       after_completion = free_q[r] + head_delta_q[r] - UNIT_W'(1);
       needed           = (r == COMPLETION_RING) ? UNIT_W'(1) : UNIT_W'(EXPORT_UNITS);
@@ -261,6 +277,9 @@ module nfm_out
       if (ring_reload[r]) begin
         free_next[r]     = unit_mask_q[r];
         space_ok_next[r] = 1'b1;
+      end else if (d1_deliver && d1_after_grant && (d1_ring == RING_W'(r))) begin
+        free_next[r]     = after_both;
+        space_ok_next[r] = (after_both >= needed);
       end else if (d1_deliver && (d1_ring == RING_W'(r))) begin
         free_next[r]     = after_delivery;
         space_ok_next[r] = (after_delivery >= needed);
@@ -343,24 +362,38 @@ module nfm_out
     end
   end
 
-  // A waiting claim holds back the next delivery, so deliveries never starve it
+  // ===========================================================================
+  // Entry queue slots and reservations
+  // ===========================================================================
+
+  // slots_q counts the queue entries not taken by a queued entry or by a
+  // delivery being decided. open_q is what remains of them after the
+  // reservations held by export operations, so reserved = slots - open.
+  logic [SLOT_W-1:0] slots_next;
+  logic [SLOT_W-1:0] open_next;
+  logic              reserve_open_q;
+
+  assign slots_next = slots_q - SLOT_W'(delivery_fire) - SLOT_W'(export_push_q)
+                    + SLOT_W'(entry_pop) + SLOT_W'(d1_drop);
+  assign open_next = open_q - SLOT_W'(delivery_fire) - SLOT_W'(export_out_reserve)
+                   - SLOT_W'(cmd_out_reserve) + SLOT_W'(entry_pop) + SLOT_W'(d1_drop)
+                   + SLOT_W'(exec_out_reserve_return);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      claim_wait_q <= 1'b0;
+      slots_q        <= SLOT_W'(ENTRY_DEPTH);
+      open_q         <= SLOT_W'(ENTRY_DEPTH);
+      reserve_open_q <= 1'b0;
     end else begin
-      claim_wait_q <= exec_out_claim_valid && !out_exec_claim_ready;
+      slots_q        <= slots_next;
+      open_q         <= open_next;
+      reserve_open_q <= port_enable_q && (open_next >= SLOT_W'(RESERVE_ISSUERS));
     end
   end
 
-  // Entry queue slots, a claim holds one until its export arrives
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      slots_q <= SLOT_W'(ENTRY_DEPTH);
-    end else begin
-      slots_q <= slots_q - SLOT_W'(delivery_fire) - SLOT_W'(grant) + SLOT_W'(entry_pop)
-               + SLOT_W'(d1_drop);
-    end
-  end
+  // Each issuer may take one reservation in a cycle
+  assign out_export_reserve_ready = reserve_open_q;
+  assign out_cmd_reserve_ready    = reserve_open_q;
 
   // ===========================================================================
   // Entry queue

@@ -19,6 +19,7 @@ package nfm_out_pkg;
   localparam int unsigned PAGE_BEAT_W = $clog2(PAGE_BEATS);
   localparam int unsigned ENTRY_DEPTH = 32;
   localparam int unsigned EXPORT_SLOTS = 4;
+  localparam int unsigned RESERVE_ISSUERS = 2;
   localparam int unsigned ENTRY_COUNT_W = $clog2(ENTRY_DEPTH + 1);
   localparam int unsigned WRITE_DEPTH = 32;
   localparam int unsigned WRITE_COUNT_W = $clog2(WRITE_DEPTH + 1);

@@ -23,10 +23,14 @@ module nfm_out_checker
     input logic                                           out_pbuf_free_valid,
     input logic                                           out_pbuf_free_ready,
     input logic      [       CELL_W-1:0]                  out_pbuf_free_handle,
+    input logic                                           out_export_reserve_ready,
+    input logic                                           export_out_reserve,
+    input logic                                           out_cmd_reserve_ready,
+    input logic                                           cmd_out_reserve,
     input logic                                           exec_out_claim_valid,
-    input logic                                           out_exec_claim_ready,
     input logic                                           out_exec_claim_grant,
     input logic                                           exec_out_export_valid,
+    input logic                                           exec_out_reserve_return,
     input logic                                           cmd_out_completion_valid,
     input logic                                           cmd_out_completion_ready,
     input logic      [    HOST_ID_W-1:0]                  m_host_awid,
@@ -43,6 +47,8 @@ module nfm_out_checker
     input logic                                           d1_deliver,
     input logic                                           export_push_q,
     input logic      [  ENTRY_COUNT_W:0]                  slots_q,
+    input logic      [  ENTRY_COUNT_W:0]                  open_q,
+    input logic                                           d1_valid,
     input logic      [ENTRY_COUNT_W-1:0]                  entry_count,
     input logic                                           entry_pop,
     input logic                                           writer_last_chunk,
@@ -169,14 +175,35 @@ module nfm_out_checker
   assert property (frame_pop |-> frame_count != '0);
 
   // ===========================================================================
-  // Export claims
+  // Reservations
   // ===========================================================================
 
-  claim_grant_ready :
-  assert property (out_exec_claim_grant |-> out_exec_claim_ready);
+  logic [ENTRY_COUNT_W:0] reserved;
+  logic [ENTRY_COUNT_W:0] queued;
 
-  claim_ready_port_open :
-  assert property (out_exec_claim_ready |-> port_enable);
+  assign reserved = slots_q - open_q;
+  assign queued   = (ENTRY_COUNT_W + 1)'(entry_count) + (ENTRY_COUNT_W + 1)'(d1_valid);
+
+  reserve_within_free :
+  assert property (open_q <= slots_q);
+  queue_accounted :
+  assert property (slots_q + queued == (ENTRY_COUNT_W + 1)'(ENTRY_DEPTH));
+  reserve_ready_room :
+  assert property ((out_export_reserve_ready || out_cmd_reserve_ready) |->
+                   port_enable && open_q >= (ENTRY_COUNT_W + 1)'(RESERVE_ISSUERS));
+  export_reserve_taken_ready :
+  assert property (export_out_reserve |-> out_export_reserve_ready);
+  cmd_reserve_taken_ready :
+  assert property (cmd_out_reserve |-> out_cmd_reserve_ready);
+  settle_has_reservation :
+  assert property (reserved >= (ENTRY_COUNT_W + 1)'(export_push_q)
+                   + (ENTRY_COUNT_W + 1)'(exec_out_reserve_return));
+
+  // A claim is answered in its own cycle, from the ring alone
+  claim_grant_port_open :
+  assert property (out_exec_claim_grant |-> port_enable);
+  claim_needs_reservation :
+  assert property (exec_out_claim_valid |-> reserved != '0);
 
 endmodule
 
@@ -198,10 +225,14 @@ bind nfm_out nfm_out_checker u_nfm_out_checker (
     .out_pbuf_free_valid(out_pbuf_free_valid),
     .out_pbuf_free_ready(out_pbuf_free_ready),
     .out_pbuf_free_handle(out_pbuf_free_handle),
+    .out_export_reserve_ready(out_export_reserve_ready),
+    .export_out_reserve(export_out_reserve),
+    .out_cmd_reserve_ready(out_cmd_reserve_ready),
+    .cmd_out_reserve(cmd_out_reserve),
     .exec_out_claim_valid(exec_out_claim_valid),
-    .out_exec_claim_ready(out_exec_claim_ready),
     .out_exec_claim_grant(out_exec_claim_grant),
     .exec_out_export_valid(exec_out_export_valid),
+    .exec_out_reserve_return(exec_out_reserve_return),
     .cmd_out_completion_valid(cmd_out_completion_valid),
     .cmd_out_completion_ready(cmd_out_completion_ready),
     .m_host_awid(m_host_awid),
@@ -218,6 +249,8 @@ bind nfm_out nfm_out_checker u_nfm_out_checker (
     .d1_deliver(d1_deliver),
     .export_push_q(export_push_q),
     .slots_q(slots_q),
+    .open_q(open_q),
+    .d1_valid(d1_valid_q),
     .entry_count(u_entry_queue.count_q),
     .entry_pop(entry_pop),
     .writer_last_chunk(u_writer.last_chunk),

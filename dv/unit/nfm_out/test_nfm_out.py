@@ -26,6 +26,8 @@ CLOCK_NS = 2
 CELLS = 2048
 ENTRY_DEPTH = 32
 EXPORT_SLOTS = 4
+RESERVE_ISSUERS = 2
+ISSUERS = ("export", "cmd")
 RING_CONFIG_W = 64 + 5 + 32 + 1
 PORTS_OPEN_CYCLES = 4
 MEMORY_BYTES = 1 << 23
@@ -172,11 +174,20 @@ class Env:
         self.completion_sent = []
         self.completion_latency = []
         self.claim_channel = None
-        self.claim_held = None
-        self.claim_rate = 0.0
+        self.reserve_rate = 0.0
+        self.issuers = ISSUERS
+        self.need_rate = 0.8
+        self.hold_cycles = (2, 60)
         self.claim_channels = list(range(CHANNELS))
-        self.claim_waits = 0
+        self.ops = []
+        self.ready_predicted = None
+        self.reserved = 0
+        self.reserve_takes = 0
+        self.reserve_waits = 0
+        self.return_next = False
+        self.returns = 0
         self.claim_grants = 0
+        self.claim_refusals = 0
         self.waits_with_room = 0
         self.counters = [0] * 64
         self.expected_counters = [0] * 64
@@ -261,12 +272,59 @@ class Env:
             self.completion_valid = True
         dut.cmd_out_completion_valid.value = int(self.completion_valid)
 
+    def drive_reservations(self):
+        """The export issuers take reservations while nfm_out offers them, and each reserved
+        operation reaches the claim stage after a random trip through the record path."""
+        dut = self.dut
+        # Values read here are those of the cycle that just ended, so the registered ready
+        # of the coming cycle is taken from its input, and checked against the port later.
+        ready = int(dut.port_enable_q.value) and int(dut.open_next.value) >= RESERVE_ISSUERS
+        self.ready_predicted = ready
+        for issuer in ISSUERS:
+            take = 0
+            if issuer not in self.issuers:
+                getattr(dut, f"{issuer}_out_reserve").value = 0
+                continue
+            if self.reserve_rate and self.rng.random() < self.reserve_rate:
+                if ready:
+                    take = 1
+                    low, high = self.hold_cycles
+                    self.ops.append({"due": self.cycle + self.rng.randint(low, high),
+                                     "need": self.rng.random() < self.need_rate,
+                                     "channel": self.rng.choice(self.claim_channels)})
+                    self.reserved += 1
+                    self.reserve_takes += 1
+                elif self.cycle > self.ports_open + 2:
+                    self.reserve_waits += 1
+                    if self.room() >= RESERVE_ISSUERS + 3:
+                        self.waits_with_room += 1
+            getattr(dut, f"{issuer}_out_reserve").value = take
+
+    def room(self):
+        """Queue entries free for certain: entries not yet past their tail, deliveries and
+        exports on their way, and reservations all count as taken."""
+        queued = sum(len(ring.expected) for ring in self.rings[:CHANNELS])
+        queued += len(self.exports) + int(self.decision is not None) + int(self.delivery_valid)
+        return ENTRY_DEPTH - queued - self.reserved
+
     def drive_claim_and_export(self):
         dut = self.dut
-        # A claim that was told to wait is held, as the record path holds it
-        self.claim_channel = self.claim_held
-        if self.claim_channel is None and self.claim_rate and self.rng.random() < self.claim_rate:
-            self.claim_channel = self.rng.choice(self.claim_channels)
+        # One reserved operation a cycle reaches the claim stage. One that needs no export,
+        # or whose claim is refused, returns its reservation in the next cycle.
+        dut.exec_out_reserve_return.value = int(self.return_next)
+        if self.return_next:
+            self.reserved -= 1
+            self.returns += 1
+        self.return_next = False
+        self.claim_channel = None
+        due = [op for op in self.ops if op["due"] <= self.cycle]
+        if due:
+            op = due[0]
+            self.ops.remove(op)
+            if op["need"]:
+                self.claim_channel = op["channel"]
+            else:
+                self.return_next = True
         dut.exec_out_claim_valid.value = int(self.claim_channel is not None)
         dut.exec_out_claim_channel.value = self.claim_channel or 0
         self.export_now = None
@@ -279,6 +337,8 @@ class Env:
                                               (export["reason"], 8), (export["timestamp"], 64),
                                               (export["image"], 512)])
         dut.exec_out_export_valid.value = int(self.export_now is not None)
+        if self.export_now is not None:
+            self.reserved -= 1
 
     # -------------------------------------------------------------------------
     # Packet buffer read port model
@@ -373,19 +433,25 @@ class Env:
         if self.host is not None:
             self.host.observe(cycle)
 
+        # Registered reservation ready, as predicted when the cycle was driven
+        if self.ready_predicted is not None:
+            for issuer in ISSUERS:
+                seen = int(getattr(dut, f"out_{issuer}_reserve_ready").value)
+                assert seen == self.ready_predicted, f"{issuer} reservation ready {seen}"
+
+        # Claims go ahead of the delivery decided in the same cycle
+        claim_valid = int(dut.exec_out_claim_valid.value)
+        if claim_valid:
+            self.check_claim(int(dut.exec_out_claim_channel.value),
+                             int(dut.out_exec_claim_grant.value), cycle)
+        else:
+            assert int(dut.out_exec_claim_grant.value) == 0, "grant without claim"
+
         # Delivery port accepted last cycle is decided in this one
         decided = self.decision
         self.decision = None
         if decided is not None:
             self.decide(decided, cycle)
-
-        # Claims
-        claim_valid = int(dut.exec_out_claim_valid.value)
-        if claim_valid:
-            self.check_claim(int(dut.exec_out_claim_channel.value), int(dut.out_exec_claim_ready.value),
-                             int(dut.out_exec_claim_grant.value), cycle, decided)
-        else:
-            assert int(dut.out_exec_claim_grant.value) == 0, "grant without claim"
 
         # Completions
         if self.completion_valid and not int(dut.cmd_out_completion_ready.value):
@@ -483,39 +549,26 @@ class Env:
     def expect_fate(self, owner, fate):
         self.fates_expected[owner] = fate
 
-    def check_claim(self, channel, ready, granted, cycle, decided):
+    def check_claim(self, channel, granted, cycle):
         ring = self.rings[channel]
-        self.claim_held = None
-        if cycle < self.ports_open:
-            assert not granted and not ready, "claim taken before the ports open"
-            self.claim_held = channel
-            return
         space = ring.enabled(cycle) and ring.free_units(cycle) >= EXPORT_UNITS
-        blocked = decided is not None and decided["channel"] == channel
-        queued = sum(len(r.expected) + r.credits for r in self.rings[:CHANNELS])
-        if not ready:
-            # The queue count of the model includes entries already sent to the
-            # host, so it is never below the queue occupancy of the design.
-            assert not granted, f"channel {channel}: grant while the claim waits"
-            self.claim_held = channel
-            self.claim_waits += 1
-            if not blocked and queued + 3 < ENTRY_DEPTH:
-                self.waits_with_room += 1
-            return
-        assert not blocked, f"channel {channel}: claim taken beside a delivery of its channel"
         if granted:
-            assert space and not blocked, f"channel {channel}: grant without space"
+            assert space, f"channel {channel}: grant without space"
             ring.reserve += EXPORT_UNITS
             ring.credits += 1
             self.claim_grants += 1
+            # The entry follows its grant in the next cycle, as nfm_exec sends it
             self.exports.append({
-                "due": self.cycle + self.rng.randint(1, 40), "channel": channel,
+                "due": self.cycle, "channel": channel,
                 "record": self.rng.getrandbits(20), "reason": self.rng.randint(0, 3),
                 "timestamp": self.rng.getrandbits(64), "image": self.rng.getrandbits(512)})
-        elif space:
+            return
+        self.claim_refusals += 1
+        self.return_next = True
+        if space:
             self.grants_missed += 1
-            self.dut._log.info("missed grant cycle %d ch %d free %d queued %d dbg %s", cycle, channel,
-                               ring.free_units(cycle), queued, self.debug())
+            self.dut._log.info("missed grant cycle %d ch %d free %d dbg %s", cycle, channel,
+                               ring.free_units(cycle), self.debug())
 
     def check_burst(self, awid, address, length, size, burst):
         self.bursts += 1
@@ -544,6 +597,7 @@ class Env:
         self.drive_heads()
         self.drive_delivery()
         self.drive_completion()
+        self.drive_reservations()
         self.drive_claim_and_export()
         self.last_export = self.export_now
         self.drive_pbuf()
@@ -551,10 +605,10 @@ class Env:
     async def drain(self, limit):
         """Stop offering and wait until every accepted entry is committed."""
         start = self.cycle
-        self.claim_rate = 0.0
+        self.reserve_rate = 0.0
         while True:
             busy = (self.deliveries or self.delivery_valid or self.decision or self.exports
-                    or self.claim_held is not None
+                    or self.ops or self.return_next or self.claim_channel is not None
                     or self.completions or self.completion_valid
                     or any(ring.expected or ring.credits for ring in self.rings))
             if not busy:
@@ -575,7 +629,8 @@ class Env:
         names = ["u_burst.outstanding_q", "u_burst.released_q", "u_burst.write_count", "u_burst.burst_count",
                  "m_host_awvalid", "m_host_wvalid", "m_host_awready", "m_host_wready", "m_host_bvalid",
                  "u_burst.response_seq_q", "u_burst.issue_seq_q", "u_burst.checkpoint_count_q",
-                 "u_writer.fill_q", "u_writer.written_q", "pending_q", "slots_q", "u_burst.tail_q",
+                 "u_writer.fill_q", "u_writer.written_q", "pending_q", "slots_q", "open_q",
+                 "u_burst.tail_q",
                  "free_q", "unit_mask_q", "u_writer.pos_q"]
         out = [f"counters {[(i, c) for i, c in enumerate(self.counters) if c]}"]
 
@@ -612,7 +667,11 @@ class Env:
             image = self.ram.read(ring.base, ring.size)
             assert image == bytes(ring.image), f"ring {ring.index}: memory differs from the model"
         assert self.grants_missed == 0, f"{self.grants_missed} claims refused with space"
-        assert self.waits_with_room == 0, f"{self.waits_with_room} claims waited with queue room"
+        assert self.waits_with_room == 0, f"{self.waits_with_room} reservations waited with room"
+        assert self.reserved == 0, f"model holds {self.reserved} reservations"
+        dut = self.dut
+        assert int(dut.open_q.value) == int(dut.slots_q.value), \
+            f"design holds {int(dut.slots_q.value) - int(dut.open_q.value)} reservations"
 
 
 # =============================================================================
@@ -623,6 +682,7 @@ async def start(dut, seed, ring_sizes=None, backpressure=0.0, b_delay=0.0, frame
                 reorder_latency=0):
     cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
     for name in ("exact_out_delivery_valid", "exec_out_claim_valid", "exec_out_export_valid",
+                 "export_out_reserve", "cmd_out_reserve", "exec_out_reserve_return",
                  "cmd_out_completion_valid", "pbuf_out_data_valid", "out_pbuf_read_ready",
                  "out_pbuf_free_ready", "exact_out_delivery", "exec_out_claim_channel",
                  "exec_out_export", "cmd_out_completion", "pbuf_out_data_data", "pbuf_out_data_keep",
@@ -647,7 +707,8 @@ async def start(dut, seed, ring_sizes=None, backpressure=0.0, b_delay=0.0, frame
 
 def check_idle_in_reset(dut):
     for name in ("m_host_awvalid", "m_host_wvalid", "m_host_bready", "exact_out_delivery_ready",
-                 "cmd_out_completion_ready", "out_exec_claim_ready", "out_exec_claim_grant",
+                 "cmd_out_completion_ready", "out_export_reserve_ready", "out_cmd_reserve_ready",
+                 "out_exec_claim_grant",
                  "out_pbuf_read_valid",
                  "out_pbuf_free_valid", "pbuf_out_data_ready"):
         assert int(getattr(dut, name).value) == 0, f"{name} active in reset"
@@ -687,7 +748,7 @@ async def test_entry_types(dut):
     """Every entry type on several rings under random backpressure."""
     env = await start(dut, 1, backpressure=0.3, b_delay=0.5, frame_gap=0.3)
     env.enable_rings(list(range(CHANNELS - 1)) + [COMPLETION_RING])
-    env.claim_rate = 0.05
+    env.reserve_rate = 0.05
     cycles = 6000 if LONG else 2500
     await env.run(cycles, offer_random(list(range(CHANNELS)), 0.4, 0.05))
     await env.drain(20000)
@@ -705,7 +766,7 @@ async def test_ring_fill_and_wrap(dut):
     env = await start(dut, 2, ring_sizes=[12] * RINGS, backpressure=0.2, b_delay=0.3)
     env.enable_rings([0, 1, 2, 3, COMPLETION_RING])
     env.drain_delay = [(100, 600)] * RINGS
-    env.claim_rate = 0.02
+    env.reserve_rate = 0.02
     cycles = 8000 if LONG else 3000
     await env.run(cycles, offer_random([0, 1, 2, 3], 0.5, 0.2))
     await env.drain(40000)
@@ -727,7 +788,7 @@ async def test_claims_race_deliveries(dut):
     env = await start(dut, 3, ring_sizes=[12] * RINGS, backpressure=0.1, b_delay=0.2)
     env.enable_rings([0, 1, 2, COMPLETION_RING])
     env.drain_delay = [(50, 400)] * RINGS
-    env.claim_rate = 0.3
+    env.reserve_rate = 0.3
 
     def offer(env):
         if env.rng.random() < 0.5 and len(env.deliveries) < 4:
@@ -741,57 +802,136 @@ async def test_claims_race_deliveries(dut):
 
 
 @cocotb.test(timeout_time=2, timeout_unit="ms")
-async def test_claim_waits_for_queue(dut):
-    """Claims on rings with room wait while the entry queue is full, and none is refused."""
+async def test_reserve_waits_for_queue(dut):
+    """Issuers wait at their issue point while the entry queue is full, and no reserved
+    claim on a ring with room is refused."""
     env = await start(dut, 17, ring_sizes=[16] * RINGS, reorder_latency=8)
     env.enable_rings(list(range(RINGS)))
     env.claim_channels = [0, 1]
-    env.claim_rate = 0.2
+    env.reserve_rate = 0.2
     offer = offer_paced([2, 3], 0.2, 60)
     await env.run(300, offer)
-    assert env.claim_waits == 0, "claims waited before the queue filled"
+    assert env.reserve_waits == 0, "reservations waited before the queue filled"
     # The host takes no write for a while, so the packer stops and the queue fills.
     env.host.backpressure = 1.0
     await env.run(400, offer)
-    waits = env.claim_waits
+    waits = env.reserve_waits
     env.host.backpressure = 0.0
     await env.run(600, offer)
     await env.drain(20000)
     env.check_final()
     refused = sum(env.expected_counters[CNT_RING_FULL + c] for c in range(CHANNELS))
-    dut._log.info("claims waited %d cycles, %d refused with space, %d deliveries dropped",
-                  waits, env.grants_missed, refused)
+    dut._log.info("issuers waited %d cycles, %d reservations, %d grants, %d returns, "
+                  "%d deliveries dropped", waits, env.reserve_takes, env.claim_grants, env.returns,
+                  refused)
     assert waits > 0, "the entry queue never filled"
-    assert refused == 0
+    assert refused == 0 and env.claim_refusals == 0
 
 
 @cocotb.test(timeout_time=2, timeout_unit="ms")
 async def test_export_slots_kept(dut):
-    """Deliveries that fill the entry queue leave EXPORT_SLOTS slots, which claims take at once."""
+    """Deliveries that fill the entry queue leave EXPORT_SLOTS open entries, of which one
+    issuer reserves all but the last at once, and then waits."""
     env = await start(dut, 23, ring_sizes=[16] * RINGS, reorder_latency=8)
     env.enable_rings(list(range(RINGS)))
     env.claim_channels = [0]
+    env.hold_cycles = (5000, 5000)
     await env.run(50)
     env.host.backpressure = 1.0
     offer = offer_paced([2, 3], 0.5, 200)
     await env.run(600, offer)
     assert env.delivery_valid and not int(dut.exact_out_delivery_ready.value), \
         "deliveries still taken with the host stopped"
-    assert env.claim_grants == 0 and env.claim_waits == 0
+    assert int(dut.open_q.value) == EXPORT_SLOTS, f"open entries {int(dut.open_q.value)}"
 
-    # Claims on a ring with room: the kept slots are granted, then claims wait
-    env.claim_rate = 1.0
+    # One issuer takes reservations until one open entry is left, as two may take at once
+    env.reserve_rate = 1.0
+    env.issuers = ("export",)
     await env.run(100, offer)
-    dut._log.info("with the host stopped: %d claims granted, %d cycles of wait, %d missed",
-                  env.claim_grants, env.claim_waits, env.grants_missed)
-    assert env.claim_grants == EXPORT_SLOTS, f"{env.claim_grants} claims granted"
-    assert env.claim_waits > 0 and env.grants_missed == 0
+    dut._log.info("with the host stopped: %d reservations, %d cycles of wait",
+                  env.reserve_takes, env.reserve_waits)
+    assert env.reserve_takes == EXPORT_SLOTS - RESERVE_ISSUERS + 1, \
+        f"{env.reserve_takes} reservations taken"
+    assert env.reserve_waits > 0 and int(dut.open_q.value) == RESERVE_ISSUERS - 1
 
+    env.reserve_rate = 0.0
+    for op in env.ops:
+        op["due"] = env.cycle
     env.host.backpressure = 0.0
     await env.run(400, offer)
     await env.drain(20000)
     env.check_final()
     assert sum(env.expected_counters[CNT_RING_FULL + c] for c in range(CHANNELS)) == 0
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def test_reserve_pool_and_reset(dut):
+    """With an empty queue one issuer reserves ENTRY_DEPTH - 1 entries and both together all
+    of them. Returns free them again, and a reset while they are held frees every one."""
+    env = await start(dut, 29, ring_sizes=[16] * RINGS, reorder_latency=8)
+    env.enable_rings(list(range(RINGS)))
+    env.hold_cycles = (100000, 100000)
+    env.reserve_rate = 1.0
+    env.issuers = ("cmd",)
+    await env.run(60)
+    assert env.reserve_takes == ENTRY_DEPTH - 1, f"one issuer took {env.reserve_takes}"
+    assert env.reserve_waits > 0
+
+    # Three returns leave four entries open
+    env.reserve_rate = 0.0
+    for op in env.ops[:3]:
+        op["due"], op["need"] = env.cycle, False
+    await env.run(10)
+    assert env.returns == 3
+    env.reserve_rate = 1.0
+    env.issuers = ISSUERS
+    await env.run(40)
+    # Four entries open, taken two a cycle down to none
+    assert env.reserve_takes == ENTRY_DEPTH - 1 + 4, f"{env.reserve_takes} taken after returns"
+    assert int(dut.open_q.value) == 0 and int(dut.out_export_reserve_ready.value) == 0
+
+    # Reset with every entry reserved
+    dut.rst_n.value = 0
+    for name in ("export_out_reserve", "cmd_out_reserve", "exec_out_reserve_return",
+                 "exec_out_claim_valid", "exec_out_export_valid"):
+        getattr(dut, name).value = 0
+    for _ in range(3):
+        await RisingEdge(dut.clk)
+        check_idle_in_reset(dut)
+    env.reset_model()
+    env.fates_expected = {}
+    env.last_export = None
+    env.drive_config()
+    dut.rst_n.value = 1
+    env.ports_open = env.cycle + PORTS_OPEN_CYCLES
+    env.enable_rings(list(range(RINGS)))
+    env.hold_cycles = (5, 60)
+    env.reserve_rate = 0.3
+    await env.run(800, offer_random(list(range(CHANNELS)), 0.3))
+    await env.drain(20000)
+    env.check_final()
+    assert env.claim_grants > 0 and env.returns > 0
+    assert int(dut.open_q.value) == ENTRY_DEPTH, f"open entries {int(dut.open_q.value)} when idle"
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def test_reserved_claims_full_and_disabled(dut):
+    """Reserved exports to a full ring and to a disabled ring are refused, return their
+    reservation and free its entry, while those to a ring with room are granted."""
+    env = await start(dut, 31, ring_sizes=[12] * RINGS, backpressure=0.1)
+    env.enable_rings([0, 2, COMPLETION_RING])
+    env.drain_delay = [(0, 10)] * RINGS
+    env.drain_delay[0] = (10**9, 10**9)
+    env.claim_channels = [0, 1, 2]
+    env.need_rate = 1.0
+    env.reserve_rate = 0.4
+    await env.run(1500 if not LONG else 4000)
+    await env.drain(20000)
+    env.check_final()
+    dut._log.info("%d grants, %d refused, %d returns", env.claim_grants, env.claim_refusals,
+                  env.returns)
+    assert env.claim_refusals > 0 and env.returns == env.claim_refusals
+    assert env.rings[0].free_units(env.cycle) < EXPORT_UNITS, "ring 0 never filled"
 
 
 @cocotb.test(timeout_time=2, timeout_unit="ms")
@@ -886,7 +1026,7 @@ async def test_ring_disable_and_move(dut):
     """A ring disabled under traffic drops, drains, follows its new head and restarts there."""
     env = await start(dut, 9, ring_sizes=[13] * RINGS, backpressure=0.2, b_delay=0.3)
     env.enable_rings([0, 1, COMPLETION_RING])
-    env.claim_rate = 0.05
+    env.reserve_rate = 0.05
     offer = offer_random([0, 1], 0.5)
     for restart in range(3):
         await env.run(600, offer)
@@ -916,7 +1056,7 @@ async def test_responses_out_of_order(dut):
     env = await start(dut, 10, ring_sizes=[12] * RINGS, backpressure=0.2, reorder_latency=150)
     env.enable_rings(list(range(RINGS)))
     env.drain_delay = [(0, 100)] * RINGS
-    env.claim_rate = 0.05
+    env.reserve_rate = 0.05
     cycles = 8000 if LONG else 3000
     await env.run(cycles, offer_random(list(range(CHANNELS)), 0.5, 0.05))
     await env.drain(20000)
@@ -931,7 +1071,7 @@ async def test_reset_mid_traffic(dut):
     """Reset during traffic, then a delivery in the first cycle after reset."""
     env = await start(dut, 7, backpressure=0.2, b_delay=0.3)
     env.enable_rings([0, 1, 2, COMPLETION_RING])
-    env.claim_rate = 0.05
+    env.reserve_rate = 0.05
     await env.run(700, offer_random([0, 1, 2], 0.5, 0.05))
     dut.rst_n.value = 0
     for ring in env.rings:
@@ -939,6 +1079,7 @@ async def test_reset_mid_traffic(dut):
         ring.head = 0
     env.drive_config()
     for name in ("exact_out_delivery_valid", "exec_out_claim_valid", "exec_out_export_valid",
+                 "export_out_reserve", "cmd_out_reserve", "exec_out_reserve_return",
                  "cmd_out_completion_valid", "pbuf_out_data_valid"):
         getattr(dut, name).value = 0
     for _ in range(4):
@@ -954,7 +1095,7 @@ async def test_reset_mid_traffic(dut):
     env.drive_delivery()
     dut.rst_n.value = 1
     env.ports_open = env.cycle + PORTS_OPEN_CYCLES
-    env.claim_rate = 0.05
+    env.reserve_rate = 0.05
     await env.run(1500, offer_random([0, 1, 2], 0.5, 0.05))
     await env.drain(20000)
     env.check_final()
@@ -997,7 +1138,7 @@ async def test_reserved_size_while_disabled(dut):
     reserved = {1: 25, 2: 28, 3: 31}
     env.size_override = dict(reserved)
     env.enable_rings([0, COMPLETION_RING])
-    env.claim_rate = 0.05
+    env.reserve_rate = 0.05
     env.claim_channels = [0, 1, 2, 3]
     offer = offer_random([0, 1, 2, 3], 0.5, 0.05)
     await env.run(1500, offer)
