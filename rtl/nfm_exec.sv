@@ -37,13 +37,17 @@ module nfm_exec
     output logic [EXEC_STAGES-1:0]             exec_tag_flight_valid,
     output logic [EXEC_STAGES-1:0][LINE_W-1:0] exec_tag_flight_line,
 
-    // Export credit and entry
+    // Export credit, entry and returned reservation
     output logic                          exec_out_claim_valid,
     output logic          [CHANNEL_W-1:0] exec_out_claim_channel,
+    // Held high at the top level, a claim is decided in its own cycle
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic                          out_exec_claim_ready,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                          out_exec_claim_grant,
     output logic                          exec_out_export_valid,
     output export_entry_t                 exec_out_export,
+    output logic                          exec_out_reserve_return,
 
     // Command operation done
     output logic                  exec_cmd_done_valid,
@@ -112,8 +116,6 @@ module nfm_exec
   logic                        e1_hazard;
   logic                        e2_hazard;
   logic                        e0_hazard;
-  logic                        claim_wait;
-  logic                        claim_block;
   logic                        e3_claim_valid;
   logic           [TIME_W-1:0] time_q;
   logic           [TIME_W-1:0] inactive_timeout_q;
@@ -132,14 +134,8 @@ module nfm_exec
   assign e2_hazard        = hazard(e2_valid_q, e2_q.op.op.kind, e2_q.line, e0_q.line);
   assign e0_hazard        = e1_hazard || e2_hazard;
 
-  // A claim told to wait stops E0 to E3 and leaves E4 empty, so the distances
-  // between stages, and with them the forwarding, stay as they were. The
-  // input ready uses the kind of the E3 operation instead of its claim, which
-  // keeps the deep export decision off the ready path at the cost of a bubble.
-  assign claim_wait       = e3_claim_valid && !out_exec_claim_ready;
-  assign claim_block      = e3_valid_q && may_export(e3_q.op.op.kind) && !out_exec_claim_ready;
-  assign e0_advance       = e0_valid_q && !e0_hazard && !claim_wait;
-  assign e0_open          = !e0_valid_q || (!e0_hazard && !claim_block);
+  assign e0_advance       = e0_valid_q && !e0_hazard;
+  assign e0_open          = !e0_valid_q || !e0_hazard;
 
   assign replay_take      = track_exec_valid && e0_open;
   assign held_take        = data_exec_valid && !track_exec_valid && e0_open;
@@ -156,12 +152,10 @@ module nfm_exec
       e4_valid_q <= 1'b0;
     end else begin
       e0_valid_q <= replay_take || held_take || (e0_valid_q && !e0_advance);
-      if (!claim_wait) begin
-        e1_valid_q <= e0_advance;
-        e2_valid_q <= e1_valid_q;
-        e3_valid_q <= e2_valid_q;
-      end
-      e4_valid_q <= e3_valid_q && !claim_wait;
+      e1_valid_q <= e0_advance;
+      e2_valid_q <= e1_valid_q;
+      e3_valid_q <= e2_valid_q;
+      e4_valid_q <= e3_valid_q;
     end
   end
 
@@ -224,7 +218,7 @@ module nfm_exec
   );
 
   always_ff @(posedge clk) begin
-    if (e1_valid_q && !claim_wait) begin
+    if (e1_valid_q) begin
       e2_q       <= e1_q;
       e2_data_q  <= e1_line;
       e2_flags_q <= e1_flags;
@@ -252,24 +246,22 @@ module nfm_exec
   logic              active_enabled_q;
 
   always_ff @(posedge clk) begin
-    if (!claim_wait) begin
-      inactive_low_q <= {1'b0, time_q[HALF_W-1:0]} - {1'b0, inactive_timeout_q[HALF_W-1:0]};
-      active_low_q <= {1'b0, time_q[HALF_W-1:0]} - {1'b0, active_timeout_q[HALF_W-1:0]};
-      time_high_q <= time_q[TIME_W-1:HALF_W];
-      inactive_high_q <= inactive_timeout_q[TIME_W-1:HALF_W];
-      active_high_q <= active_timeout_q[TIME_W-1:HALF_W];
-      inactive_zero_q <= inactive_timeout_q == '0;
-      active_zero_q <= active_timeout_q == '0;
+    inactive_low_q <= {1'b0, time_q[HALF_W-1:0]} - {1'b0, inactive_timeout_q[HALF_W-1:0]};
+    active_low_q <= {1'b0, time_q[HALF_W-1:0]} - {1'b0, active_timeout_q[HALF_W-1:0]};
+    time_high_q <= time_q[TIME_W-1:HALF_W];
+    inactive_high_q <= inactive_timeout_q[TIME_W-1:HALF_W];
+    active_high_q <= active_timeout_q[TIME_W-1:HALF_W];
+    inactive_zero_q <= inactive_timeout_q == '0;
+    active_zero_q <= active_timeout_q == '0;
 
-      inactive_limit_low_q <= inactive_low_q[HALF_W-1:0];
-      active_limit_low_q <= active_low_q[HALF_W-1:0];
-      inactive_limit_high_q <= {1'b0, time_high_q} - {1'b0, inactive_high_q}
-                             - (HALF_W + 1)'(inactive_low_q[HALF_W]);
-      active_limit_high_q   <= {1'b0, time_high_q} - {1'b0, active_high_q}
-                             - (HALF_W + 1)'(active_low_q[HALF_W]);
-      inactive_enabled_q <= !inactive_zero_q;
-      active_enabled_q <= !active_zero_q;
-    end
+    inactive_limit_low_q <= inactive_low_q[HALF_W-1:0];
+    active_limit_low_q <= active_low_q[HALF_W-1:0];
+    inactive_limit_high_q <= {1'b0, time_high_q} - {1'b0, inactive_high_q}
+                           - (HALF_W + 1)'(inactive_low_q[HALF_W]);
+    active_limit_high_q   <= {1'b0, time_high_q} - {1'b0, active_high_q}
+                           - (HALF_W + 1)'(active_low_q[HALF_W]);
+    inactive_enabled_q <= !inactive_zero_q;
+    active_enabled_q <= !active_zero_q;
   end
 
   // The time and the timeouts are registered at the port, so that the
@@ -313,7 +305,7 @@ module nfm_exec
   end
 
   always_ff @(posedge clk) begin
-    if (e2_valid_q && !claim_wait) begin
+    if (e2_valid_q) begin
       e3_q         <= e2_q;
       e3_data_q    <= e2_line;
       e3_timeout_q <= e2_timeout;
@@ -358,11 +350,11 @@ module nfm_exec
     endcase
   end
 
-  // A grant means nothing while the claim waits
+  // The queue entry was reserved at issue, so only the ring can refuse
   assign e3_claim_valid         = e3_valid_q && e3_need_export;
   assign exec_out_claim_valid   = e3_claim_valid;
   assign exec_out_claim_channel = e3_data_q[8*BYTE_CHANNEL+:CHANNEL_W];
-  assign e3_exported            = e3_claim_valid && out_exec_claim_ready && out_exec_claim_grant;
+  assign e3_exported            = e3_claim_valid && out_exec_claim_grant;
 
   always_comb begin
     e3_reset_line                  = '0;
@@ -402,6 +394,7 @@ module nfm_exec
   logic          done_exported_q;
   logic          done_ring_full_q;
   logic          retry_q;
+  logic          return_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -410,19 +403,20 @@ module nfm_exec
       done_exported_q  <= 1'b0;
       done_ring_full_q <= 1'b0;
       retry_q          <= 1'b0;
+      return_q         <= 1'b0;
     end else begin
       export_valid_q <= e3_exported;
-      done_valid_q     <= e3_valid_q && !claim_wait && ((e3_kind == ROP_EXPORT)
+      done_valid_q     <= e3_valid_q && ((e3_kind == ROP_EXPORT)
                           || (e3_kind == ROP_EXPORT_RESET) || (e3_kind == ROP_INVALIDATE));
       done_exported_q <= e3_exported;
-      done_ring_full_q <= e3_claim_valid && out_exec_claim_ready && !out_exec_claim_grant;
-      retry_q <= e3_claim_valid && out_exec_claim_ready && !out_exec_claim_grant
-               && (e3_kind == ROP_TIMEOUT);
+      done_ring_full_q <= e3_claim_valid && !out_exec_claim_grant;
+      retry_q <= e3_claim_valid && !out_exec_claim_grant && (e3_kind == ROP_TIMEOUT);
+      return_q <= e3_valid_q && may_export(e3_kind) && !e3_exported;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (e3_valid_q && !claim_wait) begin
+    if (e3_valid_q) begin
       e4_q.op    <= e3_q.op;
       e4_q.line  <= e3_q.line;
       e4_data_q  <= e3_result;
@@ -445,6 +439,7 @@ module nfm_exec
 
   assign exec_out_export_valid   = export_valid_q;
   assign exec_out_export         = export_q;
+  assign exec_out_reserve_return = return_q;
 
   assign exec_cmd_done_valid     = done_valid_q;
   assign exec_cmd_done_slot      = e4_q.op.op.cmd_slot;

@@ -6,27 +6,27 @@ module nfm_exec_checker
   import nfm_pkg::*;
   import nfm_rcache_pkg::*;
 (
-    input logic                                   clk,
-    input logic                                   rst_n,
-    input logic                                   track_exec_valid,
-    input logic                                   exec_track_ready,
-    input exec_op_t                               track_exec_op,
-    input logic                                   data_exec_valid,
-    input logic                                   exec_data_ready,
-    input logic                                   exec_out_claim_valid,
-    input logic     [  CHANNEL_W-1:0]             exec_out_claim_channel,
-    input logic                                   out_exec_claim_ready,
-    input logic                                   out_exec_claim_grant,
-    input logic                                   exec_write_valid,
-    input logic                                   exec_out_export_valid,
-    input logic                                   exec_cmd_done_valid,
-    input logic                                   exec_cmd_done_exported,
-    input logic                                   exec_cmd_done_ring_full,
-    input logic                                   e0_valid,
-    input logic                                   e0_own,
-    input logic     [     LINE_W-1:0]             e0_line,
-    input logic     [EXEC_STAGES-1:0]             flight_valid,
-    input logic     [EXEC_STAGES-1:0][LINE_W-1:0] flight_line
+    input logic                                          clk,
+    input logic                                          rst_n,
+    input logic                                          track_exec_valid,
+    input logic                                          exec_track_ready,
+    input exec_op_t                                      track_exec_op,
+    input logic                                          data_exec_valid,
+    input logic                                          exec_data_ready,
+    input logic                                          exec_out_claim_valid,
+    input logic                                          out_exec_claim_grant,
+    input logic                                          exec_write_valid,
+    input record_op_kind_e                               exec_write_kind,
+    input logic                                          exec_out_export_valid,
+    input logic                                          exec_out_reserve_return,
+    input logic                                          exec_cmd_done_valid,
+    input logic                                          exec_cmd_done_exported,
+    input logic                                          exec_cmd_done_ring_full,
+    input logic                                          e0_valid,
+    input logic                                          e0_own,
+    input logic            [     LINE_W-1:0]             e0_line,
+    input logic            [EXEC_STAGES-1:0]             flight_valid,
+    input logic            [EXEC_STAGES-1:0][LINE_W-1:0] flight_line
 );
 
   default clocking @(posedge clk);
@@ -50,24 +50,30 @@ module nfm_exec_checker
   assert property (exec_data_ready |-> data_exec_valid && !track_exec_valid)
   else $error("held operation passed the replay port");
 
-  assert property (exec_out_export_valid == $past(
-      exec_out_claim_valid && out_exec_claim_ready && out_exec_claim_grant
-  ))
+  assert property (exec_out_export_valid == $past(exec_out_claim_valid && out_exec_claim_grant))
   else $error("export entry without its credit");
 
   // ===========================================================================
-  // Claim wait
+  // Claims and reservations
   // ===========================================================================
 
-  assert property (exec_out_claim_valid && !out_exec_claim_ready |=> exec_out_claim_valid
-                   && $stable(
-      exec_out_claim_channel
-  ))
-  else $error("waiting claim withdrawn or changed");
+  logic write_reserved;
 
-  assert property (exec_out_claim_valid && !out_exec_claim_ready |=> !exec_write_valid
-                   && !exec_out_export_valid && !exec_cmd_done_valid)
-  else $error("result left nfm_exec while its claim waited");
+  assign write_reserved = exec_write_valid
+      && (exec_write_kind inside {ROP_EXPORT, ROP_EXPORT_RESET, ROP_TIMEOUT});
+
+  // A claim never holds the pipeline, whatever the credit port answers
+  assert property (exec_out_claim_valid |=> exec_write_valid)
+  else $error("claim held its operation in nfm_exec");
+
+  assert property (flight_valid[EXEC_STAGES-2] |=> exec_write_valid)
+  else $error("operation held in the export stage");
+
+  assert property (write_reserved |-> exec_out_export_valid != exec_out_reserve_return)
+  else $error("reserved operation without exactly one export or return");
+
+  assert property (!write_reserved |-> !exec_out_export_valid && !exec_out_reserve_return)
+  else $error("export or return without a reserved operation");
 
   assert property (exec_cmd_done_valid |-> !(exec_cmd_done_exported && exec_cmd_done_ring_full))
   else $error("operation both exported and refused");
@@ -101,11 +107,11 @@ bind nfm_exec nfm_exec_checker checker_i (
     .data_exec_valid        (data_exec_valid),
     .exec_data_ready        (exec_data_ready),
     .exec_out_claim_valid   (exec_out_claim_valid),
-    .exec_out_claim_channel (exec_out_claim_channel),
-    .out_exec_claim_ready   (out_exec_claim_ready),
     .out_exec_claim_grant   (out_exec_claim_grant),
     .exec_write_valid       (exec_write_valid),
+    .exec_write_kind        (e4_q.op.op.kind),
     .exec_out_export_valid  (exec_out_export_valid),
+    .exec_out_reserve_return(exec_out_reserve_return),
     .exec_cmd_done_valid    (exec_cmd_done_valid),
     .exec_cmd_done_exported (exec_cmd_done_exported),
     .exec_cmd_done_ring_full(exec_cmd_done_ring_full),

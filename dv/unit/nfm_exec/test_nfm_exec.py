@@ -62,8 +62,9 @@ class ExecEnv:
         self.grant_rate = 0.7
         self.wait_rate = 0.0
         self.wait_left = 0
-        self.claim_waits = 0
-        self.waiting_claim = None
+        self.ready_low_claims = 0
+        self.returns = 0
+        self.refusals = 0
         self.inactive = 0
         self.active = 0
         self.exports = 0
@@ -111,14 +112,14 @@ class ExecEnv:
             self.memory[write_line] = bytearray(
                 int(d.exec_write_data.value).to_bytes(64, "little"))
 
-        # The ready does not look at the claim, and it drops in runs as when
-        # the entry queue of the ring writer is full
+        # The credit port's ready is held high at the top level. Here it drops in
+        # runs, and a claim must still be decided in its own cycle.
         if self.wait_left == 0 and self.rng.random() < self.wait_rate:
             self.wait_left = self.rng.choice((1, 1, 2, 5, 30))
         ready = int(self.wait_left == 0)
         self.wait_left = max(0, self.wait_left - 1)
         grant = 0
-        if ready and int(d.exec_out_claim_valid.value):
+        if int(d.exec_out_claim_valid.value):
             grant = int(self.rng.random() < self.grant_rate)
         d.out_exec_claim_ready.value = ready
         d.out_exec_claim_grant.value = grant
@@ -159,20 +160,12 @@ class ExecEnv:
             self.flight.append([op, line, None])
             self.held = None
 
-        # A claim told to wait is decided in a later cycle, on the same channel
+        # Every claim is decided in its cycle, and its operation is written in the next
         claim = None
         if int(d.exec_out_claim_valid.value):
-            channel = int(d.exec_out_claim_channel.value)
-            if self.waiting_claim is not None and channel != self.waiting_claim:
-                raise CheckFailure(f"waiting claim moved from channel {self.waiting_claim} to {channel}")
-            self.waiting_claim = None
-            if int(d.out_exec_claim_ready.value):
-                claim = (channel, int(d.out_exec_claim_grant.value))
-            else:
-                self.waiting_claim = channel
-                self.claim_waits += 1
-        elif self.waiting_claim is not None:
-            raise CheckFailure("waiting claim withdrawn")
+            claim = (int(d.exec_out_claim_channel.value), int(d.out_exec_claim_grant.value))
+            if not int(d.out_exec_claim_ready.value):
+                self.ready_low_claims += 1
         export = None
         if int(d.exec_out_export_valid.value):
             export = unpack_export(int(d.exec_out_export.value))
@@ -181,6 +174,7 @@ class ExecEnv:
             done = (int(d.exec_cmd_done_slot.value), int(d.exec_cmd_done_exported.value),
                     int(d.exec_cmd_done_ring_full.value))
         retry = int(d.exec_export_retry.value)
+        returned = int(d.exec_out_reserve_return.value)
 
         if int(d.exec_write_valid.value):
             op, line, entry_cycle = self.flight.popleft()
@@ -188,17 +182,17 @@ class ExecEnv:
             if int(d.exec_write_line.value) != line:
                 raise CheckFailure(f"write of line {int(d.exec_write_line.value)}, expected {line}")
             self.in_flight[line] -= 1
-            self.check(op, line, entry_cycle, self.claim_last, export, done, retry)
+            self.check(op, line, entry_cycle, self.claim_last, export, done, retry, returned)
             data = int(d.exec_write_data.value).to_bytes(64, "little")
             if data != bytes(self.model[line]):
                 raise CheckFailure(f"line {line} after {op}: {data.hex()} model "
                                    f"{bytes(self.model[line]).hex()}")
             self.checked += 1
-        elif export is not None or done is not None:
-            raise CheckFailure("export or done without a line write")
+        elif export is not None or done is not None or returned:
+            raise CheckFailure("export, done or return without a line write")
         self.claim_last = claim
 
-    def check(self, op, line, entry_cycle, claim, export, done, retry):
+    def check(self, op, line, entry_cycle, claim, export, done, retry, returned):
         rec = self.model[line]
         kind = op["kind"]
         now = self.ptp(entry_cycle)
@@ -229,6 +223,13 @@ class ExecEnv:
             raise CheckFailure(f"{op}: unexpected done")
         if retry != int(kind == ROP_TIMEOUT and need and not granted):
             raise CheckFailure(f"{op}: retry {retry}")
+
+        # An operation issued with a reservation uses it for its entry or returns it
+        reserved = kind in (ROP_EXPORT, ROP_EXPORT_RESET, ROP_TIMEOUT)
+        if returned != int(reserved and not granted):
+            raise CheckFailure(f"{op}: reservation return {returned}, granted {granted}")
+        self.returns += returned
+        self.refusals += int(need and not granted)
 
         if kind == ROP_UPDATE:
             apply_update(rec, op["instr"], op["channel"], op["frame_len"], op["timestamp"],
@@ -287,15 +288,16 @@ async def run_random(dut, seed, count, held_rate, chain_rate, wait_rate=0.0, ina
                         issued += 1
         await env.step(limit)
     dut._log.info(f"{env.checked} line writes checked, {env.exports} exports, "
-                  f"{env.e0_holds} cycles held in E0, {env.claim_waits} cycles of claim wait")
+                  f"{env.refusals} refused, {env.returns} reservations returned, "
+                  f"{env.e0_holds} cycles held in E0, {env.ready_low_claims} claims with ready low")
     if env.checked < count:
         raise CheckFailure(f"only {env.checked} of {count} operations written")
-    if env.exports == 0:
-        raise CheckFailure("no export happened")
+    if env.exports == 0 or env.refusals == 0 or env.returns == env.refusals:
+        raise CheckFailure("exports, refusals and returns without a refusal not all seen")
     if env.e0_holds == 0:
         raise CheckFailure("no operation was held in E0 behind a reset of its line")
-    if wait_rate and env.claim_waits == 0:
-        raise CheckFailure("no claim waited")
+    if wait_rate and env.ready_low_claims == 0:
+        raise CheckFailure("no claim met a low ready")
 
 
 @cocotb.test()
@@ -314,21 +316,21 @@ async def test_sparse_traffic(dut):
 
 
 @cocotb.test()
-async def test_claims_wait_held(dut):
-    """Claims told to wait stop the pipeline under back-to-back held operations."""
+async def test_claims_ignore_ready_held(dut):
+    """A low credit ready never stops the pipeline under back-to-back held operations."""
     await run_random(dut, SEED + 4, 3000, 0.95, 0.0, wait_rate=0.2)
 
 
 @cocotb.test()
-async def test_claims_wait_timeouts(dut):
-    """Timeouts of a few cycles, so that a check held behind a waiting claim is decided
-    close to its threshold and a wrong *now* shows."""
+async def test_claims_ignore_ready_timeouts(dut):
+    """Timeouts of a few cycles, so that checks are decided close to their threshold and a
+    wrong *now* shows."""
     await run_random(dut, SEED + 6, 3000, 0.8, 0.1, wait_rate=0.2, inactive=60, active=240)
 
 
 @cocotb.test()
-async def test_claims_wait_mixed(dut):
-    """Claims told to wait while chains replay and operations are held in E0."""
+async def test_claims_ignore_ready_mixed(dut):
+    """A low credit ready while chains replay and operations are held in E0."""
     await run_random(dut, SEED + 5, 3000, 0.6, 0.3, wait_rate=0.1)
 
 
