@@ -17,6 +17,10 @@ module nfm_export
     input logic [INTERVAL_W-1:0] csr_export_scan_interval,
     input logic                  csr_export_scan_enable,
 
+    // Entry reservation for a possible timeout export
+    input  logic out_export_reserve_ready,
+    output logic export_out_reserve,
+
     // Timeout checks toward the record cache
     output logic       export_rcache_op_valid,
     input  logic       export_rcache_op_ready,
@@ -60,6 +64,8 @@ module nfm_export
 
   // wait_q counts the cycles still to pass before the next offer. It loads at
   // each accepted operation, so a stalled operation delays the ones behind it.
+  // A check is loaded only with a queue entry reserved for its export, and
+  // without one it waits here, ahead of the record path.
   logic                  op_valid_q;
   logic                  op_accept;
   logic [INTERVAL_W-1:0] wait_q;
@@ -69,7 +75,8 @@ module nfm_export
   assign op_accept = op_valid_q && export_rcache_op_ready;
   assign pace_elapsed_s0 = op_accept ? csr_export_scan_interval <= INTERVAL_W'(1)
                                      : wait_q <= INTERVAL_W'(1);
-  assign op_load_s0 = (!op_valid_q || op_accept) && pace_elapsed_s0 && walk_active;
+  assign op_load_s0 = (!op_valid_q || op_accept) && pace_elapsed_s0 && walk_active
+      && out_export_reserve_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -140,5 +147,6 @@ module nfm_export
 
   assign export_rcache_op_valid = op_valid_q;
   assign export_rcache_op       = op_q;
+  assign export_out_reserve     = op_load_s0;
 
 endmodule

@@ -8,6 +8,8 @@ module nfm_export_checker
     input logic              clk,
     input logic              rst_n,
     input logic       [15:0] csr_export_scan_interval,
+    input logic              out_export_reserve_ready,
+    input logic              export_out_reserve,
     input logic              export_rcache_op_valid,
     input logic              export_rcache_op_ready,
     input record_op_t        export_rcache_op
@@ -41,6 +43,24 @@ module nfm_export_checker
 
   assert property (export_rcache_op_valid |-> export_rcache_op.kind == ROP_TIMEOUT)
   else $error("operation other than a timeout check");
+
+  // ===========================================================================
+  // Reservation
+  // ===========================================================================
+
+  assert property (export_out_reserve |-> out_export_reserve_ready)
+  else $error("reservation taken while none was free");
+
+  // Every new offer took its reservation in the cycle it was loaded
+  assert property (export_rcache_op_valid && !$past(
+      export_rcache_op_valid && !export_rcache_op_ready
+  ) |-> $past(
+      export_out_reserve
+  ))
+  else $error("timeout check offered without a reservation");
+
+  assert property (export_out_reserve |=> export_rcache_op_valid)
+  else $error("reservation taken without a check to offer");
 
   // ===========================================================================
   // Pace
@@ -79,6 +99,8 @@ bind nfm_export nfm_export_checker checker_i (
     .clk                     (clk),
     .rst_n                   (rst_n),
     .csr_export_scan_interval(csr_export_scan_interval),
+    .out_export_reserve_ready(out_export_reserve_ready),
+    .export_out_reserve      (export_out_reserve),
     .export_rcache_op_valid  (export_rcache_op_valid),
     .export_rcache_op_ready  (export_rcache_op_ready),
     .export_rcache_op        (export_rcache_op)

@@ -75,8 +75,9 @@ class ScanModel:
 
     A check may start in cycle s when none is offered, the scan settings were
     the same in cycles s-2 and s-1 with the scan enabled and a non-zero count,
-    and at least max(interval, 1) cycles have passed since the last accepted
-    check, where interval is the value in the cycle of that accept. A change of
+    an entry reservation was free in cycle s-1 and taken there, and at least
+    max(interval, 1) cycles have passed since the last accepted check, where
+    interval is the value in the cycle of that accept. A change of
     first or count, or a rising enable, restarts the walk at first. The
     timestamp is the PTP time of cycle s-1, and the index wraps modulo 2^20.
     """
@@ -94,23 +95,33 @@ class ScanModel:
 
     def check(self, trace):
         history = []
+        previous_row = None
         for row in trace:
             cycle = row["cycle"]
             if not row["rst_n"]:
                 assert not row["valid"], f"cycle {cycle}: valid in reset"
                 self.reset()
                 history.append(self.RESET_SETTINGS)
+                previous_row = row
                 continue
             settings = (row["first"], row["count"], row["enable"])
+            assert row["reserve_ready"] or not row["reserve"], \
+                f"cycle {cycle}: reservation taken while none was free"
 
             # Offer expected this cycle, from the settings of the two cycles before
+            started = False
             if self.pending is None and len(history) >= 2:
                 older, last = history[-2], history[-1]
                 if older == last and last[2] and last[1] and cycle >= self.pace_ready \
-                        and older != self.RESET_SETTINGS:
+                        and older != self.RESET_SETTINGS and previous_row["reserve_ready"]:
                     index = (last[0] + self.offset) % RECORD_SPACE
                     self.pending = (index, ptp_of_cycle(cycle - 1), cycle)
                     self.offset = (self.offset + 1) % last[1]
+                    started = True
+            if previous_row is not None and previous_row["rst_n"]:
+                assert previous_row["reserve"] == int(started), \
+                    f"cycle {cycle - 1}: reservation {previous_row['reserve']}, check loaded {started}"
+            previous_row = row
 
             # A change seen this cycle restarts the walk for later offers
             previous = history[-1] if history else self.RESET_SETTINGS
@@ -154,6 +165,8 @@ class Env:
         self.enable = 0
         self.ready_probability = 1.0
         self.stall = 0
+        self.reserve_probability = 1.0
+        self.reserve_stall = 0
         self.reset_cycles = 0
 
     async def start(self):
@@ -177,6 +190,12 @@ class Env:
         else:
             ready = int(self.rng.random() < self.ready_probability)
         dut.export_rcache_op_ready.value = ready
+        if self.reserve_stall:
+            self.reserve_stall -= 1
+            reserve_ready = 0
+        else:
+            reserve_ready = int(self.rng.random() < self.reserve_probability)
+        dut.out_export_reserve_ready.value = reserve_ready
         dut.rst_n.value = 0 if self.reset_cycles else 1
         if self.reset_cycles:
             self.reset_cycles -= 1
@@ -196,6 +215,8 @@ class Env:
                 "interval": int(dut.csr_export_scan_interval.value),
                 "enable": int(dut.csr_export_scan_enable.value),
                 "ready": int(dut.export_rcache_op_ready.value),
+                "reserve_ready": int(dut.out_export_reserve_ready.value),
+                "reserve": int(dut.export_out_reserve.value),
                 "valid": int(dut.export_rcache_op_valid.value),
                 "op": unpack(int(dut.export_rcache_op.value), OP_LAYOUT)
                 if int(dut.export_rcache_op_valid.value) else None,
@@ -312,6 +333,39 @@ async def test_stall(dut):
 
 
 @cocotb.test()
+async def test_reservation_wait(dut):
+    """Without a free entry reservation no check is loaded, and each check takes exactly
+    one reservation in the cycle it is loaded."""
+    env = Env(dut, SEED + 7)
+    env.first, env.count, env.interval, env.enable = 500, 13, 1, 1
+    await env.start()
+
+    async def body():
+        await env.cycles(30)
+        env.reserve_stall = 120
+        mark_stall = env.cycle
+        await env.cycles(60)
+        mark_held = env.cycle
+        await env.cycles(80)
+        env.reserve_probability = 0.3
+        env.ready_probability = 0.5
+        await env.cycles(400)
+        accepted = env.check()
+        assert [i for _, i in accepted] == walk(500, 13, len(accepted))
+        # At most the check already offered is accepted during the stall
+        held = [c for c, _ in accepted if mark_stall + 2 < c <= mark_held]
+        assert not held, f"checks accepted at {held} with no reservation free"
+        taken = sum(row["reserve"] for row in env.trace)
+        offered = sum(1 for index, row in enumerate(env.trace[1:], start=1)
+                      if row["valid"] and not (env.trace[index - 1]["valid"]
+                                               and not env.trace[index - 1]["ready"]))
+        assert taken == offered or taken == offered + 1, f"{taken} reservations, {offered} checks"
+        assert len(accepted) > 40
+
+    await run_with_watchdog(body(), 5_000)
+
+
+@cocotb.test()
 async def test_settings_change(dut):
     """Range, interval and enable changes while checks are offered and stalled."""
     env = Env(dut, SEED + 4)
@@ -334,6 +388,7 @@ async def test_settings_change(dut):
                 env.enable ^= 1
             else:
                 env.ready_probability = rng.choice([0.1, 0.5, 1.0])
+                env.reserve_probability = rng.choice([0.2, 1.0])
         await env.cycles(50)
         accepted = env.check()
         assert len(accepted) > 50
