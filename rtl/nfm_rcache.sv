@@ -57,6 +57,7 @@ module nfm_rcache
     input  logic                          out_exec_claim_grant,
     output logic                          exec_out_export_valid,
     output export_entry_t                 exec_out_export,
+    output logic                          exec_out_reserve_return,
 
     // Status and counters
     output logic                rcache_csr_flush_busy,
@@ -517,6 +518,7 @@ module nfm_rcache
       .out_exec_claim_grant     (out_exec_claim_grant),
       .exec_out_export_valid    (exec_out_export_valid),
       .exec_out_export          (exec_out_export),
+      .exec_out_reserve_return  (exec_out_reserve_return),
       .exec_cmd_done_valid      (rcache_cmd_done_valid),
       .exec_cmd_done_slot       (rcache_cmd_done_slot),
       .exec_cmd_done_exported   (rcache_cmd_done_exported),
