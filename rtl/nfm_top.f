@@ -64,4 +64,5 @@ nfm_out_fifo.sv
 nfm_out_writer.sv
 nfm_out_burst.sv
 nfm_out.sv
+nfm_out_reserve.sv
 nfm_top.sv

@@ -432,6 +432,8 @@ module nfm_top
   // Commands
   // ===========================================================================
 
+  logic                         cmd_reserve_op_valid;
+  logic                         cmd_reserve_op_ready;
   logic                         cmd_rcache_op_valid;
   logic                         cmd_rcache_op_ready;
   record_op_t                   cmd_rcache_op;
@@ -478,8 +480,8 @@ module nfm_top
       .cmd_exact_op             (cmd_exact_op),
       .exact_cmd_result_valid   (exact_cmd_result_valid),
       .exact_cmd_result         (exact_cmd_result),
-      .cmd_rcache_op_valid      (cmd_rcache_op_valid),
-      .cmd_rcache_op_ready      (cmd_rcache_op_ready),
+      .cmd_rcache_op_valid      (cmd_reserve_op_valid),
+      .cmd_rcache_op_ready      (cmd_reserve_op_ready),
       .cmd_rcache_op            (cmd_rcache_op),
       .rcache_cmd_done_valid    (rcache_cmd_done_valid),
       .rcache_cmd_done_slot     (rcache_cmd_done_slot),
@@ -508,12 +510,16 @@ module nfm_top
   logic                          export_rcache_op_valid;
   logic                          export_rcache_op_ready;
   record_op_t                    export_rcache_op;
+  logic                          out_export_reserve_ready;
+  logic                          export_out_reserve;
+  logic                          out_cmd_reserve_ready;
+  logic                          cmd_out_reserve;
   logic                          exec_out_claim_valid;
   logic          [CHANNEL_W-1:0] exec_out_claim_channel;
-  logic                          out_exec_claim_ready;
   logic                          out_exec_claim_grant;
   logic                          exec_out_export_valid;
   export_entry_t                 exec_out_export;
+  logic                          exec_out_reserve_return;
   logic                          rcache_dram_awvalid;
   logic                          rcache_dram_wvalid;
   logic                          rcache_dram_bready;
@@ -528,9 +534,24 @@ module nfm_top
       .csr_export_scan_count   (csr_settings_inserted.scan_count),
       .csr_export_scan_interval(csr_settings_inserted.scan_interval),
       .csr_export_scan_enable  (csr_settings_inserted.scan_enable),
+      .out_export_reserve_ready(out_export_reserve_ready),
+      .export_out_reserve      (export_out_reserve),
       .export_rcache_op_valid  (export_rcache_op_valid),
       .export_rcache_op_ready  (export_rcache_op_ready),
       .export_rcache_op        (export_rcache_op)
+  );
+
+  // Command exports reserve their queue entry before the record arbiter
+  nfm_out_reserve u_cmd_reserve (
+      .clk          (clk),
+      .rst_n        (core_rst_n),
+      .issue_valid  (cmd_reserve_op_valid),
+      .issue_ready  (cmd_reserve_op_ready),
+      .issue_kind   (cmd_rcache_op.kind),
+      .pass_valid   (cmd_rcache_op_valid),
+      .pass_ready   (cmd_rcache_op_ready),
+      .reserve_ready(out_cmd_reserve_ready),
+      .reserve_take (cmd_out_reserve)
   );
 
   nfm_rcache #(
@@ -564,10 +585,11 @@ module nfm_top
       .rcache_csr_flush_busy      (rcache_csr_flush_busy),
       .exec_out_claim_valid       (exec_out_claim_valid),
       .exec_out_claim_channel     (exec_out_claim_channel),
-      .out_exec_claim_ready       (out_exec_claim_ready),
+      .out_exec_claim_ready       (1'b1),
       .out_exec_claim_grant       (out_exec_claim_grant),
       .exec_out_export_valid      (exec_out_export_valid),
       .exec_out_export            (exec_out_export),
+      .exec_out_reserve_return    (exec_out_reserve_return),
       .rcache_csr_counter_inc     (rcache_csr_counter_inc),
       .rcache_csr_dram_read_error (rcache_csr_dram_read_error),
       .rcache_csr_dram_write_error(rcache_csr_dram_write_error),
@@ -640,12 +662,16 @@ module nfm_top
       .out_pbuf_free_valid     (out_pbuf_free_valid),
       .out_pbuf_free_ready     (out_pbuf_free_ready),
       .out_pbuf_free_handle    (out_pbuf_free_handle),
+      .out_export_reserve_ready(out_export_reserve_ready),
+      .export_out_reserve      (export_out_reserve),
+      .out_cmd_reserve_ready   (out_cmd_reserve_ready),
+      .cmd_out_reserve         (cmd_out_reserve),
       .exec_out_claim_valid    (exec_out_claim_valid),
       .exec_out_claim_channel  (exec_out_claim_channel),
-      .out_exec_claim_ready    (out_exec_claim_ready),
       .out_exec_claim_grant    (out_exec_claim_grant),
       .exec_out_export_valid   (exec_out_export_valid),
       .exec_out_export         (exec_out_export),
+      .exec_out_reserve_return (exec_out_reserve_return),
       .cmd_out_completion_valid(cmd_out_completion_valid),
       .cmd_out_completion_ready(cmd_out_completion_ready),
       .cmd_out_completion      (cmd_out_completion),
