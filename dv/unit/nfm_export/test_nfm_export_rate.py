@@ -1,0 +1,76 @@
+# =============================================================================
+# test_nfm_export_rate.py : export command rate at the top level
+# =============================================================================
+
+import os
+import random
+import sys
+from pathlib import Path
+
+import pytest
+import pyuvm
+from cocotb.triggers import ClockCycles
+
+TOP_TESTS = Path(__file__).resolve().parents[2] / "top"
+sys.path.insert(0, str(TOP_TESTS))
+
+import nfm_tb as tb  # noqa: E402
+from nfm_stimulus import m  # noqa: E402
+from nfm_tb import NfmBaseTest, report  # noqa: E402
+
+SEED = 20261225
+LONG = os.environ.get("NFM_LONG") == "1"
+CHANNEL = 3
+RING_SIZE_LOG2 = 23
+
+
+@pyuvm.test()
+class ExportRateQuiet(NfmBaseTest):
+    """One export command over a range of records that all hold data, without packet traffic
+    and with prompt host writes. The rate is taken from the doorbell to the completion."""
+
+    cycle_limit = 4_000_000
+
+    async def body(self):
+        env = self.env
+        rng = random.Random(SEED)
+        count = int(os.environ.get("NFM_EXPORT_RECORDS", "4096"))
+        await env.configure()
+        await env.commands.configure(size_log2=10)
+        await env.rings.configure(CHANNEL, size_log2=RING_SIZE_LOG2)
+
+        for index in range(count):
+            image = m.record_update(bytes(64), rng.randrange(4), CHANNEL, rng.randrange(60, 1519),
+                                    rng.getrandbits(40), rng.randrange(256))
+            env.dram.write_record(index, image)
+        await ClockCycles(env.dut.clk, 100)
+
+        window = tb.RangeExport(env, 0, count)
+        doorbell = env.cycle
+        await window.submit()
+        await window.finish(40 * count + 20000)
+        cycles = window.command.done_cycle - doorbell
+        await env.finish()
+
+        report(env, [f"export of {count} records without traffic: {window.info} entries in "
+                     f"{cycles} cycles from the doorbell, {count / cycles:.4f} records per cycle"])
+        env.check(window.status == m.DONE and window.info == count,
+                  f"export completed with status {window.status}, {window.info} of {count} sent")
+
+
+if "COCOTB_TEST_MODULES" not in os.environ:
+
+    @pytest.mark.long
+    @pytest.mark.skipif(not LONG, reason="set NFM_LONG=1 for the export rate run")
+    def test_nfm_export_rate():
+        import nfm_runner
+
+        sys.path.insert(0, str(TOP_TESTS))
+        from test_nfm_top import sources
+
+        build_root = Path(os.environ.get("NFM_BUILD_DIR", nfm_runner.REPO / "build"))
+        environment = {"NFM_EXPORT_RECORDS": os.environ.get("NFM_EXPORT_RECORDS", "65536"),
+                       "NFM_REPORT_DIR": str(build_root)}
+        nfm_runner.run(toplevel="nfm_top", test_module="test_nfm_export_rate", sources=sources(),
+                       test_dir=Path(__file__).resolve().parent, build_name="nfm_top_verify",
+                       extra_env=environment)
