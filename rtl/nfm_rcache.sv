@@ -210,7 +210,9 @@ module nfm_rcache
   logic                                                track_tag_free_valid;
   logic       [TRACKER_INDEX_W-1:0]                    track_tag_free_id;
   logic                                                track_tag_chain_free;
+  logic                                                track_tag_pop_valid;
   logic                                                track_tag_release_valid;
+  logic       [TRACKER_INDEX_W-1:0]                    track_tag_release_id;
   logic       [         LINE_W-1:0]                    track_tag_release_line;
   logic                                                tag_track_alloc_valid;
   logic                                                tag_track_alloc_victim;
@@ -265,7 +267,9 @@ module nfm_rcache
       .track_tag_free_valid   (track_tag_free_valid),
       .track_tag_free_id      (track_tag_free_id),
       .track_tag_chain_free   (track_tag_chain_free),
+      .track_tag_pop_valid    (track_tag_pop_valid),
       .track_tag_release_valid(track_tag_release_valid),
+      .track_tag_release_id   (track_tag_release_id),
       .track_tag_release_line (track_tag_release_line),
       .tag_track_alloc_valid  (tag_track_alloc_valid),
       .tag_track_alloc_victim (tag_track_alloc_victim),
@@ -335,7 +339,9 @@ module nfm_rcache
       .track_tag_free_valid   (track_tag_free_valid),
       .track_tag_free_id      (track_tag_free_id),
       .track_tag_chain_free   (track_tag_chain_free),
+      .track_tag_pop_valid    (track_tag_pop_valid),
       .track_tag_release_valid(track_tag_release_valid),
+      .track_tag_release_id   (track_tag_release_id),
       .track_tag_release_line (track_tag_release_line),
       .tag_track_alloc_valid  (tag_track_alloc_valid),
       .tag_track_alloc_victim (tag_track_alloc_victim),

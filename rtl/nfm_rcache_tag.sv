@@ -38,7 +38,9 @@ module nfm_rcache_tag
     input  logic                                                track_tag_free_valid,
     input  logic       [TRACKER_INDEX_W-1:0]                    track_tag_free_id,
     input  logic                                                track_tag_chain_free,
+    input  logic                                                track_tag_pop_valid,
     input  logic                                                track_tag_release_valid,
+    input  logic       [TRACKER_INDEX_W-1:0]                    track_tag_release_id,
     // Only the set of a freed tracker line or write-back line is read
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic       [         LINE_W-1:0]                    track_tag_release_line,
@@ -151,140 +153,136 @@ module nfm_rcache_tag
   logic                                                  open_q;
 
   // ===========================================================================
-  // T0: tag read
+  // T0 load
   // ===========================================================================
 
   logic                                                  t0_valid_q;
   rcache_op_t                                            t0_op_q;
-  logic                                                  t0_advance;
-  logic                                                  t0_load;
-  logic                                                  skid_valid_q;
-  rcache_op_t                                            skid_op_q;
+  logic                                                  t0_retry_q;
+  logic       [   PARK_INDEX_W-1:0]                      t0_retry_index_q;
   logic                                                  t1_valid_q;
-  logic                                                  t1_advance;
+  rcache_op_t                                            t1_op_q;
+  logic                                                  t1_retry_q;
+  logic       [   PARK_INDEX_W-1:0]                      t1_retry_index_q;
   tag_word_t                                             tag_read_word;
   logic                                                  tag_write;
   tag_word_t                                             tag_write_word;
   logic                                                  arb_take;
   logic                                                  retry_take;
   logic                                                  retry_claim_q;
-  logic                                                  t0_retry_q;
-  logic       [   PARK_INDEX_W-1:0]                      t0_retry_index_q;
-  logic                                                  park_record_match;
-  logic                                                  park_set_match;
   logic       [   PARK_ENTRIES-1:0]                      park_lookup_record_hits;
   logic       [   PARK_ENTRIES-1:0]                      park_lookup_set_hits;
-  logic       [   PARK_ENTRIES-1:0]                      t1_park_record_hits_q;
-  logic       [   PARK_ENTRIES-1:0]                      t1_park_set_hits_q;
   logic       [   PARK_INDEX_W-1:0]                      park_free_index;
-  logic       [   PARK_ENTRIES-1:0]                      park_written;
-  logic                                                  park_free_valid;
   logic                                                  park_space;
   logic                                                  park_retry_valid;
   rcache_op_t                                            park_retry_op;
   logic       [   PARK_INDEX_W-1:0]                      park_retry_index;
 
-  // The skid register keeps the arbiter ready a flop, so the tag decision
-  // does not reach back into the arbiter and the record FIFO. A woken parked
-  // operation takes T0 in a cycle without a new operation, or claims the next
-  // cycle from the arbiter.
-  assign t0_advance    = t0_valid_q && (!t1_valid_q || t1_advance);
-  assign t0_load       = !t0_valid_q || t0_advance;
-  assign tag_arb_ready = open_q && !skid_valid_q && park_space && !retry_claim_q;
+  // T0 and T1 move every cycle. Whatever T1 cannot finish goes to the park,
+  // so the arbiter ready and the T0 load come from flops only. A woken
+  // parked operation takes T0 in a cycle without a new operation, or claims
+  // the next cycle from the arbiter.
+  assign tag_arb_ready = open_q && park_space && data_tag_ready && !retry_claim_q;
   assign arb_take      = tag_arb_ready && arb_tag_valid;
-  assign retry_take    = t0_load && !skid_valid_q && !arb_take && park_retry_valid;
+  assign retry_take    = open_q && data_tag_ready && !arb_take && park_retry_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       t0_valid_q    <= 1'b0;
-      skid_valid_q  <= 1'b0;
+      t1_valid_q    <= 1'b0;
       open_q        <= 1'b0;
       retry_claim_q <= 1'b0;
     end else begin
       open_q        <= 1'b1;
       retry_claim_q <= park_retry_valid && !retry_take;
-      if (t0_load) begin
-        t0_valid_q   <= skid_valid_q || arb_take || retry_take;
-        skid_valid_q <= skid_valid_q && arb_take;
-      end else if (arb_take) begin
-        skid_valid_q <= 1'b1;
-      end
+      t0_valid_q    <= arb_take || retry_take;
+      t1_valid_q    <= t0_valid_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (t0_load) begin
-      t0_op_q          <= skid_valid_q ? skid_op_q : (arb_take ? arb_tag_op : park_retry_op);
-      t0_retry_q       <= !skid_valid_q && !arb_take;
-      t0_retry_index_q <= park_retry_index;
-    end
-    if (arb_take && !(t0_load && !skid_valid_q)) begin
-      skid_op_q <= arb_tag_op;
-    end
+    t0_op_q          <= arb_take ? arb_tag_op : park_retry_op;
+    t0_retry_q       <= !arb_take;
+    t0_retry_index_q <= park_retry_index;
   end
 
   // ===========================================================================
-  // T1: decision
+  // T1 decision
   // ===========================================================================
 
-  rcache_op_t                       t1_op_q;
-  logic                             t1_retry_q;
-  logic       [   PARK_INDEX_W-1:0] t1_retry_index_q;
-  logic                             t1_first_q;
-  tag_word_t                        t1_word_q;
-  logic       [CACHE_WAY_COUNT-1:0] t1_done_mask_q;
-  logic                             prev_write_q;
-  logic       [          SET_W-1:0] prev_set_q;
-  tag_word_t                        prev_word_q;
+  typedef enum logic [2:0] {
+    ACTION_NONE       = 3'd0,
+    ACTION_HIT        = 3'd1,
+    ACTION_JOIN       = 3'd2,
+    ACTION_MISS       = 3'd3,
+    ACTION_FLUSH_LINE = 3'd4,
+    ACTION_FLUSH_DONE = 3'd5,
+    ACTION_PARK       = 3'd6
+  } action_e;
 
-  logic       [          SET_W-1:0] set;
-  logic       [          TAG_W-1:0] tag_value;
-  tag_word_t                        word;
-  logic       [CACHE_WAY_COUNT-1:0] set_valid;
-  logic       [CACHE_WAY_COUNT-1:0] set_dirty;
-  logic       [CACHE_WAY_COUNT-1:0] hit_vector;
-  logic                             hit;
-  logic       [          WAY_W-1:0] hit_way;
-  logic                             tracker_match;
-  logic       [TRACKER_INDEX_W-1:0] tracker_id;
-  logic       [  CHAIN_COUNT_W-1:0] tracker_count;
-  logic                             follow;
-  logic                             chain_join;
-  logic                             wb_match;
-  logic       [CACHE_WAY_COUNT-1:0] held;
-  logic       [CACHE_WAY_COUNT-1:0] flight_held;
-  logic       [CACHE_WAY_COUNT-1:0] keep_mask;
-  logic       [CACHE_WAY_COUNT-1:0] avail;
-  logic       [CACHE_WAY_COUNT-1:0] invalid_avail;
-  logic                             victim_any;
-  logic       [          WAY_W-1:0] victim_way;
-  logic                             victim_dirty;
-  logic       [CACHE_WAY_COUNT-1:0] flush_candidates;
-  logic       [CACHE_WAY_COUNT-1:0] flush_ready;
-  logic       [          WAY_W-1:0] flush_way;
-  logic       [CACHE_WAY_COUNT-1:0] flush_way_mask;
+  // Formed in T0 and registered
+  logic                            t1_forward_q;
+  tag_word_t                       prev_word_q;
+  logic      [CACHE_WAY_COUNT-1:0] t1_set_valid_q;
+  logic      [CACHE_WAY_COUNT-1:0] t1_set_dirty_q;
+  logic      [CACHE_WAY_COUNT-1:0] t1_avail_q;
+  logic                            t1_victim_any_q;
+  logic                            t1_invalid_any_q;
+  logic      [          WAY_W-1:0] t1_invalid_way_q;
+  logic                            t1_flight_only_q;
+  logic                            t1_flush_ready_any_q;
+  logic                            t1_flush_candidates_any_q;
+  logic      [          WAY_W-1:0] t1_flush_way_q;
+  logic                            t1_flush_more_q;
+  logic                            t1_flush_more_ready_q;
+  logic                            t1_tracker_match_q;
+  logic      [TRACKER_INDEX_W-1:0] t1_tracker_id_q;
+  logic                            t1_count_zero_q;
+  logic                            t1_count_one_q;
+  logic                            t1_wb_match_q;
+  logic                            t1_evict_q;
+  logic      [          TAG_W-1:0] t1_evict_tag_q;
+  logic                            t1_park_record_q;
+  logic                            t1_park_set_q;
+  logic      [   PARK_ENTRIES-1:0] t1_park_set_hits_q;
+
+  logic      [          SET_W-1:0] set;
+  logic      [          TAG_W-1:0] tag_value;
+  tag_word_t                       word;
+  logic      [CACHE_WAY_COUNT-1:0] hit_vector;
+  logic                            hit;
+  logic      [          WAY_W-1:0] hit_way;
+  logic                            wb_match;
+  logic                            tracker_match;
+  logic      [TRACKER_INDEX_W-1:0] tracker_id;
+  logic                            follow;
+  logic                            chain_join;
+  logic                            set_stalled;
+  logic                            stall_short;
+  logic      [          WAY_W-1:0] victim_way;
+  logic                            victim_dirty;
+  logic      [CACHE_WAY_COUNT-1:0] flush_done;
+  logic      [          WAY_W-1:0] flush_way;
+  logic                            miss_no_fetch;
+  action_e                         action;
+  logic                            requeue;
+  logic                            requeue_ready;
+  logic                            requeue_resource;
+  logic                            park_resource_wait;
+  logic                            take_resources;
 
   assign set       = t1_op_q.op.record_index[SET_W-1:0];
   assign tag_value = t1_op_q.op.record_index[INDEX_W-1:SET_W];
 
   // The op ahead wrote this set in the cycle of the read, which the RAM misses
-  always_comb begin
-    if (t1_first_q) begin
-      word = (prev_write_q && (prev_set_q == set)) ? prev_word_q : tag_read_word;
-    end else begin
-      word = t1_word_q;
-    end
-  end
-
-  assign set_valid = valid_q[set];
-  assign set_dirty = dirty_q[set];
+  assign word      = t1_forward_q ? prev_word_q : tag_read_word;
 
   // Tag compare
   always_comb begin
     hit_vector = '0;
     hit_way    = '0;
     for (int w = CACHE_WAY_COUNT - 1; w >= 0; w--) begin
-      hit_vector[w] = set_valid[w] && (word.tag[w] == tag_value);
+      hit_vector[w] = t1_set_valid_q[w] && (word.tag[w] == tag_value);
       if (hit_vector[w]) begin
         hit_way = WAY_W'(w);
       end
@@ -292,147 +290,94 @@ module nfm_rcache_tag
   end
   assign hit = |hit_vector;
 
-  // Tracker and write-back matches come from T0 and lose entries freed since
-  logic [  TRACKER_COUNT-1:0] t1_tracker_vector_q;
-  logic [TRACKER_INDEX_W-1:0] t1_tracker_id_q;
-  logic [     SLOT_COUNT-1:0] t1_wb_vector_q;
-
-  assign tracker_match = |(t1_tracker_vector_q & track_tag_valid);
-  assign tracker_id = t1_tracker_id_q;
-  assign tracker_count = track_tag_count[tracker_id];
+  // The write-back allocated one cycle ago is not in the T0 compare
+  assign wb_match = t1_wb_match_q || (t1_evict_q && (t1_evict_tag_q == tag_value));
 
   // An op meeting the end of a chain follows it as a hit instead of joining
-  assign follow = tracker_match && ((tracker_count == '0) || (track_tag_current_valid
-      && (track_tag_current_id == tracker_id) && (tracker_count == CHAIN_COUNT_W'(1))));
+  assign tracker_match = t1_tracker_match_q;
+  assign tracker_id = t1_tracker_id_q;
+  assign follow = tracker_match && (t1_count_zero_q || (track_tag_current_valid
+      && (track_tag_current_id == tracker_id) && t1_count_one_q));
   assign chain_join = tracker_match && !follow;
 
-  assign wb_match = |(t1_wb_vector_q & wb_tag_valid);
-
-  // Ways that cannot be victims
-  always_comb begin
-    held        = '0;
-    flight_held = '0;
-    keep_mask   = '0;
-    for (int t = 0; t < TRACKER_COUNT; t++) begin
-      if (track_tag_valid[t] && (track_tag_line[t][WAY_W+:SET_W] == set)) begin
-        held[track_tag_line[t][WAY_W-1:0]] = 1'b1;
-      end
-    end
-    for (int s = 0; s < SLOT_COUNT; s++) begin
-      if (wb_tag_valid[s] && wb_tag_keep[s] && (wb_tag_line[s][WAY_W+:SET_W] == set)) begin
-        keep_mask[wb_tag_line[s][WAY_W-1:0]] = 1'b1;
-      end
-    end
-    for (int i = 0; i < DATA_FLIGHT; i++) begin
-      if (data_tag_flight_valid[i] && (data_tag_flight_line[i][WAY_W+:SET_W] == set)) begin
-        flight_held[data_tag_flight_line[i][WAY_W-1:0]] = 1'b1;
-      end
-    end
-    for (int i = 0; i < EXEC_STAGES; i++) begin
-      if (exec_tag_flight_valid[i] && (exec_tag_flight_line[i][WAY_W+:SET_W] == set)) begin
-        flight_held[exec_tag_flight_line[i][WAY_W-1:0]] = 1'b1;
-      end
-    end
-  end
-
-  assign avail         = ~(held | flight_held | keep_mask);
-  assign invalid_avail = avail & ~set_valid;
-  assign victim_any    = |avail;
-
-  // Invalid ways go first, then pseudo-LRU among the free ways
-  always_comb begin
-    victim_way = plru_victim(word.plru, avail);
-    for (int w = CACHE_WAY_COUNT - 1; w >= 0; w--) begin
-      if (invalid_avail[w]) begin
-        victim_way = WAY_W'(w);
-      end
-    end
-  end
-  assign victim_dirty     = set_valid[victim_way] && set_dirty[victim_way];
-
-  // Flush step: each dirty way once, lines still in flight to DRAM wait
-  assign flush_candidates = set_valid & set_dirty & ~t1_done_mask_q;
-  assign flush_ready      = flush_candidates & ~keep_mask;
-
-  always_comb begin
-    flush_way = '0;
-    for (int w = CACHE_WAY_COUNT - 1; w >= 0; w--) begin
-      if (flush_ready[w]) begin
-        flush_way = WAY_W'(w);
-      end
-    end
-  end
-  assign flush_way_mask = CACHE_WAY_COUNT'(1) << flush_way;
-
-  // ===========================================================================
-  // T1 actions
-  // ===========================================================================
-
-  typedef enum logic [2:0] {
-    ACTION_WAIT       = 3'd0,
-    ACTION_HIT        = 3'd1,
-    ACTION_JOIN       = 3'd2,
-    ACTION_MISS       = 3'd3,
-    ACTION_FLUSH_LINE = 3'd4,
-    ACTION_FLUSH_DONE = 3'd5,
-    ACTION_PARK       = 3'd6,
-    ACTION_REPARK     = 3'd7
-  } action_e;
-
-  action_e action;
-  logic    miss_no_fetch;
-  logic    flush_more;
-  logic    set_stalled;
-  logic    stall_short;
-
-  assign miss_no_fetch = t1_op_q.op.kind == ROP_INVALIDATE;
-  assign flush_more    = |(flush_candidates & ~flush_way_mask);
-  assign set_stalled   = wb_match || !victim_any;
+  assign set_stalled = wb_match || !t1_victim_any_q;
 
   // A way held only between tag check and data write frees within a few
   // cycles and sends no event, so such a miss is ready to retry at once.
-  assign stall_short   = !wb_match && |(flight_held & ~(held | keep_mask));
+  assign stall_short = !wb_match && t1_flight_only_q;
 
+  // Invalid ways go first, then pseudo-LRU among the free ways
   always_comb begin
-    action = ACTION_WAIT;
+    if (t1_invalid_any_q) begin
+      victim_way   = t1_invalid_way_q;
+      victim_dirty = 1'b0;
+    end else begin
+      victim_way   = plru_victim(word.plru, t1_avail_q);
+      victim_dirty = t1_set_dirty_q[victim_way];
+    end
+  end
+
+  assign flush_done     = t1_op_q.op.timestamp[CACHE_WAY_COUNT-1:0];
+  assign flush_way      = t1_flush_way_q;
+  assign miss_no_fetch  = t1_op_q.op.kind == ROP_INVALIDATE;
+
+  // While a parked operation waits for a tracker, a chain entry or a
+  // write-back slot, new operations that need one park as well. The park
+  // retries its ready entries in turn, so none of them can be passed for
+  // ever by new misses.
+  assign take_resources = t1_retry_q || !park_resource_wait;
+
+  // An operation whose resources are busy parks ready to retry, and one
+  // that waits for a way or a write-back parks until the event that frees it.
+  always_comb begin
+    action           = ACTION_NONE;
+    requeue_ready    = 1'b0;
+    requeue_resource = 1'b0;
     if (t1_valid_q) begin
       if (t1_op_q.flush_step) begin
-        if (|flush_ready) begin
-          if (wb_tag_free_valid && data_tag_ready) begin
-            action = ACTION_FLUSH_LINE;
+        if (t1_flush_ready_any_q) begin
+          if (wb_tag_free_valid && data_tag_ready && take_resources) begin
+            action        = ACTION_FLUSH_LINE;
+            requeue_ready = t1_flush_more_ready_q;
+          end else begin
+            action           = ACTION_PARK;
+            requeue_ready    = 1'b1;
+            requeue_resource = 1'b1;
           end
-        end else if (!(|flush_candidates)) begin
+        end else if (t1_flush_candidates_any_q) begin
+          action = ACTION_PARK;
+        end else begin
           action = ACTION_FLUSH_DONE;
         end
-      end else if (!t1_retry_q && park_record_match) begin
-        if (park_free_valid) begin
-          action = ACTION_PARK;
-        end
+      end else if (!t1_retry_q && t1_park_record_q) begin
+        action = ACTION_PARK;
       end else if (follow || (hit && !tracker_match)) begin
-        if (data_tag_ready) begin
-          action = ACTION_HIT;
-        end
+        action        = data_tag_ready ? ACTION_HIT : ACTION_PARK;
+        requeue_ready = 1'b1;
       end else if (chain_join) begin
-        if (track_tag_chain_free) begin
-          action = ACTION_JOIN;
-        end
-      end else if (!t1_retry_q && (park_set_match || set_stalled)) begin
-        if (park_free_valid) begin
-          action = ACTION_PARK;
-        end
+        action           = (track_tag_chain_free && take_resources) ? ACTION_JOIN : ACTION_PARK;
+        requeue_ready    = 1'b1;
+        requeue_resource = 1'b1;
+      end else if (!t1_retry_q && (t1_park_set_q || set_stalled)) begin
+        action        = ACTION_PARK;
+        requeue_ready = stall_short && !t1_park_set_q;
       end else if (set_stalled) begin
-        action = ACTION_REPARK;
+        action        = ACTION_PARK;
+        requeue_ready = stall_short;
       end else if ((!victim_dirty || (wb_tag_free_valid && data_tag_ready))
                    && (miss_no_fetch ? data_tag_ready
-                                     : (track_tag_free_valid && track_tag_chain_free))) begin
+                                     : (track_tag_free_valid && track_tag_chain_free))
+                   && take_resources) begin
         action = ACTION_MISS;
+      end else begin
+        action           = ACTION_PARK;
+        requeue_ready    = 1'b1;
+        requeue_resource = 1'b1;
       end
     end
   end
 
-  assign t1_advance = (action == ACTION_HIT) || (action == ACTION_JOIN) || (action == ACTION_MISS)
-      || (action == ACTION_PARK) || (action == ACTION_REPARK) || (action == ACTION_FLUSH_DONE)
-      || ((action == ACTION_FLUSH_LINE) && !flush_more);
+  assign requeue = (action == ACTION_PARK) || ((action == ACTION_FLUSH_LINE) && t1_flush_more_q);
 
   // Tag word update
   always_comb begin
@@ -448,7 +393,10 @@ module nfm_rcache_tag
     end
   end
 
-  // Outputs toward trackers, write-back buffer and data stage
+  // ===========================================================================
+  // T1 outputs
+  // ===========================================================================
+
   assign tag_track_alloc_valid = (action == ACTION_MISS) && !miss_no_fetch;
   assign tag_track_alloc_victim = victim_dirty;
   assign tag_track_join_valid = action == ACTION_JOIN;
@@ -461,7 +409,8 @@ module nfm_rcache_tag
   assign tag_wb_keep = action == ACTION_FLUSH_LINE;
   assign tag_wb_record = (action == ACTION_FLUSH_LINE) ? {word.tag[flush_way], set}
                                                        : {word.tag[victim_way], set};
-  assign tag_wb_line = (action == ACTION_FLUSH_LINE) ? LINE_W'({set, flush_way}) : LINE_W'({set, victim_way});
+  assign tag_wb_line = (action == ACTION_FLUSH_LINE) ? LINE_W'({set, flush_way})
+                                                     : LINE_W'({set, victim_way});
 
   always_comb begin
     tag_data_valid        = 1'b0;
@@ -494,104 +443,245 @@ module nfm_rcache_tag
 
   assign tag_hit             = action == ACTION_HIT;
   assign tag_miss            = (action == ACTION_JOIN) || (action == ACTION_MISS);
-  assign tag_flush_step_done = t1_valid_q && t1_op_q.flush_step && t1_advance;
+  assign tag_flush_step_done = t1_valid_q && t1_op_q.flush_step && !requeue;
 
-  // ===========================================================================
-  // T0 record match
-  // ===========================================================================
-
-  // The op in T1 may allocate a tracker or a write-back slot in the cycle of
-  // this compare, so its allocation is added when the records agree. The late
-  // allocation only selects at the register inputs, after the compares.
-  logic [  TRACKER_COUNT-1:0] t0_tracker_vector;
-  logic [TRACKER_INDEX_W-1:0] t0_tracker_id;
-  logic                       t0_tracker_follow;
-  logic [     SLOT_COUNT-1:0] t0_wb_vector;
-  logic [        INDEX_W-1:0] t0_index;
-  logic                       t0_same_record;
-  logic                       t0_same_set;
-  logic [CACHE_WAY_COUNT-1:0] t0_way_record;
-
-  assign t0_index          = t0_op_q.op.record_index[INDEX_W-1:0];
-  assign t0_same_record    = t0_op_q.op.record_index == t1_op_q.op.record_index;
-  assign t0_same_set       = t0_op_q.op.record_index[SET_W-1:0] == set;
-  assign t0_tracker_follow = tag_track_alloc_valid && t0_same_record;
-  assign park_written      = (action == ACTION_PARK) ? PARK_ENTRIES'(1) << park_free_index : '0;
+  // A flush step keeps the ways it has written in its low time stamp bits
+  // while it waits in the park, so that a line dirtied again is not taken
+  // twice and the step ends under traffic.
+  rcache_op_t park_op;
 
   always_comb begin
-    for (int w = 0; w < CACHE_WAY_COUNT; w++) begin
-      t0_way_record[w] = {word.tag[w], set} == t0_index;
+    park_op = t1_op_q;
+    if (action == ACTION_FLUSH_LINE) begin
+      park_op.op.timestamp[CACHE_WAY_COUNT-1:0] = flush_done | (CACHE_WAY_COUNT'(1) << flush_way);
     end
   end
 
+  // ===========================================================================
+  // T0 view of the set
+  // ===========================================================================
+
+  // Every mask is formed here from flops, with the update that T1 makes in
+  // this cycle merged in, so T1 sees the state of its own cycle. A way or a
+  // slot freed in this cycle still counts as held, which is safe, and its
+  // event reaches the park late enough to wake a miss parked on it.
+  logic [          SET_W-1:0] t0_set;
+  logic [        INDEX_W-1:0] t0_index;
+  logic                       t0_same_set;
+  logic                       t0_same_record;
+  logic [CACHE_WAY_COUNT-1:0] victim_mask;
+  logic [CACHE_WAY_COUNT-1:0] flush_mask;
+  logic [CACHE_WAY_COUNT-1:0] t0_valid;
+  logic [CACHE_WAY_COUNT-1:0] t0_dirty;
+  logic [CACHE_WAY_COUNT-1:0] t0_held;
+  logic [CACHE_WAY_COUNT-1:0] t0_keep;
+  logic [CACHE_WAY_COUNT-1:0] t0_flight;
+  logic [CACHE_WAY_COUNT-1:0] t0_avail;
+  logic [CACHE_WAY_COUNT-1:0] t0_invalid_avail;
+  logic [          WAY_W-1:0] t0_invalid_way;
+  logic [CACHE_WAY_COUNT-1:0] t0_flush_candidates;
+  logic [CACHE_WAY_COUNT-1:0] t0_flush_ready;
+  logic [          WAY_W-1:0] t0_flush_way;
+  logic [CACHE_WAY_COUNT-1:0] t0_flush_rest;
+
+  assign t0_set         = t0_op_q.op.record_index[SET_W-1:0];
+  assign t0_index       = t0_op_q.op.record_index[INDEX_W-1:0];
+  assign t0_same_set    = t1_valid_q && (t0_set == set);
+  assign t0_same_record = t1_valid_q && (t0_index == t1_op_q.op.record_index[INDEX_W-1:0]);
+  assign victim_mask    = CACHE_WAY_COUNT'(1) << victim_way;
+  assign flush_mask     = CACHE_WAY_COUNT'(1) << flush_way;
+
+  // Valid and dirty bits; a clear from T1 wins over a set from nfm_exec
   always_comb begin
-    for (int t = 0; t < TRACKER_COUNT; t++) begin
-      t0_tracker_vector[t] = track_tag_valid[t] && (track_tag_record[t] == t0_index);
+    t0_valid = valid_q[t0_set];
+    t0_dirty = dirty_q[t0_set];
+    if (exec_write_valid && exec_write_dirty && (exec_write_line[WAY_W+:SET_W] == t0_set)) begin
+      t0_dirty[exec_write_line[WAY_W-1:0]] = 1'b1;
     end
-    t0_tracker_id = '0;
-    for (int t = TRACKER_COUNT - 1; t >= 0; t--) begin
-      if (t0_tracker_vector[t]) begin
-        t0_tracker_id = TRACKER_INDEX_W'(t);
+    if (t0_same_set && (action == ACTION_MISS)) begin
+      t0_valid = t0_valid | victim_mask;
+      t0_dirty = t0_dirty & ~victim_mask;
+    end
+    if (t0_same_set && (action == ACTION_FLUSH_LINE)) begin
+      t0_dirty = t0_dirty & ~flush_mask;
+    end
+  end
+
+  // Ways that cannot be victims
+  always_comb begin
+    t0_held   = '0;
+    t0_keep   = '0;
+    t0_flight = '0;
+    for (int t = 0; t < TRACKER_COUNT; t++) begin
+      if (track_tag_valid[t] && (track_tag_line[t][WAY_W+:SET_W] == t0_set)) begin
+        t0_held[track_tag_line[t][WAY_W-1:0]] = 1'b1;
+      end
+    end
+    if (t0_same_set && tag_track_alloc_valid) begin
+      t0_held = t0_held | victim_mask;
+    end
+    for (int s = 0; s < SLOT_COUNT; s++) begin
+      if (wb_tag_valid[s] && wb_tag_keep[s] && (wb_tag_line[s][WAY_W+:SET_W] == t0_set)) begin
+        t0_keep[wb_tag_line[s][WAY_W-1:0]] = 1'b1;
+      end
+    end
+    if (t0_same_set && (action == ACTION_FLUSH_LINE)) begin
+      t0_keep = t0_keep | flush_mask;
+    end
+    for (int i = 0; i < DATA_FLIGHT; i++) begin
+      if (data_tag_flight_valid[i] && (data_tag_flight_line[i][WAY_W+:SET_W] == t0_set)) begin
+        t0_flight[data_tag_flight_line[i][WAY_W-1:0]] = 1'b1;
+      end
+    end
+    for (int i = 0; i < EXEC_STAGES; i++) begin
+      if (exec_tag_flight_valid[i] && (exec_tag_flight_line[i][WAY_W+:SET_W] == t0_set)) begin
+        t0_flight[exec_tag_flight_line[i][WAY_W-1:0]] = 1'b1;
+      end
+    end
+    if (t0_same_set && tag_data_valid) begin
+      t0_flight[tag_data_item.line[WAY_W-1:0]] = 1'b1;
+    end
+  end
+
+  assign t0_avail         = ~(t0_held | t0_flight | t0_keep);
+  assign t0_invalid_avail = t0_avail & ~t0_valid;
+
+  always_comb begin
+    t0_invalid_way = '0;
+    for (int w = CACHE_WAY_COUNT - 1; w >= 0; w--) begin
+      if (t0_invalid_avail[w]) begin
+        t0_invalid_way = WAY_W'(w);
       end
     end
   end
 
+  // Flush step: each dirty way once, lines still in flight to DRAM wait
   always_comb begin
-    for (int s = 0; s < SLOT_COUNT; s++) begin
-      t0_wb_vector[s] = wb_tag_valid[s] && (wb_tag_record[s] == t0_index);
+    t0_flush_candidates = t0_valid & t0_dirty;
+    if (t0_op_q.flush_step) begin
+      t0_flush_candidates = t0_flush_candidates & ~t0_op_q.op.timestamp[CACHE_WAY_COUNT-1:0];
     end
-    if (tag_wb_alloc_valid && t0_way_record[tag_wb_line[WAY_W-1:0]]) begin
-      t0_wb_vector[wb_tag_free_slot] = 1'b1;
+    t0_flush_ready = t0_flush_candidates & ~t0_keep;
+    t0_flush_way   = '0;
+    for (int w = CACHE_WAY_COUNT - 1; w >= 0; w--) begin
+      if (t0_flush_ready[w]) begin
+        t0_flush_way = WAY_W'(w);
+      end
+    end
+    t0_flush_rest = t0_flush_candidates & ~(CACHE_WAY_COUNT'(1) << t0_flush_way);
+  end
+
+  // Trackers of the record, without the one released in this cycle
+  logic [  TRACKER_COUNT-1:0] t0_tracker_vector;
+  logic [TRACKER_INDEX_W-1:0] t0_tracker_id;
+  logic [  CHAIN_COUNT_W-1:0] t0_tracker_count;
+  logic                       t0_tracker_joined;
+  logic                       t0_tracker_popped;
+  logic                       t0_count_zero;
+  logic                       t0_count_one;
+
+  always_comb begin
+    t0_tracker_id    = '0;
+    t0_tracker_count = '0;
+    for (int t = TRACKER_COUNT - 1; t >= 0; t--) begin
+      t0_tracker_vector[t] = track_tag_valid[t] && (track_tag_record[t] == t0_index)
+          && !(track_tag_release_valid && (track_tag_release_id == TRACKER_INDEX_W'(t)));
+      if (t0_tracker_vector[t]) begin
+        t0_tracker_id = TRACKER_INDEX_W'(t);
+      end
+      t0_tracker_count = t0_tracker_count | (t0_tracker_vector[t] ? track_tag_count[t] : '0);
     end
   end
+
+  // The join and the pop of this cycle come late, so they only select
+  // between flags formed on the old count
+  assign t0_tracker_joined = tag_track_join_valid && (tag_track_join_id == t0_tracker_id);
+  assign t0_tracker_popped = track_tag_pop_valid && (track_tag_current_id == t0_tracker_id);
+
+  always_comb begin
+    unique case ({
+      t0_tracker_joined, t0_tracker_popped
+    })
+      2'b01: begin
+        t0_count_zero = t0_tracker_count == CHAIN_COUNT_W'(1);
+        t0_count_one  = t0_tracker_count == CHAIN_COUNT_W'(2);
+      end
+      2'b10: begin
+        t0_count_zero = 1'b0;
+        t0_count_one  = t0_tracker_count == '0;
+      end
+      default: begin
+        t0_count_zero = t0_tracker_count == '0;
+        t0_count_one  = t0_tracker_count == CHAIN_COUNT_W'(1);
+      end
+    endcase
+  end
+
+  // Write-back slots of the record
+  logic t0_wb_match;
+
+  always_comb begin
+    t0_wb_match = 1'b0;
+    for (int s = 0; s < SLOT_COUNT; s++) begin
+      t0_wb_match = t0_wb_match || (wb_tag_valid[s] && (wb_tag_record[s] == t0_index));
+    end
+  end
+
+  // Parked entries of the record and the set
+  logic                    park_write;
+  logic                    park_release;
+  logic [PARK_ENTRIES-1:0] park_written;
+  logic [PARK_ENTRIES-1:0] park_released;
+  logic [PARK_ENTRIES-1:0] t0_park_record_hits;
+  logic [PARK_ENTRIES-1:0] t0_park_set_hits;
+
+  assign park_write = requeue && !t1_retry_q;
+  assign park_release = t1_valid_q && t1_retry_q && !requeue;
+  assign park_written = park_write ? PARK_ENTRIES'(1) << park_free_index : '0;
+  assign park_released = park_release ? PARK_ENTRIES'(1) << t1_retry_index_q : '0;
+  assign t0_park_record_hits = (park_lookup_record_hits & ~park_released)
+      | (t0_same_record ? park_written : '0);
+  assign t0_park_set_hits = (park_lookup_set_hits & ~park_released)
+      | (t0_same_set ? park_written : '0);
 
   // ===========================================================================
   // T1 registers
   // ===========================================================================
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      t1_valid_q     <= 1'b0;
-      t1_first_q     <= 1'b0;
-      t1_done_mask_q <= '0;
-      prev_write_q   <= 1'b0;
-    end else begin
-      prev_write_q <= tag_write;
-      if (!t1_valid_q || t1_advance) begin
-        t1_valid_q     <= t0_valid_q;
-        t1_first_q     <= t0_valid_q;
-        t1_done_mask_q <= '0;
-      end else begin
-        t1_first_q <= 1'b0;
-        if (action == ACTION_FLUSH_LINE) begin
-          t1_done_mask_q <= t1_done_mask_q | flush_way_mask;
-        end
-      end
-    end
-  end
-
   always_ff @(posedge clk) begin
-    if (t0_advance) begin
-      t1_op_q               <= t0_op_q;
-      t1_retry_q            <= t0_retry_q;
-      t1_retry_index_q      <= t0_retry_index_q;
-      t1_wb_vector_q        <= t0_wb_vector;
-      t1_park_record_hits_q <= park_lookup_record_hits | (t0_same_record ? park_written : '0);
-      t1_park_set_hits_q    <= park_lookup_set_hits | (t0_same_set ? park_written : '0);
-      if (t0_tracker_follow) begin
-        t1_tracker_vector_q <= TRACKER_COUNT'(1) << track_tag_free_id;
-        t1_tracker_id_q     <= track_tag_free_id;
-      end else begin
-        t1_tracker_vector_q <= t0_tracker_vector;
-        t1_tracker_id_q     <= t0_tracker_id;
-      end
-    end
-    if (t1_valid_q) begin
-      t1_word_q <= word;
-    end
-    if (tag_write) begin
-      prev_set_q  <= set;
-      prev_word_q <= tag_write_word;
+    t1_op_q                   <= t0_op_q;
+    t1_retry_q                <= t0_retry_q;
+    t1_retry_index_q          <= t0_retry_index_q;
+    t1_forward_q              <= t0_same_set && tag_write;
+    prev_word_q               <= tag_write_word;
+    t1_set_valid_q            <= t0_valid;
+    t1_set_dirty_q            <= t0_valid & t0_dirty;
+    t1_avail_q                <= t0_avail;
+    t1_victim_any_q           <= |t0_avail;
+    t1_invalid_any_q          <= |t0_invalid_avail;
+    t1_invalid_way_q          <= t0_invalid_way;
+    t1_flight_only_q          <= |(t0_flight & ~(t0_held | t0_keep));
+    t1_flush_ready_any_q      <= |t0_flush_ready;
+    t1_flush_candidates_any_q <= |t0_flush_candidates;
+    t1_flush_way_q            <= t0_flush_way;
+    t1_flush_more_q           <= |t0_flush_rest;
+    t1_flush_more_ready_q     <= |(t0_flush_rest & ~t0_keep);
+    t1_wb_match_q             <= t0_wb_match;
+    t1_evict_q                <= t0_same_set && tag_wb_alloc_valid;
+    t1_evict_tag_q            <= tag_wb_record[INDEX_W-1:SET_W];
+    t1_park_record_q          <= |t0_park_record_hits;
+    t1_park_set_q             <= |t0_park_set_hits;
+    t1_park_set_hits_q        <= t0_park_set_hits;
+    if (tag_track_alloc_valid && t0_same_record) begin
+      t1_tracker_match_q <= 1'b1;
+      t1_tracker_id_q    <= track_tag_free_id;
+      t1_count_zero_q    <= 1'b0;
+      t1_count_one_q     <= 1'b1;
+    end else begin
+      t1_tracker_match_q <= |t0_tracker_vector;
+      t1_tracker_id_q    <= t0_tracker_id;
+      t1_count_zero_q    <= t0_count_zero;
+      t1_count_one_q     <= t0_count_one;
     end
   end
 
@@ -623,10 +713,9 @@ module nfm_rcache_tag
   // Parked misses
   // ===========================================================================
 
-  // A miss whose set has no way to take, or whose record still waits for the
-  // B response of its write-back, is parked so that other sets pass it. Every
-  // later operation of a parked record and every later miss of its set parks
-  // behind it, which keeps the order of each record.
+  // An operation that cannot finish in T1 is parked so that other sets pass
+  // it. Every later operation of a parked record and every later miss of its
+  // set parks behind it, which keeps the order of each record.
   nfm_rcache_park #(
       .CACHE_SET_COUNT(CACHE_SET_COUNT),
       .RECORD_COUNT   (RECORD_COUNT),
@@ -634,22 +723,19 @@ module nfm_rcache_tag
   ) u_park (
       .clk                        (clk),
       .rst_n                      (rst_n),
-      .tag_park_lookup_record     (t0_op_q.op.record_index[INDEX_W-1:0]),
+      .tag_park_lookup_record     (t0_index),
       .park_tag_lookup_record_hits(park_lookup_record_hits),
       .park_tag_lookup_set_hits   (park_lookup_set_hits),
-      .tag_park_record_hits       (t1_park_record_hits_q),
       .tag_park_set_hits          (t1_park_set_hits_q),
-      .park_tag_record_match      (park_record_match),
-      .park_tag_set_match         (park_set_match),
-      .park_tag_free_valid        (park_free_valid),
       .park_tag_free_index        (park_free_index),
       .park_tag_space             (park_space),
-      .tag_park_write             (action == ACTION_PARK),
-      .tag_park_write_ready       (stall_short && !park_record_match && !park_set_match),
-      .tag_park_op                (t1_op_q),
-      .tag_park_repark            (action == ACTION_REPARK),
-      .tag_park_repark_ready      (stall_short),
-      .tag_park_release           (t1_retry_q && t1_advance && (action != ACTION_REPARK)),
+      .tag_park_write             (park_write),
+      .tag_park_ready             (requeue_ready),
+      .tag_park_resource          (requeue_resource),
+      .park_tag_resource_wait     (park_resource_wait),
+      .tag_park_op                (park_op),
+      .tag_park_repark            (t1_valid_q && t1_retry_q && requeue),
+      .tag_park_release           (park_release),
       .tag_park_index             (t1_retry_index_q),
       .park_tag_retry_valid       (park_retry_valid),
       .park_tag_retry_op          (park_retry_op),

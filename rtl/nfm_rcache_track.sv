@@ -25,7 +25,9 @@ module nfm_rcache_track
     output logic                                                track_tag_free_valid,
     output logic       [TRACKER_INDEX_W-1:0]                    track_tag_free_id,
     output logic                                                track_tag_chain_free,
+    output logic                                                track_tag_pop_valid,
     output logic                                                track_tag_release_valid,
+    output logic       [TRACKER_INDEX_W-1:0]                    track_tag_release_id,
     output logic       [         LINE_W-1:0]                    track_tag_release_line,
     input  logic                                                tag_track_alloc_valid,
     input  logic                                                tag_track_alloc_victim,
@@ -365,7 +367,9 @@ module nfm_rcache_track
   assign track_tag_free_valid    = free_valid;
   assign track_tag_free_id       = free_id;
   assign track_tag_chain_free    = chain_slot_valid;
+  assign track_tag_pop_valid     = pop;
   assign track_tag_release_valid = r1_take && r1_last_q;
+  assign track_tag_release_id    = r1_tracker_q;
   assign track_tag_release_line  = r1_line_q;
 
 endmodule

@@ -84,7 +84,6 @@ module nfm_rcache_checker
     input logic                    park_free_valid,
     input logic                    park_release,
     input logic [PARK_INDEX_W-1:0] park_release_index,
-    input logic                    tag_skid_valid,
     input logic                    t0_valid,
     input logic                    t0_retry,
     input logic                    t1_retry,
@@ -343,13 +342,13 @@ module nfm_rcache_checker
   // ===========================================================================
 
   // Every new operation between the arbiter and T1 must find an entry if it
-  // parks, or T1 would wait on the park and stop the retries behind it.
+  // parks, because T1 never waits.
   int unsigned park_free_total;
   int unsigned park_claims;
 
   always_comb begin
     park_free_total = PARK_ENTRIES - $countones(park_valid);
-    park_claims = int'(tag_skid_valid) + int'(t0_valid && !t0_retry) + int'(t1_valid && !t1_retry);
+    park_claims     = int'(t0_valid && !t0_retry) + int'(t1_valid && !t1_retry);
   end
 
   assert property (park_free_total >= park_claims)
@@ -419,10 +418,9 @@ bind nfm_rcache nfm_rcache_checker #(
     .t1_hit                (u_tag.hit),
     .park_valid            (u_tag.u_park.valid_q),
     .park_write            (u_tag.u_park.tag_park_write),
-    .park_free_valid       (u_tag.u_park.park_tag_free_valid),
+    .park_free_valid       (u_tag.u_park.free_valid),
     .park_release          (u_tag.u_park.tag_park_release),
     .park_release_index    (u_tag.u_park.tag_park_index),
-    .tag_skid_valid        (u_tag.skid_valid_q),
     .t0_valid              (u_tag.t0_valid_q),
     .t0_retry              (u_tag.t0_retry_q),
     .t1_retry              (u_tag.t1_retry_q),

@@ -441,7 +441,7 @@ class Env:
 
     def drained(self):
         d = self.dut
-        busy = (d.u_tag.skid_valid_q, d.u_tag.t0_valid_q, d.u_tag.t1_valid_q,
+        busy = (d.u_tag.t0_valid_q, d.u_tag.t1_valid_q,
                 d.u_tag.u_park.valid_q, d.data_tag_flight_valid, d.exec_tag_flight_valid,
                 d.track_tag_valid)
         return not any(int(signal.value) for signal in busy)

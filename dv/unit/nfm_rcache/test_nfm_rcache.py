@@ -445,6 +445,61 @@ async def test_stalled_set_passed(dut):
     await finish(env)
 
 
+# Tag stage decisions, with the record field of the T1 operation
+ACTION_HIT = 1
+ACTION_JOIN = 2
+ACTION_MISS = 3
+ACTION_PARK = 6
+T1_RECORD_LSB = 96
+
+
+@cocotb.test()
+async def test_one_set_mixed(dut):
+    """Hits, misses, chain joins and parks on one set from operations offered
+    in consecutive cycles. The ways left to the misses are counted out in
+    advance, so the decision for each operation is known."""
+    env = Env(dut, SEED + 31)
+    await env.start(40_000)
+    flows = Flows(env.rng)
+    set_index = 9 % SETS
+    hot, parked, first_miss, second_miss = one_set(set_index, 4, first=1)
+    fillers = one_set(set_index, WAYS - 1, first=10)
+    holders = one_set(set_index, WAYS - 2, first=20)
+
+    # The set holds the hot record and the fillers
+    await offer_packets(env, [flows.update(index) for index in [hot] + fillers])
+    await env.settle()
+
+    # Misses on the holders take all ways but the hot record's and one
+    # filler's, and keep them for a DRAM round trip. The hot record is hit
+    # before each, so that it is never the victim.
+    setup = []
+    for index in holders:
+        setup += [flows.update(hot), flows.update(index)]
+    sequence = [(hot, ACTION_HIT), (first_miss, ACTION_MISS), (first_miss, ACTION_JOIN),
+                (parked, ACTION_PARK), (hot, ACTION_HIT), (second_miss, ACTION_PARK),
+                (first_miss, ACTION_JOIN), (parked, ACTION_PARK), (hot, ACTION_HIT)]
+    env.packets.extend(setup + [flows.update(index) for index, _ in sequence])
+
+    decisions = []
+    while len(decisions) < len(setup) + len(sequence):
+        await env.step()
+        if int(dut.u_tag.t1_valid_q.value) and not int(dut.u_tag.t1_retry_q.value):
+            record = int(dut.u_tag.t1_op_q.value) >> T1_RECORD_LSB & ((1 << 20) - 1)
+            decisions.append((record, int(dut.u_tag.action.value), env.cycle))
+    decisions = decisions[len(setup):]
+    seen = [(record, action) for record, action, _ in decisions]
+    if seen != sequence:
+        raise CheckFailure(f"decisions {seen}, expected {sequence}")
+    # Nothing is parked before the fourth, so the first four take one cycle each
+    span = decisions[3][2] - decisions[0][2] + 1
+    if span != 4:
+        raise CheckFailure(f"hit, miss, join and park took {span} cycles")
+    dut._log.info(f"{len(sequence)} decisions on set {set_index} in "
+                  f"{decisions[-1][2] - decisions[0][2] + 1} cycles")
+    await finish(env)
+
+
 @cocotb.test()
 async def test_all_trackers_busy(dut):
     env = Env(dut, SEED + 6)
@@ -808,6 +863,7 @@ if "COCOTB_TEST_MODULES" not in os.environ:
         "test_back_to_back_one_record",
         "test_export_reset_races_chain",
         "test_full_set",
+        "test_one_set_mixed",
         "test_all_trackers_busy",
         "test_writeback_buffer_full",
         "test_flush_point_exact",
