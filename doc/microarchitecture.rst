@@ -577,11 +577,13 @@ listed below.
      - Record arbiter.
      - Priority with age.
    * - T0
-     - Tag read of the set. Tracker and park match on the record index.
-     - 64 x 20-bit compare.
+     - Tag read of the set. Valid and dirty bits of the set, ways held by
+       trackers, flushed lines and operations in flight. Tracker, write-back
+       and park match on the record index.
+     - 64 x 20-bit compare, 1,024:1 select.
    * - T1
-     - Tag compare, hit or miss, victim choice, tracker allocation or chain
-       join, write-back buffer match, park decision.
+     - Tag compare, hit or miss, victim choice, then one action: hit, chain
+       join, miss with tracker allocation, flush line or park.
      - 8-way compare, pseudo-LRU.
    * - T2
      - Data read of the hit line or the dirty victim. DRAM read for a miss.
@@ -595,13 +597,31 @@ the same set, which read the old state in T0. The victim is chosen by
 pseudo-LRU among ways with no tracker and no operation between tag check and
 data write.
 
-The T1 decision is the longest logic of the stage, so nothing heavy hangs
-behind it. The tag RAM is read in every cycle in which T0 holds an operation,
-and the T1 result only decides whether that read is used. When T1 allocates a
-tracker for the record that T0 holds, the new tracker is selected into the T1
-registers after the T0 compares instead of being merged into them. The hit and
-miss counter increments leave ``nfm_rcache`` through a register and count one
-cycle after the decision.
+T0 and T1 advance in every cycle, and T1 never waits. The T1 decision uses
+the tag RAM word and registers loaded in T0, so its logic is the tag compare,
+the victim choice and a short choice of action. Everything that does not
+depend on the tag compare is formed in T0 from flops and registered: the valid
+and dirty bits of the set, the ways held by trackers, by flushed lines waiting
+for their B response and by operations between tag check and data write, the
+tracker of the record with its chain count, the write-back match and the park
+matches. The update that T1 makes in the same cycle is merged into those
+registers (a valid bit set or a dirty bit cleared, a tracker, write-back slot
+or park entry allocated, a chain joined or popped, a line sent to the data
+stage). A write-back allocated in that cycle for the record in T0 is found in
+T1 by a compare of the evicted tag with the tag of the record, beside the tag
+compare.
+
+A tracker or write-back slot freed in the cycle of the T0 compare still
+counts as busy in T1. That is safe, and the park delays its wake events by
+one cycle so that a miss parked on such a stale view is still woken (section
+10.6).
+
+An operation that T1 cannot finish in its cycle is parked instead of held
+(section 10.6). The arbiter ready and the T0 load come from flops only: the
+park's free count, the retry claim and the ready of the data stage, which
+drops while its skid register is full. The T1 action reaches no T0 load, no
+arbiter ready and no retry choice. The hit and miss counter increments leave
+``nfm_rcache`` through a register and count one cycle after the decision.
 
 The sizes are parameters of ``nfm_rcache`` and its submodules, with the full
 sizes of the requirements as defaults. They are listed below.
@@ -639,10 +659,13 @@ other records pass (hit under miss).
 
 With one operation in its chain a tracker lives for the round trip plus at most
 8 cycles. A miss that finds no free tracker, no free chain entry or a full
-write-back buffer waits at the tag stage. Fills, replays and write-backs do not
-pass that stage, so they keep draining and the wait ends. A miss whose set has
-no way to take, or whose record waits for its B response, is parked instead
-(section 10.6).
+write-back buffer, and a chain join that finds no free chain entry, is parked
+ready to retry. While such an operation is parked, new misses and joins are
+parked as well, and the park retries its ready entries in turn, so new misses
+cannot take every freed tracker ahead of it. Fills, replays and write-backs
+do not pass the tag stage, so they keep draining and the wait ends. A miss
+whose set has no way to take, or whose record waits for its B response, is
+parked until the event that frees it (section 10.6).
 
 The DRAM read beat is registered before it is written into the fill RAM,
 because a path from the port straight into the macro misses its hold time at
@@ -678,7 +701,12 @@ A flush request marks its flush point at the arbiter. The walker first notes
 the busy trackers and the operations in flight between arbiter and data write
 at that point, and waits until all of them have written their lines. It then
 walks the 1,024 sets through the arbiter as flush steps, and each dirty line is
-read into the write-back buffer and marked clean. The flush completes when each
+read into the write-back buffer and marked clean. A step writes one line per
+pass through T1. A step with more dirty lines, or one that waits for a
+write-back slot or for the B response of a line of its set, is parked and
+looks at its set again when it retries. It keeps the ways already written in
+the low bits of its time stamp field, so a line dirtied again after its write
+is not taken twice and the step ends under traffic. The flush completes when each
 write-back that was pending at the flush point or issued by the walk has its B
 response. Lines dirtied after the flush point can be written by the walk or
 left dirty.
@@ -693,7 +721,9 @@ A miss that cannot take a way waits in ``nfm_rcache_park`` beside the tag
 stage, and T1 moves on. Such a miss finds every eligible way of its set held
 by a tracker, by an operation between tag check and data write, or by a
 flushed line waiting for its B response, or it meets the write-back of its own
-record. The park has 16 entries, or 8 in a build with fewer than 16 trackers.
+record. The park also holds operations that found a resource busy in T1 (a
+hit or miss without room in the data stage, a miss or join without a tracker,
+chain entry or write-back slot) and flush steps that must pass T1 again. The park has 16 entries, or 8 in a build with fewer than 16 trackers.
 Each entry holds an ``rcache_op_t``, a ready bit and a mask of the older
 entries of its set. T0 compares the record and the set of its operation with
 every entry, and the two match vectors are registered into T1 like the
@@ -701,7 +731,9 @@ tracker match. T1 masks entries released since and adds the entry written in
 that cycle. A record match parks any operation, and a set match parks a miss,
 while a hit or a chain join on another record of the set goes on. This
 keeps the order of each record, and a later miss cannot take a way that an
-older miss of its set is waiting for.
+older miss of its set is waiting for. A hit or chain join parked for want of
+room waits for no older entry, because it had already passed the parked
+misses of its set.
 
 An entry is eligible to retry when no older entry of its set is parked and its
 ready bit is set. One retry is in flight at a time. It takes T0 in a cycle in
@@ -728,15 +760,19 @@ The ready bits are set by events, not by polling. The events are listed below.
    * - A way of the set is held only by an operation between tag check and
        data write, which frees it without an event
      - The parking operation itself, at once
+   * - The operation found a tracker, chain entry, write-back slot or data
+       stage room busy
+     - The parking operation itself, at once
 
-At most one tracker and one write-back slot are freed per cycle. The events are
-registered, so they also reach an entry written in the cycle of the event,
-whose T1 decision still saw the tracker or slot in use.
+At most one tracker and one write-back slot are freed per cycle. The events
+pass two registers, so they also reach an entry written in the cycle after the
+event, whose T1 decision used masks formed in T0 before the tracker or slot
+was freed.
 
 The arbiter ready drops while 5 or fewer entries are free. The free count is
-registered, so the reserve covers the skid register, T0, T1 and one operation
-taken on the old count. An operation that must park therefore always finds an
-entry, and T1 never waits for the park.
+registered, so the reserve covers T0, T1 and one operation taken on the old
+count, with one entry to spare. An operation that must park therefore always
+finds an entry, and T1 never waits for the park.
 
 
 11 Record Execution

@@ -28,6 +28,7 @@ module nfm_rcache_park
     input  logic                     tag_park_write,
     input  logic                     tag_park_ready,
     input  logic                     tag_park_resource,
+    input  logic                     tag_park_alone,
     output logic                     park_tag_resource_wait,
     input  rcache_op_t               tag_park_op,
     input  logic                     tag_park_repark,
@@ -244,7 +245,9 @@ module nfm_rcache_park
 
   // An entry waits behind every older entry of its set. A reused entry is
   // younger than all others, so its column is cleared when it is written. A
-  // returning flush step brings the ways it has written.
+  // hit or chain join parked for room waits for no other entry, because it
+  // had already passed the parked misses of its set. A returning flush step
+  // brings the ways it has written.
   always_ff @(posedge clk) begin
     if (tag_park_repark) begin
       op_q[tag_park_index] <= tag_park_op;
@@ -254,7 +257,7 @@ module nfm_rcache_park
       for (int i = 0; i < ENTRY_COUNT; i++) begin
         behind_q[i][free_index] <= 1'b0;
       end
-      behind_q[free_index] <= same_set;
+      behind_q[free_index] <= tag_park_alone ? '0 : same_set;
     end
   end
 

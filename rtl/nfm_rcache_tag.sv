@@ -268,6 +268,7 @@ module nfm_rcache_tag
   logic                            requeue;
   logic                            requeue_ready;
   logic                            requeue_resource;
+  logic                            requeue_alone;
   logic                            park_resource_wait;
   logic                            take_resources;
 
@@ -333,6 +334,7 @@ module nfm_rcache_tag
     action           = ACTION_NONE;
     requeue_ready    = 1'b0;
     requeue_resource = 1'b0;
+    requeue_alone    = 1'b0;
     if (t1_valid_q) begin
       if (t1_op_q.flush_step) begin
         if (t1_flush_ready_any_q) begin
@@ -354,10 +356,12 @@ module nfm_rcache_tag
       end else if (follow || (hit && !tracker_match)) begin
         action        = data_tag_ready ? ACTION_HIT : ACTION_PARK;
         requeue_ready = 1'b1;
+        requeue_alone = 1'b1;
       end else if (chain_join) begin
         action           = (track_tag_chain_free && take_resources) ? ACTION_JOIN : ACTION_PARK;
         requeue_ready    = 1'b1;
         requeue_resource = 1'b1;
+        requeue_alone    = 1'b1;
       end else if (!t1_retry_q && (t1_park_set_q || set_stalled)) begin
         action        = ACTION_PARK;
         requeue_ready = stall_short && !t1_park_set_q;
@@ -732,6 +736,7 @@ module nfm_rcache_tag
       .tag_park_write             (park_write),
       .tag_park_ready             (requeue_ready),
       .tag_park_resource          (requeue_resource),
+      .tag_park_alone             (requeue_alone),
       .park_tag_resource_wait     (park_resource_wait),
       .tag_park_op                (park_op),
       .tag_park_repark            (t1_valid_q && t1_retry_q && requeue),

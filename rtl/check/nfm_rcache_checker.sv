@@ -6,16 +6,20 @@ module nfm_rcache_checker
   import nfm_pkg::*;
   import nfm_rcache_pkg::*;
 #(
-    parameter  int unsigned TRACKER_COUNT   = TRACKERS,
-    parameter  int unsigned RECORD_COUNT    = RECORDS,
-    localparam int unsigned INDEX_W         = $clog2(RECORD_COUNT),
-    localparam int unsigned TRACKER_INDEX_W = $clog2(TRACKER_COUNT),
-    localparam int unsigned SLOT_COUNT      = TRACKER_COUNT,
-    localparam int unsigned CHAIN_COUNT     = 2 * TRACKER_COUNT,
-    localparam int unsigned CHAIN_W         = $clog2(CHAIN_COUNT),
-    localparam int unsigned CHAIN_COUNT_W   = CHAIN_W + 1,
-    localparam int unsigned PARK_ENTRIES    = park_entries(TRACKER_COUNT),
-    localparam int unsigned PARK_INDEX_W    = $clog2(PARK_ENTRIES)
+    parameter  int unsigned TRACKER_COUNT     = TRACKERS,
+    parameter  int unsigned RECORD_COUNT      = RECORDS,
+    localparam int unsigned INDEX_W           = $clog2(RECORD_COUNT),
+    localparam int unsigned TRACKER_INDEX_W   = $clog2(TRACKER_COUNT),
+    localparam int unsigned SLOT_COUNT        = TRACKER_COUNT,
+    localparam int unsigned CHAIN_COUNT       = 2 * TRACKER_COUNT,
+    localparam int unsigned CHAIN_W           = $clog2(CHAIN_COUNT),
+    localparam int unsigned CHAIN_COUNT_W     = CHAIN_W + 1,
+    localparam int unsigned PARK_ENTRIES      = park_entries(TRACKER_COUNT),
+    localparam int unsigned PARK_INDEX_W      = $clog2(PARK_ENTRIES),
+    // Arrival bound of the record order proof, for a DRAM that takes every
+    // request at once and answers within DRAM_ANSWER_BOUND cycles
+    parameter  int unsigned RESPONSE_BOUND    = 20,
+    parameter  int unsigned DRAM_ANSWER_BOUND = 3
 ) (
     input logic clk,
     input logic rst_n,
@@ -41,6 +45,12 @@ module nfm_rcache_checker
     input logic            [   DATA_W-1:0] m_dram_wdata,
     input logic                            m_dram_rvalid,
     input logic                            m_dram_rlast,
+    input logic                            m_dram_rready,
+    input logic            [DRAM_ID_W-1:0] m_dram_rid,
+    input logic                            m_dram_bvalid,
+    input logic                            m_dram_bready,
+    input logic            [DRAM_ID_W-1:0] m_dram_bid,
+    input logic                            out_exec_claim_ready,
 
     // Record FIFO
     input logic [$clog2(RECORD_FIFO_DEPTH+1)-1:0] fifo_count,
@@ -72,11 +82,27 @@ module nfm_rcache_checker
     input logic [SLOT_COUNT-1:0][INDEX_W-1:0] wb_tag_record,
 
     // Arbiter and tag stage
-    input logic export_rcache_op_valid,
-    input logic tag_arb_ready,
-    input logic t1_valid,
-    input logic t1_follow,
-    input logic t1_hit,
+    input logic       export_rcache_op_valid,
+    input logic       arb_tag_valid,
+    input rcache_op_t arb_tag_op,
+    input logic       tag_arb_ready,
+    input logic       t1_valid,
+    input logic       t1_follow,
+    input logic       t1_hit,
+    input logic       t1_park,
+    input logic       t1_park_record,
+    input logic       t1_wb_match,
+    input rcache_op_t t1_op,
+    input logic       tag_data_valid,
+    input logic       data_tag_ready,
+
+    // Arrivals at nfm_exec
+    input logic     track_exec_valid,
+    input logic     exec_track_ready,
+    input exec_op_t track_exec_op,
+    input logic     data_exec_valid,
+    input logic     exec_data_ready,
+    input exec_op_t data_exec_op,
 
     // Parked misses
     input logic [PARK_ENTRIES-1:0] park_valid,
@@ -360,6 +386,151 @@ module nfm_rcache_checker
   assert property (park_release |-> park_valid[park_release_index])
   else $error("free park entry released");
 
+  // T1 never waits, so it sends the data stage nothing it cannot take
+  assert property (tag_data_valid |-> data_tag_ready)
+  else $error("tag stage item without room in the data stage");
+
+  // ===========================================================================
+  // Arrival bound with a prompt DRAM
+  // ===========================================================================
+
+  // The operations of one record arrive in order, so an operation is known
+  // at nfm_exec as the arrival of its record that follows those in flight
+  // when it passed the arbiter. One operation at a time is watched.
+  int unsigned        record_flight [int unsigned];
+  logic               accept;
+  logic        [31:0] accept_record;
+  logic               arrive;
+  logic        [31:0] arrive_record;
+
+  assign accept = arb_tag_valid && tag_arb_ready && !arb_tag_op.flush_step;
+  assign accept_record = 32'(arb_tag_op.op.record_index);
+  assign arrive = (track_exec_valid && exec_track_ready) || (data_exec_valid && exec_data_ready);
+  assign arrive_record = (track_exec_valid && exec_track_ready)
+      ? 32'(track_exec_op.op.op.record_index) : 32'(data_exec_op.op.op.record_index);
+
+  // DRAM is prompt while every request is taken at once and answered in time
+  logic [TRACKER_COUNT-1:0][7:0] read_age_q;
+  logic [TRACKER_COUNT-1:0]      read_open_q;
+  logic [   SLOT_COUNT-1:0][7:0] write_age_q;
+  logic [   SLOT_COUNT-1:0]      write_open_q;
+  logic                          dram_late;
+  logic                          dram_late_q;
+
+  always_comb begin
+    dram_late = (m_dram_arvalid && !m_dram_arready) || (m_dram_awvalid && !m_dram_awready)
+        || (m_dram_wvalid && !m_dram_wready) || !out_exec_claim_ready;
+    for (int t = 0; t < TRACKER_COUNT; t++) begin
+      dram_late |= read_open_q[t] && (read_age_q[t] > 8'(DRAM_ANSWER_BOUND));
+    end
+    for (int s = 0; s < SLOT_COUNT; s++) begin
+      dram_late |= write_open_q[s] && (write_age_q[s] > 8'(DRAM_ANSWER_BOUND));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_open_q  <= '0;
+      write_open_q <= '0;
+      dram_late_q  <= 1'b0;
+    end else begin
+      dram_late_q <= dram_late_q || dram_late;
+      for (int t = 0; t < TRACKER_COUNT; t++) begin
+        if (read_age_q[t] != '1) begin
+          read_age_q[t] <= read_age_q[t] + 1'b1;
+        end
+      end
+      for (int s = 0; s < SLOT_COUNT; s++) begin
+        if (write_age_q[s] != '1) begin
+          write_age_q[s] <= write_age_q[s] + 1'b1;
+        end
+      end
+      if (m_dram_rvalid && m_dram_rready) begin
+        read_open_q[m_dram_rid[TRACKER_INDEX_W-1:0]] <= 1'b0;
+      end
+      if (m_dram_arvalid && m_dram_arready) begin
+        read_open_q[m_dram_arid[TRACKER_INDEX_W-1:0]] <= 1'b1;
+        read_age_q[m_dram_arid[TRACKER_INDEX_W-1:0]]  <= 8'd1;
+      end
+      if (m_dram_bvalid && m_dram_bready) begin
+        write_open_q[m_dram_bid[TRACKER_INDEX_W-1:0]] <= 1'b0;
+      end
+      if (m_dram_awvalid && m_dram_awready) begin
+        write_open_q[m_dram_awid[TRACKER_INDEX_W-1:0]] <= 1'b1;
+        write_age_q[m_dram_awid[TRACKER_INDEX_W-1:0]]  <= 8'd1;
+      end
+    end
+  end
+
+  // Watched operation, with the arrivals of its record still ahead of it
+  logic               watch_q;
+  logic        [31:0] watch_record_q;
+  int unsigned        watch_ahead_q;
+  logic        [15:0] watch_age_q;
+  logic               watch_arrive;
+  logic               parked_watch_q;
+  logic        [31:0] parked_record_q;
+  logic               parked_arrive;
+
+  assign watch_arrive  = watch_q && arrive && (arrive_record == watch_record_q)
+      && (watch_ahead_q == 0);
+  assign parked_arrive = parked_watch_q && arrive && (arrive_record == parked_record_q);
+
+  // The count per record changes in place, so the block reads it in order
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      record_flight.delete();
+      watch_q        <= 1'b0;
+      parked_watch_q <= 1'b0;
+    end else begin
+      if (arrive) begin
+        record_flight[arrive_record] = record_flight[arrive_record] - 1;
+        if (record_flight[arrive_record] == 0) begin
+          record_flight.delete(arrive_record);
+        end
+      end
+      if (watch_q && arrive && (arrive_record == watch_record_q) && (watch_ahead_q != 0)) begin
+        watch_ahead_q <= watch_ahead_q - 1;
+      end
+      if (watch_q) begin
+        watch_age_q <= watch_age_q + 1'b1;
+      end
+      if (watch_arrive) begin
+        watch_q <= 1'b0;
+      end
+      if (accept) begin
+        if (!(watch_q && !watch_arrive)) begin
+          watch_q        <= 1'b1;
+          watch_record_q <= accept_record;
+          watch_ahead_q  <= record_flight.exists(accept_record) ? record_flight[accept_record] : 0;
+          watch_age_q    <= 16'd1;
+        end
+        record_flight[accept_record] = (record_flight.exists(accept_record) ?
+                                        record_flight[accept_record] : 0) + 1;
+      end
+
+      // A miss parked behind the write-back of its own record, with no other
+      // operation of the record in flight, is the next arrival of the record
+      if (parked_arrive) begin
+        parked_watch_q <= 1'b0;
+      end
+      if (!parked_watch_q && t1_valid && t1_park && t1_wb_match && !t1_park_record
+          && !t1_op.flush_step && record_flight.exists(
+              32'(t1_op.op.record_index)
+          ) && (record_flight[32'(t1_op.op.record_index)] == 1)) begin
+        parked_watch_q  <= 1'b1;
+        parked_record_q <= 32'(t1_op.op.record_index);
+      end
+    end
+  end
+
+  assert property (watch_q && !watch_arrive && !dram_late_q && !dram_late
+      |-> watch_age_q < 16'(RESPONSE_BOUND))
+  else $error("operation not at nfm_exec within the arrival bound of a prompt DRAM");
+
+  cover property (watch_arrive && !dram_late_q);
+  cover property (parked_arrive);
+
 endmodule
 
 bind nfm_rcache nfm_rcache_checker #(
@@ -388,6 +559,12 @@ bind nfm_rcache nfm_rcache_checker #(
     .m_dram_wdata          (m_dram_wdata),
     .m_dram_rvalid         (m_dram_rvalid),
     .m_dram_rlast          (m_dram_rlast),
+    .m_dram_rready         (m_dram_rready),
+    .m_dram_rid            (m_dram_rid),
+    .m_dram_bvalid         (m_dram_bvalid),
+    .m_dram_bready         (m_dram_bready),
+    .m_dram_bid            (m_dram_bid),
+    .out_exec_claim_ready  (out_exec_claim_ready),
     .fifo_count            (fifo_count),
     .track_tag_valid       (track_tag_valid),
     .track_tag_record      (track_tag_record),
@@ -412,10 +589,24 @@ bind nfm_rcache nfm_rcache_checker #(
     .wb_tag_valid          (wb_tag_valid),
     .wb_tag_record         (wb_tag_record),
     .export_rcache_op_valid(export_rcache_op_valid),
+    .arb_tag_valid         (arb_tag_valid),
+    .arb_tag_op            (arb_tag_op),
     .tag_arb_ready         (tag_arb_ready),
     .t1_valid              (u_tag.t1_valid_q),
     .t1_follow             (u_tag.follow),
     .t1_hit                (u_tag.hit),
+    .t1_park               (u_tag.park_write),
+    .t1_park_record        (u_tag.t1_park_record_q),
+    .t1_wb_match           (u_tag.wb_match),
+    .t1_op                 (u_tag.t1_op_q),
+    .tag_data_valid        (tag_data_valid),
+    .data_tag_ready        (data_tag_ready),
+    .track_exec_valid      (track_exec_valid),
+    .exec_track_ready      (exec_track_ready),
+    .track_exec_op         (track_exec_op),
+    .data_exec_valid       (data_exec_valid),
+    .exec_data_ready       (exec_data_ready),
+    .data_exec_op          (data_exec_op),
     .park_valid            (u_tag.u_park.valid_q),
     .park_write            (u_tag.u_park.tag_park_write),
     .park_free_valid       (u_tag.u_park.free_valid),

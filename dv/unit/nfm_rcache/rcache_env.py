@@ -68,6 +68,7 @@ class Dram:
         self.aw_ready_rate = 1.0
         self.w_ready_rate = 1.0
         self.b_latency = (1, 40)
+        self.read_latency = DRAM_LATENCY
         self.read_error = set()
         self.write_error = set()
         self.clear()
@@ -360,7 +361,7 @@ class Env:
                 raise CheckFailure(f"read ID {ident} is not a tracker")
             index = dram.index(int(d.m_dram_araddr.value))
             dram.claim(index, "read")
-            dram.reads.append((self.cycle + DRAM_LATENCY, ident, index))
+            dram.reads.append((self.cycle + dram.read_latency, ident, index))
             dram.reads_issued += 1
             reads = sum(1 for v in dram.outstanding.values() if v == "read")
             dram.max_outstanding_reads = max(dram.max_outstanding_reads, reads)

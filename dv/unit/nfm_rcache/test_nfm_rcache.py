@@ -8,6 +8,7 @@ import sys
 from pathlib import Path
 
 import cocotb
+from cocotb.triggers import ReadOnly, RisingEdge
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
@@ -501,6 +502,42 @@ async def test_one_set_mixed(dut):
 
 
 @cocotb.test()
+async def test_prompt_dram_response(dut):
+    """With a DRAM that answers within three cycles, the checker's arrival
+    bound is live for every operation, through misses, evictions and chains."""
+    env = Env(dut, SEED + 32)
+    env.dram.read_latency = 1
+    env.dram.b_latency = (1, 1)
+    await env.start(20_000)
+    rng = env.rng
+    flows = Flows(rng)
+    records = (one_set(3, WAYS + 2) + one_set(4, 3)
+               + [rng.randrange(RECORDS) for _ in range(6)])
+    ops = [flows.update(rng.choice(records)) for _ in range(300)]
+
+    # The checker watches one operation at a time; count those that arrive
+    watched = 0
+
+    async def count_watched():
+        nonlocal watched
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            watched += int(dut.checker_i.watch_arrive.value)
+
+    counter = cocotb.start_soon(count_watched())
+    await offer_packets(env, ops, rate=0.25)
+    await env.settle()
+    counter.cancel()
+    if int(dut.checker_i.dram_late_q.value):
+        raise CheckFailure("DRAM answered late, so the arrival bound was not checked")
+    if watched < 50:
+        raise CheckFailure(f"the checker saw only {watched} watched operations arrive")
+    dut._log.info(f"{watched} watched operations arrived within the bound")
+    await finish(env)
+
+
+@cocotb.test()
 async def test_all_trackers_busy(dut):
     env = Env(dut, SEED + 6)
     await env.start(40_000)
@@ -863,7 +900,6 @@ if "COCOTB_TEST_MODULES" not in os.environ:
         "test_back_to_back_one_record",
         "test_export_reset_races_chain",
         "test_full_set",
-        "test_one_set_mixed",
         "test_all_trackers_busy",
         "test_writeback_buffer_full",
         "test_flush_point_exact",
@@ -883,6 +919,26 @@ if "COCOTB_TEST_MODULES" not in os.environ:
             test_dir=Path(__file__).resolve().parent,
             parameters=SMALL_SIZES,
             testcase=os.environ.get("NFM_TESTCASE") or SMALL_CASES,
+            extra_env={"NFM_RCACHE_SIZES": sizes},
+            build_name="nfm_rcache_small",
+        )
+
+    # A second case list on the same build, since the results file is named
+    # after the cases it holds
+    SMALL_PARK_CASES = ["test_one_set_mixed", "test_prompt_dram_response"]
+
+    def test_nfm_rcache_small_park():
+        import nfm_runner
+
+        sizes = ",".join(str(SMALL_SIZES[name]) for name in
+                         ("CACHE_SET_COUNT", "CACHE_WAY_COUNT", "TRACKER_COUNT", "RECORD_COUNT"))
+        nfm_runner.run(
+            toplevel="nfm_rcache",
+            test_module="test_nfm_rcache",
+            sources=rcache_sources(),
+            test_dir=Path(__file__).resolve().parent,
+            parameters=SMALL_SIZES,
+            testcase=SMALL_PARK_CASES,
             extra_env={"NFM_RCACHE_SIZES": sizes},
             build_name="nfm_rcache_small",
         )
