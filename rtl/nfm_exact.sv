@@ -42,7 +42,10 @@ module nfm_exact
     // Settings and counters
     input  logic [        63:0] csr_exact_default_action,
     output logic                exact_csr_commit_done,
-    output logic [COUNTERS-1:0] exact_csr_count
+    output logic [COUNTERS-1:0] exact_csr_count,
+
+    // Rule marks
+    output mark_sequence_t exact_cmd_mark_sequence
 );
 
   localparam int unsigned WAY_ADDR_W = $clog2(EXACT_WAY_DEPTH);
@@ -85,6 +88,8 @@ module nfm_exact
   // Read point
   logic                                   read_s3;
   logic                                   slot_write_s3;
+  logic                                   rule_mark_s3;
+  mark_sequence_t                         mark_sequence_q;
   logic                                   stash_write_s3;
   logic                                   wild_write_s3;
   logic           [       EXACT_WAYS-1:0] way_enable_s3;
@@ -304,6 +309,21 @@ module nfm_exact
       .wild_exact_action_s6  (wild_action_s6)
   );
 
+  // Rule marks
+  // A rule mark ends at the read point. Its sequence tells the command engine
+  // that every item ahead of the mark has been looked up.
+  assign rule_mark_s3 = item_valid_s3_q && item_s3_q.kind == ITEM_RULE_MARK;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mark_sequence_q <= '0;
+    end else if (stage_advance && rule_mark_s3) begin
+      mark_sequence_q <= mark_sequence_t'(item_s3_q.packet);
+    end
+  end
+
+  assign exact_cmd_mark_sequence = mark_sequence_q;
+
   // ===========================================================================
   // Stage 4: way read data
   // ===========================================================================
@@ -314,7 +334,7 @@ module nfm_exact
       item_valid_s5_q <= 1'b0;
       item_valid_s6_q <= 1'b0;
     end else if (stage_advance) begin
-      item_valid_s4_q <= item_valid_s3_q;
+      item_valid_s4_q <= item_valid_s3_q && !rule_mark_s3;
       item_valid_s5_q <= item_valid_s4_q;
       item_valid_s6_q <= item_valid_s5_q;
     end

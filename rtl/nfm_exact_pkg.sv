@@ -18,7 +18,8 @@ package nfm_exact_pkg;
     ITEM_WRITE_WILD  = 3'd3,
     ITEM_FENCE       = 3'd4,
     ITEM_PACKET      = 3'd5,
-    ITEM_MARKER      = 3'd6
+    ITEM_MARKER      = 3'd6,
+    ITEM_RULE_MARK   = 3'd7
   } item_kind_e;
 
   typedef struct packed {
@@ -44,7 +45,8 @@ package nfm_exact_pkg;
   } tail_item_t;
 
   // Table write fields, needed up to the read point only. A table operation
-  // has no packet fields, so they ride in the low bits of lookup_item_t.packet.
+  // has no packet fields, so they ride in the low bits of lookup_item_t.packet,
+  // and so does the sequence of a rule mark.
   typedef struct packed {
     logic [EXACT_WAY_W-1:0]   way;
     logic [EXACT_INDEX_W-1:0] index;

@@ -53,12 +53,16 @@ module nfm_parse
 
   logic key_ignore_port_q;
   logic key_ignore_vlan_q;
+  logic commit_s0;
+
+  // A rule mark passes like a frame and leaves the key settings alone
+  assign commit_s0 = accept_s0 && rx_parse_desc.marker && !rx_parse_desc.rule_mark;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       key_ignore_port_q <= 1'b0;
       key_ignore_vlan_q <= 1'b0;
-    end else if (accept_s0 && rx_parse_desc.marker) begin
+    end else if (commit_s0) begin
       key_ignore_port_q <= csr_parse_key_ignore_port;
       key_ignore_vlan_q <= csr_parse_key_ignore_vlan;
     end

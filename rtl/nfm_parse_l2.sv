@@ -66,6 +66,8 @@ module nfm_parse_l2
   // Ethernet and tags
   always_comb begin
     walk_s0                      = '0;
+    walk_s0.meta.rule_mark       = desc_in.rule_mark;
+    walk_s0.meta.mark_sequence   = desc_in.mark_sequence;
     walk_s0.meta.marker          = desc_in.marker;
     walk_s0.meta.rx_port         = desc_in.rx_port;
     walk_s0.meta.timestamp       = desc_in.timestamp;

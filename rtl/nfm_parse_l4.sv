@@ -161,14 +161,16 @@ module nfm_parse_l4
   end
 
   always_comb begin
-    parsed_out           = '0;
-    parsed_out.marker    = walk_in.meta.marker;
-    parsed_out.rx_port   = walk_in.meta.rx_port;
-    parsed_out.timestamp = walk_in.meta.timestamp;
-    parsed_out.frame_len = walk_in.meta.frame_len;
-    parsed_out.handle    = walk_in.meta.handle;
-    parsed_out.key       = key_l4;
-    parsed_out.header    = header_l4;
+    parsed_out               = '0;
+    parsed_out.rule_mark     = walk_in.meta.rule_mark;
+    parsed_out.mark_sequence = walk_in.meta.mark_sequence;
+    parsed_out.marker        = walk_in.meta.marker;
+    parsed_out.rx_port       = walk_in.meta.rx_port;
+    parsed_out.timestamp     = walk_in.meta.timestamp;
+    parsed_out.frame_len     = walk_in.meta.frame_len;
+    parsed_out.handle        = walk_in.meta.handle;
+    parsed_out.key           = key_l4;
+    parsed_out.header        = header_l4;
   end
 
 endmodule

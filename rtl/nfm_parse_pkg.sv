@@ -89,6 +89,8 @@ package nfm_parse_pkg;
   } walk_next_e;
 
   typedef struct packed {
+    logic                            rule_mark;
+    nfm_pkg::mark_sequence_t         mark_sequence;
     logic                            marker;
     logic                            rx_port;
     logic [nfm_pkg::TIME_W-1:0]      timestamp;

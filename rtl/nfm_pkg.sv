@@ -62,6 +62,8 @@ package nfm_pkg;
   localparam int unsigned CMD_SLOT_W = $clog2(CMD_OVERLAP);
   localparam int unsigned TABLE_OP_AGE_LIMIT = 32;
   localparam int unsigned RECORD_OP_AGE_LIMIT = 32;
+  localparam int MARK_SEQUENCE_WIDTH = 8;
+  typedef logic [MARK_SEQUENCE_WIDTH-1:0] mark_sequence_t;
 
   localparam int unsigned CMD_BYTES = 64;
   localparam int unsigned ENTRY_UNIT_BYTES = 16;
@@ -208,7 +210,11 @@ package nfm_pkg;
   // Streams: ingress, parse, lookup
   // ===========================================================================
 
+  // A rule mark is a marker with rule_mark set, and a settings commit is one
+  // without. Neither carries frame fields.
   typedef struct packed {
+    logic                   rule_mark;
+    mark_sequence_t         mark_sequence;
     logic                   marker;
     logic                   rx_port;
     logic [TIME_W-1:0]      timestamp;
@@ -218,6 +224,8 @@ package nfm_pkg;
   } desc_t;
 
   typedef struct packed {
+    logic                   rule_mark;
+    mark_sequence_t         mark_sequence;
     logic                   marker;
     logic                   rx_port;
     logic [TIME_W-1:0]      timestamp;

@@ -7,41 +7,43 @@ module nfm_rx
   import nfm_pbuf_pkg::*;
   import nfm_rx_pkg::*;
 (
-    input  logic                                      clk,
-    input  logic                                      rst_n,
-    input  logic                                      por_n,
-    input  logic        [     DATA_W-1:0]             mac0_rx_tdata,
-    input  logic        [     KEEP_W-1:0]             mac0_rx_tkeep,
-    input  logic                                      mac0_rx_tlast,
-    input  logic                                      mac0_rx_tuser,
-    input  logic                                      mac0_rx_tvalid,
-    output logic                                      rx_mac0_tready,
-    input  logic        [     DATA_W-1:0]             mac1_rx_tdata,
-    input  logic        [     KEEP_W-1:0]             mac1_rx_tkeep,
-    input  logic                                      mac1_rx_tlast,
-    input  logic                                      mac1_rx_tuser,
-    input  logic                                      mac1_rx_tvalid,
-    output logic                                      rx_mac1_tready,
-    input  logic        [     TIME_W-1:0]             ptp_time,
-    input  logic        [FRAME_LEN_W-1:0]             csr_rx_max_frame,
-    input  logic                                      csr_rx_commit_request,
-    output logic                                      rx_csr_commit_inserted,
-    output logic                                      rx_parse_valid,
-    input  logic                                      rx_parse_ready,
-    output desc_t                                     rx_parse_desc,
-    output logic        [   COUNTERS-1:0]             rx_csr_counter_inc,
-    output logic                                      rx_csr_ready,
-    input  logic                                      pbuf_ready,
-    output logic        [  NFM_PORTS-1:0]             rx_pbuf_cell_request,
-    output logic        [  NFM_PORTS-1:0]             rx_pbuf_cell_open,
-    input  logic        [  NFM_PORTS-1:0]             pbuf_rx_cell_valid,
-    input  logic        [  NFM_PORTS-1:0][CELL_W-1:0] pbuf_rx_cell,
-    output logic        [  NFM_PORTS-1:0]             rx_pbuf_write_valid,
-    output cell_write_t [  NFM_PORTS-1:0]             rx_pbuf_write,
-    output logic        [  NFM_PORTS-1:0]             rx_pbuf_link_valid,
-    output cell_link_t  [  NFM_PORTS-1:0]             rx_pbuf_link,
-    output logic        [  NFM_PORTS-1:0]             rx_pbuf_free_valid,
-    output cell_free_t  [  NFM_PORTS-1:0]             rx_pbuf_free
+    input  logic                                         clk,
+    input  logic                                         rst_n,
+    input  logic                                         por_n,
+    input  logic           [     DATA_W-1:0]             mac0_rx_tdata,
+    input  logic           [     KEEP_W-1:0]             mac0_rx_tkeep,
+    input  logic                                         mac0_rx_tlast,
+    input  logic                                         mac0_rx_tuser,
+    input  logic                                         mac0_rx_tvalid,
+    output logic                                         rx_mac0_tready,
+    input  logic           [     DATA_W-1:0]             mac1_rx_tdata,
+    input  logic           [     KEEP_W-1:0]             mac1_rx_tkeep,
+    input  logic                                         mac1_rx_tlast,
+    input  logic                                         mac1_rx_tuser,
+    input  logic                                         mac1_rx_tvalid,
+    output logic                                         rx_mac1_tready,
+    input  logic           [     TIME_W-1:0]             ptp_time,
+    input  logic           [FRAME_LEN_W-1:0]             csr_rx_max_frame,
+    input  logic                                         csr_rx_commit_request,
+    output logic                                         rx_csr_commit_inserted,
+    input  logic                                         cmd_rx_mark_request,
+    input  mark_sequence_t                               cmd_rx_mark_sequence,
+    output logic                                         rx_parse_valid,
+    input  logic                                         rx_parse_ready,
+    output desc_t                                        rx_parse_desc,
+    output logic           [   COUNTERS-1:0]             rx_csr_counter_inc,
+    output logic                                         rx_csr_ready,
+    input  logic                                         pbuf_ready,
+    output logic           [  NFM_PORTS-1:0]             rx_pbuf_cell_request,
+    output logic           [  NFM_PORTS-1:0]             rx_pbuf_cell_open,
+    input  logic           [  NFM_PORTS-1:0]             pbuf_rx_cell_valid,
+    input  logic           [  NFM_PORTS-1:0][CELL_W-1:0] pbuf_rx_cell,
+    output logic           [  NFM_PORTS-1:0]             rx_pbuf_write_valid,
+    output cell_write_t    [  NFM_PORTS-1:0]             rx_pbuf_write,
+    output logic           [  NFM_PORTS-1:0]             rx_pbuf_link_valid,
+    output cell_link_t     [  NFM_PORTS-1:0]             rx_pbuf_link,
+    output logic           [  NFM_PORTS-1:0]             rx_pbuf_free_valid,
+    output cell_free_t     [  NFM_PORTS-1:0]             rx_pbuf_free
 );
 
   // ===========================================================================
@@ -145,24 +147,139 @@ module nfm_rx
   end
 
   // ===========================================================================
+  // Stream state
+  // ===========================================================================
+
+  logic                                                   commit_pending_q;
+  logic                                                   last_port_q;
+  logic                                                   parse_valid_q;
+  desc_t                                                  parse_desc_q;
+  logic                                                   inserted_q;
+  logic                                                   merge_load;
+  logic                                                   marker_load;
+  logic                                                   frame_load;
+  logic                                                   pick_valid;
+  logic                                                   pick_port;
+  desc_t                                                  pick_desc;
+
+  // ===========================================================================
+  // Rule marks
+  // ===========================================================================
+
+  // A frame whose last beat is taken in the request cycle reaches its FIFO two
+  // cycles later, so the frame counts are sampled three cycles after the
+  // request.
+  logic           [    MARK_DELAY-1:0]                    request_delay_q;
+  mark_sequence_t [    MARK_DELAY-1:0]                    sequence_delay_q;
+  logic           [     NFM_PORTS-1:0][FRAME_COUNT_W-1:0] commit_count_q;
+  logic           [     NFM_PORTS-1:0][FRAME_COUNT_W-1:0] pop_count_q;
+  mark_pending_t  [  MARK_PENDING-1:0]                    pending_q;
+  mark_pending_t  [  MARK_PENDING-1:0]                    pending_next;
+  logic           [MARK_PENDING_W-1:0]                    pending_count_q;
+  logic           [MARK_PENDING_W-1:0]                    pending_count_next;
+  logic           [MARK_PENDING_W-1:0]                    pending_kept;
+  logic           [     NFM_PORTS-1:0]                    port_passed;
+  logic                                                   mark_take;
+  logic                                                   mark_ready;
+  logic                                                   mark_load;
+  mark_pending_t                                          mark_new;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      request_delay_q <= '0;
+    end else begin
+      request_delay_q <= {request_delay_q[MARK_DELAY-2:0], cmd_rx_mark_request};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cmd_rx_mark_request) begin
+      sequence_delay_q[0] <= cmd_rx_mark_sequence;
+    end
+    for (int stage = 1; stage < MARK_DELAY; stage++) begin
+      if (request_delay_q[stage-1]) begin
+        sequence_delay_q[stage] <= sequence_delay_q[stage-1];
+      end
+    end
+  end
+
+  // Frames into and out of each descriptor FIFO
+  for (genvar port = 0; port < NFM_PORTS; port++) begin : g_count
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        commit_count_q[port] <= '0;
+      end else if (commit_valid[port]) begin
+        commit_count_q[port] <= commit_count_q[port] + 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        pop_count_q[port] <= '0;
+      end else if (head_pop[port]) begin
+        pop_count_q[port] <= pop_count_q[port] + 1'b1;
+      end
+    end
+
+    // Signed difference, never more than two FIFO depths apart
+    logic [FRAME_COUNT_W-1:0] pop_lead;
+
+    assign pop_lead          = pop_count_q[port] - pending_q[0].snapshot[port];
+    assign port_passed[port] = !pop_lead[FRAME_COUNT_W-1];
+  end
+
+  // Pending snapshots, oldest first. A request that finds the queue full
+  // moves the newest entry up to its own counts and sequence.
+  assign mark_take              = request_delay_q[MARK_DELAY-1];
+  assign mark_new.mark_sequence = sequence_delay_q[MARK_DELAY-1];
+  assign mark_new.snapshot      = commit_count_q;
+  assign mark_ready             = (pending_count_q != '0) && (&port_passed);
+  assign mark_load              = merge_load && !commit_pending_q && mark_ready;
+
+  always_comb begin
+    pending_next = pending_q;
+    pending_kept = pending_count_q;
+    if (mark_load) begin
+      for (int entry = 0; entry < MARK_PENDING - 1; entry++) begin
+        pending_next[entry] = pending_q[entry+1];
+      end
+      pending_kept = pending_count_q - 1'b1;
+    end
+    pending_count_next = pending_kept;
+    if (mark_take) begin
+      if (pending_kept == MARK_PENDING_W'(MARK_PENDING)) begin
+        pending_next[MARK_PENDING-1] = mark_new;
+      end else begin
+        pending_next[pending_kept] = mark_new;
+        pending_count_next         = pending_kept + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_count_q <= '0;
+    end else if (mark_load || mark_take) begin
+      pending_count_q <= pending_count_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (mark_load || mark_take) begin
+      pending_q <= pending_next;
+    end
+  end
+
+  // ===========================================================================
   // Merge
   // ===========================================================================
 
-  // A pending commit marker goes out ahead of any descriptor. Otherwise the
-  // ports alternate when both have a descriptor.
-  logic  commit_pending_q;
-  logic  last_port_q;
-  logic  parse_valid_q;
-  desc_t parse_desc_q;
-  logic  inserted_q;
-  logic  merge_load;
-  logic  marker_load;
-  logic  pick_valid;
-  logic  pick_port;
-  desc_t pick_desc;
-
+  // A pending commit marker goes out first, then a rule mark whose frames
+  // have all left the FIFOs. Otherwise the ports alternate when both have a
+  // descriptor.
   assign merge_load  = !parse_valid_q || rx_parse_ready;
   assign marker_load = merge_load && commit_pending_q;
+  assign frame_load  = merge_load && !commit_pending_q && !mark_ready;
 
   always_comb begin
     pick_valid = 1'b0;
@@ -178,15 +295,20 @@ module nfm_rx
 
   always_comb begin
     head_pop = '0;
-    if (merge_load && !commit_pending_q && pick_valid) begin
+    if (frame_load && pick_valid) begin
       head_pop[pick_port] = 1'b1;
     end
   end
 
   always_comb begin
-    pick_desc        = '0;
-    pick_desc.marker = commit_pending_q;
-    if (!commit_pending_q) begin
+    pick_desc = '0;
+    if (commit_pending_q) begin
+      pick_desc.marker = 1'b1;
+    end else if (mark_ready) begin
+      pick_desc.marker        = 1'b1;
+      pick_desc.rule_mark     = 1'b1;
+      pick_desc.mark_sequence = pending_q[0].mark_sequence;
+    end else begin
       pick_desc.rx_port   = pick_port;
       pick_desc.timestamp = head_meta[pick_port].timestamp;
       pick_desc.frame_len = head_meta[pick_port].frame_len;
@@ -199,12 +321,12 @@ module nfm_rx
     if (!rst_n) begin
       parse_valid_q <= 1'b0;
     end else if (merge_load) begin
-      parse_valid_q <= commit_pending_q || pick_valid;
+      parse_valid_q <= commit_pending_q || mark_ready || pick_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (merge_load && (commit_pending_q || pick_valid)) begin
+    if (merge_load && (commit_pending_q || mark_ready || pick_valid)) begin
       parse_desc_q <= pick_desc;
     end
   end

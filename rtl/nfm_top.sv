@@ -271,6 +271,11 @@ module nfm_top
   logic                                                   rx_parse_valid;
   logic                                                   rx_parse_ready;
   desc_t                                                  rx_parse_desc;
+  logic                                                   cmd_rx_mark_request;
+  mark_sequence_t                                         cmd_rx_mark_sequence;
+  /* verilator lint_off UNUSEDSIGNAL */
+  mark_sequence_t                                         exact_cmd_mark_sequence;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                     [  NFM_PORTS-1:0]             rx_pbuf_cell_request;
   logic                     [  NFM_PORTS-1:0]             rx_pbuf_cell_open;
   logic                     [  NFM_PORTS-1:0]             pbuf_rx_cell_valid;
@@ -297,6 +302,12 @@ module nfm_top
   logic                     [     KEEP_W-1:0]             pbuf_out_data_keep;
   logic                                                   pbuf_out_data_last;
 
+  // Rule mark stand-in
+  // No request is made until the command engine drives these, and the mark
+  // sequence from nfm_exact is read by no one meanwhile.
+  assign cmd_rx_mark_request  = 1'b0;
+  assign cmd_rx_mark_sequence = '0;
+
   nfm_rx u_rx (
       .clk                   (clk),
       .rst_n                 (core_rst_n),
@@ -317,6 +328,8 @@ module nfm_top
       .csr_rx_max_frame      (csr_settings_snapshot.max_frame),
       .csr_rx_commit_request (csr_rx_commit_request),
       .rx_csr_commit_inserted(rx_csr_commit_inserted),
+      .cmd_rx_mark_request   (cmd_rx_mark_request),
+      .cmd_rx_mark_sequence  (cmd_rx_mark_sequence),
       .rx_parse_valid        (rx_parse_valid),
       .rx_parse_ready        (rx_parse_ready),
       .rx_parse_desc         (rx_parse_desc),
@@ -425,7 +438,8 @@ module nfm_top
       .exact_pbuf_free_handle  (exact_pbuf_free_handle),
       .csr_exact_default_action(csr_settings_snapshot.default_action),
       .exact_csr_commit_done   (exact_csr_commit_done),
-      .exact_csr_count         (exact_csr_counter_inc)
+      .exact_csr_count         (exact_csr_counter_inc),
+      .exact_cmd_mark_sequence (exact_cmd_mark_sequence)
   );
 
   // ===========================================================================

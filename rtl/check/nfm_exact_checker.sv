@@ -28,21 +28,24 @@ module nfm_exact_checker
     input logic                    exact_pbuf_free_ready,
     input logic       [CELL_W-1:0] exact_pbuf_free_handle,
 
-    input logic                                     stage_advance,
-    input logic                                     running,
-    input logic                                     clear_active_q,
-    input logic [EXACT_WAYS-1:0]                    way_enable_s3,
-    input logic [EXACT_WAYS-1:0]                    way_write_enable_s3,
-    input logic                                     read_s3,
-    input logic [EXACT_WAYS-1:0][EXACT_INDEX_W-1:0] hash_index_s3,
-    input logic                                     op_due,
-    input logic [           5:0]                    op_wait,
-    input logic                                     rcache_push,
-    input logic                                     rcache_full,
-    input logic                                     out_push,
-    input logic                                     out_full,
-    input logic                                     free_push,
-    input logic                                     free_full
+    input logic                                               stage_advance,
+    input logic                                               running,
+    input logic                                               clear_active_q,
+    input logic           [EXACT_WAYS-1:0]                    way_enable_s3,
+    input logic           [EXACT_WAYS-1:0]                    way_write_enable_s3,
+    input logic                                               read_s3,
+    input logic           [EXACT_WAYS-1:0][EXACT_INDEX_W-1:0] hash_index_s3,
+    input logic                                               op_due,
+    input logic           [           5:0]                    op_wait,
+    input logic                                               rcache_push,
+    input logic                                               rcache_full,
+    input logic                                               out_push,
+    input logic                                               out_full,
+    input logic                                               free_push,
+    input logic                                               free_full,
+    input logic                                               rule_mark_s3,
+    input logic                                               item_valid_s4_q,
+    input mark_sequence_t                                     exact_cmd_mark_sequence
 );
 
   localparam logic [EXACT_INDEX_W-1:0] INDEX_END = EXACT_INDEX_W'(EXACT_WAY_DEPTH);
@@ -60,6 +63,9 @@ module nfm_exact_checker
   assert property (parse_exact_valid && !parse_exact_ready |=> parse_exact_valid && $stable(
       parse_exact_parsed
   ));
+
+  a_rule_mark_is_marker :
+  assert property (parse_exact_valid && parse_exact_parsed.rule_mark |-> parse_exact_parsed.marker);
 
   a_op_kind_legal :
   assert property (cmd_exact_op_valid |-> cmd_exact_op.kind <= TOP_FENCE);
@@ -154,6 +160,23 @@ module nfm_exact_checker
   a_rcache_kind :
   assert property (exact_rcache_op_valid |-> exact_rcache_op.kind inside {ROP_UPDATE, ROP_FENCE});
 
+  // ===========================================================================
+  // Rule marks
+  // ===========================================================================
+
+  a_mark_sequence_source :
+  assert property (!$stable(exact_cmd_mark_sequence) |-> $past(stage_advance && rule_mark_s3));
+
+  a_mark_sequence_rising :
+  assert property (!$stable(
+      exact_cmd_mark_sequence
+  ) |-> $signed(
+      exact_cmd_mark_sequence - $past(exact_cmd_mark_sequence)
+  ) > 0);
+
+  a_mark_not_dispatched :
+  assert property (stage_advance && rule_mark_s3 |=> !item_valid_s4_q);
+
 endmodule
 
 bind nfm_exact nfm_exact_checker #(
@@ -192,5 +215,8 @@ bind nfm_exact nfm_exact_checker #(
     .out_push                (u_dispatch.u_out_fifo.push_valid),
     .out_full                (u_dispatch.out_full),
     .free_push               (u_dispatch.u_free_fifo.push_valid),
-    .free_full               (u_dispatch.free_full)
+    .free_full               (u_dispatch.free_full),
+    .rule_mark_s3            (rule_mark_s3),
+    .item_valid_s4_q         (item_valid_s4_q),
+    .exact_cmd_mark_sequence (exact_cmd_mark_sequence)
 );

@@ -97,7 +97,8 @@ module nfm_parse_checker
   // ===========================================================================
 
   a_key_copy_at_marker :
-  assert property (rx_parse_valid && rx_parse_ready && rx_parse_desc.marker |=>
+  assert property (rx_parse_valid && rx_parse_ready && rx_parse_desc.marker &&
+                   !rx_parse_desc.rule_mark |=>
                    key_ignore_port_q == $past(
       csr_parse_key_ignore_port
   ) && key_ignore_vlan_q == $past(
@@ -105,7 +106,8 @@ module nfm_parse_checker
   ));
 
   a_key_hold :
-  assert property (!(rx_parse_valid && rx_parse_ready && rx_parse_desc.marker) |=> $stable(
+  assert property (!(rx_parse_valid && rx_parse_ready && rx_parse_desc.marker &&
+                     !rx_parse_desc.rule_mark) |=> $stable(
       key_ignore_port_q
   ) && $stable(
       key_ignore_vlan_q

@@ -6,20 +6,27 @@ module nfm_rx_checker
   import nfm_pkg::*;
   import nfm_rx_pkg::*;
 (
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic                         pbuf_ready,
-    input logic                         rx_mac0_tready,
-    input logic                         rx_mac1_tready,
-    input logic                         rx_parse_valid,
-    input logic                         rx_parse_ready,
-    input desc_t                        rx_parse_desc,
-    input logic                         rx_csr_commit_inserted,
-    input logic         [NFM_PORTS-1:0] commit_valid,
-    input logic         [NFM_PORTS-1:0] fifo_full,
-    input logic         [NFM_PORTS-1:0] head_valid,
-    input logic         [NFM_PORTS-1:0] head_pop,
-    input port_counts_t [NFM_PORTS-1:0] port_counts
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic                                pbuf_ready,
+    input logic                                rx_mac0_tready,
+    input logic                                rx_mac1_tready,
+    input logic                                rx_parse_valid,
+    input logic                                rx_parse_ready,
+    input desc_t                               rx_parse_desc,
+    input logic                                rx_csr_commit_inserted,
+    input logic                                cmd_rx_mark_request,
+    input mark_sequence_t                      cmd_rx_mark_sequence,
+    input logic                                mark_load,
+    input logic                                mark_ready,
+    input logic                                merge_load,
+    input logic           [MARK_PENDING_W-1:0] pending_count_q,
+    input mark_pending_t                       pending_head,
+    input logic           [     NFM_PORTS-1:0] commit_valid,
+    input logic           [     NFM_PORTS-1:0] fifo_full,
+    input logic           [     NFM_PORTS-1:0] head_valid,
+    input logic           [     NFM_PORTS-1:0] head_pop,
+    input port_counts_t   [     NFM_PORTS-1:0] port_counts
 );
 
   default clocking @(posedge clk);
@@ -48,6 +55,54 @@ module nfm_rx_checker
 
   a_marker_shown :
   assert property (rx_csr_commit_inserted |-> rx_parse_valid && rx_parse_desc.marker);
+
+  // ===========================================================================
+  // Rule marks
+  // ===========================================================================
+
+  mark_sequence_t request_last_q;
+  mark_sequence_t mark_last_q;
+  logic           mark_out;
+
+  assign mark_out = rx_parse_valid && rx_parse_ready && rx_parse_desc.rule_mark;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      request_last_q <= '0;
+      mark_last_q    <= '0;
+    end else begin
+      if (cmd_rx_mark_request) begin
+        request_last_q <= cmd_rx_mark_sequence;
+      end
+      if (mark_out) begin
+        mark_last_q <= rx_parse_desc.mark_sequence;
+      end
+    end
+  end
+
+  a_request_sequence :
+  assert property (cmd_rx_mark_request |-> cmd_rx_mark_sequence == request_last_q + 1'b1);
+
+  a_rule_mark_is_marker :
+  assert property (rx_parse_valid && rx_parse_desc.rule_mark |-> rx_parse_desc.marker);
+
+  a_rule_mark_shown :
+  assert property (mark_load |=> rx_parse_valid && rx_parse_desc.rule_mark &&
+                   rx_parse_desc.mark_sequence == $past(
+      pending_head.mark_sequence
+  ));
+
+  a_rule_mark_holds_frames :
+  assert property (mark_ready && merge_load |-> head_pop == '0);
+
+  a_rule_mark_rising :
+  assert property (mark_out |-> $signed(rx_parse_desc.mark_sequence - mark_last_q) > 0);
+
+  a_rule_mark_requested :
+  assert property (mark_out |-> $signed(request_last_q - rx_parse_desc.mark_sequence) >= 0);
+
+  a_pending_bound :
+  assert property (pending_count_q <= MARK_PENDING_W'(MARK_PENDING));
 
   // ===========================================================================
   // FIFOs and fates
@@ -92,6 +147,13 @@ bind nfm_rx nfm_rx_checker u_nfm_rx_checker (
     .rx_parse_ready        (rx_parse_ready),
     .rx_parse_desc         (rx_parse_desc),
     .rx_csr_commit_inserted(rx_csr_commit_inserted),
+    .cmd_rx_mark_request   (cmd_rx_mark_request),
+    .cmd_rx_mark_sequence  (cmd_rx_mark_sequence),
+    .mark_load             (mark_load),
+    .mark_ready            (mark_ready),
+    .merge_load            (merge_load),
+    .pending_count_q       (pending_count_q),
+    .pending_head          (pending_q[0]),
     .commit_valid          (commit_valid),
     .fifo_full             (fifo_full),
     .head_valid            (head_valid),
