@@ -501,8 +501,18 @@ in ``ERR_RESET_CUT[port]``, and no part of it is buffered or classified.
 
 The merge takes descriptors from the two port queues round robin and emits at
 most one per cycle. Frames of one port keep their arrival order in the merged
-order. The merge also inserts the commit markers of settings commits (section
-11.4), which take one slot each and carry no frame.
+order. The merge also inserts two kinds of marker, which take one slot each and
+carry no frame:
+
+* the commit marker of a settings commit (section 11.4);
+* the rule mark of a rule mark request (section 13.1).
+
+A rule mark is placed behind every frame whose last beat was accepted on either
+port in or before the cycle of its request. Requests that wait for the same
+frames share one rule mark, so marks never take more merge slots than there are
+requests, and at most two rule marks wait at a time. Markers do not change the
+order of the frames between them. A rule mark is not classified, counted or
+delivered.
 
 
 5 Parsing
@@ -2067,13 +2077,44 @@ resource. Where the order is free, the section says so.
 --------------------------------------
 
 A table write takes effect at one point in the merged order, its place in the
-lookup stream (section 6.3). A packet whose last beat was accepted before the
-command was fetched is classified without the change. A packet whose first beat
-is accepted after the completion ring's tail has passed the command's
-completion is classified with it. Between those points either outcome is
-allowed, but once a packet sees the change, all later packets of the merged
-order see it. Packets of one port keep their order, so this can be checked port
-by port.
+lookup stream (section 6.3). The command engine makes a rule mark request
+before it writes a command's change, and it makes the write only after the
+rule mark of that request has been looked up. A packet whose last beat was
+accepted on either port in or before the cycle of the request is therefore
+classified without the change. A packet whose first beat is accepted after the
+completion ring's tail has passed the command's completion is classified with
+it. Between those points either outcome is allowed, but once a packet sees the
+change, all later packets of the merged order see it. Packets of one port keep
+their order, so this can be checked port by port.
+
+Each request carries a sequence number one above that of the previous request
+(8 bits, wrapping, with the first request after reset numbered 1). The lookup
+reports the sequence of the newest rule mark it has looked up. Once that value
+is at or past sequence s, counted as a signed 8-bit difference, every frame
+whose last beat was accepted in or before the cycle of request s has been
+classified. The signals are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``cmd_rx_mark_request``
+     - 1
+     - Rule mark request, one cycle per request. Requests may come in
+       consecutive cycles.
+   * - ``cmd_rx_mark_sequence``
+     - 8
+     - Sequence of the request, valid with ``cmd_rx_mark_request``.
+   * - ``exact_cmd_mark_sequence``
+     - 8
+     - Sequence of the newest rule mark looked up, 0 after reset.
+
+A rule mark covers request s at most 140 merge slots (settings-commit markers
+not counted) and 3 cycles after the request, and the lookup reports it 13
+cycles after it leaves the merge when the parser and the lookup do not stall.
 
 13.2 Displacement and Two Ports
 -------------------------------

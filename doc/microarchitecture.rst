@@ -148,7 +148,8 @@ receiver must take the transfer. The streams are listed below.
      - Payload
    * - ``rx_parse``
      - ``nfm_rx``, ``nfm_parse``
-     - ``desc_t``: marker, port, time stamp, length, handle, window.
+     - ``desc_t``: marker, rule mark and its sequence, port, time stamp,
+       length, handle, window.
    * - ``parse_exact``
      - ``nfm_parse``, ``nfm_exact``
      - ``parsed_t``: descriptor fields, flow key, parsed header.
@@ -156,6 +157,12 @@ receiver must take the transfer. The streams are listed below.
      - ``nfm_cmd``, ``nfm_exact``
      - ``table_op_t``: read a slot set, write a slot, stash entry or
        wildcard rule, fence marker.
+   * - ``cmd_rx_mark``
+     - ``nfm_cmd``, ``nfm_rx``
+     - Valid only: rule mark request and its sequence.
+   * - ``exact_cmd_mark_sequence``
+     - ``nfm_exact``, ``nfm_cmd``
+     - Register: sequence of the newest rule mark past the read point.
    * - ``exact_cmd_result``
      - ``nfm_exact``, ``nfm_cmd``
      - ``table_result_t``, valid only: four way entries, stash hit and free
@@ -285,6 +292,46 @@ commit request from ``nfm_csr`` is inserted as a marker descriptor in the next
 free slot. ``MAX_FRAME`` switches at the marker, for frames whose first beat
 comes afterwards.
 
+A rule mark request is delayed by three cycles, because a frame whose last beat
+is accepted in the request cycle is pushed into its queue in R2. Each port
+counts the descriptors pushed into its queue and popped by the merge in 8-bit
+counters. The delayed request stores the push counts of both ports and its
+sequence as a pending snapshot. The oldest snapshot becomes a rule mark in the
+first free slot once both pop counts have reached its push counts (signed
+difference), and no descriptor is popped while it is ready. Only the commit
+marker goes ahead of it. The priorities of the merge are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Order
+     - Item
+   * - 1
+     - Commit marker of a pending settings commit.
+   * - 2
+     - Rule mark of the oldest snapshot, once both ports have reached it.
+   * - 3
+     - Descriptor, round robin when both queue heads are valid.
+
+Two snapshots can wait. A request that finds both taken overwrites the newer
+one with its own counts and sequence, which covers the older requests as well.
+The older snapshot is never overwritten, so a steady stream of requests cannot
+hold back a rule mark, and each request adds at most one mark. The round-robin
+pointer moves only with descriptors, so the frame order is the same as without
+marks.
+
+A pop count can run ahead of a snapshot while the other port catches up, but
+never by more than about two queue depths, so 8 bits tell every pair of counts
+apart. The rule mark that covers a request is bounded as follows. The snapshot
+stops changing when it becomes the oldest, and each queue then holds at most 32
+descriptors ahead of it. Round robin pops at most 67 descriptors before both
+ports have reached it, counting two for a push not yet visible at the queue
+head. A snapshot that waits behind another adds that snapshot's 67 descriptors
+and its mark. With the descriptor in the merge register and up to three pops in
+the request delay, at most 140 items leave the merge between a request and its
+rule mark. Commit markers come on top of these.
+
 
 6 Parser
 ========
@@ -323,7 +370,8 @@ stage plan is listed below.
      - Limit compares.
 
 ``KEY_CTRL`` is sampled when a commit marker enters S0, and later packets carry
-the sampled value down the pipeline. An IPv6 Fragment header that straddles a
+the sampled value down the pipeline. A rule mark passes like a packet and does
+not sample ``KEY_CTRL``. An IPv6 Fragment header that straddles a
 beat boundary of the frame needs no care here, because the window is one flat
 array.
 
@@ -417,6 +465,14 @@ takes effect between two packets and never between the reads of one packet.
 A table operation has no packet fields, so its write fields (slot, stash and
 rule index, valid bit, mask and action) travel in the packet bits of its
 lookup item up to the read point.
+
+A rule mark takes a lookup slot like a packet, with its sequence in the packet
+bits. When it leaves X3, its sequence is loaded into
+``exact_cmd_mark_sequence``, and the mark goes no further, so it is never
+classified, counted or dispatched. Every packet ahead of it has then made its
+reads, and a table write that ``nfm_cmd`` sends in answer enters X0 behind
+them. The sequence is visible four cycles after the mark enters X0 when the
+pipeline does not stall.
 
 8.2 Dispatch and Record FIFO
 ----------------------------

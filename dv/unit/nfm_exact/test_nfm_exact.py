@@ -34,6 +34,9 @@ AGE_LIMIT = 32
 # Cycles from the input handshake to the output handshake with every stream ready
 DISPATCH_LATENCY = 8
 RESULT_LATENCY = 7
+# Cycles from a rule mark's input handshake to its sequence on the output, no stall
+MARK_LATENCY = 4
+ITEM_PACKET = 5
 CLOCK_NS = 2
 LONG = os.environ.get("NFM_LONG") == "1"
 
@@ -51,7 +54,7 @@ COUNTED = (CNT_AGGREGATED, CNT_RULE_DROP, CNT_EXACT_HIT, CNT_WILD_HIT, CNT_DEFAU
 KEY_FIELDS = [("l3_type", 2), ("ip_proto", 8), ("src_addr", 128), ("dst_addr", 128),
               ("src_port", 16), ("dst_port", 16), ("rx_port", 1), ("vlan_id", 12)]
 ACTION_FIELDS = [("kind", 3), ("channel", 4), ("trim_len", 14), ("instr", 2), ("record_index", 20)]
-PARSED_FIELDS = [("marker", 1), ("rx_port", 1), ("timestamp", 64), ("frame_len", 14),
+PARSED_FIELDS = [("rule_mark", 1), ("mark_sequence", 8), ("marker", 1), ("rx_port", 1), ("timestamp", 64), ("frame_len", 14),
                  ("handle", 11), ("key", KEY_W), ("header", 384)]
 OP_FIELDS = [("kind", 3), ("cmd_slot", 2), ("way", 2), ("index", 14), ("stash_index", 3),
              ("wild_index", 6), ("entry", ENTRY_W), ("rule", 1 + 2 * KEY_W + ACTION_W)]
@@ -212,6 +215,13 @@ class Bench:
         self.op_slot_waits = []
         self.packet_times = []
         self.handled = Counter()
+        self.packets_taken = 0
+        self.read_point_packets = 0
+        self.marks_taken = []
+        self.marks_covered = 0
+        self.mark_sequence = 0
+        self.mark_latencies = []
+        self.on_mark = None
 
     def reset_expectations(self):
         self.expect = {"rcache": deque(), "out": deque(), "free": deque(), "result": deque()}
@@ -245,6 +255,9 @@ class Bench:
 
     def send_marker(self, word):
         self.packets.append(("marker", word))
+
+    def send_rule_mark(self, sequence):
+        self.packets.append(("rule", sequence))
 
     def write_slot(self, way, index, valid, key, action, cmd_slot=0):
         self.ops.append({"kind": TOP_WRITE_SLOT, "cmd_slot": cmd_slot, "way": way, "index": index,
@@ -280,6 +293,9 @@ class Bench:
 
     def accept_packet(self, item):
         self.handled["packet"] += 1
+        if item.get("rule_mark"):
+            self.marks_taken.append((item["mark_sequence"], self.packets_taken, self.cycle, []))
+            return
         if item["marker"]:
             self.model.default = action_from_word(self.default_word)
             self.expected_commits += 1
@@ -388,7 +404,9 @@ class Bench:
             (self.packets if target == "packet" else self.ops).appendleft(item)
         if self.packet_presented is None and self.packets and self.rng.random() < self.packet_rate:
             item = self.packets.popleft()
-            if isinstance(item, tuple):
+            if isinstance(item, tuple) and item[0] == "rule":
+                item = {**self.packet(0, marker=1), "rule_mark": 1, "mark_sequence": item[1]}
+            elif isinstance(item, tuple):
                 self.default_word = item[1]
                 dut.csr_exact_default_action.value = item[1]
                 item = self.packet(0, marker=1)
@@ -412,9 +430,11 @@ class Bench:
         packet_taken = self.packet_presented is not None and packet_ready
         op_taken = self.op_presented is not None and op_ready
         assert not (packet_taken and op_taken), f"cycle {self.cycle}: two items in one slot"
+        self.check_mark_sequence()
         if packet_taken:
             if not self.packet_presented["marker"]:
                 self.packet_times.append(self.cycle)
+                self.packets_taken += 1
             self.accept_packet(self.packet_presented)
             self.packet_presented = None
         if op_taken:
@@ -442,6 +462,40 @@ class Bench:
                     self.counts[index] += 1
             assert counts & ~sum(1 << index for index in COUNTED) == 0
 
+    def check_mark_sequence(self):
+        """The mark sequence moves only once the packets ahead of the mark were looked up.
+
+        The read point is watched inside the pipeline: a packet in stage 3 that
+        advances has been looked up by the next edge."""
+        dut = self.dut
+        advance = int(dut.stage_advance.value)
+        for _, _, _, stalls in self.marks_taken[self.marks_covered:]:
+            stalls.append(1 - advance)
+        sequence = int(dut.exact_cmd_mark_sequence.value)
+        if sequence != self.mark_sequence:
+            newest = None
+            for index in range(self.marks_covered, len(self.marks_taken)):
+                if self.marks_taken[index][0] == sequence:
+                    newest = index
+            assert newest is not None, f"cycle {self.cycle}: mark sequence {sequence} not sent"
+            for index in range(self.marks_covered, newest + 1):
+                mark, before, taken, stalls = self.marks_taken[index]
+                assert self.read_point_packets >= before, (
+                    f"cycle {self.cycle}: mark {mark} out with {self.read_point_packets} of "
+                    f"{before} packets looked up")
+                latency = self.cycle - taken
+                self.mark_latencies.append(latency)
+                assert latency <= MARK_LATENCY + sum(stalls[:-1]), \
+                    f"cycle {self.cycle}: mark {mark} after {latency} cycles"
+            self.marks_covered = newest + 1
+            self.mark_sequence = sequence
+            if self.on_mark:
+                self.on_mark(sequence)
+        value = dut.item_s3_q.value
+        if advance and int(dut.item_valid_s3_q.value) \
+                and int(value) >> (len(value) - 3) == ITEM_PACKET:
+            self.read_point_packets += 1
+
     async def step(self):
         await FallingEdge(self.dut.clk)
         self.drive()
@@ -452,7 +506,8 @@ class Bench:
     def busy(self):
         return (self.packets or self.ops or self.sequence or self.packet_presented is not None
                 or self.op_presented is not None or any(self.expect.values())
-                or self.commits != self.expected_commits)
+                or self.commits != self.expected_commits
+                or self.marks_covered < len(self.marks_taken))
 
     async def run(self, limit):
         """Run until every item is sent and every output is seen; fail past `limit` cycles."""
@@ -820,6 +875,47 @@ async def reset_mid_stream(dut):
     for key in keys:
         bench.send_packet(key)
     await bench.run(200)
+    bench.check_counters()
+
+
+@cocotb.test()
+async def rule_marks(dut):
+    """Rule marks: the sequence moves behind the packets ahead, and writes follow it"""
+    bench = await start(dut, 1111)
+    keys = [bench.random_key() for _ in range(6)]
+    for key in keys[:3]:
+        bench.insert(key, bench.random_action())
+    await bench.run(1000)
+    released = []
+
+    # A wildcard write on each new sequence, as the command engine would
+    def release(sequence):
+        released.append(sequence)
+        bench.write_wild(bench.rng.randrange(4), 1, bench.rng.choice(keys), (1 << KEY_W) - 1,
+                         bench.random_action())
+
+    bench.on_mark = release
+    sequence = 0
+    for round_index in range(40):
+        bench.ready_rate = {name: [1.0, 0.6, 0.3][round_index % 3] for name in bench.ready_rate}
+        bench.packet_rate = [1.0, 0.8][round_index % 2]
+        for _ in range(bench.rng.randrange(0, 40)):
+            bench.send_packet(bench.rng.choice(keys))
+        # Single marks, marks back to back, and enough of them to wrap the sequence
+        for _ in range(bench.rng.choice([1, 1, 2, 12])):
+            sequence = (sequence + 1) & 0xFF
+            bench.send_rule_mark(sequence)
+        if round_index % 5 == 0:
+            bench.send_marker(action_word(ACT_WHOLE, channel=round_index % 16))
+        await bench.run(4000)
+    assert bench.marks_covered == len(bench.marks_taken) > 100
+    assert int(dut.exact_cmd_mark_sequence.value) == sequence
+    assert released and released[-1] == sequence
+    no_stall = [latency for latency, (_, _, _, stalls) in
+                zip(bench.mark_latencies, bench.marks_taken) if not any(stalls[:-1])]
+    assert no_stall and max(no_stall) <= MARK_LATENCY
+    dut._log.info("%d marks, latency %d to %d cycles", len(bench.marks_taken),
+                  min(bench.mark_latencies), max(bench.mark_latencies))
     bench.check_counters()
 
 

@@ -34,14 +34,14 @@ WINDOW_BYTES = 256
 PHDR_BYTES = 48
 
 # desc_t, most significant field first
-DESC_FIELDS = [("marker", 1), ("rx_port", 1), ("timestamp", 64), ("frame_len", 14),
+DESC_FIELDS = [("rule_mark", 1), ("mark_sequence", 8), ("marker", 1), ("rx_port", 1), ("timestamp", 64), ("frame_len", 14),
                ("handle", 11), ("window", WINDOW_BYTES * 8)]
 
 # parsed_t and flow_key_t, most significant field first
 KEY_FIELDS = [("l3_type", 2), ("ip_proto", 8), ("src_addr", 128), ("dst_addr", 128),
               ("src_port", 16), ("dst_port", 16), ("rx_port", 1), ("vlan_id", 12)]
 KEY_W = sum(width for _, width in KEY_FIELDS)
-PARSED_FIELDS = [("marker", 1), ("rx_port", 1), ("timestamp", 64), ("frame_len", 14),
+PARSED_FIELDS = [("rule_mark", 1), ("mark_sequence", 8), ("marker", 1), ("rx_port", 1), ("timestamp", 64), ("frame_len", 14),
                  ("handle", 11), ("key", KEY_W), ("header", PHDR_BYTES * 8)]
 
 

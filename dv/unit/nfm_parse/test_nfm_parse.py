@@ -263,6 +263,15 @@ def marker_item(rng):
     return Item(parse_model.pack(parse_model.DESC_FIELDS, fields), True, fields, name="marker")
 
 
+def rule_mark_item(rng, sequence):
+    """A rule mark: a marker that must not switch the key masks."""
+    item = marker_item(rng)
+    item.fields.update({"rule_mark": 1, "mark_sequence": sequence})
+    item.desc = parse_model.pack(parse_model.DESC_FIELDS, item.fields)
+    item.name = f"rule mark {sequence}"
+    return item
+
+
 # =============================================================================
 # Bench
 # =============================================================================
@@ -314,7 +323,8 @@ class Bench:
         self.accepted += 1
         self.accept_cycles.append(self.cycle)
         if item.marker:
-            self.active_ignore = self.csr
+            if not item.fields.get("rule_mark"):
+                self.active_ignore = self.csr
             self.expected.append((item, None))
         else:
             self.expected.append((item, self.active_ignore))
@@ -328,6 +338,9 @@ class Bench:
         got = parse_model.unpack(parse_model.PARSED_FIELDS, word)
         assert got["marker"] == int(item.marker), (
             f"cycle {self.cycle}: marker bit {got['marker']} for {item.name}")
+        for name in ("rule_mark", "mark_sequence"):
+            assert got[name] == item.fields.get(name, 0), (
+                f"cycle {self.cycle}: {name} {got[name]} for {item.name}")
         if item.marker:
             return
         for name in ("rx_port", "timestamp", "frame_len", "handle"):
@@ -647,6 +660,28 @@ async def test_markers(dut):
     assert sum(item.marker for item in items) > 40
     for masks in [(0, 0), (0, 1), (1, 0), (1, 1)]:
         assert bench.mask_uses.get(masks, 0) >= 10, f"masks {masks} used too little"
+
+
+@cocotb.test()
+async def test_rule_marks(dut):
+    """Rule marks pass in stream order with their sequence and leave the key masks alone."""
+    bench = await start(dut, 7)
+    rng = bench.rng
+    items = []
+    sequence = 0
+    for i in range(600):
+        roll = rng.random()
+        if roll < 0.05:
+            items.append(marker_item(rng))
+        elif roll < 0.25:
+            sequence = (sequence + 1) & 0xFF
+            items.append(rule_mark_item(rng, sequence))
+        else:
+            packet = ethernet(rng, rng.choice([0, 1, 2])) / ipv4_packet(rng, "udp")
+            items.append(packet_item(rng, packet, name=f"packet {i}"))
+    await bench.run(items, valid_rate=0.8, ready_rate=0.6, csr_rate=0.3)
+    assert sum(bool(item.fields.get("rule_mark")) for item in items) > 80
+    assert bench.checked_packets > 300
 
 
 @cocotb.test()

@@ -41,6 +41,15 @@ LEN_LSB = HANDLE_LSB + 11
 TIME_LSB = LEN_LSB + 14
 PORT_LSB = TIME_LSB + 64
 MARKER_LSB = PORT_LSB + 1
+MARK_SEQUENCE_LSB = MARKER_LSB + 1
+RULE_MARK_LSB = MARK_SEQUENCE_LSB + 8
+
+# Rule marks: a request covers frames whose last beat came at or before it.
+# The covering mark enters the merged order within MARK_ITEM_BOUND items and,
+# with the merge never stalled, within MARK_CYCLE_BOUND cycles.
+MARK_DELAY = 3
+MARK_ITEM_BOUND = 2 * (2 * (FIFO_FRAMES + 1) + 2) + MARK_DELAY + 1
+MARK_CYCLE_BOUND = MARK_ITEM_BOUND + MARK_DELAY + 4
 
 LINE_BYTES_PER_CYCLE = 100e9 / 8 / 575e6
 
@@ -71,6 +80,8 @@ class Frame:
         self.cut = False
         self.fate = None
         self.expect = None
+        self.last_cycle = None
+        self.mark_delay = None  # rule mark request this many cycles after tlast
 
     def beats(self):
         count = max(1, (len(self.data) + BEAT_BYTES - 1) // BEAT_BYTES)
@@ -143,6 +154,7 @@ class MacPort:
         self.beat += 1
         self.resume = cycle + 1 + frame.pauses.get(self.beat, 0)
         if self.beat == len(self.beats):
+            frame.last_cycle = cycle
             self.frame = None
             self.idle_until = cycle + 1 + frame.gap
             self.bench.frame_done(self.port, frame)
@@ -173,10 +185,24 @@ class Bench:
         self.pending_max = None
         self.csr_max_frame = MAX_FRAME_RESET
         self.sequence = []
+        self.frames_taken = [0, 0]
+        self.descs_by_port = [0, 0]
+        self.items_out = 0
+        self.mark_request = False
+        self.mark_request_last = []
+        self.mark_planned = set()
+        self.mark_requests = []
+        self.mark_covered = 0
+        self.rule_marks_seen = 0
+        self.mark_items = []
+        self.mark_cycles = []
 
     async def start(self):
+        Clock(self.dut.clk, 2, unit="ns").start()
+        await self.reset()
+
+    async def reset(self):
         dut = self.dut
-        Clock(dut.clk, 2, unit="ns").start()
         self.idle_inputs()
         dut.por_n.value = 0
         dut.rst_n.value = 0
@@ -208,6 +234,8 @@ class Bench:
         dut.ptp_time.value = 0
         dut.csr_rx_max_frame.value = MAX_FRAME_RESET
         dut.csr_rx_commit_request.value = 0
+        dut.cmd_rx_mark_request.value = 0
+        dut.cmd_rx_mark_sequence.value = 0
         dut.rx_parse_ready.value = 0
         dut.exact_pbuf_free_valid.value = 0
         dut.exact_pbuf_free_handle.value = 0
@@ -221,8 +249,11 @@ class Bench:
         self.expected_counts[CNT["rx_frames"] + port] += 1
         if frame.fate == "accept":
             self.expected_desc[port].append(frame)
+            self.frames_taken[port] += 1
         else:
             self.expected_counts[CNT[frame.fate] + port] += 1
+        if frame.mark_delay is not None:
+            self.mark_planned.add(frame.last_cycle + frame.mark_delay)
 
     def collect_counts(self):
         value = int(self.dut.rx_csr_counter_inc.value)
@@ -236,9 +267,38 @@ class Bench:
     def busy(self):
         return (any(mac.busy() for mac in self.macs) or any(self.expected_desc)
                 or self.reads or self.expected_beats or self.read_valid
-                or self.markers_seen < self.expected_markers)
+                or self.markers_seen < self.expected_markers
+                or self.mark_covered < len(self.mark_requests))
+
+    def check_rule_mark(self, value):
+        """A rule mark comes after every frame taken at or before the requests it covers."""
+        sequence = (value >> MARK_SEQUENCE_LSB) & 0xFF
+        assert value == (1 << RULE_MARK_LSB) | (sequence << MARK_SEQUENCE_LSB) | (1 << MARKER_LSB), \
+            f"cycle {self.cycle}: rule mark carries frame fields"
+        newest = None
+        for index in range(self.mark_covered, len(self.mark_requests)):
+            if (index + 1) & 0xFF == sequence:
+                newest = index
+        assert newest is not None, f"cycle {self.cycle}: rule mark {sequence} not asked for"
+        for index in range(self.mark_covered, newest + 1):
+            cycle, needed, items = self.mark_requests[index]
+            for port in range(PORTS):
+                assert self.descs_by_port[port] >= needed[port], (
+                    f"cycle {self.cycle}: mark {sequence} covers request {index + 1} of cycle "
+                    f"{cycle}, port {port} has {self.descs_by_port[port]} of {needed[port]} frames out")
+            self.mark_items.append(self.items_out - items)
+            self.mark_cycles.append(self.cycle - cycle)
+            assert self.items_out - items <= MARK_ITEM_BOUND, (
+                f"cycle {self.cycle}: request {index + 1} covered after {self.items_out - items} items")
+        self.mark_covered = newest + 1
+        self.rule_marks_seen += 1
+        self.sequence.append("rule")
 
     def check_desc(self, value):
+        self.items_out += 1
+        if (value >> RULE_MARK_LSB) & 1:
+            self.check_rule_mark(value)
+            return
         marker = (value >> MARKER_LSB) & 1
         if marker:
             assert value == 1 << MARKER_LSB, "marker carries fields"
@@ -250,6 +310,7 @@ class Bench:
         self.sequence.append(port)
         assert self.expected_desc[port], f"cycle {self.cycle}: descriptor from port {port} not expected"
         frame = self.expected_desc[port].popleft()
+        self.descs_by_port[port] += 1
         length = (value >> LEN_LSB) & 0x3FFF
         stamp = (value >> TIME_LSB) & ((1 << 64) - 1)
         handle = (value >> HANDLE_LSB) & 0x7FF
@@ -291,6 +352,18 @@ class Bench:
         dut.csr_rx_commit_request.value = int(self.commit_request)
         self.commit_request = False
 
+        # A request may be tied to a last beat presented in this cycle
+        for port, mac in enumerate(self.macs):
+            if valids[port] and ready[port] and mac.frame is not None \
+                    and mac.beat == len(mac.beats) - 1 and mac.frame in self.mark_request_last:
+                self.mark_request_last.remove(mac.frame)
+                self.mark_request = True
+        request = self.mark_request or self.cycle in self.mark_planned
+        self.mark_planned.discard(self.cycle)
+        self.mark_request = False
+        dut.cmd_rx_mark_request.value = int(request)
+        dut.cmd_rx_mark_sequence.value = (len(self.mark_requests) + int(request)) & 0xFF
+
         parse_ready = self.random.random() < self.parse_ready_share
         dut.rx_parse_ready.value = int(parse_ready)
 
@@ -311,6 +384,8 @@ class Bench:
         for port, mac in enumerate(self.macs):
             if valids[port] and ready[port]:
                 mac.accepted(self.cycle)
+        if request:
+            self.mark_requests.append((self.cycle, list(self.frames_taken), self.items_out))
         if parse_ready and int(dut.rx_parse_valid.value):
             self.check_desc(int(dut.rx_parse_desc.value))
         if self.read_valid and int(dut.out_pbuf_read_ready.value):
@@ -837,6 +912,183 @@ async def test_long_frames(dut):
         assert bench.expected_counts[CNT["err_oversize"] + port] == 9 + 8
         assert bench.expected_counts[CNT["err_keep"] + port] == 4
         assert bench.expected_counts[CNT["err_mac"] + port] == 2
+
+
+def rule_mark_summary(dut, bench, requests_made):
+    assert bench.mark_covered == len(bench.mark_requests) == requests_made, \
+        f"{bench.mark_covered} of {len(bench.mark_requests)} requests covered"
+    dut._log.info("%d requests, %d rule marks, items to cover max %d (bound %d), cycles max %d",
+                  len(bench.mark_requests), bench.rule_marks_seen, max(bench.mark_items),
+                  MARK_ITEM_BOUND, max(bench.mark_cycles))
+
+
+@cocotb.test()
+async def test_rule_mark_backlog(dut):
+    """Rule marks behind full descriptor FIFOs on both ports, the merge slow or stalled."""
+    bench = Bench(dut, seed=21)
+    await bench.start()
+    rng = random.Random(2121)
+    requests = 0
+    for round_index in range(6):
+        bench.parse_ready_share = 0.0
+        for port, mac in enumerate(bench.macs):
+            frames = [Frame(payload(rng, rng.randint(60, 300))) for _ in range(26)]
+            schedule(frames, bench.cycle + 2 + port)
+            mac.frames.extend(frames)
+        # Requests while the FIFOs fill, then while they drain slowly
+        for cycle in range(400):
+            if cycle == 150:
+                bench.parse_ready_share = [0.3, 0.5, 0.9][round_index % 3]
+            if rng.random() < [0.05, 0.2, 0.5][round_index % 3]:
+                bench.mark_request = True
+                requests += 1
+            await bench.step()
+        await bench.run(limit=5000)
+        bench.check_counts()
+    rule_mark_summary(dut, bench, requests)
+    await bench.check_buffer_empty()
+
+
+@cocotb.test()
+async def test_rule_mark_after_last_beat(dut):
+    """A request in the cycle of a last beat, or one cycle after it, on either port."""
+    bench = Bench(dut, seed=22)
+    await bench.start()
+    rng = random.Random(2222)
+    for delay in [0, 1, 1, 0, 1, 2]:
+        for port in range(PORTS):
+            # Both FIFOs hold a backlog and the merge creeps, so only the
+            # mechanism can keep the mark behind the frame.
+            bench.parse_ready_share = 0.0
+            for other in range(PORTS):
+                frames = [Frame(payload(rng, rng.randint(60, 130))) for _ in range(12)]
+                schedule(frames, bench.cycle + 2 + other)
+                bench.macs[other].frames.extend(frames)
+            target = bench.macs[port].frames[-1]
+            if delay == 0:
+                bench.mark_request_last.append(target)
+            else:
+                target.mark_delay = delay
+            while target.fate is None:
+                await bench.step()
+                assert bench.cycle < 200000, "watchdog: target frame"
+            for _ in range(4):
+                await bench.step()
+            bench.parse_ready_share = 0.4
+            await bench.run(limit=3000)
+            assert bench.sequence.index("rule") > 0
+            bench.sequence = []
+    bench.check_counts()
+    rule_mark_summary(dut, bench, 12)
+
+
+async def line_rate_with_marks(dut, seed, request_at):
+    """64-byte wire frames back to back on both ports, requests from request_at(cycle)."""
+    bench = Bench(dut, seed=seed)
+    await bench.start()
+    rng = random.Random(seed)
+    count = 1200 if os.environ.get("NFM_LONG") else 600
+    for port, mac in enumerate(bench.macs):
+        frames = [Frame(payload(rng, 60)) for _ in range(count)]
+        schedule(frames, bench.cycle + 2)
+        mac.frames.extend(frames)
+    first = bench.cycle
+    requests = 0
+    while any(mac.busy() for mac in bench.macs):
+        if request_at(bench.cycle - first):
+            bench.mark_request = True
+            requests += 1
+        await bench.step()
+        assert bench.cycle - first < count * 10, "watchdog: line rate"
+    await bench.run(limit=2000)
+    bench.check_counts()
+    assert bench.descs_out == count * PORTS
+    for port in range(PORTS):
+        assert bench.counts[CNT["overload_fifo"] + port] == 0
+        assert bench.counts[CNT["overload_no_cell"] + port] == 0
+    rule_mark_summary(dut, bench, requests)
+    assert max(bench.mark_cycles) <= MARK_CYCLE_BOUND
+    await bench.check_buffer_empty()
+    return bench
+
+
+@cocotb.test()
+async def test_rule_mark_every_16(dut):
+    """Line rate on both ports with a request every 16 cycles: no overload drop."""
+    bench = await line_rate_with_marks(dut, 23, lambda cycle: cycle % 16 == 5)
+    assert bench.rule_marks_seen <= len(bench.mark_requests)
+
+
+@cocotb.test()
+async def test_rule_mark_bursts(dut):
+    """Line rate on both ports with bursts of 16 requests in consecutive cycles."""
+    bench = await line_rate_with_marks(dut, 24, lambda cycle: cycle % 200 < 16)
+    assert bench.rule_marks_seen < len(bench.mark_requests)
+
+
+@cocotb.test()
+async def test_rule_mark_line_rate_every_cycle(dut):
+    """Line rate on both ports with a request in every cycle: marks never cause a drop."""
+    bench = await line_rate_with_marks(dut, 27, lambda cycle: True)
+    assert bench.rule_marks_seen < len(bench.mark_requests)
+
+
+@cocotb.test()
+async def test_rule_mark_every_cycle(dut):
+    """A request in every cycle under random traffic: every request is covered in bound."""
+    bench = Bench(dut, seed=25, parse_ready_share=0.7)
+    await bench.start()
+    rng = random.Random(2525)
+    for port, mac in enumerate(bench.macs):
+        frames = [Frame(payload(rng, rng.choice([60, 64, 100, 200, 600]))) for _ in range(120)]
+        schedule(frames, bench.cycle + 2 + port)
+        mac.frames.extend(frames)
+    requests = 0
+    while any(mac.busy() for mac in bench.macs):
+        bench.mark_request = True
+        requests += 1
+        await bench.step()
+        assert bench.cycle < 100000, "watchdog: traffic"
+    await bench.run(limit=3000)
+    bench.check_counts()
+    rule_mark_summary(dut, bench, requests)
+    await bench.check_buffer_empty()
+
+
+@cocotb.test()
+async def test_rule_mark_merge_order(dut):
+    """Frames leave the merge in the same order with and without rule marks."""
+    orders = []
+    for with_marks in [False, True]:
+        bench = Bench(dut, seed=26)
+        if with_marks:
+            await FallingEdge(dut.clk)
+            await bench.reset()
+        else:
+            await bench.start()
+        rng = random.Random(2626)
+        bench.parse_ready_share = 0.0
+        for port, mac in enumerate(bench.macs):
+            frames = [Frame(payload(rng, rng.randint(60, 150))) for _ in range(28)]
+            schedule(frames, bench.cycle + 2 + port)
+            mac.frames.extend(frames)
+        # Every frame is queued before the merge runs, so the order depends
+        # on the arbitration alone and not on arrival times.
+        requests = 0
+        for cycle in range(500):
+            if with_marks and cycle % 3 == 0:
+                bench.mark_request = True
+                requests += 1
+            if cycle == 300:
+                bench.parse_ready_share = 1.0
+            await bench.step()
+        await bench.run(limit=3000)
+        bench.check_counts()
+        orders.append([item for item in bench.sequence if item != "rule"])
+        if with_marks:
+            rule_mark_summary(dut, bench, requests)
+    assert len(orders[0]) == 56
+    assert orders[0] == orders[1], "marks changed the frame order"
 
 
 # =============================================================================
