@@ -508,11 +508,10 @@ carry no frame:
 * the rule mark of a rule mark request (section 13.1).
 
 A rule mark is placed behind every frame whose last beat was accepted on either
-port in or before the cycle of its request. Requests that wait for the same
-frames share one rule mark, so marks never take more merge slots than there are
-requests, and at most two rule marks wait at a time. Markers do not change the
-order of the frames between them. A rule mark is not classified, counted or
-delivered.
+port in or before the cycle of its request. At most two rule marks wait at a
+time. A request made while two are waiting joins the newer one, so rule marks
+never outnumber requests. Markers do not change the order of the frames around
+them. A rule mark is not classified, counted or delivered.
 
 
 5 Parsing
@@ -2112,9 +2111,9 @@ classified. The signals are listed below.
      - 8
      - Sequence of the newest rule mark looked up, 0 after reset.
 
-A rule mark covers request s at most 140 merge slots (settings-commit markers
-not counted) and 3 cycles after the request, and the lookup reports it 13
-cycles after it leaves the merge when the parser and the lookup do not stall.
+The rule mark that covers request s leaves the merge within 3 cycles and 140
+merge slots of the request, not counting settings-commit markers. The lookup
+reports it 13 cycles later when the parser and the lookup do not stall.
 
 13.2 Displacement and Two Ports
 -------------------------------

@@ -328,9 +328,9 @@ stops changing when it becomes the oldest, and each queue then holds at most 32
 descriptors ahead of it. Round robin pops at most 67 descriptors before both
 ports have reached it, counting two for a push not yet visible at the queue
 head. A snapshot that waits behind another adds that snapshot's 67 descriptors
-and its mark. With the descriptor in the merge register and up to three pops in
-the request delay, at most 140 items leave the merge between a request and its
-rule mark. Commit markers come on top of these.
+and its mark. The descriptor in the merge register and up to three pops in the
+request delay complete the bound of section 13.1 of the interface
+specification. Commit markers come on top of it.
 
 
 6 Parser
