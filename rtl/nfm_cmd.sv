@@ -42,6 +42,11 @@ module nfm_cmd
     input  logic          exact_cmd_result_valid,
     input  table_result_t exact_cmd_result,
 
+    // Rule-change markers
+    output logic           cmd_rx_mark_request,
+    output mark_sequence_t cmd_rx_mark_sequence,
+    input  mark_sequence_t exact_cmd_mark_sequence,
+
     // Record path
     output logic                        cmd_rcache_op_valid,
     input  logic                        cmd_rcache_op_ready,
@@ -88,7 +93,10 @@ module nfm_cmd
       .m_host_rready     (m_host_rready),
       .fetch_decode_valid(fetch_decode_valid),
       .fetch_decode_ready(fetch_decode_ready),
-      .fetch_decode_beat (fetch_decode_beat)
+      .fetch_decode_beat (fetch_decode_beat),
+      .cmd_rx_mark_request(cmd_rx_mark_request),
+      .cmd_rx_mark_sequence(cmd_rx_mark_sequence),
+      .exact_cmd_mark_sequence(exact_cmd_mark_sequence)
   );
 
   nfm_cmd_decode #(
@@ -120,6 +128,7 @@ module nfm_cmd
       .cmd_exact_op             (cmd_exact_op),
       .exact_cmd_result_valid   (exact_cmd_result_valid),
       .exact_cmd_result         (exact_cmd_result),
+      .exact_cmd_mark_sequence  (exact_cmd_mark_sequence),
       .cmd_rcache_op_valid      (cmd_rcache_op_valid),
       .cmd_rcache_op_ready      (cmd_rcache_op_ready),
       .cmd_rcache_op            (cmd_rcache_op),

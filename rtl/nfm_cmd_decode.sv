@@ -66,6 +66,7 @@ module nfm_cmd_decode
     cmd_s0.record_kind = record_kind_s0;
     cmd_s0.tag         = data_s0[8*OFS_TAG+:32];
     cmd_s0.status      = status_s0;
+    cmd_s0.mark        = fetch_decode_beat.mark;
     cmd_s0.action      = action_from_word(action_word_s0);
 
     // Addresses arrive in wire order, first byte most significant

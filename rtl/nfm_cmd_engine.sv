@@ -30,6 +30,8 @@ module nfm_cmd_engine
     input logic          exact_cmd_result_valid,
     input table_result_t exact_cmd_result,
 
+    input mark_sequence_t exact_cmd_mark_sequence,
+
     output logic       cmd_rcache_op_valid,
     input  logic       cmd_rcache_op_ready,
     output record_op_t cmd_rcache_op,
@@ -206,6 +208,39 @@ module nfm_cmd_engine
     end
   end
 
+  // ===========================================================================
+  // Rule-change barrier
+  // ===========================================================================
+
+  // A slot's flag is set once the newest marker to pass the lookup read point
+  // is at or past the command's own, compared as a signed difference. It is
+  // kept once set, because the difference wraps after 128 more requests.
+  // Stash moves belong to no fetch and need no marker.
+  logic [SLOTS-1:0] slot_mark_passed_q;
+  logic [SLOTS-1:0] slot_mark_reached;
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      mark_sequence_t mark_distance;
+      mark_distance        = exact_cmd_mark_sequence - slot_cmd_q[s].mark;
+      slot_mark_reached[s] = !mark_distance[MARK_SEQUENCE_WIDTH-1];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_mark_passed_q <= '0;
+    end else begin
+      for (int s = 0; s < SLOTS; s++) begin
+        if (dispatch_fire && alloc_slot == CMD_SLOT_W'(s)) begin
+          slot_mark_passed_q[s] <= dispatch_cmd.kind == KIND_STASH_MOVE;
+        end else if (slot_valid_q[s] && slot_mark_reached[s]) begin
+          slot_mark_passed_q[s] <= 1'b1;
+        end
+      end
+    end
+  end
+
   always_comb begin
     command_present = 1'b0;
     for (int s = 0; s < SLOTS; s++) begin
@@ -221,6 +256,7 @@ module nfm_cmd_engine
   // ===========================================================================
 
   logic                                     op_load;
+  logic                                     commit_op_open;
   logic                                     commit_op_taken;
   logic                                     read_request;
   logic        [CMD_SLOT_W-1:0]             read_slot;
@@ -305,15 +341,19 @@ module nfm_cmd_engine
         : path_victim_key[read_slot][read_walk];
   end
 
+  // A table write waits until the marker of its command's fetch has passed
+  // the lookup read point, and reads of other slots go out meanwhile
+  assign commit_op_open  = slot_mark_passed_q[commit_op.cmd_slot]
+      || commit_op.kind inside {TOP_READ, TOP_FENCE};
   assign op_load         = !op_valid_q || cmd_exact_op_ready;
-  assign commit_op_taken = op_load && commit_op_pending;
-  assign read_load       = op_load && !commit_op_pending && read_request && tag_free;
+  assign commit_op_taken = op_load && commit_op_pending && commit_op_open;
+  assign read_load       = op_load && !commit_op_taken && read_request && tag_free;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       op_valid_q <= 1'b0;
     end else if (op_load) begin
-      op_valid_q <= commit_op_pending || (read_request && tag_free);
+      op_valid_q <= commit_op_taken || read_load;
     end
   end
 

@@ -34,7 +34,12 @@ module nfm_cmd_fetch
 
     output logic      fetch_decode_valid,
     input  logic      fetch_decode_ready,
-    output cmd_beat_t fetch_decode_beat
+    output cmd_beat_t fetch_decode_beat,
+
+    // Rule-change markers
+    output logic           cmd_rx_mark_request,
+    output mark_sequence_t cmd_rx_mark_sequence,
+    input  mark_sequence_t exact_cmd_mark_sequence
 );
 
   // ===========================================================================
@@ -52,6 +57,8 @@ module nfm_cmd_fetch
   localparam int unsigned BEATS_PER_4K = 64;
   localparam logic [2:0] SIZE_64_BYTES = 3'd6;
   localparam logic [1:0] BURST_INCR = 2'b01;
+  localparam int unsigned MARKS_OUTSTANDING_MAX = 127;
+  localparam int unsigned MARK_COUNT_W = MARK_SEQUENCE_WIDTH + 1;
 
   fetch_state_e                    fetch_state_q;
   logic         [RING_INDEX_W-1:0] request_index_q;
@@ -61,6 +68,10 @@ module nfm_cmd_fetch
   logic         [     BURST_W-1:0] burst_beats_q;
   logic         [    LOW_ADDR_W:0] low_sum_q;
   logic         [      ADDR_W-1:0] request_address_q;
+  logic                            available_q;
+  logic                            mark_request_q;
+  mark_sequence_t                  mark_sequence_q;
+  logic                            mark_room_q;
 
   logic         [RING_INDEX_W-1:0] ring_mask_s0;
   logic         [RING_INDEX_W-1:0] available_s0;
@@ -103,25 +114,49 @@ module nfm_cmd_fetch
   assign request_fire = m_host_arvalid && m_host_arready;
   assign beat_fire = m_host_rvalid && m_host_rready;
 
+  // The ring and mark checks are registered to keep the ring settings off the
+  // state flops. A check made in the cycle of a request still sees the old
+  // request index, so the plan step tests the flags again one cycle later.
+  // This costs no cycle after fetch.
+  logic [MARK_SEQUENCE_WIDTH-1:0] marks_pending;
+
+  assign marks_pending = mark_sequence_q - exact_cmd_mark_sequence;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      available_q <= 1'b0;
+      mark_room_q <= 1'b0;
+    end else begin
+      available_q <= available_s0 != '0;
+      mark_room_q <= MARK_COUNT_W'(marks_pending) + MARK_COUNT_W'(outstanding_q)
+          <= MARK_COUNT_W'(MARKS_OUTSTANDING_MAX - MAX_BURST_BEATS);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fetch_state_q <= FETCH_IDLE;
     end else begin
       unique case (fetch_state_q)
         FETCH_IDLE: begin
-          if (csr_cmd_ring.enable && (available_s0 != '0)) begin
+          if (csr_cmd_ring.enable && available_q) begin
             fetch_state_q <= FETCH_PLAN;
           end
         end
         FETCH_PLAN: begin
-          if (burst_beats_s0 != '0 && csr_cmd_ring.enable) begin
+          if (csr_cmd_ring.enable && available_q && space_q != '0 && mark_room_q) begin
             fetch_state_q <= FETCH_ADDRESS;
           end else begin
             fetch_state_q <= FETCH_IDLE;
           end
         end
+        // Only a ring resized while enabled gives an empty burst here
         FETCH_ADDRESS: begin
-          fetch_state_q <= FETCH_REQUEST;
+          if (burst_beats_q != '0) begin
+            fetch_state_q <= FETCH_REQUEST;
+          end else begin
+            fetch_state_q <= FETCH_IDLE;
+          end
         end
         FETCH_REQUEST: begin
           if (m_host_arready) begin
@@ -221,6 +256,28 @@ module nfm_cmd_fetch
   assign cmd_csr_read_error = beat_fire && (m_host_rresp != 2'b00);
 
   // ===========================================================================
+  // Mark requests
+  // ===========================================================================
+
+  // One request per command beat, in the cycle after it is accepted. The
+  // command carries the request's sequence and writes the table only once
+  // that marker has passed the lookup read point.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mark_request_q  <= 1'b0;
+      mark_sequence_q <= '0;
+    end else begin
+      mark_request_q <= beat_fire;
+      if (beat_fire) begin
+        mark_sequence_q <= mark_sequence_q + 1'b1;
+      end
+    end
+  end
+
+  assign cmd_rx_mark_request  = mark_request_q;
+  assign cmd_rx_mark_sequence = mark_sequence_q;
+
+  // ===========================================================================
   // Command FIFO
   // ===========================================================================
 
@@ -250,6 +307,7 @@ module nfm_cmd_fetch
 
   always_ff @(posedge clk) begin
     if (beat_fire) begin
+      push_beat_q.mark       <= mark_sequence_q + 1'b1;
       push_beat_q.read_error <= m_host_rresp != 2'b00;
       push_beat_q.data       <= m_host_rdata;
     end

@@ -83,10 +83,12 @@ package nfm_cmd_pkg;
     record_op_kind_e           record_kind;
     logic [RECORD_W-1:0]       first_record;
     logic [RECORD_COUNT_W-1:0] record_count;
+    mark_sequence_t            mark;
   } cmd_decoded_t;
 
   // Fetched command beat
   typedef struct packed {
+    mark_sequence_t   mark;
     logic             read_error;
     logic [CMD_W-1:0] data;
   } cmd_beat_t;

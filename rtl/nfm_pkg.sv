@@ -63,6 +63,9 @@ package nfm_pkg;
   localparam int unsigned TABLE_OP_AGE_LIMIT = 32;
   localparam int unsigned RECORD_OP_AGE_LIMIT = 32;
 
+  localparam int MARK_SEQUENCE_WIDTH = 8;
+  typedef logic [MARK_SEQUENCE_WIDTH-1:0] mark_sequence_t;
+
   localparam int unsigned CMD_BYTES = 64;
   localparam int unsigned ENTRY_UNIT_BYTES = 16;
   localparam int unsigned ENTRY_HDR_BYTES = 16;

@@ -447,6 +447,21 @@ module nfm_top
   completion_t                  cmd_out_completion;
   logic                         cmd_host_arvalid;
   logic                         cmd_host_rready;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                         cmd_rx_mark_request;
+  /* verilator lint_on UNUSEDSIGNAL */
+  mark_sequence_t               cmd_rx_mark_sequence;
+  mark_sequence_t               exact_cmd_mark_sequence;
+  mark_sequence_t               mark_return_q;
+
+  // Stand-in marker return
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      {exact_cmd_mark_sequence, mark_return_q} <= '0;
+    end else begin
+      {exact_cmd_mark_sequence, mark_return_q} <= {mark_return_q, cmd_rx_mark_sequence};
+    end
+  end
 
   nfm_cmd #(
       .EXACT_WAY_DEPTH  (EXACT_WAY_DEPTH),
@@ -478,6 +493,9 @@ module nfm_top
       .cmd_exact_op             (cmd_exact_op),
       .exact_cmd_result_valid   (exact_cmd_result_valid),
       .exact_cmd_result         (exact_cmd_result),
+      .cmd_rx_mark_request      (cmd_rx_mark_request),
+      .cmd_rx_mark_sequence     (cmd_rx_mark_sequence),
+      .exact_cmd_mark_sequence  (exact_cmd_mark_sequence),
       .cmd_rcache_op_valid      (cmd_rcache_op_valid),
       .cmd_rcache_op_ready      (cmd_rcache_op_ready),
       .cmd_rcache_op            (cmd_rcache_op),

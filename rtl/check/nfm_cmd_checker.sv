@@ -72,7 +72,12 @@ module nfm_cmd_checker
     input logic         [   CMD_FIFO_W:0]                   fifo_stored,
     input logic                                             fifo_push_pending,
     input logic                                             fifo_read_pending,
-    input logic                                             fifo_out_valid
+    input logic                                             fifo_out_valid,
+
+    input logic                             cmd_rx_mark_request,
+    input mark_sequence_t                   cmd_rx_mark_sequence,
+    input mark_sequence_t                   exact_cmd_mark_sequence,
+    input logic           [CMD_OVERLAP-1:0] slot_mark_passed
 );
 
   default clocking cb @(posedge clk);
@@ -266,6 +271,29 @@ module nfm_cmd_checker
   a_move_no_conflict :
   assert property ((slot_conflict & {CMD_OVERLAP{move_slots}}) == '0);
 
+  // ===========================================================================
+  // Rule-change barrier
+  // ===========================================================================
+
+  mark_sequence_t marks_pending;
+
+  assign marks_pending = cmd_rx_mark_sequence - exact_cmd_mark_sequence;
+
+  a_marks_outstanding :
+  assert property (marks_pending <= mark_sequence_t'(127));
+
+  a_mark_step :
+  assert property (cmd_rx_mark_request |-> cmd_rx_mark_sequence == $past(cmd_rx_mark_sequence) + 1'b1);
+
+  a_mark_held :
+  assert property (!cmd_rx_mark_request |-> $stable(cmd_rx_mark_sequence));
+
+  // A table write of a command leaves only once its marker has passed
+  a_write_behind_mark :
+  assert property (cmd_exact_op_valid && cmd_exact_op.kind inside {TOP_WRITE_SLOT, TOP_WRITE_STASH,
+                                                                    TOP_WRITE_WILD}
+                   |-> slot_mark_passed[cmd_exact_op.cmd_slot]);
+
 endmodule
 
 bind nfm_cmd nfm_cmd_checker #(
@@ -323,5 +351,9 @@ bind nfm_cmd nfm_cmd_checker #(
     .fifo_stored             (u_fetch.stored_q),
     .fifo_push_pending       (u_fetch.push_valid_q),
     .fifo_read_pending       (u_fetch.read_pending_q),
-    .fifo_out_valid          (u_fetch.out_valid_q)
+    .fifo_out_valid          (u_fetch.out_valid_q),
+    .cmd_rx_mark_request     (cmd_rx_mark_request),
+    .cmd_rx_mark_sequence    (cmd_rx_mark_sequence),
+    .exact_cmd_mark_sequence (exact_cmd_mark_sequence),
+    .slot_mark_passed        (u_engine.slot_mark_passed_q)
 );

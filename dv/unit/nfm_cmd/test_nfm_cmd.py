@@ -258,6 +258,64 @@ class RcacheModel:
             if fence:
                 self.env.fence_passed_sent()
 
+class MarkModel:
+    """Stream side of the rule-change barrier: each mark request returns after a random delay.
+
+    Markers pass the lookup read point in request order. The model keeps, for the value it
+    drives, the cycle of the request behind it, so that a table write can be checked against
+    the fetch of its command.
+    """
+
+    LIMIT = 127
+
+    def __init__(self, env):
+        self.env = env
+        self.rng = env.rng
+        self.delay = (1, 40)
+        self.reset()
+
+    def reset(self):
+        self.issued = 0
+        self.returned = 0
+        self.pending = collections.deque()
+        self.last_due = 0
+        self.driven_cover = -1
+        self.visible = -1
+        self.peak = 0
+
+    async def run(self):
+        dut = self.env.dut
+        dut.exact_cmd_mark_sequence.value = 0
+        while True:
+            await RisingEdge(dut.clk)
+            env = self.env
+            if env.in_reset:
+                self.reset()
+                dut.exact_cmd_mark_sequence.value = 0
+                continue
+            # The value driven in the cycle that just ended is what the design sampled
+            self.visible = self.driven_cover
+            cycle = env.cycle
+            if value_of(dut.cmd_rx_mark_request):
+                sequence = value_of(dut.cmd_rx_mark_sequence)
+                self.issued += 1
+                if sequence != self.issued % 256:
+                    env.fail(f"mark request {self.issued} carries sequence {sequence}")
+                fetches = env.fetch_cycles
+                if len(fetches) < self.issued or fetches[self.issued - 1] not in (cycle, cycle - 1):
+                    env.fail(f"mark request {self.issued} not in the cycle of its fetch or the next")
+                if self.issued - self.returned > self.LIMIT:
+                    env.fail(f"{self.issued - self.returned} mark requests outstanding")
+                self.peak = max(self.peak, self.issued - self.returned)
+                self.last_due = max(self.last_due, cycle + self.rng.randint(*self.delay))
+                self.pending.append((self.last_due, self.issued, cycle))
+            while self.pending and self.pending[0][0] <= cycle:
+                _, number, issued_at = self.pending.popleft()
+                self.returned = number
+                self.driven_cover = issued_at
+            dut.exact_cmd_mark_sequence.value = self.returned % 256
+
+
 class ErrorHost:
     """Host memory that answers chosen ring entries with SLVERR, for the error path."""
 
@@ -325,6 +383,7 @@ class Env:
         self.errors = []
         self.exact = ExactModel(self)
         self.rcache = RcacheModel(self)
+        self.marks = MarkModel(self)
         self.completion_ready_chance = 1.0
         self.host_pause = 0.0
         self.memory = None
@@ -338,6 +397,7 @@ class Env:
         self.commands = []
         self.by_tag = {}
         self.observed_writes = []
+        self.observed_covers = []
         self.record_ops = collections.deque()
         self.completed = 0
         self.commands_pulses = 0
@@ -404,6 +464,7 @@ class Env:
         if self.fence_open is not None:
             self.fail("table write while a fence is open")
         self.observed_writes.append(write)
+        self.observed_covers.append(self.marks.visible)
 
     def expect_record_op(self, op):
         if not self.record_ops:
@@ -486,7 +547,12 @@ class Env:
             self.model = trial
             cmd.displaced = self.model.displacements - moved_before
             cmd.writes = writes
+            for cover, write in zip(self.observed_covers[:len(writes)], writes):
+                if cover < self.fetch_cycles[index]:
+                    self.fail(f"command {index}: table write {write[:2]} entered before the "
+                              f"marker of its fetch in cycle {self.fetch_cycles[index]} passed")
             del self.observed_writes[:len(writes)]
+            del self.observed_covers[:len(writes)]
             for expected, write in zip(writes, seen + [None] * len(writes)):
                 if write is None:
                     self.fail(f"command {index}: table write {expected[:2]} never made")
@@ -519,6 +585,7 @@ class Env:
         if error is not None:
             return False
         del self.observed_writes[:end + 1]
+        del self.observed_covers[:end + 1]
         self.stash_moves += 1
         self.stash_move_displacements += len(writes) - 2
         return True
@@ -632,6 +699,7 @@ class Env:
         cocotb.start_soon(self.rcache.run())
         cocotb.start_soon(self.completions())
         cocotb.start_soon(self.ar_monitor())
+        cocotb.start_soon(self.marks.run())
         await ClockCycles(dut.clk, 5)
         await self.release_reset()
 
