@@ -423,47 +423,69 @@ The fixes changed the plan in the ways listed below.
 =====================================
 
 The reading of the command sections against the requirements (section 2)
-raised the points below beyond its three failing cases. None has a failing
-test, and each is a gap in the specification rather than a fault shown in
-the design. Sections are those of the Nectarine-FMU Interface
-Specification.
+raised the points below beyond its three failing cases. Each was a gap in the
+specification rather than a fault shown in the design. Every point is now
+decided in the Nectarine-FMU Interface Specification, with the requirements'
+latency target as the rule, and the decisions are listed in the table below.
+Sections are those of the specification as it was read.
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 76
+   :widths: 12 40 48
 
    * - Sections
      - Point
+     - Decision
    * - 13.9, 7.5
-     - A rule command behind a fence, or behind an older command on its own
-       key or index, starts only when that command completes. The point from
-       which its 64 cycles are counted is not stated. ``RuleRace`` counts from
-       the later of its fetch and that completion.
+     - The point from which a command behind a fence, or behind an older
+       command on its own key or index, counts its 64 cycles.
+     - Latency counts from fetch. The bound adds 64 cycles per move of the
+       older commands that the command waits for by rule, and behind a fence
+       those of every rule command ahead of the fence (section 7.7).
    * - 8.5, 7.1
-     - The engine waits while the completion ring is full, and commands
-       fetched in a burst of 16 wait for a slot. The target does not exempt
-       either, and fetch and write are not defined at the ports.
+     - Waits for a full completion ring and for a command slot, and fetch and
+       write at the ports.
+     - Fetch is the cycle in which the command beat is accepted on the R
+       channel, and the end is the W beat of the completion entry. A
+       completion ring that software leaves full is the only wait excluded,
+       counted while the ring is full. Slot and FIFO waits count (sections
+       7.1 and 7.7).
    * - 6.4, 13.9
-     - An add's outcome is judged against the table as it stands when the
-       add takes effect. The text implies this but does not say it.
+     - The table state against which an add's outcome is judged.
+     - The table as it stands when the add takes effect (section 13.9).
    * - 7.5, 13.7
-     - Which packets are ahead of a fence marker is not given in port terms.
+     - Which packets are ahead of a fence marker, in port terms.
+     - Every packet whose last beat was accepted before the fence's fetch is
+       ahead, and every packet whose first beat is accepted after the
+       completion ring's tail has passed the fence's completion is behind
+       (section 13.9). The fence marker waits for the marker of its fetch.
    * - 7.4, 13.4
-     - Which packet updates of a record precede a record command's operation
-       on it is not bounded at the ports on the early side.
+     - Which packet updates precede a record command's operations.
+     - None without a fence. A packet whose last beat was accepted before the
+       fetch of a fence ahead of the record command is ordered before its
+       operations (section 13.9).
    * - 13.9
-     - A fence starts when earlier commands have made their last table write
-       or handed over their record command. The microarchitecture says
-       committed, and whether a hand-over counts is not stated.
+     - Whether a hand-over counts toward the start of a fence.
+     - It counts. A fence starts once every earlier rule command has made its
+       last table write, every earlier record command and flush has been
+       handed to record issue, and its own fetch marker has passed.
    * - 6.4
-     - The path choice is free, while the moves of the chosen path set the
-       command's own latency bound. The shortest path could be made the rule.
+     - The path choice is free while its moves set the bound.
+     - An add takes a path with the fewest moves among those its search
+       finds, and its bound counts the moves it reports (section 13.9).
    * - 13.9
-     - A rule command that completes with unsupported is not covered by the
-       ordering rule.
+     - A rule command that completes with unsupported.
+     - It names no rule and is not ordered, like bad argument and bad
+       opcode.
    * - 13.9
-     - Whether record command completions are written in ring order is not
-       stated.
+     - The completion order of record commands.
+     - Record commands and flushes complete in ring order among themselves.
+       Against rule commands the order is free.
    * - 2, 7
-     - Rule commands fetched in the first 10,240 cycles after reset wait for
-       the table clear, which the latency target does not exempt.
+     - Rule commands fetched during the table clear after reset.
+     - No command is fetched before the clear has ended (section 7.1).
+   * - 7
+     - A record command had no latency bound.
+     - 64 + *n* cycles from fetch to its last record operation, with no
+       record command ahead and the record path taking one operation per
+       cycle (section 7.7).

@@ -868,9 +868,10 @@ An exact add runs the steps below. All the reads come before any write.
 
 The block moves rules out of the stash on its own, in the background. A stash
 move is started only while no command waits to start and no command in
-progress names the rule's key. It reads and starts its writes only while no
-command other than a fence is in progress. A move that has made no write when
-a command starts gives way and reads again later. Once a move has made its
+progress names the rule's key. Its reads go out after those of commands, and
+it starts its writes only in a cycle in which no command is ready to write. A
+move that has made no write when a command becomes ready gives way and plans
+again later. Once a move has made its
 first write, its writes follow one another without a command write between
 them, so a command waits for at most ``CUCKOO_DEPTH`` + 2 move writes. It
 takes the lowest-numbered stash entry that has not been tried since the last
@@ -937,6 +938,11 @@ most 16 commands that do not cross a 4 KB boundary or the ring end.
 received. Software may reuse an entry once ``CMD_HEAD`` has passed it. The ring
 is empty when the two indices are equal, and software keeps at least one entry
 free.
+
+A command is fetched in the cycle in which its beat is accepted on the host
+master R channel. Ordering (section 13) and latency (section 7.7) count from
+that cycle. No command is fetched before the exact table clear after reset has
+ended (section 2.3), so the clear never counts in a command's latency.
 
 Each command gets one completion entry in the completion ring (section 7.6),
 which carries the command's tag.
@@ -1201,6 +1207,47 @@ The status values are listed below. ``COMMANDS`` counts the completions.
    * - 7
      - unsupported
      - The opcode is defined but not built.
+
+7.7 Completion Latency
+----------------------
+
+The latency of a command runs from its fetch (section 7.1) to the cycle in
+which the host master W channel accepts the last beat of its completion entry.
+The bounds are listed below. *M* is the number of rule moves counted for the
+command, and *n* is the record count of a record command.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 25 45
+
+   * - Command
+     - Bound (cycles)
+     - Counted
+   * - Rule command
+     - 64 + 64 x *M*
+     - *M* counts the moves of the command's own path (bits 11:8 of its
+       completion info) and the moves of every older command it waits for
+       by section 13.9: an older exact command on its key, an older wildcard
+       command on its index, and, behind a fence, every rule command ahead of
+       the fence.
+   * - Record command
+     - 64 + *n*
+     - Up to the issue of its last record operation, while the record path
+       takes an operation in every cycle and no record command or flush is
+       ahead of it. Its completion follows once every operation has passed
+       the record execution stage.
+   * - Fence, flush, rejected command
+     - None
+     - A fence completes when the commands ahead of it have completed and its
+       marker has passed the record arbiter (section 7.5).
+
+Only one wait is excluded from the bounds. While the completion ring (ring 16)
+is full, the block writes no completion and starts no command, and each cycle
+in which software leaves the ring full is taken off the latency of every
+command in progress. A command that waits for a free command slot, for the
+command FIFO or for the rule-change barrier of section 13.1 gets no allowance.
+A rule command behind a fence that has record commands or flushes ahead of it
+also waits for those, and their time is added to its bound.
 
 
 8 Host Rings
@@ -2068,7 +2115,7 @@ resource. Where the order is free, the section says so.
 
 A table write takes effect at one point in the merged order, its place in the
 lookup stream (section 6.3). A packet whose last beat was accepted before the
-command was fetched is classified without the change. A packet whose first beat
+command was fetched (section 7.1) is classified without the change. A packet whose first beat
 is accepted after the completion ring's tail has passed the command's
 completion is classified with it. Between those points either outcome is
 allowed, but once a packet sees the change, all later packets of the merged
@@ -2154,17 +2201,36 @@ commands behind it. The orders listed below are kept.
 * Two exact commands on the same key, or two wildcard commands on the same
   index, take effect and complete in ring order. A stash move (section 6.4)
   of the key never holds back such a command. A command that takes effect
-  after a move's first write finds the rule where the move put it. A command that completes with
-  bad argument or bad opcode names no rule and is not ordered.
+  after a move's first write finds the rule where the move put it. A command
+  that completes with bad argument, bad opcode or unsupported names no rule
+  and is not ordered.
+* An exact add's outcome (exists, its place, its path or insertion failed) is
+  that of section 6.4 applied to the table as it stands when the add takes
+  effect, after every rule command that took effect before it. Of the paths
+  its search finds, the add takes one with the fewest moves.
 * Rule commands complete in the order in which they take effect. When a
   completion is written, every rule command that completed before it has taken
   effect as well.
-* Record commands and flushes issue and complete in ring order among
-  themselves, and they issue one at a time. Two record commands on one record therefore apply in ring order, and a
-  flush covers the operations of every record command ahead of it.
-* A fence starts when every earlier command has made its last table write or
-  handed over its record command, and it completes after every earlier command
-  has completed. Commands after a fence start after the fence completes.
+* Record commands and flushes issue one at a time, and they issue and write
+  their completions in ring order among themselves. Two record commands on
+  one record therefore apply in ring order, and a flush covers the
+  operations of every record command ahead of it. Between a record command
+  and a rule command the completion order is free.
+* A fence starts once every earlier rule command has made its last table
+  write, every earlier record command and flush has been handed to record
+  issue, and the marker of its own fetch has passed the lookup read point.
+  It completes after every earlier command has completed and its marker has
+  passed the record arbiter. Commands after a fence start after the fence
+  completes.
+* Every packet whose last beat was accepted before a fence was fetched is
+  ahead of the fence marker, and every packet whose first beat is accepted
+  after the completion ring's tail has passed the fence's completion is
+  behind it.
+* No order is kept between a record command and packets that have not passed
+  the record arbiter. The update of a packet is ordered before the
+  operations of a record command only when a fence lies between them, that
+  is, when the packet's last beat was accepted before the fetch of a fence
+  that is ahead of the record command in the ring.
 
 No stash move starts while a fence is in progress. A move started before a
 fence makes all its writes ahead of the fence marker.

@@ -439,7 +439,12 @@ A fence marker is passed to the record FIFO behind every earlier packet.
 ``nfm_cmd`` reads the command ring in bursts of up to 16 commands into its
 command FIFO (32 entries of 64 bytes). The read data is registered before the
 FIFO RAM, whose hold time a path straight from the port cannot meet at the fast
-corner. Up to four commands are in flight, one
+corner. The ring check (entries available), the FIFO space check and the mark
+check (section 9.4) are registered flags, so the ring settings reach no state
+flop in the cycle they change. A flag taken in the cycle of a request still
+sees the old request index, and the plan step tests it again one cycle later,
+which costs no cycle after fetch. A counter holds the fetch for the 10,240
+cycles of the exact table clear after reset. Up to four commands are in flight, one
 per command slot (``cmd_slot``). A command takes the lowest free slot, and an
 age matrix of the slots keeps their ring order. The fetch, decode and table
 reads of all slots overlap the writes of the one that commits.
@@ -478,11 +483,12 @@ held and no slot holds a command on the key, the engine places a move of the
 lowest-numbered untried entry in the free slot. The entry choice is
 registered, so a move can name a rule that has just left the stash and then
 ends without a write. The move reads and searches like an add whose stash is
-full, but it issues reads only while no command other than a fence holds a
-slot, and it keeps at most two reads in flight. A command that arrives during
-the search therefore finds two free read tags. The commit stage takes the move
-only while no command holds a slot, and a move that is still in its plan
-cycle when a command arrives reads and plans again later. It writes the rule to
+full. Its reads go after every command read, and it keeps at most two reads in
+flight, so a command always finds two free read tags. The commit stage takes
+the move in a cycle in which no command is ready to commit, and a move that is
+still in its plan cycle when a command becomes ready steps back and keeps its
+read, which the re-plan check covers later. Under a steady command stream the
+moves therefore run in the gaps between command commits. It writes the rule to
 a free slot or along its path, then clears the entry, and leaves its slot
 without a completion. The
 slot write takes the action from the stash copy at commit, so a modify that
@@ -521,22 +527,36 @@ receive FIFOs. The pacing keeps the priority order of the record arbiter
 
 A command keeps the addresses it read: candidate slots, every slot set that
 any of its walks read (up to 1 + 4 x depth sets), the slots of its duplicate
-check and the stash entry it chose. If any of them has been written by another
-command since the read, the command reads and plans again before it writes. A write log holds the last 16
-table writes, and each read notes how many writes the log had taken when it
-passed the read point. At commit the command's read addresses are compared with
-the writes made since, and more writes than the log holds count as a hit. A
-stash write counts as a hit for an add that found no match and no free slot,
-because such a plan relies on the stash free map that its read returned. It
-also counts for a stash move, whose entry a later command on its key can
-change. A command reads only after every older command on the same key has
-committed, so no other command can change the stash match of its read.
+check and the stash entry it chose. Two logs hold the last 16 table writes, and
+each command counts the writes made since its candidate read.
+
+``nfm_cmd_replay`` brings the candidate read up to date instead of reading
+again. Each logged write keeps its place, its valid bit and, per slot, whether
+its entry holds that slot's key, compared once as the write is taken. In the
+cycle before the plan the newest write since the read decides each candidate
+slot and each stash entry, so the plan sees the table as it stands. A command
+that re-plans after another key's write therefore costs one cycle, not a
+second table read.
+
+The command reads and plans again only in the cases listed below, which
+``nfm_cmd_write_log`` detects by comparing the read addresses with the writes
+since the read.
+
+* More writes were made than the log holds.
+* An add needs a path (its candidates and the stash are full after the
+  replay), and a write has touched a set of its search or the stash.
+* A stash move, whose plan rests on every set it read and on its entry, meets
+  any such write. A later command on the move's key is caught this way.
+
+A command reads only after every older command on the same key has
+committed, so no other command can write its key while it waits, except a
+path or stash move that carries the rule along, which the replay follows.
 
 9.3 Fence, Flush and Completions
 --------------------------------
 
 A fence sends its marker into the lookup stream once all earlier table writes
-have been issued. It completes when all earlier commands have completed and
+have been issued and the marker of its own fetch has passed (section 9.4). It completes when all earlier commands have completed and
 ``rcache_cmd_fence`` reports that the marker has passed the record arbiter.
 Younger commands are fetched meanwhile but not started. A flush is handed to
 ``nfm_rcache`` by the record issue block and completes on
@@ -551,6 +571,46 @@ completes. A completion of a rule command waits while a table write is still
 in the output register. A fence completes only when the record queue is empty,
 so every record command ahead of it has completed. Completions go to ``nfm_out``,
 and the engine stops starting commands while the completion ring is full.
+
+9.4 Rule-Change Barrier
+-----------------------
+
+A table write must not reach the lookup read point ahead of a packet whose
+last beat was accepted before its command's fetch. The engine waits for a
+marker instead of relying on its own latency. The ports between the units are
+listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 16 50
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``cmd_rx_mark_request``
+     - 1
+     - One-cycle pulse in the cycle after each command beat is accepted.
+   * - ``cmd_rx_mark_sequence``
+     - 8
+     - Sequence of the request, one more for each request, 0 after reset.
+   * - ``exact_cmd_mark_sequence``
+     - 8
+     - Sequence of the newest request whose marker has passed the lookup
+       read point, registered in ``nfm_exact``.
+
+Each fetched command carries its request's sequence through the FIFO and the
+decode stage into its slot. A slot flag is set once the signed 8-bit
+difference between ``exact_cmd_mark_sequence`` and the command's sequence is 0
+or more, and it stays set, because the difference wraps after 128 further
+requests. The output register takes a write or fence marker of the
+committing command only while its flag is set. Reads of other slots go out
+meanwhile, and the plan is made while the marker travels, so the barrier adds
+latency only when the marker is slower than the command's own reads. Stash
+moves belong to no fetch and have the flag set at dispatch.
+
+At most 127 requests are outstanding. The plan step starts a burst only while
+the outstanding requests plus the beats already requested leave room for 16
+more (a registered flag).
 
 
 10 Record Path

@@ -6,6 +6,7 @@ nfm_ram_1r1w.sv
 nfm_cmd_fetch.sv
 nfm_cmd_decode.sv
 nfm_cmd_write_log.sv
+nfm_cmd_replay.sv
 nfm_cmd_path.sv
 nfm_cmd_commit.sv
 nfm_cmd_records.sv

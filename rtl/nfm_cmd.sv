@@ -72,7 +72,9 @@ module nfm_cmd
   logic         decode_engine_ready;
   cmd_decoded_t decode_engine_cmd;
 
-  nfm_cmd_fetch u_fetch (
+  nfm_cmd_fetch #(
+      .EXACT_WAY_DEPTH(EXACT_WAY_DEPTH)
+  ) u_fetch (
       .clk               (clk),
       .rst_n             (rst_n),
       .csr_cmd_ring      (csr_cmd_ring),

@@ -29,6 +29,7 @@ module nfm_cmd_commit
     input  cmd_decoded_t                                                  commit_cmd,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic         [       READ_W-1:0]                              commit_read,
+    input  flow_key_t    [  CMD_OVERLAP-1:0]                              commit_slot_keys,
     input  logic         [WRITE_COUNT_W-1:0]                              commit_writes,
     input  logic         [  SEARCH_SETS-1:0][EXACT_WAYS-1:0][INDEX_W-1:0] commit_sets,
     input  logic         [  SEARCH_SETS-1:0]                              commit_set_valid,
@@ -88,13 +89,15 @@ module nfm_cmd_commit
     logic [EXACT_STASH_DEPTH-1:0]       stash_free;
   } slot_read_t;
 
-  slot_read_t read;
-
-  assign read = slot_read_t'(commit_read);
+  slot_read_t replayed;
+  slot_read_t plan_read_q;
 
   commit_state_e                     commit_state_q;
   logic          [   CMD_SLOT_W-1:0] commit_pointer_q;
-  logic                              stale_q;
+  logic                              overflow_q;
+  logic                              hit_q;
+  logic                              stash_hit_q;
+  logic                              entry_changed_q;
   logic                              op_pending_q;
   table_op_t                         op_q;
   cmd_status_e                       op_status_q;
@@ -122,11 +125,11 @@ module nfm_cmd_commit
     free_found   = 1'b0;
     free_way     = '0;
     for (int w = EXACT_WAYS - 1; w >= 0; w--) begin
-      if (read.way_match[w]) begin
+      if (plan_read_q.way_match[w]) begin
         commit_found = 1'b1;
         match_way    = EXACT_WAY_W'(w);
       end
-      if (!read.way_valid[w]) begin
+      if (!plan_read_q.way_valid[w]) begin
         free_found = 1'b1;
         free_way   = EXACT_WAY_W'(w);
       end
@@ -134,7 +137,7 @@ module nfm_cmd_commit
     stash_found = 1'b0;
     free_stash  = '0;
     for (int i = EXACT_STASH_DEPTH - 1; i >= 0; i--) begin
-      if (read.stash_free[i]) begin
+      if (plan_read_q.stash_free[i]) begin
         stash_found = 1'b1;
         free_stash  = STASH_INDEX_W'(i);
       end
@@ -153,7 +156,7 @@ module nfm_cmd_commit
   // Stale read check against the writes made since the read
   logic check_hit;
   logic check_stash_hit;
-  logic stash_planned;
+  logic overflow;
 
   nfm_cmd_write_log #(
       .EXACT_WAY_DEPTH(EXACT_WAY_DEPTH)
@@ -172,28 +175,75 @@ module nfm_cmd_commit
       .check_stash_hit(check_stash_hit)
   );
 
-  // A stash write matters to an add whose plan rests on the stash free map,
-  // and to a stash move, whose entry a younger command on its key can change.
-  // Commands on one key read only after the older ones have committed, so no
-  // other command can change the stash match that a command's read returned.
-  assign stash_planned = (commit_cmd.kind == KIND_EXACT_ADD && !commit_found && !read.stash_hit
-      && !free_found) || stash_move;
+  // The writes made since the candidate read are replayed onto it, so that a
+  // command plans on the table as it stands without reading again
+  nfm_cmd_replay #(
+      .EXACT_WAY_DEPTH  (EXACT_WAY_DEPTH),
+      .EXACT_STASH_DEPTH(EXACT_STASH_DEPTH)
+  ) u_replay (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .replay_write_valid(commit_write_load),
+      .replay_write_op   (op_q),
+      .replay_slot_keys  (commit_slot_keys),
+      .replay_slot       (commit_pointer_q),
+      .replay_writes     (commit_writes),
+      .replay_read       (commit_read),
+      .replay_result     (replayed)
+  );
 
-  // A stash move that has made no write yet gives way to a command that has
-  // arrived since it was picked, and reads again later
-  logic replan;
+  assign overflow = commit_writes > WRITE_COUNT_W'(WRITE_LOG_DEPTH);
 
-  assign replan = stale_q || (stash_move && commit_yield);
+  // A stash move depends on its own entry only, which a younger command on
+  // its key can clear or overwrite. Stash writes elsewhere leave it alone.
+  // Only the entry field is compared
+  /* verilator lint_off UNUSEDSIGNAL */
+  slot_read_t                     candidate_read;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic       [STASH_INDEX_W-1:0] read_entry;
+  logic                           entry_changed;
 
-  assign commit_write_load = commit_op_taken && (op_q.kind inside {TOP_WRITE_SLOT, TOP_WRITE_STASH});
+  assign candidate_read = slot_read_t'(commit_read);
+  assign read_entry     = candidate_read.stash_hit_index;
+  assign entry_changed  = !replayed.stash_hit || replayed.stash_hit_index != read_entry;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stale_q <= 1'b0;
+      overflow_q      <= 1'b0;
+      hit_q           <= 1'b0;
+      stash_hit_q     <= 1'b0;
+      entry_changed_q <= 1'b0;
     end else if (commit_state_q == COMMIT_IDLE) begin
-      stale_q <= check_hit || (check_stash_hit && stash_planned);
+      overflow_q      <= overflow;
+      hit_q           <= check_hit;
+      stash_hit_q     <= check_stash_hit;
+      entry_changed_q <= entry_changed;
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (commit_state_q == COMMIT_IDLE) begin
+      plan_read_q <= replayed;
+    end
+  end
+
+  // A plan reads again only when the log has overflowed, or when it rests on
+  // what a write has changed and the replay cannot redo: the path of an add
+  // with its candidates and stash full, and the sets and entry of a stash move
+  logic plan_needs_path;
+  logic stale;
+  logic move_yield;
+
+  assign plan_needs_path = commit_cmd.kind == KIND_EXACT_ADD && !commit_found
+      && !plan_read_q.stash_hit && !free_found && !stash_found;
+  assign stale = overflow_q || (stash_move && (hit_q || entry_changed_q))
+      || (plan_needs_path && (hit_q || stash_hit_q));
+
+  // A stash move that has made no write yet steps aside for a command that is
+  // ready to commit. It keeps its read, which the stale check covers later.
+  assign move_yield = stash_move && commit_yield;
+
+  assign commit_write_load = commit_op_taken && (op_q.kind inside {TOP_WRITE_SLOT, TOP_WRITE_STASH});
 
   assign path_move_next = commit_state_q == COMMIT_MOVE && commit_op_taken && !path_move_last;
 
@@ -272,8 +322,8 @@ module nfm_cmd_commit
     op_next             = '0;
     op_next.cmd_slot    = commit_pointer_q;
     op_next.way         = match_way;
-    op_next.index       = EXACT_INDEX_W'(read.index[match_way]);
-    op_next.stash_index = STASH_W'(read.stash_hit_index);
+    op_next.index       = EXACT_INDEX_W'(plan_read_q.index[match_way]);
+    op_next.stash_index = STASH_W'(plan_read_q.stash_hit_index);
     op_next.wild_index  = commit_cmd.wild_index;
 
     unique case (commit_state_q)
@@ -307,17 +357,17 @@ module nfm_cmd_commit
 
       COMMIT_PLAN: begin
         state_next = COMMIT_IDLE;
-        if (!replan) begin
+        if (!stale && !move_yield) begin
           op_next.entry = new_entry;
           if (commit_cmd.kind == KIND_EXACT_ADD) begin
-            if (commit_found || read.stash_hit) begin
+            if (commit_found || plan_read_q.stash_hit) begin
               finish        = 1'b1;
               finish_status = STATUS_EXISTS;
             end else if (free_found) begin
               op_load       = 1'b1;
               op_next.kind  = TOP_WRITE_SLOT;
               op_next.way   = free_way;
-              op_next.index = EXACT_INDEX_W'(read.index[free_way]);
+              op_next.index = EXACT_INDEX_W'(plan_read_q.index[free_way]);
               op_info_next  = INFO_W'(free_way);
               state_next    = COMMIT_WRITE;
             end else if (stash_found) begin
@@ -335,20 +385,20 @@ module nfm_cmd_commit
           end else if (stash_move) begin
             // The rule goes to a free slot or along a path, then leaves the
             // stash. A move that finds no place ends without a write.
-            if (!read.stash_hit || commit_found) begin
+            if (!plan_read_q.stash_hit || commit_found) begin
               finish = 1'b1;
             end else if (free_found) begin
               op_load       = 1'b1;
               op_next.kind  = TOP_WRITE_SLOT;
               op_next.way   = free_way;
-              op_next.index = EXACT_INDEX_W'(read.index[free_way]);
+              op_next.index = EXACT_INDEX_W'(plan_read_q.index[free_way]);
               state_next    = COMMIT_WRITE;
             end else if (commit_path_found) begin
               state_next = COMMIT_MOVE;
             end else begin
               finish = 1'b1;
             end
-          end else if (commit_found || read.stash_hit) begin
+          end else if (commit_found || plan_read_q.stash_hit) begin
             op_load      = 1'b1;
             op_next.kind = commit_found ? TOP_WRITE_SLOT : TOP_WRITE_STASH;
             if (commit_cmd.kind == KIND_EXACT_DELETE) begin
@@ -519,7 +569,7 @@ module nfm_cmd_commit
   // ===========================================================================
 
   assign commit_pointer = commit_pointer_q;
-  assign commit_stale = commit_state_q == COMMIT_PLAN && replan;
+  assign commit_stale = commit_state_q == COMMIT_PLAN && stale;
   assign commit_finish = finish;
   assign commit_status = finish_status;
   assign commit_info              = (commit_state_q == COMMIT_WRITE || commit_state_q == COMMIT_MOVE)

@@ -163,6 +163,15 @@ module nfm_cmd_engine
   assign commit_cmd  = slot_cmd_q[commit_pointer];
   assign commit_read = slot_read_q[commit_pointer];
 
+  flow_key_t [SLOTS-1:0] slot_keys;
+  logic                  command_ready;
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      slot_keys[s] = slot_cmd_q[s].key;
+    end
+  end
+
   // ===========================================================================
   // Dispatch
   // ===========================================================================
@@ -178,7 +187,6 @@ module nfm_cmd_engine
   logic                     move_end;
   logic                     move_busy;
   logic         [SLOTS-1:0] slot_move;
-  logic                     command_present;
   action_t                  move_action;
 
   // Nothing after a fence enters until the fence has completed
@@ -242,12 +250,8 @@ module nfm_cmd_engine
   end
 
   always_comb begin
-    command_present = 1'b0;
     for (int s = 0; s < SLOTS; s++) begin
       slot_move[s] = slot_cmd_q[s].kind == KIND_STASH_MOVE;
-      if (slot_valid_q[s] && !(slot_cmd_q[s].kind inside {KIND_STASH_MOVE, KIND_FENCE})) begin
-        command_present = 1'b1;
-      end
     end
   end
 
@@ -289,9 +293,9 @@ module nfm_cmd_engine
     end
   end
 
-  // A stash move reads only while no command holds a slot, and it keeps at
-  // most MOVE_TAGS reads in flight. A command that arrives meanwhile then
-  // finds a free read tag at once instead of waiting for a round trip.
+  // A stash move reads after every command read and keeps at most MOVE_TAGS
+  // reads in flight, so that a command always finds a free read tag at once
+  // instead of waiting for a round trip
   localparam int unsigned MOVE_TAGS = READ_TAGS / 2;
 
   always_comb begin
@@ -303,7 +307,7 @@ module nfm_cmd_engine
     end
   end
 
-  assign move_read_open = !command_present && move_tags < MOVE_TAGS;
+  assign move_read_open = move_tags < MOVE_TAGS;
 
   // Oldest slot first among those waiting to read. A slot has either its
   // candidate read or walk reads to make, never both. Candidate reads go
@@ -341,10 +345,9 @@ module nfm_cmd_engine
         : path_victim_key[read_slot][read_walk];
   end
 
-  // A table write waits until the marker of its command's fetch has passed
-  // the lookup read point, and reads of other slots go out meanwhile
-  assign commit_op_open  = slot_mark_passed_q[commit_op.cmd_slot]
-      || commit_op.kind inside {TOP_READ, TOP_FENCE};
+  // A table write or fence marker waits until the marker of its command's
+  // fetch has passed the lookup read point, and reads go out meanwhile
+  assign commit_op_open  = slot_mark_passed_q[commit_op.cmd_slot] || commit_op.kind == TOP_READ;
   assign op_load         = !op_valid_q || cmd_exact_op_ready;
   assign commit_op_taken = op_load && commit_op_pending && commit_op_open;
   assign read_load       = op_load && !commit_op_taken && read_request && tag_free;
@@ -580,12 +583,13 @@ module nfm_cmd_engine
       .commit_next_slot       (commit_next_slot),
       .commit_cmd             (commit_cmd),
       .commit_read            (commit_read),
+      .commit_slot_keys       (slot_keys),
       .commit_writes          (slot_writes_q[commit_pointer]),
       .commit_sets            (path_set_index[commit_pointer]),
       .commit_set_valid       (path_set_valid[commit_pointer]),
       .commit_path_found      (path_found[commit_pointer]),
       .commit_stash_action    (move_action),
-      .commit_yield           (command_present),
+      .commit_yield           (command_ready),
       .commit_stale           (commit_stale),
       .commit_finish          (commit_finish),
       .commit_status          (commit_status),
@@ -676,7 +680,7 @@ module nfm_cmd_engine
       .order_new_conflict     (new_conflict),
       .order_records_full     (records_full),
       .order_records_empty    (records_empty),
-      .order_command_present  (command_present),
+      .order_command_ready    (command_ready),
       .order_dispatch         (dispatch_fire),
       .order_alloc_valid      (alloc_valid),
       .order_alloc_slot       (alloc_slot),

@@ -5,7 +5,9 @@
 module nfm_cmd_fetch
   import nfm_pkg::*;
   import nfm_cmd_pkg::*;
-(
+#(
+    parameter int unsigned EXACT_WAY_DEPTH = EXACT_WAY_ENTRIES
+) (
     input logic clk,
     input logic rst_n,
 
@@ -69,6 +71,7 @@ module nfm_cmd_fetch
   logic         [    LOW_ADDR_W:0] low_sum_q;
   logic         [      ADDR_W-1:0] request_address_q;
   logic                            available_q;
+  logic                            clear_done_q;
   logic                            mark_request_q;
   mark_sequence_t                  mark_sequence_q;
   logic                            mark_room_q;
@@ -122,6 +125,23 @@ module nfm_cmd_fetch
 
   assign marks_pending = mark_sequence_q - exact_cmd_mark_sequence;
 
+  // No command is fetched before the exact table's clear after reset has
+  // ended, so that the clear counts in no command's latency. The clear takes
+  // one cycle per way entry.
+  localparam int unsigned CLEAR_COUNT_W = $clog2(EXACT_WAY_DEPTH + 1);
+
+  logic [CLEAR_COUNT_W-1:0] clear_count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_count_q <= '0;
+      clear_done_q  <= 1'b0;
+    end else if (!clear_done_q) begin
+      clear_count_q <= clear_count_q + 1'b1;
+      clear_done_q  <= clear_count_q == CLEAR_COUNT_W'(EXACT_WAY_DEPTH - 1);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       available_q <= 1'b0;
@@ -139,7 +159,7 @@ module nfm_cmd_fetch
     end else begin
       unique case (fetch_state_q)
         FETCH_IDLE: begin
-          if (csr_cmd_ring.enable && available_q) begin
+          if (csr_cmd_ring.enable && available_q && clear_done_q) begin
             fetch_state_q <= FETCH_PLAN;
           end
         end

@@ -22,7 +22,7 @@ module nfm_cmd_order
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                     order_records_full,
     input  logic                     order_records_empty,
-    input  logic                     order_command_present,
+    output logic                     order_command_ready,
     output logic                     order_new_conflict,
 
     // Dispatch into the lowest free slot
@@ -153,7 +153,6 @@ module nfm_cmd_order
   logic [SLOTS-1:0] ready;
   logic [SLOTS-1:0] command_ready;
   logic [SLOTS-1:0] move_kind;
-  logic [SLOTS-1:0] fence_kind;
   logic [SLOTS-1:0] blocked_by;
   logic [SLOTS-1:0] others;
   logic [SLOTS-1:0] next_pick;
@@ -165,7 +164,6 @@ module nfm_cmd_order
     for (int s = 0; s < SLOTS; s++) begin
       record_kind[s] = order_cmd[s].kind inside {KIND_RECORD, KIND_FLUSH};
       move_kind[s]   = order_cmd[s].kind == KIND_STASH_MOVE;
-      fence_kind[s]  = order_cmd[s].kind == KIND_FENCE;
     end
   end
 
@@ -193,7 +191,7 @@ module nfm_cmd_order
           ready[s] = order_have_result[s] && !blocked;
         end
         KIND_STASH_MOVE: begin
-          ready[s] = order_have_result[s] && !order_command_present;
+          ready[s] = order_have_result[s];
         end
         KIND_WILD_ADD, KIND_WILD_DELETE, KIND_WILD_MODIFY: begin
           ready[s] = !blocked;
@@ -213,11 +211,12 @@ module nfm_cmd_order
     end
   end
 
-  // A stash move commits only while no command holds a slot, so that a
-  // command arriving meanwhile waits for at most one move's writes. A fence
-  // waits for an older move, so it does not hold the move back.
-  assign command_ready = ready & ~move_kind;
-  assign eligible      = ((pending & ~move_kind & ~fence_kind) != '0) ? command_ready : ready;
+  // A stash move commits only while no command is ready to, so a command
+  // waits for at most the writes of one move that has started. A fence waits
+  // for an older move, so it does not hold the move back.
+  assign command_ready       = ready & ~move_kind;
+  assign eligible            = (command_ready != '0) ? command_ready : ready;
+  assign order_command_ready = command_ready != '0;
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin

@@ -36,6 +36,7 @@ nfm_cmd_pkg.sv
 nfm_cmd_fetch.sv
 nfm_cmd_decode.sv
 nfm_cmd_write_log.sv
+nfm_cmd_replay.sv
 nfm_cmd_path.sv
 nfm_cmd_commit.sv
 nfm_cmd_records.sv

@@ -77,7 +77,9 @@ module nfm_cmd_checker
     input logic                             cmd_rx_mark_request,
     input mark_sequence_t                   cmd_rx_mark_sequence,
     input mark_sequence_t                   exact_cmd_mark_sequence,
-    input logic           [CMD_OVERLAP-1:0] slot_mark_passed
+    input logic           [CMD_OVERLAP-1:0] slot_mark_passed,
+    input logic                             commit_op_taken,
+    input table_op_t                        commit_op
 );
 
   default clocking cb @(posedge clk);
@@ -288,11 +290,12 @@ module nfm_cmd_checker
   a_mark_held :
   assert property (!cmd_rx_mark_request |-> $stable(cmd_rx_mark_sequence));
 
-  // A table write of a command leaves only once its marker has passed
+  // A table write or fence enters the output register only once its
+  // command's marker has passed. A stash move can leave its slot before its
+  // last write is taken by the table, so the check is made on entry.
   a_write_behind_mark :
-  assert property (cmd_exact_op_valid && cmd_exact_op.kind inside {TOP_WRITE_SLOT, TOP_WRITE_STASH,
-                                                                    TOP_WRITE_WILD}
-                   |-> slot_mark_passed[cmd_exact_op.cmd_slot]);
+  assert property (commit_op_taken && commit_op.kind != TOP_READ
+                   |-> slot_mark_passed[commit_op.cmd_slot]);
 
 endmodule
 
@@ -355,5 +358,7 @@ bind nfm_cmd nfm_cmd_checker #(
     .cmd_rx_mark_request     (cmd_rx_mark_request),
     .cmd_rx_mark_sequence    (cmd_rx_mark_sequence),
     .exact_cmd_mark_sequence (exact_cmd_mark_sequence),
-    .slot_mark_passed        (u_engine.slot_mark_passed_q)
+    .slot_mark_passed        (u_engine.slot_mark_passed_q),
+    .commit_op_taken         (u_engine.commit_op_taken),
+    .commit_op               (u_engine.commit_op)
 );

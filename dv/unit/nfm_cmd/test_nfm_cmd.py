@@ -380,6 +380,7 @@ class Env:
         self.size_log2 = size_log2
         self.cycle = 0
         self.in_reset = True
+        self.released_at = 0
         self.errors = []
         self.exact = ExactModel(self)
         self.rcache = RcacheModel(self)
@@ -399,6 +400,7 @@ class Env:
         self.observed_writes = []
         self.observed_covers = []
         self.record_ops = collections.deque()
+        self.last_record_op = {}
         self.completed = 0
         self.commands_pulses = 0
         self.read_error_pulses = 0
@@ -470,6 +472,7 @@ class Env:
         if not self.record_ops:
             self.fail("unexpected record operation")
         index, kind, record, flags = self.record_ops.popleft()
+        self.last_record_op[index] = self.cycle
         if self.fence_open is not None and index > self.fence_open:
             self.fail("record operation of a command behind an open fence")
         if (op["kind"], op["record_index"]) != (kind, record):
@@ -482,6 +485,8 @@ class Env:
 
     def fence_op_seen(self, op):
         self.fence_open = self.next_fence_index()
+        if self.marks.visible < self.fetch_cycles[self.fence_open]:
+            self.fail(f"fence {self.fence_open} marker sent before the marker of its fetch passed")
         self.fence_results = 0
         self.fence_passed = 0
 
@@ -662,6 +667,9 @@ class Env:
                 was_in_reset = True
                 continue
             was_in_reset = False
+            if value_of(dut.m_host_arvalid) and self.cycle - self.released_at < WAY_DEPTH:
+                self.fail(f"command read {self.cycle - self.released_at} cycles after reset, "
+                          f"before the table clear of {WAY_DEPTH} cycles has ended")
             if value_of(dut.m_host_rvalid) and value_of(dut.m_host_rready):
                 self.fetch_cycles.append(self.cycle)
             if value_of(dut.m_host_arvalid) and value_of(dut.m_host_arready):
@@ -702,12 +710,15 @@ class Env:
         cocotb.start_soon(self.marks.run())
         await ClockCycles(dut.clk, 5)
         await self.release_reset()
+        # Tests start once the table clear has ended, as software does
+        await ClockCycles(dut.clk, WAY_DEPTH + 4)
 
     async def release_reset(self):
         dut = self.dut
         await RisingEdge(dut.clk)
         dut.rst_n.value = 1
         self.in_reset = False
+        self.released_at = self.cycle
         # Enable and ring the doorbell in the first cycle after reset
         dut.csr_cmd_ring.value = self.ring_word(self.tail)
 
@@ -1221,6 +1232,25 @@ def latency_setup(env, stim, present, count):
     return commands
 
 
+async def debug_trace(env, index):
+    dut = env.dut
+    e = dut.u_engine
+    while len(env.fetch_cycles) <= index - 2:
+        await RisingEdge(dut.clk)
+    for _ in range(120):
+        await RisingEdge(dut.clk)
+        kinds = [int(e.slot_cmd_q.value[s].kind) if False else None for s in range(0)]
+        dut._log.info(f"c{env.cycle} f{len(env.fetch_cycles)} st{int(e.u_commit.commit_state_q.value)} "
+                      f"ptr{int(e.commit_pointer.value)} sv{int(e.slot_valid_q.value):04b} "
+                      f"mv{int(e.slot_move.value):04b} hr{int(e.slot_have_result_q.value):04b} "
+                      f"nr{int(e.slot_need_read_q.value):04b} mp{int(e.slot_mark_passed_q.value):04b} "
+                      f"srch{int(e.path_searching.value):04b} "
+                      f"op{int(e.op_valid_q.value)}/{int(dut.cmd_exact_op_ready.value)} "
+                      f"cop{int(e.commit_op_pending.value)} stale{int(e.commit_stale.value)} "
+                      f"mk{int(dut.cmd_rx_mark_sequence.value)}/{int(dut.exact_cmd_mark_sequence.value)} "
+                      f"cv{int(dut.cmd_out_completion_valid.value)}")
+
+
 LATENCY_SEEDS = [85, 3, 17, 29, 41, 53, 67, 79, 97]
 
 
@@ -1238,6 +1268,8 @@ async def test_completion_latency(dut, seed):
     env.add_commands(latency_setup(env, stim, present, 120))
     # One command every 32 cycles, so that the ring never queues behind itself
     cocotb.start_soon(env.producer(burst=(1, 1), gap=(31, 31)))
+    if os.environ.get("DEBUG_INDEX"):
+        cocotb.start_soon(debug_trace(env, int(os.environ["DEBUG_INDEX"])))
     await env.wait_all(40000)
     env.final_checks()
     late, worst = late_completions(env, env.commands)
@@ -1249,6 +1281,39 @@ async def test_completion_latency(dut, seed):
     dut._log.info(f"seed {seed}: {len(late)} of {len(env.commands)} completions late, worst "
                   f"{worst} cycles past 64 + 64 per move, {moved} moves")
     assert not late, f"late completions (index, cycles, moves): {late[:5]}"
+
+
+@cocotb.test()
+async def test_stash_drain(dut):
+    """Adds and deletes every 16 cycles at 85 % load: every completion within its bound, and the
+    background moves empty the stash while the commands still arrive."""
+    ways_entries = min(1024, WAY_DEPTH)
+    env = Env(dut, seed=93, size_log2=8, index_choices=tuple(range(ways_entries)))
+    env.exact.ready_chance = 0.48
+    env.exact.delay = (8, 12)
+    await env.start()
+    stim = Stimulus(env.rng, keys=0)
+    present = fill_table(env, 0.85, ways_entries)
+    count = 240
+    env.add_commands(latency_setup(env, stim, present, count))
+    cocotb.start_soon(env.producer(burst=(1, 1), gap=(15, 15)))
+
+    # Stash entries in use, every cycle from the middle of the stream to its last fetch
+    used = []
+    while len(env.fetch_cycles) < count:
+        await RisingEdge(dut.clk)
+        if len(env.fetch_cycles) >= count // 2:
+            used.append(sum(1 for word in env.exact.stash if env.exact._entry_key(word) is not None))
+    await env.wait_all(60000)
+    env.final_checks()
+    late, worst = late_completions(env, env.commands)
+    dut._log.info(f"stash under adds and deletes every 16 cycles: peak {env.exact.stash_peak}, "
+                  f"second half mean {sum(used) / len(used):.2f} and least {min(used)} entries, "
+                  f"{env.stash_moves} stash moves, {env.insert_fails} insert failures, worst "
+                  f"{worst} cycles past 64 + 64 per move")
+    assert not late, f"late completions (index, cycles, moves): {late[:5]}"
+    assert min(used) == 0, f"the stash never emptied in the second half, least {min(used)} entries"
+    assert env.insert_fails == 0, f"{env.insert_fails} adds failed"
 
 
 @cocotb.test()
@@ -1291,9 +1356,10 @@ async def test_rules_beside_export(dut):
     rules = latency_setup(env, stim, present, 2)
     env.add_commands([export] + rules)
     cocotb.start_soon(env.producer(burst=(1, 1), gap=(31, 31)))
+    start = env.cycle
     while any(c.result is None for c in rules):
         await RisingEdge(dut.clk)
-        assert env.cycle < 4000, "rule commands still waiting behind the export"
+        assert env.cycle - start < 4000, "rule commands still waiting behind the export"
     assert export.result is None, "the export finished before the rule commands"
     await env.wait_all(80000)
     env.final_checks()
@@ -1326,6 +1392,37 @@ async def test_records(dut):
     assert any(c.expected[0] == RING_FULL for c in commands if c.expected)
     await env.wait_all(20000)
     env.final_checks()
+
+
+@cocotb.test()
+async def test_record_latency(dut):
+    """A record command with nothing ahead of it issues its last operation within 64 + n cycles of
+    fetch while the record path takes one operation per cycle."""
+    env = Env(dut, seed=35)
+    env.rcache.delay = (1, 4)
+    await env.start()
+    stim = Stimulus(env.rng)
+    commands = []
+    for _ in range(30):
+        opcode = env.rng.choice([OP_RECORD_EXPORT, OP_RECORD_EXPORT_RESET, OP_RECORD_INVALIDATE])
+        commands.append(stim.record(opcode, count=env.rng.randint(1, 300)))
+    env.add_commands(commands)
+    # One command at a time, each fetched after the one before has completed
+    cocotb.start_soon(env.producer(burst=(1, 1), gap=(340, 340)))
+    await env.wait_all(40000)
+    env.final_checks()
+    worst = None
+    late = []
+    for cmd in commands:
+        if cmd.index > 0:
+            assert env.completion_cycles[cmd.index - 1] < env.fetch_cycles[cmd.index], \
+                f"command {cmd.index} fetched before the one ahead completed"
+        excess = env.last_record_op[cmd.index] - env.fetch_cycles[cmd.index] - 64 - cmd.count
+        worst = excess if worst is None else max(worst, excess)
+        if excess > 0:
+            late.append((cmd.index, cmd.count, excess))
+    dut._log.info(f"record commands: worst {worst} cycles past 64 + n to the last operation")
+    assert not late, f"record commands late (index, count, cycles over): {late[:5]}"
 
 
 @cocotb.test()
@@ -1404,9 +1501,10 @@ async def test_reset_midstream(dut):
     cocotb.start_soon(env.producer())
     stim = Stimulus(env.rng)
     env.add_commands([stim.random_command() for _ in range(120)])
+    start = env.cycle
     while env.completed < 30:
         await RisingEdge(dut.clk)
-        assert env.cycle < 40000, "watchdog before reset"
+        assert env.cycle - start < 40000, "watchdog before reset"
     await ClockCycles(dut.clk, env.rng.randint(0, 20))
     assert env.completed < len(env.commands), "reset came after the traffic"
     await env.reset_block()
