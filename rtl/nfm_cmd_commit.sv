@@ -89,8 +89,8 @@ module nfm_cmd_commit
     logic [EXACT_STASH_DEPTH-1:0]       stash_free;
   } slot_read_t;
 
-  slot_read_t replayed;
-  slot_read_t plan_read_q;
+  slot_read_t                        replayed;
+  slot_read_t                        plan_read_q;
 
   commit_state_e                     commit_state_q;
   logic          [   CMD_SLOT_W-1:0] commit_pointer_q;
@@ -204,8 +204,9 @@ module nfm_cmd_commit
   logic                           entry_changed;
 
   assign candidate_read = slot_read_t'(commit_read);
-  assign read_entry     = candidate_read.stash_hit_index;
-  assign entry_changed  = !replayed.stash_hit || replayed.stash_hit_index != read_entry;
+  assign read_entry = candidate_read.stash_hit_index;
+  assign entry_changed  = replayed.stash_hit != candidate_read.stash_hit
+      || (replayed.stash_hit && replayed.stash_hit_index != read_entry);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

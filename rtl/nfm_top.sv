@@ -432,6 +432,22 @@ module nfm_top
   // Commands
   // ===========================================================================
 
+  // Stand-in marker return
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic           cmd_rx_mark_request;
+  /* verilator lint_on UNUSEDSIGNAL */
+  mark_sequence_t cmd_rx_mark_sequence;
+  mark_sequence_t exact_cmd_mark_sequence;
+  mark_sequence_t mark_return_q;
+
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      {exact_cmd_mark_sequence, mark_return_q} <= '0;
+    end else begin
+      {exact_cmd_mark_sequence, mark_return_q} <= {mark_return_q, cmd_rx_mark_sequence};
+    end
+  end
+
   logic                         cmd_rcache_op_valid;
   logic                         cmd_rcache_op_ready;
   record_op_t                   cmd_rcache_op;
@@ -447,21 +463,6 @@ module nfm_top
   completion_t                  cmd_out_completion;
   logic                         cmd_host_arvalid;
   logic                         cmd_host_rready;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                         cmd_rx_mark_request;
-  /* verilator lint_on UNUSEDSIGNAL */
-  mark_sequence_t               cmd_rx_mark_sequence;
-  mark_sequence_t               exact_cmd_mark_sequence;
-  mark_sequence_t               mark_return_q;
-
-  // Stand-in marker return
-  always_ff @(posedge clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      {exact_cmd_mark_sequence, mark_return_q} <= '0;
-    end else begin
-      {exact_cmd_mark_sequence, mark_return_q} <= {mark_return_q, cmd_rx_mark_sequence};
-    end
-  end
 
   nfm_cmd #(
       .EXACT_WAY_DEPTH  (EXACT_WAY_DEPTH),

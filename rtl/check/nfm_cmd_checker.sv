@@ -285,7 +285,9 @@ module nfm_cmd_checker
   assert property (marks_pending <= mark_sequence_t'(127));
 
   a_mark_step :
-  assert property (cmd_rx_mark_request |-> cmd_rx_mark_sequence == $past(cmd_rx_mark_sequence) + 1'b1);
+  assert property (cmd_rx_mark_request |-> cmd_rx_mark_sequence == $past(
+      cmd_rx_mark_sequence
+  ) + 1'b1);
 
   a_mark_held :
   assert property (!cmd_rx_mark_request |-> $stable(cmd_rx_mark_sequence));
