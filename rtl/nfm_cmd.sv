@@ -42,6 +42,11 @@ module nfm_cmd
     input  logic          exact_cmd_result_valid,
     input  table_result_t exact_cmd_result,
 
+    // Rule-change markers
+    output logic           cmd_rx_mark_request,
+    output mark_sequence_t cmd_rx_mark_sequence,
+    input  mark_sequence_t exact_cmd_mark_sequence,
+
     // Record path
     output logic                        cmd_rcache_op_valid,
     input  logic                        cmd_rcache_op_ready,
@@ -67,28 +72,33 @@ module nfm_cmd
   logic         decode_engine_ready;
   cmd_decoded_t decode_engine_cmd;
 
-  nfm_cmd_fetch u_fetch (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .csr_cmd_ring      (csr_cmd_ring),
-      .cmd_csr_head      (cmd_csr_head),
-      .cmd_csr_read_error(cmd_csr_read_error),
-      .m_host_arid       (m_host_arid),
-      .m_host_araddr     (m_host_araddr),
-      .m_host_arlen      (m_host_arlen),
-      .m_host_arsize     (m_host_arsize),
-      .m_host_arburst    (m_host_arburst),
-      .m_host_arvalid    (m_host_arvalid),
-      .m_host_arready    (m_host_arready),
-      .m_host_rid        (m_host_rid),
-      .m_host_rdata      (m_host_rdata),
-      .m_host_rresp      (m_host_rresp),
-      .m_host_rlast      (m_host_rlast),
-      .m_host_rvalid     (m_host_rvalid),
-      .m_host_rready     (m_host_rready),
-      .fetch_decode_valid(fetch_decode_valid),
-      .fetch_decode_ready(fetch_decode_ready),
-      .fetch_decode_beat (fetch_decode_beat)
+  nfm_cmd_fetch #(
+      .EXACT_WAY_DEPTH(EXACT_WAY_DEPTH)
+  ) u_fetch (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .csr_cmd_ring           (csr_cmd_ring),
+      .cmd_csr_head           (cmd_csr_head),
+      .cmd_csr_read_error     (cmd_csr_read_error),
+      .m_host_arid            (m_host_arid),
+      .m_host_araddr          (m_host_araddr),
+      .m_host_arlen           (m_host_arlen),
+      .m_host_arsize          (m_host_arsize),
+      .m_host_arburst         (m_host_arburst),
+      .m_host_arvalid         (m_host_arvalid),
+      .m_host_arready         (m_host_arready),
+      .m_host_rid             (m_host_rid),
+      .m_host_rdata           (m_host_rdata),
+      .m_host_rresp           (m_host_rresp),
+      .m_host_rlast           (m_host_rlast),
+      .m_host_rvalid          (m_host_rvalid),
+      .m_host_rready          (m_host_rready),
+      .fetch_decode_valid     (fetch_decode_valid),
+      .fetch_decode_ready     (fetch_decode_ready),
+      .fetch_decode_beat      (fetch_decode_beat),
+      .cmd_rx_mark_request    (cmd_rx_mark_request),
+      .cmd_rx_mark_sequence   (cmd_rx_mark_sequence),
+      .exact_cmd_mark_sequence(exact_cmd_mark_sequence)
   );
 
   nfm_cmd_decode #(
@@ -120,6 +130,7 @@ module nfm_cmd
       .cmd_exact_op             (cmd_exact_op),
       .exact_cmd_result_valid   (exact_cmd_result_valid),
       .exact_cmd_result         (exact_cmd_result),
+      .exact_cmd_mark_sequence  (exact_cmd_mark_sequence),
       .cmd_rcache_op_valid      (cmd_rcache_op_valid),
       .cmd_rcache_op_ready      (cmd_rcache_op_ready),
       .cmd_rcache_op            (cmd_rcache_op),

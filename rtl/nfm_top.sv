@@ -273,9 +273,7 @@ module nfm_top
   desc_t                                                  rx_parse_desc;
   logic                                                   cmd_rx_mark_request;
   mark_sequence_t                                         cmd_rx_mark_sequence;
-  /* verilator lint_off UNUSEDSIGNAL */
   mark_sequence_t                                         exact_cmd_mark_sequence;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                     [  NFM_PORTS-1:0]             rx_pbuf_cell_request;
   logic                     [  NFM_PORTS-1:0]             rx_pbuf_cell_open;
   logic                     [  NFM_PORTS-1:0]             pbuf_rx_cell_valid;
@@ -301,12 +299,6 @@ module nfm_top
   logic                     [     DATA_W-1:0]             pbuf_out_data_data;
   logic                     [     KEEP_W-1:0]             pbuf_out_data_keep;
   logic                                                   pbuf_out_data_last;
-
-  // Rule mark stand-in
-  // No request is made until the command engine drives these, and the mark
-  // sequence from nfm_exact is read by no one meanwhile.
-  assign cmd_rx_mark_request  = 1'b0;
-  assign cmd_rx_mark_sequence = '0;
 
   nfm_rx u_rx (
       .clk                   (clk),
@@ -494,6 +486,9 @@ module nfm_top
       .cmd_exact_op             (cmd_exact_op),
       .exact_cmd_result_valid   (exact_cmd_result_valid),
       .exact_cmd_result         (exact_cmd_result),
+      .cmd_rx_mark_request      (cmd_rx_mark_request),
+      .cmd_rx_mark_sequence     (cmd_rx_mark_sequence),
+      .exact_cmd_mark_sequence  (exact_cmd_mark_sequence),
       .cmd_rcache_op_valid      (cmd_reserve_op_valid),
       .cmd_rcache_op_ready      (cmd_reserve_op_ready),
       .cmd_rcache_op            (cmd_rcache_op),

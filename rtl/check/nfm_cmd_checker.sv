@@ -72,7 +72,14 @@ module nfm_cmd_checker
     input logic         [   CMD_FIFO_W:0]                   fifo_stored,
     input logic                                             fifo_push_pending,
     input logic                                             fifo_read_pending,
-    input logic                                             fifo_out_valid
+    input logic                                             fifo_out_valid,
+
+    input logic                             cmd_rx_mark_request,
+    input mark_sequence_t                   cmd_rx_mark_sequence,
+    input mark_sequence_t                   exact_cmd_mark_sequence,
+    input logic           [CMD_OVERLAP-1:0] slot_mark_passed,
+    input logic                             commit_op_taken,
+    input table_op_t                        commit_op
 );
 
   default clocking cb @(posedge clk);
@@ -266,6 +273,32 @@ module nfm_cmd_checker
   a_move_no_conflict :
   assert property ((slot_conflict & {CMD_OVERLAP{move_slots}}) == '0);
 
+  // ===========================================================================
+  // Rule-change barrier
+  // ===========================================================================
+
+  mark_sequence_t marks_pending;
+
+  assign marks_pending = cmd_rx_mark_sequence - exact_cmd_mark_sequence;
+
+  a_marks_outstanding :
+  assert property (marks_pending <= mark_sequence_t'(127));
+
+  a_mark_step :
+  assert property (cmd_rx_mark_request |-> cmd_rx_mark_sequence == $past(
+      cmd_rx_mark_sequence
+  ) + 1'b1);
+
+  a_mark_held :
+  assert property (!cmd_rx_mark_request |-> $stable(cmd_rx_mark_sequence));
+
+  // A table write or fence enters the output register only once its
+  // command's marker has passed. A stash move can leave its slot before its
+  // last write is taken by the table, so the check is made on entry.
+  a_write_behind_mark :
+  assert property (commit_op_taken && commit_op.kind != TOP_READ
+                   |-> slot_mark_passed[commit_op.cmd_slot]);
+
 endmodule
 
 bind nfm_cmd nfm_cmd_checker #(
@@ -323,5 +356,11 @@ bind nfm_cmd nfm_cmd_checker #(
     .fifo_stored             (u_fetch.stored_q),
     .fifo_push_pending       (u_fetch.push_valid_q),
     .fifo_read_pending       (u_fetch.read_pending_q),
-    .fifo_out_valid          (u_fetch.out_valid_q)
+    .fifo_out_valid          (u_fetch.out_valid_q),
+    .cmd_rx_mark_request     (cmd_rx_mark_request),
+    .cmd_rx_mark_sequence    (cmd_rx_mark_sequence),
+    .exact_cmd_mark_sequence (exact_cmd_mark_sequence),
+    .slot_mark_passed        (u_engine.slot_mark_passed_q),
+    .commit_op_taken         (u_engine.commit_op_taken),
+    .commit_op               (u_engine.commit_op)
 );
