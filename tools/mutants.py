@@ -65,10 +65,11 @@ CONTROL_WORDS = re.compile(r"\b(if|case)\b|valid|ready|state|enable|full|empty|g
 SKIP = re.compile(r"^\s*(//|`|logic\b|localparam\b|parameter\b|input\b|output\b|import\b|typedef\b|module\b|for\b)")
 
 # Messages by which a failing test is told from a simulator that stopped on
-# its own. A checker assertion stops Verilator too, and counts as a failing
-# test.
+# its own. A checker assertion stops Verilator with $stop, before cocotb
+# writes its results file, so the log is read as well.
 SIMULATOR_STOPPED = re.compile(r"SimFailure|simulation ended prematurely")
-ASSERTION_FIRED = re.compile(r"Assertion failed|%Error: .*\.sv:\d+|%Fatal: .*\.sv:\d+")
+ASSERTION_FIRED = re.compile(r"%Error: \S+\.sv:\d+: Assertion failed in ([^:\s]+)")
+TEST_FAILED = re.compile(r"cocotb\.regression\s+\S*?(\w+) failed$", re.MULTILINE)
 
 
 # =============================================================================
@@ -285,19 +286,24 @@ def moved_line(lines, index, old):
 
 
 def failing_tests(build_dir, log):
-    """Failing test cases of the mutant's simulations, less the known failures.
+    """Failing test cases and checker assertions of the mutant's simulations,
+    less the known failures.
 
     A case that failed only because the simulator stopped counts when the log
     shows a checker assertion, and is a crash otherwise.
     """
     known = known_failures()
-    failures, crashes = [], []
+    failures = [name for name in TEST_FAILED.findall(log) if name not in known]
+    failures += [f"assertion {name}" for name in ASSERTION_FIRED.findall(log)]
+    crashes = []
     for results in sorted(build_dir.glob("sim/*/*.results.xml")):
         for case in ElementTree.parse(results).getroot().iter("testcase"):
             problem = case.find("failure")
             if problem is None:
                 problem = case.find("error")
             if problem is None or case.get("name") in known:
+                continue
+            if problem.get("type") == "RegressionTerminated":
                 continue
             message = " ".join([problem.get("type") or "", problem.get("message") or "", problem.text or ""])
             if SIMULATOR_STOPPED.search(message) and not ASSERTION_FIRED.search(log):
@@ -338,6 +344,10 @@ def run_one(row):
                NFM_JOBS="1", NFM_MAKE_JOBS="1", NFM_COVERAGE="0")
     env.pop("PYTEST_XDIST_WORKER_COUNT", None)
     env.setdefault("CCACHE_DIR", str(work.parents[1] / "ccache"))
+
+    # A simulation stops at its first unexpected failure, which is the kill.
+    # Listed known failures may fail first, so the limit is raised by their count.
+    env["COCOTB_MAX_FAILURES"] = str(len(known_failures()) + 1)
     if testcase:
         env["NFM_TESTCASE"] = testcase
     command = [sys.executable, "-m", "pytest", "-x", "-q", "-p", "no:cacheprovider"]
