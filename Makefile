@@ -90,6 +90,9 @@ formal:
 # Mutants: deliberate test bugs applied to copies of rtl/
 # -----------------------------------------------------------------------------
 
+# Rows run side by side, one core each, and builds share one compiler cache.
+# Only a failing test, a testbench watchdog or a checker assertion kills a
+# mutant. A build error, a crash or a time-out fails the target.
 mutants:
 	NFM_MUTANT_JOBS=$(JOBS) $(PYTHON) tools/mutants.py run
 
