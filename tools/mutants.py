@@ -346,8 +346,10 @@ def run_one(row):
     env.setdefault("CCACHE_DIR", str(work.parents[1] / "ccache"))
 
     # A simulation stops at its first unexpected failure, which is the kill.
-    # Listed known failures may fail first, so the limit is raised by their count.
-    env["COCOTB_MAX_FAILURES"] = str(len(known_failures()) + 1)
+    # Known failures of the test file may fail first, so the limit counts them.
+    test_text = (REPO / test_file).read_text()
+    listed = [name for name in known_failures() if re.search(rf"\b{re.escape(name)}\b", test_text)]
+    env["COCOTB_MAX_FAILURES"] = str(len(listed) + 1)
     if testcase:
         env["NFM_TESTCASE"] = testcase
     command = [sys.executable, "-m", "pytest", "-x", "-q", "-p", "no:cacheprovider"]
