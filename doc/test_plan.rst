@@ -400,27 +400,28 @@ below with the design-review findings and requirements they cover.
        rule update target with the stash full.
    * - ``SlowHostExports``
      - All-miss NetFlow traffic of 60-byte frames on both ports at line rate
-       for 3,000 cycles, with ``wready`` high on one cycle in four. A
-       timeout scan at one check per cycle over 512 records that are all
-       due exports into a 4 KB ring, and an export-and-reset of 256
-       records runs into another. Software holds both heads until half the
-       traffic has passed, so both rings fill. Every export must equal the model's
-       image. Every timeout record must be exported exactly once, and
-       ``EXPORT_RETRY`` must be at least the number of records exported after
-       one of higher index. The export-and-reset completes with done or ring
-       full as its count says, and a second export of the range must send
-       every record, so that a record that missed keeps its image. No frame
-       may be dropped for overload, and after a flush every traffic record
-       in DRAM must equal the model.
+       for 3,000 cycles, with ``wready`` high on one cycle in four. A timeout
+       scan at one check per cycle over 512 records that are all due exports
+       into a 4 KB ring, and an export-and-reset of 256 records runs into
+       another. Software holds both heads until half the traffic has passed, so
+       both rings fill. Every export must equal the model's image. Every
+       timeout record must be exported exactly once, and ``EXPORT_RETRY`` must
+       be at least the number of records exported after one of higher index.
+       The export-and-reset completes with done or ring full as its count says,
+       and a second export of the range must send every record, so that a
+       record that missed keeps its image. No frame may be dropped for
+       overload, and after a flush every traffic record in DRAM must equal the
+       model.
      - Sections 9.4, 9.6 and 13.8 with a slow host, no-overload target.
    * - ``HostWriteStall``
-     - All-miss NetFlow traffic on both ports at line rate for 4,000 cycles
-       and an export of 512 records. Once the first export entry is read,
+     - All-miss NetFlow traffic on both ports at line rate for 4,000 cycles, a
+       timeout scan at one check per cycle over 512 due records and an export
+       of 512 records, into 1 MB rings. Once entries of both have been read,
        ``awready`` and ``wready`` stay low for 1,000 cycles. ``AGGREGATED``
-       must rise during the stall by at least the frames whose last beat
-       came in it up to 300 cycles before its end, no frame may be dropped
-       for overload, every export must equal the model, and after a flush
-       every traffic record in DRAM must equal the model.
+       must rise during the stall by at least the frames whose last beat came
+       in it up to 300 cycles before its end, no frame may be dropped for
+       overload, every export must equal the model, and after a flush every
+       traffic record in DRAM must equal the model.
      - Sections 9.6 and 13.8 with a stalled host, no-overload target.
 
 The long runs are enabled by ``NFM_LONG=1`` and carry the pytest marker
@@ -648,13 +649,14 @@ listed below.
 =========
 
 ``nfm_top`` is built with all its units and every bound checker. The tests of
-section 2 pass in ``make test`` except ``RuleRace1`` to ``RuleRace3`` and
-``WildcardWritesLineRate``, which fail on the design and are listed in
-``dv/known_failures.txt`` with their reasons. The 20,000-cycle runs pass in
-``make targets`` except ``FullSetFlows``, whose drops are reported, not
-asserted. The checkers ignore their evaluation at time
-zero, which sees the random initial state before any reset. The measured
-figures of ``make targets`` are listed below.
+section 2 pass in ``make test`` except ``RuleRace1`` to ``RuleRace3``,
+``WildcardWritesLineRate``, ``WritesBehindBacklog`` and ``ContestedAdds``,
+which fail on the design and are listed in ``dv/known_failures.txt`` with their
+reasons. The 20,000-cycle runs pass in ``make targets`` except
+``FullSetFlows``, whose drops are reported, not asserted, and
+``SlowHostExports``, which fails on the design. The checkers ignore their
+evaluation at time zero, which sees the random initial state before any reset.
+The measured figures of ``make targets`` are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -704,6 +706,13 @@ figures of ``make targets`` are listed below.
        the hot set. Every record consistent with the model.
      - No overload drop is the target of the all-miss load only. The drops
        outside the hot set are a known weakness.
+   * - ``SlowHostExports``, 20,000 cycles
+     - 10,350 frames, 369 overload drops (184 and 185 at full descriptor
+       queues). Heads held until cycle 10,008. 4,096 timeout exports by
+       cycle 45,717, 2,302 of them after a record of higher index,
+       ``EXPORT_RETRY`` 4,677. The export-and-reset completed with ring full
+       and 421 of 1,024 sent, and the second export sent 1,024. Fails.
+     - No overload drop.
 
 The command tests of section 2 measured the figures listed below, on the
 command engine with the revised order and the move count.
@@ -766,12 +775,33 @@ command engine with the revised order and the move count.
    * - ``ContestedAdds``
      - With the stash full, the second add took the free slot 29 cycles
        after fetch. The first planned again and failed after 202 cycles.
-       Reported, not checked by the test.
+       Fails.
      - 64 cycles.
    * - ``ContestedDelete``
      - With the stash full, the delete completed 29 cycles after fetch and
        the add, after two moves, 89 cycles after fetch.
      - 64 cycles plus 64 per move.
+   * - ``WritesBehindBacklog``
+     - At least 13, 13, 27, 27, 41 and 41 descriptors queued at the six
+       fetches. Wildcard adds completed 49 cycles after fetch, exact adds 90,
+       76 and 91. In the fifth round the wildcard add classified the frames
+       whose last beats came 1 to 7 cycles before its fetch, seven on each
+       port. Fails.
+     - Section 13.1.
+   * - ``StashChurn``
+     - 1,992 rules (4.9 %), 188 updates in 3,008 cycles, 90 adds, no
+       insertion failure, no overload drop. The eight opening adds took
+       stash entries 0 to 7. Latency at most 33 cycles, worst margin 31. No
+       move out of the stash was seen, because the deletes took the stash
+       keys first.
+     - 64 cycles plus 64 per move, under 1 % failures.
+   * - ``SlowHostExports``
+     - 1,552 frames in 2,994 cycles, no overload drop. Heads held until
+       cycle 1,508. 512 timeout exports by cycle 6,878, 193 of them after a
+       record of higher index, ``EXPORT_RETRY`` 401. The export-and-reset
+       completed with ring full and 123 of 256 sent, and the second export
+       sent all 256.
+     - No overload drop, every missed export retried or counted.
 
 6 Formal Proofs
 ===============

@@ -492,9 +492,9 @@ class SlowHostExports(NfmBaseTest):
 
 @pyuvm.test()
 class HostWriteStall(NfmBaseTest):
-    """All-miss NetFlow traffic on both ports while an export burst runs and the host write
-    channel stalls for 1,000 cycles. Packet updates must go on through the stall, with no
-    overload drop, and every record must equal the model afterwards."""
+    """All-miss NetFlow traffic on both ports while a timeout burst and a command export run
+    and the host write channel stalls for 1,000 cycles. Packet updates must go on through the
+    stall, with no overload drop, and every record and export must equal the model."""
 
     async def body(self):
         env = self.env
@@ -502,30 +502,39 @@ class HostWriteStall(NfmBaseTest):
         env.cycle_limit = 4_000_000
         await env.configure(size_log2=20)
         await env.commands.configure(size_log2=12)
-        env.rings.watched.add(RESET_CHANNEL)
+        env.rings.watched.update((TIMEOUT_CHANNEL, RESET_CHANNEL))
         await env.wait_exact_clear()
         per_port = int(cycles / tb.wire_cycles(60))
         flows, rules = all_miss_rules(per_port)
         adds = await add_rules(env, rules)
         env.check(all(command.completion["flags"] == m.DONE for command in adds), "a traffic rule failed")
+        old_time = env.ptp_value - 10 * INACTIVE_NS
         for index in range(RESET_FIRST, RESET_FIRST + STALL_EXPORT_RECORDS):
             env.dram.write_record(index, netflow_image(index, RESET_CHANNEL, env.ptp_value))
+        for index in range(TIMEOUT_FIRST, TIMEOUT_FIRST + STALL_EXPORT_RECORDS):
+            env.dram.write_record(index, netflow_image(index, TIMEOUT_CHANNEL, old_time))
+        timeouts = TimeoutExports(env, TIMEOUT_FIRST, STALL_EXPORT_RECORDS)
+        env.scoreboard.export_hooks.append(timeouts.export)
 
         frames = [[flow.sent(60, 0x18) for flow in flows[port]] for port in range(m.PORTS)]
         start = env.cycle
         senders = [cocotb.start_soon(env.rx[port].send_paced(frames[port], env)) for port in range(m.PORTS)]
         await ClockCycles(env.dut.clk, 400)
+        await env.commit({m.REG_SCAN_FIRST: TIMEOUT_FIRST, m.REG_SCAN_COUNT: STALL_EXPORT_RECORDS,
+                          m.REG_SCAN_INTERVAL: 1, m.REG_INACTIVE_TIMEOUT_LO: INACTIVE_NS, m.REG_SCAN_CTRL: 1})
         export = RangeExport(env, RESET_FIRST, STALL_EXPORT_RECORDS)
         await export.submit()
-        await env.wait_until(lambda: export.seen, 20000, "the first export entry", step=4)
+        await env.wait_until(lambda: export.seen and timeouts.order, 20000, "the first export entries",
+                             step=4)
 
         # Stall both write channels, and count the packet updates meanwhile
         writer = env.host.write_if
         for channel in (writer.aw_channel, writer.w_channel):
             channel.pause = True
         stall_start = env.cycle
-        if export.command.done.is_set():
-            raise CheckFailure("the export finished before the stall")
+        if export.command.done.is_set() or len(timeouts.order) == STALL_EXPORT_RECORDS:
+            raise CheckFailure("an export burst finished before the stall")
+        exported_before = len(export.seen) + len(timeouts.order)
         aggregated_start = await env.csr.counter(m.CNT_AGGREGATED)
         counted_from = env.cycle
         await ClockCycles(env.dut.clk, STALL_CYCLES - (env.cycle - stall_start))
@@ -537,6 +546,10 @@ class HostWriteStall(NfmBaseTest):
         for sender in senders:
             await sender
         await export.finish(200000)
+        await env.wait_until(lambda: len(timeouts.order) >= STALL_EXPORT_RECORDS, 200000,
+                             "every timeout export", step=64)
+        await env.commit({m.REG_SCAN_CTRL: 0})
+        env.scoreboard.export_hooks.remove(timeouts.export)
         await env.drain(100000)
         await env.fence(100000)
         touched = await check_traffic_records(env)
@@ -548,8 +561,10 @@ class HostWriteStall(NfmBaseTest):
             f"host write stall: {STALL_CYCLES} cycles from cycle {stall_start - start} of the traffic, "
             f"{2 * per_port} frames on {touched} records, overload drops {overload}",
             f"  AGGREGATED rose by {updated} during the stall, {arrived} frames had their last beat in it "
-            f"{PIPELINE_CYCLES} cycles or more before its end; export of {STALL_EXPORT_RECORDS} records "
-            f"status {export.status}, {export.info} sent"])
+            f"{PIPELINE_CYCLES} cycles or more before its end",
+            f"  {exported_before} export entries read before the stall; command export of "
+            f"{STALL_EXPORT_RECORDS} records status {export.status}, {export.info} sent; "
+            f"{len(timeouts.order)} timeout exports"])
         env.check(overload == 0, f"{overload} overload drops while the host write channel stalled")
         env.check(updated >= arrived > 0, f"AGGREGATED rose by {updated} during the stall, while {arrived} "
                                           f"frames arrived well before its end")
