@@ -650,8 +650,8 @@ listed below.
 
 ``nfm_top`` is built with all its units and every bound checker. The tests of
 section 2 pass in ``make test`` except ``RuleRace1`` to ``RuleRace3``,
-``WildcardWritesLineRate``, ``WritesBehindBacklog`` and ``ContestedAdds``,
-which fail on the design and are listed in ``dv/known_failures.txt`` with their
+``WildcardWritesLineRate``, ``WritesBehindBacklog``, ``ContestedAdds`` and
+``HostWriteStall``, which fail on the design and are listed in ``dv/known_failures.txt`` with their
 reasons. The 20,000-cycle runs pass in ``make targets`` except
 ``FullSetFlows``, whose drops are reported, not asserted, and
 ``SlowHostExports``, which fails on the design. The checkers ignore their
@@ -802,6 +802,12 @@ command engine with the revised order and the move count.
        completed with ring full and 123 of 256 sent, and the second export
        sent all 256.
      - No overload drop, every missed export retried or counted.
+   * - ``HostWriteStall``
+     - Stall from cycle 749 of the traffic, with 7 export entries read
+       before it. ``AGGREGATED`` rose by 498 during the stall against 362
+       frames required, but 7 of 2,070 frames were dropped at full
+       descriptor queues. Both exports sent all 512 records. Fails.
+     - No overload drop, updates through the stall.
 
 6 Formal Proofs
 ===============
