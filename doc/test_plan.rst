@@ -651,12 +651,12 @@ listed below.
 ``nfm_top`` is built with all its units and every bound checker. The tests of
 section 2 pass in ``make test`` except ``RuleRace1`` to ``RuleRace3``,
 ``WildcardWritesLineRate``, ``WritesBehindBacklog``, ``ContestedAdds`` and
-``HostWriteStall``, which fail on the design and are listed in ``dv/known_failures.txt`` with their
-reasons. The 20,000-cycle runs pass in ``make targets`` except
-``FullSetFlows``, whose drops are reported, not asserted, and
-``SlowHostExports``, which fails on the design. The checkers ignore their
-evaluation at time zero, which sees the random initial state before any reset.
-The measured figures of ``make targets`` are listed below.
+``HostWriteStall``, which fail on the design and are listed in
+``dv/known_failures.txt`` with their reasons. The 20,000-cycle runs pass in
+``make targets`` except ``FullSetFlows``, whose drops are reported, not
+asserted, and ``SlowHostExports``, which fails on the design. The checkers
+ignore their evaluation at time zero, which sees the random initial state
+before any reset. The measured figures of ``make targets`` are listed below.
 
 .. list-table::
    :header-rows: 1
