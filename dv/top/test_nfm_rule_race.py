@@ -853,7 +853,7 @@ class AddBehindThreeRecordCommands(AddBehindFourRecordCommands):
 # =============================================================================
 
 # Kind of write, frames per port in the burst, and burst cycles before the command beat is
-# let through. The longest burst keeps each port's queue below 32 descriptors.
+# let through. The longest burst still leaves room in the descriptor queues.
 BACKLOG_ROUNDS = (("wild", 40, 12), ("exact", 40, 12), ("wild", 40, 26), ("exact", 40, 26),
                   ("wild", 56, 40), ("exact", 56, 40))
 BACKLOG_MINIMUM = 8
