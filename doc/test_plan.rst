@@ -654,9 +654,10 @@ section 2 pass in ``make test`` except ``RuleRace1`` to ``RuleRace3``,
 ``HostWriteStall``, which fail on the design and are listed in
 ``dv/known_failures.txt`` with their reasons. The 20,000-cycle runs pass in
 ``make targets`` except ``FullSetFlows``, whose drops are reported, not
-asserted, and ``SlowHostExports``, which fails on the design. The checkers
-ignore their evaluation at time zero, which sees the random initial state
-before any reset. The measured figures of ``make targets`` are listed below.
+asserted, and ``StashChurn`` and ``SlowHostExports``, which fail on the design.
+The checkers ignore their evaluation at time zero, which sees the random
+initial state before any reset. The measured figures of ``make targets`` are
+listed below.
 
 .. list-table::
    :header-rows: 1
@@ -706,6 +707,15 @@ before any reset. The measured figures of ``make targets`` are listed below.
        the hot set. Every record consistent with the model.
      - No overload drop is the target of the all-miss load only. The drops
        outside the hot set are a known weakness.
+   * - ``StashChurn``, 20,000 cycles
+     - 34,662 rules (84.6 %). Three opening adds took stash entries and five
+       searched a path, so the stash was full. 1,250 updates at one per 16.0
+       cycles, 548 adds, no insertion failure, no overload drop. 185 stash
+       placements, all into entries freed by deletes, 218 adds searched a
+       path (moves 1 for 191, 2 for 27), and no move out of the stash was
+       seen. Latency at most 152 cycles, 20 adds with no move later than 64
+       cycles, worst margin -51. Fails.
+     - Under 1 % failures, 64 cycles plus 64 per move.
    * - ``SlowHostExports``, 20,000 cycles
      - 10,350 frames, 369 overload drops (184 and 185 at full descriptor
        queues). Heads held until cycle 10,008. 4,096 timeout exports by
