@@ -167,8 +167,8 @@ def target_flows(solver, count, first_number):
 
 def latency_lines(commands):
     return [f"    {command.data[0]:#04x} tag {command.tag:#x}: status {command.completion['flags']}, "
-            f"{command.moves} moves, latency {command.latency} of {command.bound}"
-            for command in commands]
+            f"info {command.completion['time']:#x}, {command.moves} moves, latency {command.latency} "
+            f"of {command.bound}" for command in commands]
 
 # =============================================================================
 # 1. Displacement of a flow hit from both ports in the same cycles
