@@ -17,7 +17,7 @@ package nfm_out_pkg;
   localparam int unsigned BEAT_POS_W = UNIT_W - 2;
   localparam int unsigned PAGE_BEATS = 4096 / BEAT_BYTES;
   localparam int unsigned PAGE_BEAT_W = $clog2(PAGE_BEATS);
-  localparam int unsigned ENTRY_DEPTH = 32;
+  localparam int unsigned ENTRY_DEPTH = 128;
   localparam int unsigned EXPORT_SLOTS = 4;
   localparam int unsigned RESERVE_ISSUERS = 2;
   localparam int unsigned ENTRY_COUNT_W = $clog2(ENTRY_DEPTH + 1);

@@ -24,7 +24,7 @@ from nfm_out_model import (  # noqa: E402
 LONG = os.environ.get("NFM_LONG", "0") == "1"
 CLOCK_NS = 2
 CELLS = 2048
-ENTRY_DEPTH = 32
+ENTRY_DEPTH = 128
 EXPORT_SLOTS = 4
 RESERVE_ISSUERS = 2
 ISSUERS = ("export", "cmd")
@@ -873,7 +873,7 @@ async def test_reserve_pool_and_reset(dut):
     env.hold_cycles = (100000, 100000)
     env.reserve_rate = 1.0
     env.issuers = ("cmd",)
-    await env.run(60)
+    await env.run(ENTRY_DEPTH + 40)
     assert env.reserve_takes == ENTRY_DEPTH - 1, f"one issuer took {env.reserve_takes}"
     assert env.reserve_waits > 0
 
