@@ -1490,10 +1490,11 @@ update re-initializes it.
 When ``SCAN_CTRL.enable`` is set, the timeout scan checks the records
 ``SCAN_FIRST`` to ``SCAN_FIRST`` + ``SCAN_COUNT`` - 1, modulo 2^20, in index
 order, and then starts the next pass at ``SCAN_FIRST``. It issues a check every
-``SCAN_INTERVAL`` cycles (0 acts as 1), and a check that waits at the record
-path delays the ones after it. The walk restarts at ``SCAN_FIRST`` when the
-scan is enabled and when a commit changes ``SCAN_FIRST`` or ``SCAN_COUNT``. A
-``SCAN_COUNT`` of 0 issues no check.
+``SCAN_INTERVAL`` cycles (0 acts as 1), and a check that waits for its entry
+reservation (section 9.6) or at the record path delays the ones after it. The
+walk restarts at ``SCAN_FIRST`` when the scan is enabled and when a commit
+changes ``SCAN_FIRST`` or ``SCAN_COUNT``. A ``SCAN_COUNT`` of 0 issues no
+check.
 
 A timeout check on a record that is not empty compares *now*, the value of
 ``ptp_time`` when the check reaches the record execution stage, with the
@@ -1556,24 +1557,49 @@ checks of a record that has counted no packet since its last reset (section
 ------------------
 
 An export entry is 80 bytes (five units) in the ring given by the record's
-channel. The block claims a credit for it at the point where the record has
-been read and its channel is known. The credit is granted when the ring is
-enabled and the entry fits in the ring by the rule of section 8.5. With a
-credit, the export entry is sent and the record is changed as the operation
-asks. Without one, the ring is full or disabled and the record is left
-unchanged, so no exported data is lost. ``EXPORTS`` counts export entries sent.
+channel. It needs two things: a place in the block's entry queue, which is
+reserved before the operation enters the record path, and space in its ring,
+which is claimed when the record has been read and its channel is known.
 
-Accepted entries of all receive rings pass one entry queue of 32 entries on
-their way to the host. Deliveries are accepted only while more than four
-entries are free, so the last four are kept for export entries. A claim that
-finds the queue full waits until an entry leaves it and is then decided as
-above. It is never refused for queue space. A claim also waits one cycle when
-a delivery to its ring is being decided in the same cycle.
+Accepted entries of all receive rings pass one entry queue of 128 entries on
+their way to the host. Each export, export-and-reset and timeout check reserves
+one entry of this queue at its issue point, as listed below. An issuer that
+finds no free entry waits there, before the record arbiter, so the operation
+has no place in its record's order until it is issued. Deliveries are accepted
+only while more than four entries are neither queued nor reserved, so that
+deliveries alone cannot hold the issuers back.
 
-The record path waits while a claim waits, and no record operation passes it,
-so the order of each record is kept. Because four entries are kept for
-exports, a claim waits for queue space only when at least four export entries
-are already in the queue. The record path never waits for ring space.
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Operation
+     - Reserved by
+     - Reservation ends
+   * - Export, export-and-reset
+     - Record command issue, one per record.
+     - Entry sent, or returned.
+   * - Timeout check
+     - Timeout scan, before the check is issued.
+     - Entry sent, or returned.
+   * - Update, invalidate
+     - None.
+     - None.
+
+The ring credit is decided in the cycle of the claim. It is granted when the
+ring is enabled and the entry fits in the ring by the rule of section 8.5.
+With a credit, the export entry takes the reserved queue entry, the entry is
+sent and the record is changed as the operation asks. Without one, the ring is
+full or disabled, the record is left unchanged so that no exported data is
+lost, and the reservation is returned. An operation that exports nothing, on
+an empty record or as a timeout check that is not due, also returns its
+reservation. A claim is never refused or held for queue space. When a claim
+and a delivery to the same ring are decided in the same cycle, the claim is
+decided first. ``EXPORTS`` counts export entries sent.
+
+The record path therefore never waits for ring or queue space. A host that is
+slow to take ring writes slows the issue of exports and timeout checks to its
+write rate, and packet updates keep theirs.
 
 Export entries of one record appear in that record's order. The order between
 export entries of different records, and between export and receive entries of
@@ -2140,6 +2166,11 @@ burst finds no credit, leaves its record unchanged, is counted in
 ``EXPORT_RETRY`` and is retried on the next pass. A command export that finds
 no credit leaves its record unchanged and completes with ring full. Whether a
 delivery or an export takes the last space of a ring is free.
+
+A full entry queue never refuses an export. While the host is slow to take
+ring writes, the timeout scan and the record commands wait at their issue
+points for queue entries (section 9.6), so a long export costs time and never
+packet updates or dropped frames.
 
 13.9 Command Order
 ------------------

@@ -105,8 +105,8 @@ The units are sized for the rates listed below. The packet rate is two ports of
      - 4 x 10,240 slots and 8 stash entries. 32,768 rules are an 80 % load,
        and the update target runs at 85 % (34,816 rules).
    * - Record operations
-     - 1 per cycle, including back-to-back updates of one record, except
-       while an export credit claim waits for entry queue space (section 11).
+     - 1 per cycle, including back-to-back updates of one record. Exports
+       wait for queue space before the record arbiter (section 13.1).
    * - DRAM
      - 1 read beat and 1 write beat per cycle, one record per beat.
    * - DRAM round trip
@@ -196,13 +196,23 @@ receiver must take the transfer. The streams are listed below.
    * - ``cmd_rcache_flush``, ``rcache_cmd_flush_done``
      - ``nfm_cmd``, ``nfm_rcache``
      - Flush request and its completion.
-   * - ``exec_out_claim``, ``out_exec_claim_ready``, ``out_exec_grant``
+   * - ``export_out_reserve``, ``out_export_reserve_ready``
+     - ``nfm_export``, ``nfm_out``
+     - Pulse: one entry queue reservation taken, in a cycle with ready high.
+   * - ``cmd_out_reserve``, ``out_cmd_reserve_ready``
+     - ``nfm_out_reserve`` (command issue), ``nfm_out``
+     - As above, for export and export-and-reset operations of commands.
+   * - ``exec_out_claim``, ``out_exec_grant``
      - ``nfm_exec``, ``nfm_out``
-     - Claim with a channel. Ready and grant come back in the same cycle,
-       and a claim is held while ready is low.
+     - Claim with a channel. The grant comes back in the same cycle.
+       ``out_exec_claim_ready`` of ``nfm_rcache`` is tied high.
    * - ``exec_out_export``
      - ``nfm_exec``, ``nfm_out``
-     - ``export_entry_t``, always accepted because its credit is held.
+     - ``export_entry_t``, always accepted because its queue entry is
+       reserved and its credit is held.
+   * - ``exec_out_reserve_return``
+     - ``nfm_exec``, ``nfm_out``
+     - Pulse: a reserved operation left E4 without an export entry.
    * - ``cmd_out_completion``
      - ``nfm_cmd``, ``nfm_out``
      - ``completion_t``.
@@ -775,13 +785,11 @@ the same record. The stage plan is listed below.
 
 The credit is claimed where both the channel and the need for an export are
 known, and the grant comes back in the same cycle. Without a grant the line is
-written back unchanged. When ``out_exec_claim_ready`` is low, the claim waits
-in E3 with its channel unchanged. E0 to E3 then hold their contents and E4
-stays empty, so the distance between any two operations in the pipeline stays
-the same and the forwarding selects made on entry remain right. The threshold
-registers of the timeout compares hold with them. A waiting claim stops every
-record operation. Section 9.6 of the interface specification allows this
-because ``nfm_out`` keeps four entry queue slots for exports.
+written back unchanged. Every export, export-and-reset and timeout check
+arrives with an entry queue reservation, so the claim never waits and the
+pipeline moves every cycle. In E4 such an operation either sends its export
+entry, which takes the reserved entry, or pulses ``exec_out_reserve_return``.
+The return covers a refused claim and an operation with nothing to export.
 
 An export-and-reset or a timeout check decides its result only at the credit
 claim, so an operation behind it on the same line must not take its line
@@ -790,14 +798,10 @@ one or two stages ahead, and the input ready drops for those cycles. While
 held, E0 takes every line write of its line, and when it moves on the usual
 forwarding covers the operations still ahead of it.
 
-The input ready of ``nfm_exec`` depends on its own registers and on
-``out_exec_claim_ready``, never on the export decision, which comes too late in
-the cycle. For the claim wait it drops while E0 is full and E3 holds an export,
-export-and-reset or timeout check with ``out_exec_claim_ready`` low, whether or
-not the operation needs a credit. This costs at most one bubble per cycle of
-wait. The time and the two timeout settings are
-registered at the ports of ``nfm_exec`` so that the threshold subtractions
-start from flops. *now* is therefore the ``ptp_time`` of the cycle before an
+The input ready of ``nfm_exec`` depends on its own registers only, never on
+the export decision, which comes too late in the cycle. The time and the two
+timeout settings are registered at the ports of ``nfm_exec`` so that the
+threshold subtractions start from flops. *now* is therefore the ``ptp_time`` of the cycle before an
 operation leaves E0, for the export entry and the timeout compares alike.
 
 
@@ -808,8 +812,11 @@ operation leaves E0, for the export entry and the timeout compares alike.
 ``SCAN_COUNT`` - 1 and an interval counter. It offers one timeout check every
 ``SCAN_INTERVAL`` cycles to the record arbiter, where checks have the lowest
 priority with an age limit. The position restarts at ``SCAN_FIRST`` on enable
-and when a commit changes the range. Ring space is claimed by ``nfm_exec`` per
-export, so the scan itself needs no reservation.
+and when a commit changes the range. A check is loaded into the offer register
+only in a cycle where ``nfm_out`` offers an entry reservation, and it takes one
+then. Without a reservation the scan waits, and the interval counts from the
+last accepted check as before. Ring space is claimed by ``nfm_exec`` per
+export.
 
 
 13 Delivery
@@ -822,18 +829,51 @@ export, so the scan itself needs no reservation.
 units, checks the space of the ring (a 20-bit subtract and compare against the
 ring's write offset) and either reserves the space or drops the delivery,
 freeing its cells and counting ``RING_FULL``. The same space count gives the
-export credits of each ring. A claim is refused only for ring space. It waits
-(``out_exec_claim_ready`` low) while the entry queue has no free slot and for
-one cycle when a delivery of the same ring is in the decision stage, and the
-next delivery is then held back one cycle so that a claim is never starved.
-The ready depends on ``nfm_out`` flops and the claim channel only, never on
-the claim valid.
+export credits of each ring. A claim is refused only for ring space and is
+decided in its own cycle. A claim and a delivery of the same ring in the same
+cycle are both decided, the claim first. Both fit compares of the delivery, with
+and without the export's five units, start from flops, and the grant only
+selects between them.
 
-A slot count covers the 32 entries of the queue. A delivery takes a slot when
-it enters the decision stage and gives it back when it is dropped, and a grant
-takes one for its export entry. Deliveries enter only while more than
-``EXPORT_SLOTS`` (4) slots are free, so a full queue holds at least four
-exports and claims never queue behind deliveries alone.
+Two counts cover the 128 entries of the queue, as listed below. Each issuer may
+take one reservation per cycle while ``out_export_reserve_ready`` and
+``out_cmd_reserve_ready`` are high. Both are one register, set while at least
+``RESERVE_ISSUERS`` (2) entries are open, so two takes in one cycle never
+over-issue. Deliveries enter only while more than ``EXPORT_SLOTS`` (4) entries
+are open. The kept entries stay because they stop a stream of deliveries from
+starving the issuers, not because a claim needs them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Count
+     - Changes
+   * - ``slots_q``
+     - Entries neither queued nor in the delivery decision stage. A delivery
+       takes one when it enters the decision stage and gives it back when it
+       is dropped, an export takes one when it is queued, and a pop gives one
+       back.
+   * - ``open_q``
+     - ``slots_q`` less the reservations held. A delivery and a reservation
+       take one, and a dropped delivery, a return and a pop give one back. A
+       queued export leaves it unchanged, because its slot is taken as its
+       reservation ends.
+
+Command exports take their reservation in ``nfm_out_reserve``, placed in
+``nfm_top`` between ``nfm_cmd`` and the record arbiter. It takes the
+reservation when an export operation is first offered and holds it until the
+arbiter accepts the operation, so an offer toward the arbiter is never
+withdrawn. Invalidates pass without one. The wait for a reservation looks to
+the range pacing of ``nfm_cmd`` like a wait at the arbiter, so a wait longer
+than the age limit also slows the range to its paced rate.
+
+A reservation is held from issue until E4, which for a miss includes the DRAM
+round trip, so the queue is sized for the operations in flight. With 64 miss
+trackers and a 115-cycle round trip, close to 90 export operations are in flight
+when an export runs at the rate of the trackers, and the entries that wait for
+the host come on top. A queue much smaller than that makes the issuers wait on
+every run of misses, and those waits also set off the range pacing.
 
 The ring enables from ``nfm_csr`` are registered at the input of ``nfm_out``
 so that the fit decision, and the allocation pointer behind it, start from
