@@ -32,6 +32,7 @@ module nfm_rcache_dram
     output logic [SLOT_COUNT-1:0]              wb_tag_keep,
     output logic [SLOT_COUNT-1:0][ LINE_W-1:0] wb_tag_line,
     output logic                               wb_tag_free_valid,
+    output logic [      SLOT_W:0]              wb_tag_free_count,
     output logic [    SLOT_W-1:0]              wb_tag_free_slot,
     output logic                               wb_tag_release_valid,
     output logic [   INDEX_W-1:0]              wb_tag_release_record,
@@ -194,7 +195,9 @@ module nfm_rcache_dram
   always_comb begin
     wb_tag_free_valid = 1'b0;
     wb_tag_free_slot  = '0;
+    wb_tag_free_count = '0;
     for (int s = SLOT_COUNT - 1; s >= 0; s--) begin
+      wb_tag_free_count += (SLOT_W + 1)'(!valid_q[s]);
       if (!valid_q[s]) begin
         wb_tag_free_valid = 1'b1;
         wb_tag_free_slot  = SLOT_W'(s);

@@ -36,8 +36,10 @@ module nfm_rcache_tag
     input  logic                                                track_tag_current_valid,
     input  logic       [TRACKER_INDEX_W-1:0]                    track_tag_current_id,
     input  logic                                                track_tag_free_valid,
+    input  logic       [  TRACKER_INDEX_W:0]                    track_tag_free_count,
     input  logic       [TRACKER_INDEX_W-1:0]                    track_tag_free_id,
     input  logic                                                track_tag_chain_free,
+    input  logic       [  CHAIN_COUNT_W-1:0]                    track_tag_chain_free_count,
     input  logic                                                track_tag_pop_valid,
     input  logic                                                track_tag_release_valid,
     input  logic       [TRACKER_INDEX_W-1:0]                    track_tag_release_id,
@@ -58,6 +60,7 @@ module nfm_rcache_tag
     input  logic [SLOT_COUNT-1:0]              wb_tag_keep,
     input  logic [SLOT_COUNT-1:0][ LINE_W-1:0] wb_tag_line,
     input  logic                               wb_tag_free_valid,
+    input  logic [      SLOT_W:0]              wb_tag_free_count,
     input  logic [    SLOT_W-1:0]              wb_tag_free_slot,
     input  logic                               wb_tag_release_valid,
     input  logic [   INDEX_W-1:0]              wb_tag_release_record,
@@ -182,21 +185,65 @@ module nfm_rcache_tag
   // so the arbiter ready and the T0 load come from flops only. A woken
   // parked operation takes T0 in a cycle without a new operation, or claims
   // the next cycle from the arbiter.
-  assign tag_arb_ready = open_q && park_space && data_tag_ready && !retry_claim_q;
+  logic       [                2:0]                      tracker_room_q;
+  logic       [                2:0]                      chain_room_q;
+  logic       [                2:0]                      slot_room_q;
+  logic       [                2:0]                      room_flags;
+  logic                                                  room;
+
+  assign tag_arb_ready = open_q && room && park_space && data_tag_ready && !retry_claim_q;
   assign arb_take      = tag_arb_ready && arb_tag_valid;
-  assign retry_take    = open_q && data_tag_ready && !arb_take && park_retry_valid;
+  assign retry_take    = open_q && room && data_tag_ready && !arb_take && park_retry_valid;
+
+  // Room check: an operation is taken only while it and the operations in
+  // T0 and T1 could each still take a tracker, a chain entry and a
+  // write-back slot, so that a new miss never finds them all in use. Bit k
+  // of each room register is set while at least k + 1 are free.
+  assign room_flags    = tracker_room_q & chain_room_q & slot_room_q;
+  assign room          = room_flags[2'(t1_valid_q)+2'(t0_valid_q)];
+
+  // Free counts of the next cycle; the allocation of this cycle comes late,
+  // so it only selects between two compares
+  logic [TRACKER_INDEX_W:0] tracker_next;
+  logic [  CHAIN_COUNT_W:0] chain_next;
+  logic [         SLOT_W:0] slot_next;
+  logic [              2:0] tracker_room;
+  logic [              2:0] chain_room;
+  logic [              2:0] slot_room;
+
+  assign tracker_next = track_tag_free_count + (TRACKER_INDEX_W + 1)'(track_tag_release_valid);
+  assign chain_next = (CHAIN_COUNT_W + 1)'(track_tag_chain_free_count)
+      + (CHAIN_COUNT_W + 1)'(track_tag_pop_valid);
+  assign slot_next = wb_tag_free_count + (SLOT_W + 1)'(wb_tag_release_valid);
+
+  always_comb begin
+    for (int k = 0; k < 3; k++) begin
+      tracker_room[k] = tag_track_alloc_valid ? (tracker_next > (TRACKER_INDEX_W + 1)'(k + 1))
+                                              : (tracker_next > (TRACKER_INDEX_W + 1)'(k));
+      chain_room[k] = (tag_track_alloc_valid || tag_track_join_valid)
+          ? (chain_next > (CHAIN_COUNT_W + 1)'(k + 1)) : (chain_next > (CHAIN_COUNT_W + 1)'(k));
+      slot_room[k] = tag_wb_alloc_valid ? (slot_next > (SLOT_W + 1)'(k + 1))
+                                        : (slot_next > (SLOT_W + 1)'(k));
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      t0_valid_q    <= 1'b0;
-      t1_valid_q    <= 1'b0;
-      open_q        <= 1'b0;
-      retry_claim_q <= 1'b0;
+      t0_valid_q     <= 1'b0;
+      t1_valid_q     <= 1'b0;
+      open_q         <= 1'b0;
+      tracker_room_q <= '0;
+      chain_room_q   <= '0;
+      slot_room_q    <= '0;
+      retry_claim_q  <= 1'b0;
     end else begin
-      open_q        <= 1'b1;
-      retry_claim_q <= park_retry_valid && !retry_take;
-      t0_valid_q    <= arb_take || retry_take;
-      t1_valid_q    <= t0_valid_q;
+      open_q         <= 1'b1;
+      tracker_room_q <= tracker_room;
+      chain_room_q   <= chain_room;
+      slot_room_q    <= slot_room;
+      retry_claim_q  <= park_retry_valid && !retry_take;
+      t0_valid_q     <= arb_take || retry_take;
+      t1_valid_q     <= t0_valid_q;
     end
   end
 

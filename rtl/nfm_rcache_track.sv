@@ -23,8 +23,10 @@ module nfm_rcache_track
     output logic                                                track_tag_current_valid,
     output logic       [TRACKER_INDEX_W-1:0]                    track_tag_current_id,
     output logic                                                track_tag_free_valid,
+    output logic       [  TRACKER_INDEX_W:0]                    track_tag_free_count,
     output logic       [TRACKER_INDEX_W-1:0]                    track_tag_free_id,
     output logic                                                track_tag_chain_free,
+    output logic       [  CHAIN_COUNT_W-1:0]                    track_tag_chain_free_count,
     output logic                                                track_tag_pop_valid,
     output logic                                                track_tag_release_valid,
     output logic       [TRACKER_INDEX_W-1:0]                    track_tag_release_id,
@@ -367,6 +369,18 @@ module nfm_rcache_track
   assign track_tag_free_valid    = free_valid;
   assign track_tag_free_id       = free_id;
   assign track_tag_chain_free    = chain_slot_valid;
+
+  // Free trackers and chain entries, for the room check of the arbiter
+  always_comb begin
+    track_tag_free_count       = '0;
+    track_tag_chain_free_count = '0;
+    for (int t = 0; t < TRACKER_COUNT; t++) begin
+      track_tag_free_count += (TRACKER_INDEX_W + 1)'(!valid_q[t]);
+    end
+    for (int e = 0; e < CHAIN_COUNT; e++) begin
+      track_tag_chain_free_count += CHAIN_COUNT_W'(chain_free_q[e]);
+    end
+  end
   assign track_tag_pop_valid     = pop;
   assign track_tag_release_valid = r1_take && r1_last_q;
   assign track_tag_release_id    = r1_tracker_q;
