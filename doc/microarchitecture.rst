@@ -618,8 +618,13 @@ one cycle so that a miss parked on such a stale view is still woken (section
 
 An operation that T1 cannot finish in its cycle is parked instead of held
 (section 10.6). The arbiter ready and the T0 load come from flops only: the
-park's free count, the retry claim and the ready of the data stage, which
-drops while its skid register is full. The T1 action reaches no T0 load, no
+park's free count, the retry claim, the ready of the data stage, which drops
+while its skid register is full, and the room registers of the trackers, the
+chain buffer and the write-back buffer. An operation is taken only while
+each of these has one free entry for it and one for each operation in T0
+and T1. The free counts of the next cycle are registered as flags of at
+least one, two and three free entries, and the T1 allocation of the cycle
+only selects between two compares. The T1 action reaches no T0 load, no
 arbiter ready and no retry choice. The hit and miss counter increments leave
 ``nfm_rcache`` through a register and count one cycle after the decision.
 
@@ -658,12 +663,14 @@ cycle the chain ends joins it or follows it, and never passes it. Operations on
 other records pass (hit under miss).
 
 With one operation in its chain a tracker lives for the round trip plus at most
-8 cycles. A miss that finds no free tracker, no free chain entry or a full
-write-back buffer, and a chain join that finds no free chain entry, is parked
-ready to retry. While such an operation is parked, new misses and joins are
-parked as well, and the park retries its ready entries in turn, so new misses
-cannot take every freed tracker ahead of it. Fills, replays and write-backs
-do not pass the tag stage, so they keep draining and the wait ends. A miss
+8 cycles. Because of the room check of section 10.1, a miss or chain join
+never finds all trackers, chain entries or write-back slots in use, and the
+arbiter waits instead while they are short. Fills, replays and write-backs
+do not pass the tag stage, so they keep draining and the wait ends. A tracker
+freed in cycle c can be taken by an operation that reaches T1 in cycle c + 3.
+Should a miss or join still find no free entry, it is parked ready to retry,
+and while it is parked new misses and joins are parked as well, so that the
+park retries them in turn. A miss
 whose set has no way to take, or whose record waits for its B response, is
 parked until the event that frees it (section 10.6).
 

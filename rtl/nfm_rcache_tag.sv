@@ -42,6 +42,7 @@ module nfm_rcache_tag
     input  logic       [  CHAIN_COUNT_W-1:0]                    track_tag_chain_free_count,
     input  logic                                                track_tag_pop_valid,
     input  logic                                                track_tag_release_valid,
+    input  logic                                                track_tag_release_next,
     input  logic       [TRACKER_INDEX_W-1:0]                    track_tag_release_id,
     // Only the set of a freed tracker line or write-back line is read
     /* verilator lint_off UNUSEDSIGNAL */
@@ -211,7 +212,11 @@ module nfm_rcache_tag
   logic [              2:0] chain_room;
   logic [              2:0] slot_room;
 
-  assign tracker_next = track_tag_free_count + (TRACKER_INDEX_W + 1)'(track_tag_release_valid);
+  // A tracker whose last operation waits in the replay register is counted
+  // free a cycle early, because nfm_exec takes the replay port first. Should
+  // it still be busy, the miss parks for a tracker.
+  assign tracker_next = track_tag_free_count + (TRACKER_INDEX_W + 1)'(track_tag_release_valid)
+      + (TRACKER_INDEX_W + 1)'(track_tag_release_next);
   assign chain_next = (CHAIN_COUNT_W + 1)'(track_tag_chain_free_count)
       + (CHAIN_COUNT_W + 1)'(track_tag_pop_valid);
   assign slot_next = wb_tag_free_count + (SLOT_W + 1)'(wb_tag_release_valid);

@@ -29,6 +29,7 @@ module nfm_rcache_track
     output logic       [  CHAIN_COUNT_W-1:0]                    track_tag_chain_free_count,
     output logic                                                track_tag_pop_valid,
     output logic                                                track_tag_release_valid,
+    output logic                                                track_tag_release_next,
     output logic       [TRACKER_INDEX_W-1:0]                    track_tag_release_id,
     output logic       [         LINE_W-1:0]                    track_tag_release_line,
     input  logic                                                tag_track_alloc_valid,
@@ -383,6 +384,7 @@ module nfm_rcache_track
   end
   assign track_tag_pop_valid     = pop;
   assign track_tag_release_valid = r1_take && r1_last_q;
+  assign track_tag_release_next  = pop ? pop_last : (r1_valid_q && r1_last_q && !r1_take);
   assign track_tag_release_id    = r1_tracker_q;
   assign track_tag_release_line  = r1_line_q;
 
