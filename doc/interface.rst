@@ -2091,7 +2091,9 @@ Each request carries a sequence number one above that of the previous request
 reports the sequence of the newest rule mark it has looked up. Once that value
 is at or past sequence s, counted as a signed 8-bit difference, every frame
 whose last beat was accepted in or before the cycle of request s has been
-classified. The signals are listed below.
+classified. Fewer than 128 requests may be waiting for their rule mark at any
+time, because the difference would otherwise wrap. The signals are listed
+below.
 
 .. list-table::
    :header-rows: 1
