@@ -483,8 +483,8 @@ held and no slot holds a command on the key, the engine places a move of the
 lowest-numbered untried entry in the free slot. The entry choice is
 registered, so a move can name a rule that has just left the stash and then
 ends without a write. The move reads and searches like an add whose stash is
-full. Its reads go after every command read, and it keeps at most two reads in
-flight, so a command always finds two free read tags. The commit stage takes
+full. Its reads go after every command read, and it keeps at most three reads
+in flight, so a command always finds a free read tag. The commit stage takes
 the move in a cycle in which no command is ready to commit, and a move that is
 still in its plan cycle when a command becomes ready steps back and keeps its
 read, which the re-plan check covers later. Under a steady command stream the

@@ -293,10 +293,9 @@ module nfm_cmd_engine
     end
   end
 
-  // A stash move reads after every command read and keeps at most MOVE_TAGS
-  // reads in flight, so that a command always finds a free read tag at once
-  // instead of waiting for a round trip
-  localparam int unsigned MOVE_TAGS = READ_TAGS / 2;
+  // A stash move reads after every command read and keeps one read tag free,
+  // so that a command finds a tag at once instead of waiting for a round trip
+  localparam int unsigned MOVE_TAGS = READ_TAGS - 1;
 
   always_comb begin
     move_tags = 0;

@@ -731,6 +731,7 @@ class Env:
         await ClockCycles(dut.clk, cycles)
         self.new_epoch()
         await self.release_reset()
+        await ClockCycles(dut.clk, WAY_DEPTH + 4)
 
     async def wait_all(self, limit):
         """Cycle watchdog: every expected completion must arrive within the limit."""
@@ -1232,25 +1233,6 @@ def latency_setup(env, stim, present, count):
     return commands
 
 
-async def debug_trace(env, index):
-    dut = env.dut
-    e = dut.u_engine
-    while len(env.fetch_cycles) <= index - 2:
-        await RisingEdge(dut.clk)
-    for _ in range(120):
-        await RisingEdge(dut.clk)
-        kinds = [int(e.slot_cmd_q.value[s].kind) if False else None for s in range(0)]
-        dut._log.info(f"c{env.cycle} f{len(env.fetch_cycles)} st{int(e.u_commit.commit_state_q.value)} "
-                      f"ptr{int(e.commit_pointer.value)} sv{int(e.slot_valid_q.value):04b} "
-                      f"mv{int(e.slot_move.value):04b} hr{int(e.slot_have_result_q.value):04b} "
-                      f"nr{int(e.slot_need_read_q.value):04b} mp{int(e.slot_mark_passed_q.value):04b} "
-                      f"srch{int(e.path_searching.value):04b} "
-                      f"op{int(e.op_valid_q.value)}/{int(dut.cmd_exact_op_ready.value)} "
-                      f"cop{int(e.commit_op_pending.value)} stale{int(e.commit_stale.value)} "
-                      f"mk{int(dut.cmd_rx_mark_sequence.value)}/{int(dut.exact_cmd_mark_sequence.value)} "
-                      f"cv{int(dut.cmd_out_completion_valid.value)}")
-
-
 LATENCY_SEEDS = [85, 3, 17, 29, 41, 53, 67, 79, 97]
 
 
@@ -1268,8 +1250,6 @@ async def test_completion_latency(dut, seed):
     env.add_commands(latency_setup(env, stim, present, 120))
     # One command every 32 cycles, so that the ring never queues behind itself
     cocotb.start_soon(env.producer(burst=(1, 1), gap=(31, 31)))
-    if os.environ.get("DEBUG_INDEX"):
-        cocotb.start_soon(debug_trace(env, int(os.environ["DEBUG_INDEX"])))
     await env.wait_all(40000)
     env.final_checks()
     late, worst = late_completions(env, env.commands)
@@ -1432,8 +1412,9 @@ async def test_records_paced(dut):
     again once 256 cycles have passed without such a wait."""
     pace, load_end = 256, 3000
     env = Env(dut, seed=57)
-    env.rcache.busy = lambda cycle: cycle < load_end and cycle % 40 != 0
     await env.start()
+    load_end += env.cycle
+    env.rcache.busy = lambda cycle: cycle < load_end and cycle % 40 != 0
     cocotb.start_soon(env.producer())
     stim = Stimulus(env.rng)
     export = stim.record(OP_RECORD_EXPORT, first=100, count=60)
