@@ -468,7 +468,8 @@ Sections are those of the specification as it was read.
      - Whether a hand-over counts toward the start of a fence.
      - It counts. A fence starts once every earlier rule command has made its
        last table write, every earlier record command and flush has been
-       handed to record issue, and its own fetch marker has passed.
+       handed to record issue, and the packets accepted before its fetch have
+       passed the lookup read point.
    * - 6.4
      - The path choice is free while its moves set the bound.
      - An add takes a path with the fewest moves among those its search

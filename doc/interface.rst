@@ -1232,10 +1232,13 @@ command, and *n* is the record count of a record command.
        the fence.
    * - Record command
      - 64 + *n*
-     - Up to the issue of its last record operation, while the record path
-       takes an operation in every cycle and no record command or flush is
-       ahead of it. Its completion follows once every operation has passed
-       the record execution stage.
+     - From fetch to the cycle in which the record path takes its last record
+       operation, measured at the command engine's record port while the
+       record path takes an operation in every cycle and no record command or
+       flush is ahead of it. The completion follows once every operation has
+       passed the record execution stage. While packet updates back up in
+       front of the record arbiter, the operations are paced to one per 256
+       cycles, which the bound does not cover.
    * - Fence, flush, rejected command
      - None
      - A fence completes when the commands ahead of it have completed and its
@@ -2218,8 +2221,8 @@ commands behind it. The orders listed below are kept.
   and a rule command the completion order is free.
 * A fence starts once every earlier rule command has made its last table
   write, every earlier record command and flush has been handed to record
-  issue, and the marker of its own fetch has passed the lookup read point.
-  It completes after every earlier command has completed and its marker has
+  issue, and every packet whose last beat was accepted before the fence was
+  fetched has passed the lookup read point. It completes after every earlier command has completed and its marker has
   passed the record arbiter. Commands after a fence start after the fence
   completes.
 * Every packet whose last beat was accepted before a fence was fetched is
