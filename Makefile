@@ -22,7 +22,7 @@ VERIBLE_FLAGS := \
 
 export NFM_BUILD_DIR := $(BUILD)
 
-.PHONY: all ci lint format format-fix elab test coverage targets formal mutants model synth pnr gates clean
+.PHONY: all ci lint format format-fix elab test coverage targets formal formal-long mutants model synth pnr gates clean
 
 all: ci
 
@@ -84,11 +84,14 @@ targets:
 	NFM_LONG=1 $(PYTHON) -m pytest -q -s -p no:cacheprovider -m long dv/top
 
 # -----------------------------------------------------------------------------
-# Formal: SymbiYosys proofs at small sizes
+# Formal: SymbiYosys proofs at small sizes, the long tasks outside CI
 # -----------------------------------------------------------------------------
 
 formal:
-	FORMAL_JOBS=$(JOBS) bash formal/run.sh $(BUILD)/formal
+	FORMAL_JOBS=$(JOBS) bash formal/run.sh $(BUILD)/formal short
+
+formal-long:
+	FORMAL_JOBS=$(JOBS) bash formal/run.sh $(BUILD)/formal-long long
 
 # -----------------------------------------------------------------------------
 # Mutants: deliberate test bugs applied to copies of rtl/

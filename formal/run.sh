@@ -1,34 +1,85 @@
 #!/usr/bin/env bash
 # =============================================================================
-# run.sh : run every SymbiYosys task of the formal folder
+# run.sh : run the SymbiYosys tasks of the formal folder
 # =============================================================================
 
-# Usage: formal/run.sh [BUILD_DIR]
-# A task passes only when sby reports PASS. A failure, an error, an unknown
-# result or a timeout fails the run.
+# Usage: formal/run.sh BUILD_DIR [short|long]
+# The tasks named in long_tasks.txt form the long group and every other task
+# the short one. A task passes only when sby reports PASS. A failure, an
+# error, an unknown result, a timeout or a missing task fails the run.
 
 set -uo pipefail
 
 formal_dir=$(cd "$(dirname "$0")" && pwd)
 build_dir=${1:-$formal_dir/../build/formal}
-time_limit=600
+group=${2:-short}
+jobs=${FORMAL_JOBS:-$(nproc)}
+long_list=$formal_dir/long_tasks.txt
+known_failures=$formal_dir/../dv/known_failures.txt
+
+case $group in
+  short) time_limit=600 ;;
+  long) time_limit=14400 ;;
+  *)
+    echo "formal: unknown group $group"
+    exit 2
+    ;;
+esac
 
 mkdir -p "$build_dir"
 summary="$build_dir/summary.txt"
 : > "$summary"
 failures=0
 
-jobs=${FORMAL_JOBS:-$(nproc)}
+# =============================================================================
+# Task lists
+# =============================================================================
+
+cd "$formal_dir"
+all_tasks=()
+for sby_file in *.sby; do
+  names=$(sed -n '/^\[tasks\]/,/^\[/{/^[a-z]/p}' "$sby_file" | awk '{print $1}')
+  if [[ -z $names ]]; then
+    echo "formal: no tasks in $sby_file" | tee -a "$summary"
+    failures=$((failures + 1))
+  fi
+  for task in $names; do
+    all_tasks+=("${sby_file%.sby} $task")
+  done
+done
+
+long_tasks=()
+while read -r name task _; do
+  [[ -z ${name:-} || $name == \#* ]] && continue
+  long_tasks+=("$name $task")
+  if ! printf '%s\n' "${all_tasks[@]}" | grep -qx "$name ${task:-}"; then
+    echo "formal: $name ${task:-} of the long group is not a task" | tee -a "$summary"
+    failures=$((failures + 1))
+  fi
+done < "$long_list"
+
+selected=()
+for entry in "${all_tasks[@]}"; do
+  if printf '%s\n' "${long_tasks[@]}" | grep -qx "$entry"; then
+    [[ $group == long ]] && selected+=("$entry")
+  else
+    [[ $group == short ]] && selected+=("$entry")
+  fi
+done
+
+# =============================================================================
+# Runs, side by side
+# =============================================================================
 
 run_task() {
-  local sby_file=$1 task=$2 name=${1%.sby}
+  local name=$1 task=$2
   local start status seconds verdict
   start=$(date +%s)
 
   # Each task gets a folder of its own, because sby keeps one status database
   # per prefix and tasks that share it fail when they run side by side.
   mkdir -p "$build_dir/$name.$task"
-  timeout "$time_limit" sby -f "$sby_file" --prefix "$build_dir/$name.$task/$name" "$task" \
+  timeout "$time_limit" sby -f "$name.sby" --prefix "$build_dir/$name.$task/$name" "$task" \
     > "$build_dir/${name}_$task.log" 2>&1
   status=$?
   seconds=$(($(date +%s) - start))
@@ -38,29 +89,28 @@ run_task() {
   elif [[ $status -ne 0 && $verdict == PASS ]]; then
     verdict=ERROR
   fi
-  printf '%-28s %-12s %-8s %4d s\n' "$name" "$task" "${verdict:-ERROR}" "$seconds" \
+  printf '%-20s %-16s %-8s %5d s\n' "$name" "$task" "${verdict:-ERROR}" "$seconds" \
     > "$build_dir/${name}_$task.result"
 }
 
-# Tasks run side by side, at most one per core
-cd "$formal_dir"
 results=()
-for sby_file in *.sby; do
-  name=${sby_file%.sby}
-  for task in $(sed -n '/^\[tasks\]/,/^\[/{/^[a-z]/p}' "$sby_file" | awk '{print $1}'); do
-    while (($(jobs -rp | wc -l) >= jobs)); do
-      wait -n
-    done
-    rm -f "$build_dir/${name}_$task.result"
-    results+=("$build_dir/${name}_$task.result")
-    run_task "$sby_file" "$task" &
+for entry in "${selected[@]}"; do
+  read -r name task <<< "$entry"
+  while (($(jobs -rp | wc -l) >= jobs)); do
+    wait -n
   done
+  rm -f "$build_dir/${name}_$task.result"
+  results+=("$build_dir/${name}_$task.result")
+  run_task "$name" "$task" &
 done
 wait
 
+# =============================================================================
+# Verdicts
+# =============================================================================
+
 # A task listed in the known failures as formal.<proof>.<task> may fail, and
-# is reported as such.
-known_failures=$formal_dir/../dv/known_failures.txt
+# is reported as such
 for result in "${results[@]}"; do
   if [[ ! -s $result ]]; then
     echo "formal: no result in $result" | tee -a "$summary"
@@ -70,7 +120,7 @@ for result in "${results[@]}"; do
   read -r name task verdict _ < "$result"
   if [[ $verdict == PASS ]]; then
     tee -a "$summary" < "$result"
-  elif grep -q "^formal\.$name\.$task " "$known_failures"; then
+  elif grep -qE "^formal\.$name\.$task( |$)" "$known_failures"; then
     echo "$(cat "$result")  known failure" | tee -a "$summary"
   else
     tee -a "$summary" < "$result"
@@ -78,8 +128,13 @@ for result in "${results[@]}"; do
   fi
 done
 
+if [[ ${#selected[@]} -eq 0 ]]; then
+  echo "formal: no $group tasks" | tee -a "$summary"
+  failures=$((failures + 1))
+fi
+
 if [[ $failures -ne 0 ]]; then
-  echo "formal: $failures task(s) failed" | tee -a "$summary"
+  echo "formal: $failures $group task(s) failed" | tee -a "$summary"
   exit 1
 fi
-echo "formal: all tasks passed" | tee -a "$summary"
+echo "formal: all $group tasks passed" | tee -a "$summary"
