@@ -12,25 +12,33 @@
 // COMMAND_LIMIT caps the number of commands (zero for no cap). FULL_ADDS
 // makes every command an add whose candidate slots are all taken.
 // STASH_FULL starts with both stash entries taken, so such an add searches
-// for a path. STASH_SEEDED starts the engine's stash copy from the table's
+// for a path. CUCKOO_DEPTH fixes the depth limit (zero leaves it free from
+// one to two). STASH_SEEDED starts the engine's stash copy from the table's
 // stash, so a background stash move can start in the first cycles.
+// EARLY_COMMANDS offers the commands from the first cycle after reset on.
+// PROMPT_TABLE makes the table take every operation, and PROMPT_RESULTS
+// makes it answer every read after the least latency.
 module nfm_cmd_visibility_harness
   import nfm_pkg::*;
   import nfm_cmd_pkg::*;
 #(
-    parameter  int unsigned COMMAND_LIMIT = 0,
-    parameter  bit          FULL_ADDS     = 1'b0,
-    parameter  bit          STASH_FULL    = 1'b0,
-    parameter  bit          STASH_SEEDED  = 1'b0,
-    parameter  int unsigned DEPTH         = 4,
-    parameter  int unsigned KEY_BITS      = 4,
-    localparam int unsigned WAYS          = EXACT_WAYS,
-    localparam int unsigned STASH_DEPTH   = 2,
-    localparam int unsigned ACTION_BITS   = 2,
-    localparam int unsigned ENTRY_W       = 1 + KEY_BITS + ACTION_BITS,
-    localparam int unsigned KEYS          = 1 << KEY_BITS,
-    localparam int unsigned DEPTH_W       = $clog2(DEPTH),
-    localparam int unsigned RECORD_LIMIT  = 8
+    parameter  int unsigned COMMAND_LIMIT  = 0,
+    parameter  bit          FULL_ADDS      = 1'b0,
+    parameter  bit          STASH_FULL     = 1'b0,
+    parameter  bit          STASH_SEEDED   = 1'b0,
+    parameter  int unsigned CUCKOO_DEPTH   = 0,
+    parameter  bit          EARLY_COMMANDS = 1'b0,
+    parameter  bit          PROMPT_TABLE   = 1'b0,
+    parameter  bit          PROMPT_RESULTS = 1'b0,
+    parameter  int unsigned DEPTH          = 4,
+    parameter  int unsigned KEY_BITS       = 4,
+    localparam int unsigned WAYS           = EXACT_WAYS,
+    localparam int unsigned STASH_DEPTH    = 2,
+    localparam int unsigned ACTION_BITS    = 2,
+    localparam int unsigned ENTRY_W        = 1 + KEY_BITS + ACTION_BITS,
+    localparam int unsigned KEYS           = 1 << KEY_BITS,
+    localparam int unsigned DEPTH_W        = $clog2(DEPTH),
+    localparam int unsigned RECORD_LIMIT   = 8
 ) (
     input logic clk,
 
@@ -230,7 +238,11 @@ module nfm_cmd_visibility_harness
                   COPIES_W'(1));
         end
       end
-      assume (symbol_depth_limit >= 4'd1 && symbol_depth_limit <= 4'(MAX_DEPTH));
+      if (CUCKOO_DEPTH == 0) begin
+        assume (symbol_depth_limit >= 4'd1 && symbol_depth_limit <= 4'(MAX_DEPTH));
+      end else begin
+        assume (symbol_depth_limit == 4'(CUCKOO_DEPTH));
+      end
       if (STASH_FULL) begin
         for (int e = 0; e < STASH_DEPTH; e++) begin
           assume (symbol_stash[e][ENTRY_W-1]);
@@ -356,7 +368,29 @@ module nfm_cmd_visibility_harness
     decode_engine_cmd.action = full_action(command_action);
   end
 
-  assign dispatch_fire   = decode_engine_valid && decode_engine_ready;
+  assign dispatch_fire = decode_engine_valid && decode_engine_ready;
+
+  // Two-move task environment
+  if (EARLY_COMMANDS) begin : g_early_commands
+    always_comb begin
+      if (rst_n && offer_open) begin
+        assume (command_valid);
+      end
+    end
+  end
+
+  if (PROMPT_TABLE) begin : g_prompt_table
+    always_comb begin
+      assume (table_ready);
+    end
+  end
+
+  if (PROMPT_RESULTS) begin : g_prompt_results
+    always_comb begin
+      assume (result_release);
+    end
+  end
+
   assign idle            = dispatch_ordinal_q == completion_ordinal_q && !cmd_out_completion_valid;
   assign completion_fire = cmd_out_completion_valid && completion_ready;
 
@@ -502,6 +536,17 @@ module nfm_cmd_visibility_harness
     end
   end
 
+  // Table writes of the current path, counted from its first move
+  logic [MOVES_W-1:0] path_writes_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      path_writes_q <= '0;
+    end else if (table_write && writer_moves_q != '0) begin
+      path_writes_q <= writer_last_q ? '0 : path_writes_q + 1'b1;
+    end
+  end
+
   // ===========================================================================
   // Watched rule
   // ===========================================================================
@@ -596,6 +641,24 @@ module nfm_cmd_visibility_harness
         c_move_first : cover (table_write && writer_moves_q != '0 && !writer_last_q);
         c_move_last : cover (table_write && writer_moves_q != '0 && writer_last_q);
         c_watch_moved : cover (table_write && writer_moves_q != '0 && copies_after == COPIES_W'(2));
+      end
+    end
+  end
+
+  // Each write of a two-move path, the watched rule held twice on the way,
+  // and the new rule written last
+  if (FULL_ADDS && CUCKOO_DEPTH == 2) begin : g_path_covers
+    always_comb begin
+      if (rst_n) begin
+        c_path_first :
+        cover (table_write && writer_moves_q == MOVES_W'(2) && path_writes_q == '0
+               && copies_after == COPIES_W'(2));
+        c_path_second :
+        cover (table_write && writer_moves_q == MOVES_W'(2) && path_writes_q == MOVES_W'(1)
+               && copies_after == COPIES_W'(2));
+        c_path_last :
+        cover (table_write && writer_moves_q == MOVES_W'(2) && path_writes_q == MOVES_W'(2)
+               && writer_last_q && copies_before == '0 && copies_after == COPIES_W'(1));
       end
     end
   end
