@@ -73,24 +73,26 @@ done
 
 run_task() {
   local name=$1 task=$2
-  local start status seconds verdict
-  start=$(date +%s)
+  local status seconds processor verdict TIMEFORMAT='%R %U %S'
 
   # Each task gets a folder of its own, because sby keeps one status database
   # per prefix and tasks that share it fail when they run side by side.
   mkdir -p "$build_dir/$name.$task"
-  timeout "$time_limit" sby -f "$name.sby" --prefix "$build_dir/$name.$task/$name" "$task" \
-    > "$build_dir/${name}_$task.log" 2>&1
+  {
+    time timeout "$time_limit" sby -f "$name.sby" --prefix "$build_dir/$name.$task/$name" "$task" \
+      > "$build_dir/${name}_$task.log" 2>&1
+  } 2> "$build_dir/${name}_$task.time"
   status=$?
-  seconds=$(($(date +%s) - start))
+  read -r seconds processor < <(awk '{printf "%d %d", $1 + 0.5, $2 + $3 + 0.5}' \
+    "$build_dir/${name}_$task.time")
   verdict=$(sed -n 's/.*DONE (\([A-Z]*\).*/\1/p' "$build_dir/${name}_$task.log" | tail -n 1)
   if [[ $status -eq 124 ]]; then
     verdict=TIMEOUT
   elif [[ $status -ne 0 && $verdict == PASS ]]; then
     verdict=ERROR
   fi
-  printf '%-20s %-16s %-8s %5d s\n' "$name" "$task" "${verdict:-ERROR}" "$seconds" \
-    > "$build_dir/${name}_$task.result"
+  printf '%-20s %-16s %-8s %5d s wall %5d s processor\n' "$name" "$task" "${verdict:-ERROR}" \
+    "$seconds" "$processor" > "$build_dir/${name}_$task.result"
 }
 
 results=()
