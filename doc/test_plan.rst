@@ -709,11 +709,23 @@ command engine with the revised order and the move count.
 6 Formal Proofs
 ===============
 
-``make formal`` runs every SymbiYosys task of ``formal/`` through
-``formal/run.sh``. A task passes only when SymbiYosys reports PASS, and each
-task has a limit of 600 s. A bounded task checks every trace from its start
-state up to its depth, and a cover task shows that the antecedents of its
-properties are reached within its depth. The tasks are listed below.
+The SymbiYosys tasks of ``formal/`` run through ``formal/run.sh`` in two
+groups. ``make formal`` runs the short group in CI, with a limit of 600 s a
+task. ``make formal-long`` runs the tasks named in ``formal/long_tasks.txt``,
+one proof and task a line, outside CI, with a limit of 4 hours a task. Both
+targets run their tasks side by side, ``FORMAL_JOBS`` at a time, which is the
+``JOBS`` of make and by default the core count. A task goes on the long list when its
+processor time passes ten minutes, because its wall time depends on the load
+of the machine. ``formal/run.sh`` records both times of each task.
+
+A task passes only when SymbiYosys reports PASS. A failure, an unknown
+result, an error, a time-out or a missing result fails the run, unless the
+task is listed in ``dv/known_failures.txt`` as ``formal.<proof>.<task>``. A
+line of the long list that names no task, a proof file without tasks and a
+group without tasks fail the run as well. A bounded task checks every trace
+from its start state up to its depth, and a cover task shows that the
+antecedents of its properties are reached within its depth. The tasks are
+listed below.
 
 .. list-table::
    :header-rows: 1
@@ -755,6 +767,16 @@ properties are reached within its depth. The tasks are listed below.
      - Bounded, 12 cycles, which hold the slot write and the stash clear.
      - One stash move into a free slot beside one exact command, 4 ways of
        2 slots, 2 stash entries, 3-bit keys.
+   * - ``nfm_cmd_visibility`` path, path_cover
+     - The same properties through every write of a two-move path.
+     - Bounded, 24 cycles, which hold the three writes of a two-move path.
+     - One add into a full candidate set with a full stash and a cuckoo
+       depth of 2, from cycle 1, against a table without stalls, 4 ways of
+       2 slots, 2 stash entries, 3-bit keys.
+   * - ``nfm_cmd_visibility`` path_wide
+     - The same as path.
+     - Bounded, 24 cycles.
+     - As path, with 4 ways of 4 slots and 4-bit keys.
 
 6.1 Record Order
 ----------------
@@ -869,39 +891,49 @@ The environment of the tasks is listed below.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 26 26 26
+   :widths: 16 21 21 21 21
 
    * - Input
      - bmc
      - move
      - stash
+     - path
    * - Commands
      - Exact add, delete and modify, with any key and action, at any time.
      - One exact add, at any time, whose four candidate slots are taken
        when it is issued.
      - One exact add, delete or modify, with any key and action, at any
        time.
+     - One exact add, offered from cycle 1, whose four candidate slots are
+       taken.
    * - Table
      - 4 ways of 4 slots, 2 stash entries, 4-bit keys.
      - 4 ways of 2 slots, 2 stash entries, both taken, 3-bit keys.
      - 4 ways of 2 slots, 2 stash entries, 3-bit keys.
+     - 4 ways of 2 slots (4 in path_wide), 2 stash entries, both taken,
+       3-bit keys (4-bit in path_wide).
    * - Engine stash copy
      - Empty after reset.
      - Empty after reset.
      - Equal to the table's stash, every entry untried.
+     - Empty after reset.
    * - Table operation ready
      - Free in every cycle.
      - Free in every cycle.
      - Free in every cycle.
+     - Asserted in every cycle.
    * - Read results
      - In stream order, one cycle or more after the read was taken.
      - In stream order, one cycle or more after the read was taken.
      - In stream order, one cycle or more after the read was taken.
+     - In stream order, one cycle after the read was taken.
    * - Cuckoo depth
      - 1 or 2.
      - 1 or 2.
      - 1 or 2.
+     - 2.
    * - Completion ready
+     - Free in every cycle.
      - Free in every cycle.
      - Free in every cycle.
      - Free in every cycle.
@@ -922,10 +954,9 @@ candidate read and a round of walk reads before its first move. The first
 move write comes in cycle 15 and the last write of a one-move path in cycle
 17, so the 18-cycle ``move`` task holds every write of a one-move path, and
 an insert failure when no path is found. A two-move path writes from cycle 19
-on and is not reached. Its moves are covered by the path proof of
-``nfm_cmd_path`` and by the visibility checker in the command engine tests.
-A second add that plans again after the first one moved a rule commits past
-the depth, so the ``move`` task has one command. The task constrains the
+on, past this depth, and is held by the ``path`` task. A second add that
+plans again after the first one moved a rule commits past the depth, so the
+``move`` task has one command. The task constrains the
 design in three ways:
 
 - one add into a full candidate set with a full stash, so deletes,
@@ -937,6 +968,43 @@ design in three ways:
   bits that then stay constant (the wide key, action and index bits that the
   narrow commands never set), and the start value is taken off the
   remaining registers again, which start free.
+
+With a cuckoo depth of 2, an add whose four walks find no free slot at the
+first level moves two rules, a candidate rule into the slot of a second rule
+and the second rule into a free slot. The second rule is written to the free
+slot in cycle 19, the candidate rule over the old slot of the second rule in
+cycle 21, and the new rule over the old slot of the candidate rule in cycle
+23, so the 24-cycle ``path`` task holds every write of a two-move path. A table of 2 slots per way with 3-bit keys can hold such
+a path, because the new rule, the two stash rules, the four candidate rules
+and one rule outside the candidate set take all eight keys. The properties
+are checked at every write, and the table changes only at writes, so a rule
+that is visible after each write is visible in every cycle. In particular
+each moved rule is in its new slot before its old slot is overwritten
+(``a_visible``), and its old copy goes with the next write
+(``a_old_copy_next``). These are the assertions of the other tasks, and
+``nfm_cmd_visibility_checker`` already carries them as concurrent
+assertions.
+
+The ``path`` task keeps no free table timing. With table ready and read
+latency free, and also with either one of them fixed, the 24-cycle check
+reached step 17 or 18 after 4 to 6 minutes on the loaded machine, and each
+step took about twice as long as the one before, so it would not finish
+within hours. The task therefore differs from ``move`` in three ways:
+
+- the add is offered from cycle 1, which loses no trace, because with an
+  empty stash copy the engine keeps nothing from the cycles before its
+  first command, and a later add writes the same rules later,
+- the table takes every operation and answers every read one cycle after it
+  was taken,
+- the cuckoo depth is 2.
+
+A stall in either handshake moves the last write of a two-move path past 24
+cycles, so free timing would only have added paths cut short by the depth.
+Stalls between the writes of a one-move path are covered by ``move``, and
+stalls between the writes of a longer path are not proved. The
+``path_wide`` task repeats the ``path`` task with 4 slots per way and 4-bit
+keys, so the four walks can meet different rules outside the candidate
+set.
 
 The engine moves stash rules into the ways in the background, with an
 internal command of kind ``KIND_STASH_MOVE``. Its slot write holds the rule
@@ -960,7 +1028,11 @@ A stash move whose candidate slots are all taken searches for a path, and
 its moves lie past this depth.
 
 The ``cover`` task reaches the first move write, a moved watched rule held
-twice and the last write of a path within 18 cycles. The ``stash_cover``
+twice and the last write of a path within 18 cycles. The ``path_cover``
+task reaches the same covers and the three writes of a two-move path in
+cycles 19, 21 and 23 (``c_path_first`` and ``c_path_second``, each with the
+moved watched rule held twice, and ``c_path_last``, the new rule written
+last). The ``stash_cover``
 task reaches the slot write with the rule held twice and the stash clear
 that ends the move within 12 cycles. A copy of the design whose add writes
 the free way at the slot index of way 0 failed ``a_own_slot`` in the 9-cycle
@@ -974,71 +1046,88 @@ visibility checker in simulation.
 6.3 Results
 -----------
 
-The results below come from ``formal/run.sh`` on main with this revision
-merged, on a shared machine with a load of 8 to 15 on 8 threads, so the
-wall times are longer than a 2-core machine with no other work needs. The
-proof engine is ``abc bmc3`` for the bounded tasks of ``nfm_cmd_visibility``
-and ``smtbmc`` with Yices for its cover tasks.
+The results below come from ``make formal JOBS=2`` on the proofs of this
+revision before merge, on a shared machine with a load of 25 to 32 on 8
+threads, so each task got about 40 % of a core. The processor time is the one
+SymbiYosys reports, and a task that timed out has none. The proof engine is
+``abc bmc3`` for the bounded tasks of ``nfm_cmd_visibility`` and ``smtbmc``
+with Yices for its cover tasks. The ``nfm_rcache_order`` rows come from a
+separate run.
 
 .. list-table::
    :header-rows: 1
    :widths: 34 16 16 16 18
 
    * - Task
-     - Kind
+     - Depth
      - Result
      - Processor time
      - Wall time
    * - ``nfm_cmd_path`` bmc
      - 12 cycles
      - PASS
-     - 43 s
-     - 47 s
+     - 55 s
+     - 129 s
    * - ``nfm_cmd_path`` cover
      - 16 cycles
      - PASS, 8 covers
-     - 104 s
-     - 107 s
+     - 156 s
+     - 395 s
    * - ``nfm_cmd_visibility`` bmc
      - 10 cycles
      - PASS
-     - 133 s
-     - 127 s
+     - 178 s
+     - 396 s
    * - ``nfm_cmd_visibility`` reach
      - 10 cycles
-     - PASS, 4 covers
-     - 316 s
-     - 320 s
+     - TIMEOUT, 1 of 4 covers reached
+     -
+     - 600 s
    * - ``nfm_cmd_visibility`` move
      - 18 cycles
-     - PASS
-     - 167 s
-     - 161 s
+     - TIMEOUT
+     -
+     - 600 s
    * - ``nfm_cmd_visibility`` cover
      - 18 cycles
      - PASS, 3 covers
-     - 89 s
-     - 80 s
+     - 127 s
+     - 254 s
    * - ``nfm_cmd_visibility`` stash
      - 12 cycles
      - PASS
-     - 121 s
-     - 115 s
+     - 179 s
+     - 447 s
    * - ``nfm_cmd_visibility`` stash_cover
      - 12 cycles
      - PASS, 2 covers
-     - 62 s
-     - 56 s
+     - 79 s
+     - 172 s
+   * - ``nfm_cmd_visibility`` path
+     - 24 cycles
+     - PASS
+     - 237 s
+     - 585 s
+   * - ``nfm_cmd_visibility`` path_cover
+     - 24 cycles
+     - PASS, 6 covers
+     - 142 s
+     - 254 s
+   * - ``nfm_cmd_visibility`` path_wide (``make formal-long``)
+     - 24 cycles
+     - Not finished
+     -
+     -
    * - ``nfm_cmd_write_log`` prove
      - k-induction, 20 steps
      - PASS
-     - 23 s
-     - 17 s
+     - 25 s
+     - 27 s
    * - ``nfm_cmd_write_log`` cover
      - 20 cycles
      - PASS, 3 covers
      - 25 s
-     - 27 s
+     - 36 s
    * - ``nfm_rcache_order`` bmc
      - 16 cycles
      - PASS
@@ -1055,6 +1144,14 @@ and ``smtbmc`` with Yices for its cover tasks.
      -
      - 456 s
 
+The run above failed on three time-outs, ``reach`` and ``move`` of
+``nfm_cmd_visibility`` and the bounded task of ``nfm_rcache_order``, which
+took 308 s of processor time in its separate run. The ``reach`` task had
+reached ``c_first_write`` in step 9 and was still searching for its other
+three covers. The ``path`` task
+passed with 15 s to spare, so it can time out in CI on a machine that runs
+more tasks side by side than it has free cores.
+
 With the queue of parked misses in the record cache, a miss on a record
 whose write-back waits for its B response parks beside the tag stage (cover
 ``c_parked_behind_writeback``, reached in cycle 6), and its arrival at
@@ -1063,7 +1160,7 @@ That cover has a task of its own, ``cover_writeback``, which is listed as a
 known failure, so ``make formal`` reports it and passes. The order proof of
 section 6.1 therefore does not show such a miss reaching ``nfm_exec`` within
 its depth, and its bounded task took 311 s against 70 s before the queue.
-The tasks of ``formal/run.sh`` run side by side, one per core. The two cover
+The two cover
 rows of ``nfm_rcache_order`` come from a run of that proof's three tasks
 alone, side by side, in which its bmc task passed in 347 s.
 
