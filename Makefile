@@ -121,11 +121,11 @@ pnr:
 	bash syn/pnr.sh $(UNIT) $(BUILD)/pnr/$(UNIT)
 
 # -----------------------------------------------------------------------------
-# Gate level: the reduced nfm_top netlist from reset and in one test (outside CI)
+# Gate level: reset check and unit tests on one netlist (outside CI)
 # -----------------------------------------------------------------------------
 
 gates:
-	PYTHON=$(PYTHON) bash syn/gates.sh $(BUILD)/gates
+	PYTHON=$(PYTHON) bash syn/gates.sh $(UNIT) $(BUILD)/gates/$(UNIT)
 
 clean:
 	rm -rf $(BUILD)

@@ -31,8 +31,15 @@ NFM_REDUCED_PARAMS  = EXACT_WAY_DEPTH   256   \
                       CELL_COUNT        256   \
                       RECORD_COUNT      65536
 
+# NFM_TOP_PARAMS gives other sizes, as name and value pairs, for a gate-level
+# run at the size of a unit's own tests.
+NFM_TOP_PARAMS ?=
+
 ifeq ($(NFM_SIZE),reduced)
 export VERILOG_TOP_PARAMS = $(NFM_REDUCED_PARAMS)
+endif
+ifneq ($(strip $(NFM_TOP_PARAMS)),)
+export VERILOG_TOP_PARAMS = $(NFM_TOP_PARAMS)
 endif
 
 # -----------------------------------------------------------------------------

@@ -1,16 +1,18 @@
 #!/usr/bin/env bash
 # =============================================================================
-# gates.sh : reset and one top-level test on the reduced netlist
+# gates.sh : reset check and unit tests on one netlist
 # =============================================================================
 
 set -euo pipefail
 
+unit=${1:?usage: gates.sh unit [build directory]}
 root=$(cd "$(dirname "${BASH_SOURCE[0]}")/.." && pwd)
-build=$(realpath -m "${1:-$root/build/gates}")
+build=$(realpath -m "${2:-$root/build/gates/$unit}")
 flow_home=${FLOW_HOME:-/opt/orfs/flow}
 python=${PYTHON:-python3}
 stdcell=$flow_home/platforms/asap7/verilog/stdcell
-netlist=$build/syn/results/asap7/nfm_top/base/1_2_yosys.v
+netlist=$build/syn/results/asap7/$unit/base/1_2_yosys.v
+runner=("$python" "$root/dv/gates/run_gates_unit.py" --unit "$unit")
 
 fail() {
   echo "gates.sh: $*" >&2
@@ -21,14 +23,18 @@ for tool in iverilog vvp; do
   command -v $tool > /dev/null || fail "$tool not found"
 done
 
-# Netlist of nfm_top at the layout size. SKIP_SYNTH=1 keeps a netlist
-# already in the build directory and skips its corner timing.
-# ABC maps with its area script here. The speed script runs five rounds of
-# restructuring per module and took 45 minutes for the first seven modules
-# of the block on a loaded machine. Both checks are functional, so the
-# mapping only has to be correct.
+# -----------------------------------------------------------------------------
+# Netlist
+# -----------------------------------------------------------------------------
+
+# Synthesis at the size the unit's tests expect. SKIP_SYNTH=1 keeps a netlist
+# already in the build directory. ABC maps with its area script, which is
+# several times faster than the speed script, and both checks are functional.
 if [[ ${SKIP_SYNTH:-0} != 1 ]]; then
-  NFM_SIZE=reduced ABC_AREA=1 "$root/syn/run.sh" nfm_top "$build/syn"
+  size=$("${runner[@]}" --size)
+  parameters=$("${runner[@]}" --parameters)
+  NFM_SIZE=$size NFM_TOP_PARAMS=$parameters ABC_AREA=1 NUM_CORES=${NUM_CORES:-2} \
+    "$root/syn/run.sh" "$unit" "$build/syn"
 fi
 [[ -s $netlist ]] || fail "missing netlist $netlist"
 
@@ -38,28 +44,16 @@ for model in "${models[@]}"; do
 done
 
 # -----------------------------------------------------------------------------
-# Reset from unknown state in Icarus
+# Reset check in Icarus, unit tests in Verilator
 # -----------------------------------------------------------------------------
 
-# The reduced block has about 918,000 cells. Its Icarus compile passed 7 GB
-# within four minutes, so run this target on a machine with memory to spare.
-mkdir -p "$build/icarus"
-iverilog -g2005 -s nfm_gates_tb -o "$build/icarus/nfm_gates_tb.vvp" \
-  "${models[@]}" "$netlist" "$root/dv/gates/nfm_gates_tb.v"
-vvp -n "$build/icarus/nfm_gates_tb.vvp" | tee "$build/icarus/reset.log" || true
+# CHECKS=reset or CHECKS=tests runs one of the two.
 failed=()
-grep -qx "GATES RESET PASS" "$build/icarus/reset.log" || failed+=(reset)
+for check in ${CHECKS:-reset tests}; do
+  "${runner[@]}" --check $check --netlist "$netlist" --build "$build/sim" "${models[@]}" \
+    2>&1 | tee "$build/$check.log" || true
+  grep -qx "GATES ${check^^} PASS" "$build/$check.log" || failed+=("$check")
+done
 
-# -----------------------------------------------------------------------------
-# Top-level test on the netlist in Icarus
-# -----------------------------------------------------------------------------
-
-# The test runs in Icarus through cocotb. With the cell models, Verilator
-# wrote 199 MB of C++ for the 24,000-cell nfm_exec netlist alone, where
-# Icarus compiled it in seconds.
-"$python" "$root/dv/gates/run_gates_test.py" --netlist "$netlist" --build "$build/icarus_top" \
-  "${models[@]}" | tee "$build/icarus/test.log" || true
-grep -qx "GATES TEST PASS" "$build/icarus/test.log" || failed+=("top-level test")
-
-((${#failed[@]} == 0)) || fail "failed: ${failed[*]}"
-echo "gates.sh: reset check and top-level test pass"
+((${#failed[@]} == 0)) || fail "$unit failed: ${failed[*]}"
+echo "gates.sh: $unit reset check and unit tests pass"
