@@ -44,7 +44,7 @@ for model in "${models[@]}"; do
 done
 
 # -----------------------------------------------------------------------------
-# Reset check in Icarus, unit tests in Verilator
+# Reset check and unit tests
 # -----------------------------------------------------------------------------
 
 # CHECKS=reset or CHECKS=tests runs one of the two.

@@ -88,11 +88,11 @@ def run_check(unit, check, netlist, build_dir, models):
         if not path.exists():
             sys.exit(f"run_gates_unit.py: missing {path}")
 
-    # The reset check runs in Icarus, which keeps the netlist four-state. The
-    # unit tests run in Verilator unless GATES_SIMULATOR=icarus, because
-    # Icarus ran the nfm_csr netlist at about 6 cycles a second on a loaded
-    # machine.
-    simulator = "icarus" if check == "reset" else os.environ.get("GATES_SIMULATOR", "verilator")
+    # Both checks run in Icarus, which keeps the netlist four-state.
+    # GATES_SIMULATOR=verilator runs the unit tests in Verilator instead, which
+    # is faster once built, but wrote 393 MB of C++ for the nfm_csr netlist and
+    # had not compiled it after 20 minutes on a loaded machine.
+    simulator = "icarus" if check == "reset" else os.environ.get("GATES_SIMULATOR", "icarus")
     build_dir = build_dir / f"{check}_{simulator}"
     build_args = []
     plusargs = []
