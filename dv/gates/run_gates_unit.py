@@ -93,7 +93,7 @@ def run_check(unit, check, netlist, build_dir, models):
     # is faster once built, but wrote 393 MB of C++ for the nfm_csr netlist and
     # had not compiled it after 20 minutes on a loaded machine.
     simulator = "icarus" if check == "reset" else os.environ.get("GATES_SIMULATOR", "icarus")
-    build_dir = build_dir / f"{check}_{simulator}"
+    build_dir = build_dir / simulator
     build_args = []
     plusargs = []
     if simulator == "icarus":
