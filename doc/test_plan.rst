@@ -713,8 +713,9 @@ listed below.
        cycles, 548 adds, no insertion failure, no overload drop. 185 stash
        placements, all into entries freed by deletes, 218 adds searched a
        path (moves 1 for 191, 2 for 27), and no move out of the stash was
-       seen. Latency at most 152 cycles, 20 adds with no move later than 64
-       cycles, worst margin -51. Fails.
+       seen. Latency at most 152 cycles. 20 adds placed in stash entries 0
+       and 1 with no move came later than 64 cycles, worst margin -51. The
+       same figures on a second run. Fails.
      - Under 1 % failures, 64 cycles plus 64 per move.
    * - ``SlowHostExports``, 20,000 cycles
      - 10,350 frames, 369 overload drops (184 and 185 at full descriptor
