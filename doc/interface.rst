@@ -1594,8 +1594,9 @@ full or disabled, the record is left unchanged so that no exported data is
 lost, and the reservation is returned. An operation that exports nothing, on
 an empty record or as a timeout check that is not due, also returns its
 reservation. A claim is never refused or held for queue space. When a claim
-and a delivery to the same ring are decided in the same cycle, the claim is
-decided first. ``EXPORTS`` counts export entries sent.
+and a delivery to the same ring are decided in the same cycle, the delivery is
+decided first and the claim sees the space it leaves. ``EXPORTS`` counts export
+entries sent.
 
 The record path therefore never waits for ring or queue space. A host that is
 slow to take ring writes slows the issue of exports and timeout checks to its

@@ -831,9 +831,10 @@ ring's write offset) and either reserves the space or drops the delivery,
 freeing its cells and counting ``RING_FULL``. The same space count gives the
 export credits of each ring. A claim is refused only for ring space and is
 decided in its own cycle. A claim and a delivery of the same ring in the same
-cycle are both decided, the claim first. Both fit compares of the delivery, with
-and without the export's five units, start from flops, and the grant only
-selects between them.
+cycle are both decided, the delivery first. The delivery is also compared with
+the space it would leave for an export (its units plus five), from flops, and
+the claim uses that result, so the late claim channel never reaches the
+delivery decision.
 
 Two counts cover the 128 entries of the queue, as listed below. Each issuer may
 take one reservation per cycle while ``out_export_reserve_ready`` and

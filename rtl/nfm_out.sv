@@ -236,21 +236,23 @@ module nfm_out
   logic          [COMP_COUNT_W-1:0]                completion_count;
 
   // A claim is decided in its own cycle from the ring alone, because its
-  // queue entry was reserved at issue. It goes ahead of a delivery to the
-  // same ring, which is then decided on the space the export leaves. Both
-  // compares start from flops and the late grant only selects between them.
-  assign claim_ring = RING_W'(exec_out_claim_channel);
-  assign grant = exec_out_claim_valid && port_enable_q && space_ok_q[claim_ring]
-              && ring_enable_q[claim_ring];
-  assign out_exec_claim_grant = grant;
-
+  // queue entry was reserved at issue. A delivery to the same ring in the
+  // same cycle goes first, and the claim is refused only when that delivery
+  // leaves no room for the export. Both delivery compares start from flops,
+  // which keeps the late claim off the delivery decision.
   assign d1_ring = RING_W'(d1_delivery_q.channel);
   assign d1_fits_alone = free_q[d1_ring] >= UNIT_W'(d1_units_q);
   assign d1_fits_export = {1'b0, free_q[d1_ring]} >= (UNIT_W + 1)'(d1_units_export_q);
-  assign d1_after_grant = grant && (claim_ring == d1_ring);
-  assign d1_fits = ring_enable_q[d1_ring] && (d1_after_grant ? d1_fits_export : d1_fits_alone);
+  assign d1_fits = ring_enable_q[d1_ring] && d1_fits_alone;
   assign d1_deliver = d1_valid_q && d1_fits;
   assign d1_drop = d1_valid_q && !d1_fits;
+
+  assign claim_ring = RING_W'(exec_out_claim_channel);
+  assign grant = exec_out_claim_valid && port_enable_q && space_ok_q[claim_ring]
+              && ring_enable_q[claim_ring]
+              && !(d1_deliver && !d1_fits_export && (claim_ring == d1_ring));
+  assign out_exec_claim_grant = grant;
+  assign d1_after_grant = grant && (claim_ring == d1_ring);
 
   logic [RINGS-1:0][   UNIT_W-1:0] free_next;
   logic [RINGS-1:0]                space_ok_next;

@@ -439,19 +439,19 @@ class Env:
                 seen = int(getattr(dut, f"out_{issuer}_reserve_ready").value)
                 assert seen == self.ready_predicted, f"{issuer} reservation ready {seen}"
 
-        # Claims go ahead of the delivery decided in the same cycle
+        # Delivery port accepted last cycle is decided in this one
+        decided = self.decision
+        self.decision = None
+        if decided is not None:
+            self.decide(decided, cycle)
+
+        # Claims see the space a delivery of the same cycle leaves
         claim_valid = int(dut.exec_out_claim_valid.value)
         if claim_valid:
             self.check_claim(int(dut.exec_out_claim_channel.value),
                              int(dut.out_exec_claim_grant.value), cycle)
         else:
             assert int(dut.out_exec_claim_grant.value) == 0, "grant without claim"
-
-        # Delivery port accepted last cycle is decided in this one
-        decided = self.decision
-        self.decision = None
-        if decided is not None:
-            self.decide(decided, cycle)
 
         # Completions
         if self.completion_valid and not int(dut.cmd_out_completion_ready.value):
