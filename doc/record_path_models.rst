@@ -50,7 +50,7 @@ Flushes in progress            1
 
 The tables are the tags and dirty bits, the trackers with their chains and fill data, the fill-order queue of the replay port, the write-back buffer, the park, and the flush state. The data array read returns the line as it was at the start of the cycle. The two 32-bit halves of nfm_exec are one step.
 
-A miss that finds no eligible way, or whose record waits for its B response, is parked at the tail of the park, and so is every later miss and every later operation of a parked record. Since all records share one set, only the head of the park can retry. The head is woken by a freed tracker, by a B response, by the departure of the retry ahead of it, or at once when a way is held only by X or E2. A woken head takes the tag stage ahead of the arbiter at any later edge, and a retry that still finds no way returns to the head. An event that comes while the head is in the tag stage is kept for it.
+A record operation never waits in the tag stage. A miss that finds no eligible way, or whose record waits for its B response, is parked at the tail of the park, and so is every later miss and every later operation of a parked record. A hit that finds X held, and a miss or chain join that finds no free tracker or chain entry, is parked ready to retry. While an entry waits for a tracker or a chain entry, a new chain join is parked as well. Since all records share one set, only the head of the park can retry. The head is woken by a freed tracker, by a B response, by the departure of the retry ahead of it, or at once when a way is held only by X or E2 or when it was parked for a busy resource. A woken head takes the tag stage ahead of the arbiter at any later edge, and a retry that still cannot finish returns to the head. An event that comes while the head is in the tag stage is kept for it. A flush step still waits in the tag stage.
 
 The model runs at two sizes, listed below. Size B is the one written in the file. Size A is a copy made by ``model/run.sh`` that trades a way for a record, so that misses of several records park in a full set.
 
@@ -226,7 +226,7 @@ The models forced the following decisions. Each is stated as it should read in t
 6. A victim way has no tracker, no operation in the exec input register and no write in the nfm_exec write stage (tests 4 and 12).
 7. A miss on a record whose write-back waits for its B response is parked until that B response, and its DRAM read follows it. The miss never takes the data from the write-back buffer (test 1). The message model still lets such a miss take a tracker that waits for the B response, which orders the DRAM read the same way.
 8. An invalidate that misses takes a tracker and a victim like any miss. It marks its line dirty, issues no DRAM read and is ready for replay at once, and later operations on the record join its chain.
-9. A miss waits at the tag stage when it finds no free tracker, no free chain entry, or a dirty victim and a full write-back buffer. A join waits there while the chain buffer is full, and a hit waits while the exec input register is held. A miss that finds no eligible way is parked (decision 16). Replays, fills and write-backs never wait for the tag stage (tests 5 and 13).
+9. A record operation never waits at the tag stage. A miss that finds no free tracker, no free chain entry, or a dirty victim and a full write-back buffer is parked ready to retry, and so is a join while the chain buffer is full and a hit while the exec input register is held. While an operation is parked for a tracker or a chain entry, new misses and joins are parked as well, so that the retries take the freed resources in turn. A miss that finds no eligible way is parked until an event frees one (decision 16). Replays, fills and write-backs never wait for the tag stage (tests 5 and 13).
 10. A refused export credit claim leaves the line and its dirty bit unchanged (test 2).
 11. A write that changes a record sets the dirty bit. A line that has been filled and then only exported stays clean, and a clean line always equals the write-back entry of its record, or DRAM when there is none.
 12. The flush request takes the arbiter grant in its own cycle, which is the flush point. Every operation passes the arbiter either before or after it.
@@ -263,7 +263,12 @@ The pipeline model also leaves out the following:
 - a second miss tracker, and more than two operations of one record in flight (the arbiter holds back a third), both cut to stay within the limit on a loaded machine,
 - two ways and three records in one run, which are covered by the two sizes instead,
 - separate packet and command inputs to the arbiter, which are one choice per edge here,
-- T0, T1 and the skid register of the RTL tag stage, which are one stage T here. The RTL race of a retry in T0 or T1 with a new operation of its record in the other stage is therefore not modelled. The RTL keeps the entry of a retry valid until the retry leaves, so the new operation still finds it,
+- T0 and T1 of the RTL tag stage, which are one stage T here. The RTL forms the valid, dirty, held and match masks of a set in T0, one cycle before the T1 decision, with the update of that cycle's T1 decision merged in, and it delays the tracker and B events of the park by one more cycle to match. The model decides on the state of the cycle itself, so neither the one-cycle-old view nor the delayed events are modelled. The record cache unit tests and the record order proof cover them,
+- the race of a retry in T0 or T1 with a new operation of its record in the other stage. The RTL keeps the entry of a retry valid until the retry leaves, so the new operation still finds it,
+- the data stage of the RTL, of which X stands for the room that a hit or an invalidate needs,
+- the room check of the RTL arbiter, which takes an operation only while trackers, chain entries and write-back slots have room for it and for the operations in T0 and T1. The model takes any operation, so it checks the parking of a miss or join that finds no tracker or chain entry, which the RTL keeps only as a fallback,
+- a flush step that parks for another pass over its set. Here it waits in the tag stage, as it did before the RTL parked it,
+- the retry order of the RTL park among several sets, and the hit or join parked for room that waits for no older entry of its set. Here every entry waits behind the head. Whether parked operations retry in turn (a liveness property) is not checked, only that the record path drains once the sources stop,
 - the park reserve of 5 entries and the retry choice among sets, because the model has one tag stage and one set. The reserve is checked by an assertion in the RTL checker instead,
 - the two 32-bit halves of nfm_exec,
 - the hold of an operation in the first nfm_exec stage behind an export-and-reset or timeout check of its line, because the model applies every result in E1 and has no late reset decision.
@@ -319,7 +324,7 @@ The tests are listed below.
      - Record A is cached. Send an update of A, then a miss on record B of A's set in the next cycle, with every other way held by a tracker.
      - B does not take A's way while A's update is in X or nfm_exec. It is parked while no other way is eligible, and retries once A's update has been written.
    * - 13
-     - Update record A, which is not cached, until A's chain fills the chain buffer, and send one more operation on A. Return A's fill while that operation waits at the tag stage.
+     - Update record A, which is not cached, until A's chain fills the chain buffer, and send one more operation on A. Return A's fill while that operation is parked.
      - The fill replays A's chain, the freed entries take the waiting operation, and all of them apply in order.
    * - 14
      - Update record A, which is not cached, and request a flush while A waits for its fill. Hold the fill for 115 cycles (flush missing an update that waits for a fill).

@@ -5,19 +5,23 @@
 # The script takes the reset off the valid and dirty bits of the tag stage,
 # so the proof starts from any cache contents with dirty lines, and a miss
 # evicts and writes back from cycle 4 on.
-# bmc: bounded model check, 16 cycles deep, of order and single arrival. No
-# wait bound is checked, because one that holds needs about 20 cycles and
-# 18 do not finish within the task limit.
+# bmc: bounded model check, 16 cycles deep, of order and single arrival.
 # cover: write-backs, a miss parked behind one, replays and a flush within 16
 # cycles.
-# cover_writeback: the parked miss reaching nfm_exec after its write-back.
-# Not reached within 16 cycles since misses park beside the tag stage, so it
-# is listed as a known failure.
+# cover_writeback: the parked miss reaching nfm_exec after its write-back,
+# reached at step 17 of 20.
+# response: bounded model check, 30 cycles deep, that an operation taken by
+# the arbiter reaches nfm_exec within RESPONSE_BOUND (26) cycles while DRAM
+# answers within its latency. It checks the operations taken in the first
+# cycles after reset only, and it runs far past the task limit.
+# response_cover: an operation that takes exactly RESPONSE_BOUND cycles.
 
 [tasks]
 bmc
 cover
 cover_writeback
+response
+response_cover
 
 [options]
 bmc: mode bmc
@@ -25,16 +29,25 @@ bmc: depth 16
 cover: mode cover
 cover: depth 16
 cover_writeback: mode cover
-cover_writeback: depth 16
+cover_writeback: depth 20
+response: mode bmc
+response: depth 30
+response_cover: mode cover
+response_cover: depth 31
 
 [engines]
 bmc: abc bmc3
+response: btor btormc
 cover: smtbmc yices
-cover_writeback: smtbmc yices
+cover_writeback: btor btormc
+response_cover: btor btormc
 
 [script]
-~cover_writeback: read_slang -F rtl/nfm_rcache.f nfm_rcache_order_harness.sv --top nfm_rcache_order_harness
+bmc: read_slang -F rtl/nfm_rcache.f nfm_rcache_order_harness.sv --top nfm_rcache_order_harness
+cover: read_slang -F rtl/nfm_rcache.f nfm_rcache_order_harness.sv --top nfm_rcache_order_harness
 cover_writeback: read_slang -D NFM_COVER_WRITEBACK -F rtl/nfm_rcache.f nfm_rcache_order_harness.sv --top nfm_rcache_order_harness
+response: read_slang -D NFM_RESPONSE -F rtl/nfm_rcache.f nfm_rcache_order_harness.sv --top nfm_rcache_order_harness
+response_cover: read_slang -D NFM_COVER_RESPONSE -F rtl/nfm_rcache.f nfm_rcache_order_harness.sv --top nfm_rcache_order_harness
 prep -top nfm_rcache_order_harness
 flatten
 connect -port $driver$u_rcache.u_tag.valid_q[0] \ALOAD 1'1
@@ -42,7 +55,11 @@ connect -port $driver$u_rcache.u_tag.valid_q[1] \ALOAD 1'1
 connect -port $driver$u_rcache.u_tag.dirty_q[0] \ALOAD 1'1
 connect -port $driver$u_rcache.u_tag.dirty_q[1] \ALOAD 1'1
 bmc: memory_map
+response: memory_map
+cover_writeback: memory_map
+response_cover: memory_map
 bmc: opt -fast
+response: opt -fast
 
 [files]
 rtl ../rtl

@@ -373,6 +373,26 @@ module nfm_rcache_order_harness
     end
   end
 
+  // Cycles since the first marked operation passed the arbiter, while it has
+  // not reached nfm_exec
+  localparam int unsigned RESPONSE_BOUND = 26;
+  localparam int unsigned WAIT_W = 5;
+
+  logic             first_waiting;
+  logic [WAIT_W-1:0] first_age_q;
+
+  assign first_waiting = accepted_q[0] && !arrived_q[0];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      first_age_q <= '0;
+    end else if (accept_mark[0]) begin
+      first_age_q <= WAIT_W'(1);
+    end else if (first_waiting && first_age_q != '1) begin
+      first_age_q <= first_age_q + 1'b1;
+    end
+  end
+
   // ===========================================================================
   // Properties
   // ===========================================================================
@@ -391,6 +411,14 @@ module nfm_rcache_order_harness
       if (arrive_mark[1]) begin
         a_order : assert (arrived_q[0]);
       end
+
+`ifdef NFM_RESPONSE
+      // With DRAM answering within its latency, an operation reaches
+      // nfm_exec at most RESPONSE_BOUND cycles after the arbiter
+      if (first_waiting && !arrive_mark[0]) begin
+        a_response : assert (first_age_q < WAIT_W'(RESPONSE_BOUND));
+      end
+`endif
     end
   end
 
@@ -400,15 +428,17 @@ module nfm_rcache_order_harness
 
   always_comb begin
     if (rst_n) begin
+`ifdef NFM_COVER_WRITEBACK
+      c_first_after_writeback : cover (arrive_mark[0] && wb_waited_q);
+`elsif NFM_COVER_RESPONSE
+      c_response_bound : cover (arrive_mark[0] && first_age_q == WAIT_W'(RESPONSE_BOUND));
+`else
       c_second_hit : cover (arrive_mark[1] && !u_rcache.track_exec_valid);
       c_second_replayed : cover (arrive_mark[1] && u_rcache.track_exec_valid);
       c_both_replayed :
       cover (arrive_mark[1] && u_rcache.track_exec_valid && !u_rcache.track_exec_first);
       c_flush_done : cover (u_rcache.rcache_cmd_flush_done);
       c_writeback_done : cover (write_respond);
-`ifdef NFM_COVER_WRITEBACK
-      c_first_after_writeback : cover (arrive_mark[0] && wb_waited_q);
-`else
       c_parked_behind_writeback : cover (wb_waited_q);
 `endif
     end

@@ -12,13 +12,17 @@
 -- it was at the start of the cycle. The two 32-bit halves are one step here.
 
 -- Parking
--- All records share one set. A miss that finds no eligible way, or whose
--- record waits for the B response of its write-back, is parked, and every
--- later miss parks behind it in arrival order. The head of the park retries
--- through the tag stage once it is woken: by a freed tracker, by a B
--- response, by the departure of the entry ahead of it, or at once when a way
--- is held only between tag check and data write. A woken head takes the tag
--- stage ahead of the arbiter, at any cycle.
+-- All records share one set. A record operation never waits in the tag
+-- stage. A miss that finds no eligible way, or whose record waits for the B
+-- response of its write-back, is parked, and every later miss parks behind
+-- it in arrival order. A hit that finds X held, and a miss or a chain join
+-- that finds no tracker or chain entry, is parked ready to retry. While an
+-- entry waits for a tracker or a chain entry, a new chain join parks too.
+-- The head of the park retries through the tag stage once it is woken: by a
+-- freed tracker, by a B response, by the departure of the entry ahead of
+-- it, or at once when a way is held only between tag check and data write
+-- or a resource was missing. A woken head takes the tag stage ahead of the
+-- arbiter, at any cycle. Flush steps still wait in the tag stage.
 
 -- Sizes
 -- Two records in two ways, so that a hit waits in X while a chain replays.
@@ -121,6 +125,7 @@ var
   park       : array[park_idx_t] of op_t;
   park_count : park_cnt_t;
   park_ready : boolean;
+  park_res   : array[park_idx_t] of boolean;
   xreg       : xreg_t;
   e2         : e2_t;
 
@@ -218,6 +223,12 @@ begin
        & (isundefined(xreg.op.kind) | xreg.op.way != v) -- [victim-inflight]
        & (isundefined(e2.way) | e2.way != v) -- [victim-inflight]
        & !(lines[v].state = L_VALID & lines[v].dirty & !isundefined(wb.rec));
+end;
+
+-- A parked entry waits for a tracker or a chain entry
+function ParkResource(): boolean;
+begin
+  return exists p: park_idx_t do p < park_count & park_res[p] end;
 end;
 
 function FreeTracker(): boolean;
@@ -451,6 +462,7 @@ begin
   undefine park;
   park_count := 0;
   park_ready := false;
+  for p: park_idx_t do park_res[p] := false; end;
   undefine xreg;
   undefine e2;
   for w: way_t do
@@ -546,6 +558,7 @@ ruleset v: way_t; retry: boolean; ak: kind_t; ar: rec_t do
     t_park   : boolean;
     t_repark : boolean;
     t_short  : boolean;
+    t_res    : boolean;
     t_freed  : boolean;
     t_jtrk   : trk_t;
     t_read   : data_t;
@@ -596,6 +609,7 @@ ruleset v: way_t; retry: boolean; ak: kind_t; ar: rec_t do
     t_park := false;
     t_repark := false;
     t_short := false;
+    t_res := false;
     t_freed := false;
     undefine t_way;
     undefine t_jtrk;
@@ -634,16 +648,30 @@ ruleset v: way_t; retry: boolean; ak: kind_t; ar: rec_t do
           elsif Allocates() then
             t_done := true;
             t_alloc := true;
+          else
+            t_done := true;
+            t_short := true;
+            t_res := true;
+            if tretry then t_repark := true; else t_park := true; end;
           end;
         elsif lines[t_way].state = L_VALID then
-          if isundefined(xreg.op.kind) | x_moves then
-            t_done := true;
-            t_hit := true;
-          end;
-        elsif ChainTotal() < CHAIN_SIZE then
           t_done := true;
-          t_join := true;
-          t_jtrk := lines[t_way].trk;
+          if isundefined(xreg.op.kind) | x_moves then
+            t_hit := true;
+          else
+            t_short := true; -- [park-hit]
+            if tretry then t_repark := true; else t_park := true; end;
+          end;
+        else
+          t_done := true;
+          if ChainTotal() < CHAIN_SIZE & (tretry | !ParkResource()) then -- [join-behind]
+            t_join := true;
+            t_jtrk := lines[t_way].trk;
+          else
+            t_short := true;
+            t_res := true;
+            if tretry then t_repark := true; else t_park := true; end;
+          end;
         end;
       end;
     end;
@@ -744,15 +772,18 @@ ruleset v: way_t; retry: boolean; ak: kind_t; ar: rec_t do
       end;
       if park_count = 0 then park_ready := t_short; end;
       park[park_count] := tstage;
+      park_res[park_count] := t_res;
       park_count := park_count + 1;
     end;
     if t_repark then
       for p: park_idx_t do
         if PARK_SIZE - 1 - p > 0 & PARK_SIZE - 1 - p < park_count + 1 then
           park[PARK_SIZE - 1 - p] := park[PARK_SIZE - 2 - p];
+          park_res[PARK_SIZE - 1 - p] := park_res[PARK_SIZE - 2 - p];
         end;
       end;
       park[0] := tstage;
+      park_res[0] := t_res;
       park_count := park_count + 1;
       park_ready := t_short | twoken;
     end;
@@ -836,10 +867,14 @@ ruleset v: way_t; retry: boolean; ak: kind_t; ar: rec_t do
       tstage := park[0];
       tretry := true;
       for p: park_idx_t do
-        if p + 1 < park_count then park[p] := park[p + 1]; end;
+        if p + 1 < park_count then
+          park[p] := park[p + 1];
+          park_res[p] := park_res[p + 1];
+        end;
       end;
       park_count := park_count - 1;
       undefine park[park_count];
+      park_res[park_count] := false;
       park_ready := false;
     elsif isundefined(tstage.kind) then
       if ak = FLUSH then
@@ -942,6 +977,19 @@ cover "operation parked behind one of its own record"
 
 cover "parked miss retries and allocates"
   tretry & Allocates();
+
+-- The tail entry's record has a valid line and no older entry, so it parked
+-- as a hit
+cover "hit parked while X is held"
+  !isundefined(xreg.op.kind)
+  & exists p: park_idx_t do
+      p + 1 = park_count & !park_res[p]
+      & (exists w: way_t do lines[w].state = L_VALID & lines[w].rec = park[p].rec end)
+      & !(exists q: park_idx_t do q < p & park[q].rec = park[p].rec end)
+    end;
+
+cover "miss parked for want of a tracker"
+  park_count > 0 & park_res[0] & !FreeTracker();
 
 cover "parked miss retries and parks again"
   tretry & IsRecordOp(tstage) & !Cached(tstage.rec) & Stalled(tstage.rec);

@@ -82,7 +82,10 @@ mutate() {
 pipe_a_script='s/^  REC_COUNT     : 2;/  REC_COUNT     : 3;/
 s/^  WAY_COUNT     : 2;/  WAY_COUNT     : 1;/
 /^cover "operation held in X by the replay port"$/,/;$/d
-/^cover "held operation behind one on its own line"$/,/;$/d'
+/^cover "held operation behind one on its own line"$/,/;$/d
+/^-- The tail entry.s record has a valid line/,/^-- as a hit$/d
+/^cover "hit parked while X is held"$/,/;$/d
+/^cover "miss parked for want of a tracker"$/,/;$/d'
 mutate nfm_rcache_pipe nfm_rcache_pipe_a "$pipe_a_script"
 
 # Models, translated with the default options

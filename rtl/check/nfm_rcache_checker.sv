@@ -18,7 +18,7 @@ module nfm_rcache_checker
     localparam int unsigned PARK_INDEX_W      = $clog2(PARK_ENTRIES),
     // Arrival bound of the record order proof, for a DRAM that takes every
     // request at once and answers within DRAM_ANSWER_BOUND cycles
-    parameter  int unsigned RESPONSE_BOUND    = 20,
+    parameter  int unsigned RESPONSE_BOUND    = 26,
     parameter  int unsigned DRAM_ANSWER_BOUND = 3
 ) (
     input logic clk,
