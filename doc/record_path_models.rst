@@ -108,9 +108,11 @@ The results below come from ``model/run.sh``, which ``make model`` runs. Each mo
 Model                  States       Rules       State size   Time
 =====================  ===========  ==========  ===========  =========
 nfm_rcache_msg         953,218      3,981,072   151 bits     62 s
-nfm_rcache_pipe        675,128      5,915,556   156 bits     85 s
-nfm_rcache_pipe_a      305,808      3,938,486   142 bits     63 s
+nfm_rcache_pipe        1,317,008    12,501,426  160 bits     121 s
+nfm_rcache_pipe_a      305,808      3,938,486   146 bits     28 s
 =====================  ===========  ==========  ===========  =========
+
+The two pipeline rows come from the model in which the tag stage parks what it cannot finish. Both models were translated, compiled and run alone with the options above, passed and reached every cover. The message model row and the bug copies below are those of the earlier pipeline model and were not run again with it.
 
 Every model passed with every cover reached. Each bug copy removes one rule from a model and is translated with ``--symmetry-reduction off --counterexample-trace full``, so that the records and trackers keep their names along the trace. The whole run, including 25 compilations, took 2,251 s, most of it in the compiler on the loaded machine. Every bug copy stopped with its expected counterexample, except that pipe_replay_port stopped on the data property while the script still expected a deadlock. The script now expects that counterexample (see below), and the copy, run again alone with the same options, stopped with it. The bug copies and the properties that stopped them are listed below. The traces are left in the build folder as ``NAME.log`` and ``NAME.trace``, and the test numbers refer to section 6.
 
