@@ -1046,13 +1046,13 @@ visibility checker in simulation.
 6.3 Results
 -----------
 
-The results below come from ``make formal JOBS=2`` on the proofs of this
-revision before merge, on a shared machine with a load of 25 to 32 on 8
-threads, so each task got about 40 % of a core. The processor time is the one
-SymbiYosys reports, and a task that timed out has none. The proof engine is
-``abc bmc3`` for the bounded tasks of ``nfm_cmd_visibility`` and ``smtbmc``
-with Yices for its cover tasks. The ``nfm_rcache_order`` rows come from a
-separate run.
+The results below come from ``make formal JOBS=2`` and ``make formal-long``
+on the proofs of this revision before merge, on a shared machine with a load
+of 25 to 32 on 8 threads (15 to 20 during ``make formal-long``), so each task
+got less than half a core. The processor time is the one SymbiYosys reports,
+and a task that timed out has none. The proof engine is ``abc bmc3`` for the
+bounded tasks of ``nfm_cmd_visibility`` and ``smtbmc`` with Yices for its
+cover tasks. The ``nfm_rcache_order`` rows come from a separate run.
 
 .. list-table::
    :header-rows: 1
@@ -1115,9 +1115,9 @@ separate run.
      - 254 s
    * - ``nfm_cmd_visibility`` path_wide (``make formal-long``)
      - 24 cycles
-     - Not finished
-     -
-     -
+     - PASS
+     - 950 s
+     - 1,536 s
    * - ``nfm_cmd_write_log`` prove
      - k-induction, 20 steps
      - PASS
@@ -1144,13 +1144,18 @@ separate run.
      -
      - 456 s
 
-The run above failed on three time-outs, ``reach`` and ``move`` of
-``nfm_cmd_visibility`` and the bounded task of ``nfm_rcache_order``, which
-took 308 s of processor time in its separate run. The ``reach`` task had
-reached ``c_first_write`` in step 9 and was still searching for its other
-three covers. The ``path`` task
-passed with 15 s to spare, so it can time out in CI on a machine that runs
-more tasks side by side than it has free cores.
+The run above failed on three time-outs: ``reach`` and ``move`` of
+``nfm_cmd_visibility`` and the bounded task of ``nfm_rcache_order``. The
+``cover_writeback`` task of that proof timed out as well, and is a known
+failure. The ``reach`` task had reached ``c_first_write`` in step 9 and was
+still searching for its other three covers. Run again alone with a limit of
+30 minutes on the same machine, at a load of 15 to 20, ``reach`` passed
+with all 4 covers in step 9 (378 s processor time, 794 s wall time) and
+``move`` passed (246 s, 403 s). The ``path`` task passed with 15 s to spare,
+so it can time out in CI on a machine that runs more tasks side by side than
+it has free cores. Of the tasks measured here only ``path_wide`` takes over
+ten minutes of processor time, and it is the one task of ``make
+formal-long``.
 
 With the queue of parked misses in the record cache, a miss on a record
 whose write-back waits for its B response parks beside the tag stage (cover
