@@ -283,6 +283,7 @@ module nfm_cmd_visibility_harness
       .cmd_exact_op             (cmd_exact_op),
       .exact_cmd_result_valid   (exact_cmd_result_valid),
       .exact_cmd_result         (exact_cmd_result),
+      .exact_cmd_mark_sequence  ('0),
       .cmd_rcache_op_valid      (),
       .cmd_rcache_op_ready      (1'b1),
       .cmd_rcache_op            (),
