@@ -77,7 +77,7 @@ coverage: test
 # -----------------------------------------------------------------------------
 
 targets:
-	NFM_LONG=1 $(PYTHON) -m pytest -q -s -p no:cacheprovider -m long dv/top
+	NFM_LONG=1 $(PYTHON) -m pytest -q -s -p no:cacheprovider -n $(JOBS) -m long dv/top
 
 # -----------------------------------------------------------------------------
 # Formal: SymbiYosys proofs at small sizes, the long tasks outside CI

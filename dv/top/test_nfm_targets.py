@@ -490,10 +490,13 @@ if "COCOTB_TEST_MODULES" not in os.environ:
     def test_nfm_targets_short(testcase):
         run_module("test_nfm_targets", testcase=testcase)
 
+    # One simulation per target, so that the long runs go side by side
     @pytest.mark.long
     @pytest.mark.skipif(not LONG, reason="set NFM_LONG=1 for the 20,000-cycle target runs")
-    def test_nfm_targets_long():
-        run_module("test_nfm_targets", {"NFM_TARGET_CYCLES": "20000", "NFM_TABLE_RULES": "34816"})
+    @pytest.mark.parametrize("testcase", cocotb_tests("test_nfm_targets"))
+    def test_nfm_targets_long(testcase):
+        run_module("test_nfm_targets", {"NFM_TARGET_CYCLES": "20000", "NFM_TABLE_RULES": "34816"},
+                   testcase=testcase)
 
     @pytest.mark.long
     @pytest.mark.skipif(not LONG, reason="set NFM_LONG=1 for the 20,000-cycle target runs")
