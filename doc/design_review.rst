@@ -253,7 +253,7 @@ listed in section 4.
        holds its stages while ``out_exec_claim_ready`` is low, and ``nfm_out``
        keeps four entry queue slots for exports, so a packet delivery never
        fills the queue ahead of a claim.
-     - Record execution ``test_claims_wait_*``, output unit ``test_claim_waits_for_queue`` and ``test_export_slots_kept``, top level ``ExportCreditQueueFull`` (``make test``).
+     - Output unit ``test_reserve_waits_for_queue`` and ``test_reservation_wait``, top level ``ExportCreditQueueFull`` (``make test``). The claim wait was later replaced by reservations at issue (export-wait-stall).
    * - timeout-reexport
      - major
      - An active timeout resets a record, which keeps its code. Every later
@@ -306,10 +306,11 @@ listed in section 4.
        frame whose last beat was accepted 2 to 4 cycles before the command's
        fetch sees the change, against section 13.1 of the interface
        specification.
-     - None yet. The table write must wait until the frames accepted before
-       the fetch have passed the read point, for example behind a marker
-       inserted at the merge.
-     - Top level ``WildcardWritesLineRate`` and ``RuleRace1`` to ``RuleRace3`` (``make test``, known failures).
+     - Each fetched command makes a rule mark request. The merge inserts a
+       rule mark once both ports' descriptor queues have passed the
+       snapshot taken at the request, and the command engine holds every
+       table write of the command until the lookup reports that mark.
+     - Top level ``WildcardWritesLineRate``, ``RuleRace1`` to ``RuleRace3`` and ``WritesBehindBacklog``, receive ``test_rule_mark_*``, lookup ``test_rule_marks``, command engine barrier model in every unit test (``make test``).
    * - record-commands-fill-slots
      - major
      - Four record commands hold all four command slots while they issue, so
@@ -333,16 +334,21 @@ listed in section 4.
      - An add that started its reads before a delete of another key wrote
        its slot reads and plans again. It completes 70 cycles after fetch
        with no move to count.
-     - None yet.
-     - Top level ``RuleRace2`` (``make test``, known failure).
+     - The command's candidate read is brought up to date from a log of
+       the last 16 table writes in the cycle before its plan, so it does
+       not read again. An add that needs a path still searches again after
+       a write to its search sets (known issue).
+     - Top level ``RuleRace2`` (``make test``), ``ContestedAdds`` (``make test``, known failure).
    * - export-wait-stall
      - minor
      - While an export claim waits for queue space, the whole record path
        waits with it. More than four export entries queued behind slow host
        writes slow packet updates to the host write rate.
-     - None. Section 9.6 of the interface specification bounds the wait.
-     - Record execution ``test_claims_wait_*`` (``make test``). The effect on
-       overload drops is not measured.
+     - The timeout scan and the record command issue reserve an entry queue
+       slot before the record arbiter. ``nfm_exec`` claims only the ring
+       credit, never waits, and returns the reservation of an operation that
+       exports nothing.
+     - Output unit ``test_reserve_*`` and ``test_reserved_*``, record execution unit tests, top level ``HostWriteStall`` and ``SlowHostExports`` (``make test``, ``make targets``).
    * - fill-ram-hold
      - minor
      - At the fast corner ``m_dram_rdata`` reaches the fill RAM macro with
@@ -356,7 +362,21 @@ listed in section 4.
        the slow corner.
      - The park compare moved to T0 with its matches registered into T1
        (-35.0 ps left, in the tracker and write-back slot allocation).
-     - ``make synth UNIT=nfm_rcache NFM_SIZE=reduced``.
+     - ``make synth UNIT=nfm_rcache NFM_SIZE=reduced``. The tag stage was then
+       re-pipelined (tag-stage-cone).
+   * - tag-stage-cone
+     - major
+     - The full-size block synthesis missed setup by 385.5 ps at the slow
+       corner in the tag decision. One cycle read the set's valid and dirty
+       flops through a 1,024:1 multiplexer, compared 64 trackers and 64
+       write-back slots, chose the action and fed it back into the T0 load,
+       the park and the arbiter ready.
+     - Everything that does not depend on the tag compare is formed in T0
+       and registered, with T1's own updates merged in. T1 never waits and
+       parks what it cannot finish. The arbiter ready and the T0 load come
+       from flops only, with room counts for trackers, chain entries and
+       write-back slots.
+     - ``make synth UNIT=nfm_rcache NFM_SIZE=reduced`` (+158.8 ps), record cache ``test_one_set_mixed`` and ``test_prompt_dram_response``, top level ``NoOverloadAllMiss`` (``make targets``), pipeline model (``make model``).
    * - pbuf-link-flops
      - minor
      - The eight per-bank cell link arrays (256 x 11 bits each) sat below
