@@ -85,7 +85,8 @@ class FirstAccesses:
             await env.rings.configure(m.COMPLETION_RING, 12)
             await env.csr.write(m.REG_CMD_CTRL, 1)
         env.rings.start()
-        await env.commands.wait(self.command, 4000)
+        # No command is fetched before the exact table clear after reset ends
+        await env.commands.wait(self.command, tb.EXACT_CLEAR_CYCLES + 4000)
         env.check(self.command.completion["flags"] == m.DONE,
                   f"invalidate behind the first doorbell completed with {self.command.completion}")
 
