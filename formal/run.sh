@@ -17,8 +17,11 @@ jobs=${FORMAL_JOBS:-$(nproc)}
 long_list=$formal_dir/long_tasks.txt
 known_failures=$formal_dir/../dv/known_failures.txt
 
+# The short limit is wall time on a shared machine, where a task of under ten
+# minutes of processor time can take several times that, so it is set at 30
+# minutes. A task is put in the long list by its processor time.
 case $group in
-  short) time_limit=600 ;;
+  short) time_limit=1800 ;;
   long) time_limit=14400 ;;
   *)
     echo "formal: unknown group $group"
