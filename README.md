@@ -1,5 +1,7 @@
 # Nectarine-FMU
 
+Release 1.0.
+
 Nectarine-FMU is a flow-monitoring offload engine for two 100 GbE receive
 ports, written in SystemVerilog for a probe ASIC. It time stamps, checks and
 parses every frame, classifies it against 32,768 exact-match rules and 64
@@ -57,34 +59,35 @@ in one clock domain at 575 MHz.
 
 The test command is `make ci`, which runs `format`, `lint`, `elab`, `test`,
 `coverage`, `formal` and `mutants`. `.ci/run` installs the Python packages into
-a virtual environment and runs it. Test modules run in parallel with
-pytest-xdist, and mutants run in parallel, both from the core count (`JOBS`,
-default `nproc`). Each top-level test is its own simulation on one shared
-build. The tools expected on the path are Verilator 5.052, slang, Yosys with
+a virtual environment and ccache from Debian, and runs it. Test modules run in
+parallel with pytest-xdist, and mutants and proof tasks run side by side, all
+from the core count (`JOBS`, default `nproc`). Each top-level test is its own
+simulation on one shared build, and every Verilator build shares one compiler
+cache. The tools expected on the path are Verilator 5.052, slang, Yosys with
 `read_slang`, Verible, SymbiYosys and Python 3.11 with the packages in
 `dv/requirements.txt`.
 
 | Target | What it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on every file list in `rtl/` at full size (waivers with reasons in `lint/waivers.vlt`) |
+| `make lint` | Verilator `-Wall` and slang (warnings fail) on every file list in `rtl/` at full size, and again at the reduced size for `nfm_cmd`, `nfm_exact`, `nfm_pbuf`, `nfm_rcache` and `nfm_top` (waivers with reasons in `lint/waivers.vlt`) |
 | `make format` | Verible format check with the project's alignment settings |
 | `make elab` | Yosys reads `nfm_top` and fails on a latch, a combinational loop, or an undriven or multiply driven net |
 | `make test` | Every unit test (full size and a small size) and the top-level tests, with assertions on, random initial state and line coverage |
 | `make coverage` | Line and branch coverage of the unit and top-level tests, per unit and for the block, against 90 % each (exclusions with reasons in `dv/coverage_exclusions.txt`), and the test plan's cover points |
 | `make formal` | SymbiYosys proofs of the cuckoo path, the re-plan write log, rule visibility against an abstract table and per-record order in the record cache, side by side from the core count; a task listed in `dv/known_failures.txt` may fail and is reported |
-| `make mutants` | The deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of `rtl/` |
-| `make targets` | The 20,000-cycle rate runs of the requirements at the top level (outside CI) |
+| `make formal-long` | The proof tasks listed in `formal/long_tasks.txt`, which take over ten minutes of processor time (outside CI) |
+| `make mutants` | The deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of `rtl/` against its row's test, side by side from the core count. Only a failing test, the cycle watchdog or a checker assertion is a kill |
+| `make targets` | The 20,000-cycle rate runs of the requirements at the top level, one simulation per run, side by side (outside CI) |
 | `make model` | The Murphi models (outside CI) |
 | `make synth UNIT=...` | Synthesis of one unit, or of `nfm_top` without `UNIT`, with timing at the WC and BC corners (outside CI) |
 | `make pnr UNIT=...` | Layout of one unit at the reduced size through the stock OpenROAD flow, with a summary of the final reports (outside CI) |
-| `make gates` | The reduced `nfm_top` netlist from X in Icarus, and one top-level test on it in Icarus through cocotb (outside CI, not yet run to the end) |
+| `make gates UNIT=...` | One unit's netlist from `make synth` in Icarus: a reset check from all-X state and the unit's own tests (outside CI) |
 
-One `.ci/run` of this release on an 8-core machine took 1,535 s in all (at a
-starting load of 8 from other jobs), of which the tests took 543 s. It has not
-been timed on a 2-core machine. The long target runs,
-the Murphi models, synthesis, layout and the gate-level checks are not part of
-`make ci`, because together they take far longer than
-the CI budget.
+@@CI_TIMES@@
+
+The long target runs, the long proof tasks, the Murphi models, synthesis,
+layout and the gate-level checks are not part of `make ci`, because together
+they take far longer than the CI budget.
 
 ## Size parameters
 
@@ -110,14 +113,14 @@ Every unit below is in `nfm_top` and runs in the top-level tests.
 
 | Unit | What it does |
 |---|---|
-| `nfm_rx` | Two receive ports, time stamps at the first beat, frame checks with a counter per cause, cell writes, 256-byte window capture, descriptor FIFOs, round-robin merge with settings-commit markers, reset-cut frames through the power-on in-frame flag |
+| `nfm_rx` | Two receive ports, time stamps at the first beat, frame checks with a counter per cause, cell writes, 256-byte window capture, descriptor FIFOs, round-robin merge with settings-commit markers and rule marks (a snapshot of both queues at each command fetch), reset-cut frames through the power-on in-frame flag |
 | `nfm_parse` | Header walk at one packet per cycle: Ethernet, two VLAN tags, four MPLS labels, IPv4 with options, IPv6 with four extension headers, fragments, TCP, UDP, ICMP, ICMPv6; flow key and the 48-byte parsed-header record |
 | `nfm_pbuf` | 2,048 cells of 256 bytes in eight 1R1W banks, writers kept in different banks by a choice searched on flops, one cell link RAM, chained reads at one beat per cycle, trimming, frees from four sources into per-bank bitmaps |
-| `nfm_exact`, `nfm_wild` | Lookup arbiter with packets first and a 32-slot age limit, four H3-hashed ways of 10,240 entries, 8-entry stash, 64 ternary rules, one read point, dispatch |
-| `nfm_cmd` | Command ring fetch, every opcode, duplicate check, four parallel cuckoo walks up to the depth setting, re-plan check against older writes, rule commands committed by rule (ring order per rule), adds into a full candidate set placed in the stash at once and moved into the ways in the background, move count in add completions, record ranges and flushes issued beside rule commands and paced while packet updates back up, fence |
-| `nfm_rcache`, `nfm_exec` | Record FIFO and arbiter, 1,024 x 8 tags, 8,192-line 1R1W data array, 64 miss trackers with wait chains and a replay port, 16 parked misses for stalled sets and records, write-back buffer, flush walker, DRAM master; NetFlow, NetFlow Extended, TCP flag counters and inter-arrival times with forwarding, export, export-and-reset, invalidate and timeouts that skip records with no packet since their reset |
-| `nfm_export` | Timeout scan over the configured record range |
-| `nfm_out` | Register slice on the buffer read data, 17 rings, entries packed on 16-byte boundaries through assembly registers, export credits refused only by a full or disabled ring (a claim waits for queue space, and four queue slots are kept for exports), ring-full drops, bursts within 4 KB, tails and interrupts on B responses |
+| `nfm_exact`, `nfm_wild` | Lookup arbiter with packets first and a 32-slot age limit, four H3-hashed ways of 10,240 entries, 8-entry stash, 64 ternary rules, one read point that also reports the newest rule mark, dispatch |
+| `nfm_cmd` | Command ring fetch after the exact table clear, every opcode, a rule mark request per fetched command with every table write held until its mark has passed the read point, duplicate check, four parallel cuckoo walks up to the depth setting, candidate reads brought up to date from a log of the last 16 writes, re-plan check against older writes, rule commands committed by rule (ring order per rule), adds into a full candidate set placed in the stash at once and moved into the ways in the background between command commits with up to three reads in flight, move count in add completions, record ranges and flushes issued beside rule commands and paced while packet updates back up, fence |
+| `nfm_rcache`, `nfm_exec` | Record FIFO and arbiter with room counts for trackers, chain entries and write-back slots, 1,024 x 8 tags in a two-stage tag pipeline (set state formed in T0, tag compare and a short action choice in T1, which never waits), 8,192-line 1R1W data array, 64 miss trackers with wait chains and a replay port, 16 parked operations for stalled sets, busy resources and records, write-back buffer, flush walker, DRAM master; NetFlow, NetFlow Extended, TCP flag counters and inter-arrival times with forwarding, export, export-and-reset, invalidate and timeouts that skip records with no packet since their reset |
+| `nfm_export` | Timeout scan over the configured record range, each check issued with an entry queue slot reserved |
+| `nfm_out` | Register slice on the buffer read data, 17 rings, entries packed on 16-byte boundaries through assembly registers, a 128-entry queue whose export slots are reserved at issue, so that export claims never wait and are refused only by a full or disabled ring, four queue slots kept from deliveries, ring-full drops, bursts within 4 KB, tails and interrupts on B responses |
 | `nfm_csr` | AXI4-Lite registers, shadow settings and commit, 64 counters of 64 bits, ring and command-ring registers, interrupts and errors |
 
 ## Measured results
@@ -162,100 +165,75 @@ release. CI repeats the checks on every run.
 
 ## Synthesis and layout
 
-Unit synthesis in ASAP7 (`make synth UNIT=...`, synthesis with pre-placement
-buffering and OpenSTA at the WC and BC corners, ideal clock, port budgets of 35 %
-of the cycle measured from the clock at one of the block's own flops) is listed
-below. Units whose RTL changed after their last run say so.
+Unit synthesis in ASAP7 (`make synth UNIT=...`, the stock OpenROAD flow with
+ABC's default speed script, pre-placement buffering and OpenSTA at the WC and
+BC corners, ideal clock, port budgets of 35 % of the cycle measured from the
+clock at one of the block's own flops) is listed below. Every figure comes
+from the final RTL of this release unless the row says otherwise. The target
+is a setup slack of at least 0 at WC and a hold slack of at least 0 at BC, at
+575 MHz.
 
-| Unit | Cells | Area (um2) | Setup slack WC (ps) | Hold slack BC (ps) |
-|---|---|---|---|---|
-| nfm_rx | 51,762 | 15,543 | +181.5 | +17.1 |
-| nfm_parse | 74,992 | 10,901 | +412.0 | +17.3 |
-| nfm_csr | 40,477 (7,317 flip-flops) | 5,919 | +768.9 | +17.1 |
-| nfm_export | 1,053 (184 flip-flops) | 155 | +663.8 | +17.3 |
-| nfm_out | 111,765 (20,195 flip-flops, 28 macros) | 18,293 | +122.6 | +12.0 |
-| nfm_exec | 24,868 (4,403 flip-flops) | 3,579 | +166.2 | +17.1 |
-| nfm_cmd | 245,953 (32,157 flip-flops, 28 macros), before the record queue and stash move scheduling | 36,666 | -8.1 (fetch, one endpoint; engine +121.9) | +12.0 |
-| nfm_pbuf | 127,510 (7,675 flip-flops, 528 macros) | 158,622 | +35.4 | +17.3 |
-| nfm_exact | 267,590 (58,652 flip-flops, 200 macros) | 712,532 | +190.3 | +17.1 |
-| nfm_rcache, reduced size (64 sets, 8 ways, 32 trackers) | 88,763 (14,867 flip-flops, 60 macros) | 24,003 | -35.0 | +10.9 |
+| Unit | Cells | Flip-flops | Macros | Area (um2) | Setup slack WC (ps) | Hold slack BC (ps) |
+|---|---|---|---|---|---|---|
+| nfm_rx | 53,088 | 11,016 | 96 | 15,654 | +288.7 | +17.1 |
+| nfm_parse | 75,365 | 15,730 | 0 | 10,954 | +441.5 | +17.3 |
+| nfm_pbuf (RTL unchanged in this release, run of the previous one) | 127,510 | 7,675 | 528 | 158,622 | +35.4 | +17.3 |
+| nfm_exact | 267,280 | 58,660 | 200 | 712,506 | +257.0 | +17.1 |
+| nfm_cmd (RTL before the last change, which set the number of stash move reads in flight from 2 to 3) | 251,700 | 32,790 | 28 | 37,614 | -45.0 (3 endpoints, ring settings into the burst length register) | +11.6 |
+| nfm_rcache, reduced size (64 sets, 8 ways, 32 trackers) | 89,405 | 14,658 | 60 | 23,911 | +158.8 | +9.8 |
+| nfm_exec | 24,729 | 4,404 | 0 | 3,531 | +213.6 | +17.1 |
+| nfm_export | 1,059 | 184 | 0 | 155 | +135.3 | +17.3 |
+| nfm_out | @@OUT@@ |
+| nfm_csr (RTL unchanged in this release, run of the previous one) | 40,477 | 7,317 | 0 | 5,919 | +768.9 | +17.1 |
 
-`make synth` with no unit synthesizes `nfm_top` at full size with its larger
-modules kept for ABC (`SYNTH_MINIMUM_KEEP_SIZE` 20,000). It ran once, on the
-RTL at the start of this release (before every RTL change listed above) and
-with ABC's area script (`ABC_AREA=1`), because the speed script had not left
-the full-size `nfm_rcache_tag` after more than an hour. Its figures are listed
-below. The record cache paths it shows are those of the earlier record cache,
-and the hold path and the `nfm_out` path have been fixed in the RTL since.
-
-| Figure | Value |
-|---|---|
-| Cells | 1,381,594: 1,175,212 logic, 204,972 flip-flops, 1,410 macros (1,048 fakeregfile_128x64, 200 fakeram7_2048x39, 136 fakeregfile_32x46, 26 fakeregfile_64x64) |
-| Area | 1,162,147 um2 |
-| Worst setup slack, WC | -385.5 ps, `nfm_rcache` tag stage into the tracker count (25,309 failing endpoints) |
-| Worst hold slack, BC | -12.8 ps, `m_dram_rdata` into the fill RAM macro (512 endpoints) |
-
-The worst path of each unit in that run is listed below (setup at WC, hold at
-BC, with the cells and flip-flops of each unit instance).
-
-| Unit | Cells | Flip-flops | Macros | Setup WC (ps) | Hold BC (ps) |
-|---|---|---|---|---|---|
-| `u_rx` | 39,594 | 10,898 | 96 | +191.4 | +30.5 |
-| `u_parse` | 68,330 | 15,640 | 0 | +761.8 | +49.7 |
-| `u_pbuf` | 261,302 | 30,270 | 512 | +208.9 | +38.3 |
-| `u_exact` | 299,190 | 59,792 | 200 | +578.5 | +35.9 |
-| `u_cmd` | 253,084 | 27,764 | 28 | +28.4 | +11.6 |
-| `u_rcache` | 269,030 | 32,865 | 546 | -385.5 | -12.8 |
-| `u_out` | 120,088 | 20,238 | 28 | -27.5 | +12.0 |
-| `u_csr` | 54,297 | 7,317 | 0 | +860.0 | +29.5 |
-| `u_export` | 184 | 184 | 0 | +884.9 | +48.3 |
-| `nfm_top` and the reset synchronizers | 16,495 | 4 | 0 | +730.0 | +17.1 |
-
-Cells of a small module that synthesis flattened into the top module are
-counted with it, so `u_export` shows its flip-flops only.
-
-The arrays over 4,096 bits sit on macros, none on flip-flops (read from the RAM
-mapping step of `make synth`), as listed below for the RTL of this release
-(31 arrays on 1,426 macros).
-
-| Arrays | Size | Macros |
-|---|---|---|
-| Exact ways, 4 | 10,240 x 355 | 50 fakeram7_2048x39 each |
-| Buffer banks, 8 | 1,024 x 512 | 64 fakeregfile_128x64 each |
-| Buffer cell links | 2,048 x 11 | 16 fakeregfile_128x64 |
-| Record cache data | 8,192 x 512 | 512 fakeregfile_128x64 |
-| Record cache tags | 1,024 x 87 | 16 fakeregfile_128x64 |
-| Record cache chains | 128 x 119 | 2 fakeregfile_128x64 |
-| Write-back and fill buffers | 64 x 512 each | 8 fakeregfile_64x64 each |
-| Receive windows, 8 | 32 x 512 | 12 fakeregfile_32x46 each |
-| Wildcard shadow | 64 x 622 | 10 fakeregfile_64x64 |
-| Walk nodes | 128 x 355 | 6 fakeregfile_128x64 |
-| Command fetch FIFO | 32 x 513 | 12 fakeregfile_32x46 |
-| Output write queue | 32 x 577 | 13 fakeregfile_32x46 |
-| Output entry queue | 32 x 660 | 15 fakeregfile_32x46 |
+The full-size `nfm_rcache` and `nfm_top` have no figures from this release.
+The full-size `nfm_rcache` run was stopped in ABC to free the machine for
+tests. `make synth` of `nfm_top` at full size ran from the RTL at the start of
+this release, with the larger modules kept for ABC, and was stopped after
+more than two hours in ABC on the command engine, before the re-pipelined tag
+stage existed. The block run of the previous release (ABC's area script) is
+not repeated here, because every unit it covered has changed since. Every
+array over 4,096 bits sits on macros in every unit run above, as the RAM
+mapping step of `make synth` reports.
 
 Most cells of the larger units are accounted for as follows (from the
 synthesis reports of the unit runs). In `nfm_pbuf` a 64:1 x 512-bit read
 multiplexer over the 128-word bank macros takes about 68,000 cells. In
-`nfm_exact` the 64 wildcard rules take 43,084 flip-flops and their compares
-about 20,000 XOR cells, the flop enables about 100,000 cells, and the 311-bit
-key is buffered to all 64 rules (29,414 buffers). `nfm_wild` stores a full
-311-bit mask per rule where two prefix lengths and six field enables would do,
-which is listed in the known issues.
+`nfm_exact` the 64 wildcard rules take about 43,000 flip-flops and their
+compares about 20,000 XOR cells, the flop enables about 100,000 cells, and the
+311-bit key is buffered to all 64 rules. `nfm_wild` stores a full 311-bit mask
+per rule where two prefix lengths and six field enables would do, which is
+listed in the known issues.
 
 Layout runs unit by unit (`make pnr UNIT=<unit>`) at the reduced sizes, from one
 config (`syn/config.mk`) and one SDC (`syn/constraint.sdc`). `nfm_top` cannot be
-laid out as one block on this machine: at the reduced size it synthesizes to
-917,952 cells (153,883 flip-flops, 324 register file macros, 185,675 um2, with
-`SYNTH_MINIMUM_KEEP_SIZE` 10,000 and ABC's area script, as `make gates` ran it),
-far above the 40,000 cells of the requirement, because the 512-bit datapaths of
-`nfm_rx`, `nfm_parse`, `nfm_pbuf` and `nfm_out` do not shrink. The unit
-layouts are listed below.
+laid out as one block on this machine: at the reduced size it synthesized to
+917,952 cells in the previous release, far above the 40,000 cells of the
+requirement, because the 512-bit datapaths of `nfm_rx`, `nfm_parse`, `nfm_pbuf`
+and `nfm_out` do not shrink. The unit layouts are listed below.
 
-| Unit | Cells | Core (um2) | Utilization | Nets routed / unrouted | Router DRC | WC setup / hold (ps) | BC setup / hold (ps) |
+| Unit | RTL | Cells | Utilization | Nets routed / unrouted | Router DRC | WC setup / hold (ps) | BC setup / hold (ps) |
 |---|---|---|---|---|---|---|---|
-| nfm_export | 1,168 | 381.1 | 43.4 % | 1,393 / 0 | 0 | +465.1 / +26.3 | +826.3 / +26.7 |
-| nfm_exec | 26,838 after clock tree synthesis | 8,692 | 43.3 % | not finished (stopped in detailed routing, 6,808 violations left after its first pass) | | after global routing +109.2 / +15.0 | after global routing hold +25.5 |
+| nfm_export | previous release | 1,168 | 43.4 % | 1,393 / 0 | 0 | +465.1 / +26.3 | +826.3 / +26.7 |
+| nfm_exec | start of this release, `CORE_UTILIZATION` 30 and `PLACE_DENSITY` 0.45 | 27,957 | 32.7 % after global routing | @@EXEC_PNR@@ | | after global routing +56.1 / +20.3 | |
+
+The gate-level checks (`make gates UNIT=...`) ran on netlists of the RTL at the
+start of this release, in Icarus with the ASAP7 cell models and the project's
+macro models. Their results are listed below.
+
+| Unit | Netlist | Unit tests on the netlist | Reset check from all-X |
+|---|---|---|---|
+| nfm_export | 1,412 cells, 184 flip-flops | 7 of 7 pass | fails: 84 data flip-flops without reset stay X, and 84 of 117 bits of `export_rcache_op` with them |
+| nfm_parse | 67,997 cells, 15,640 flip-flops | 7 of 7 pass | fails: the flip-flops without reset (all but 13) and `parse_exact_parsed` stay X |
+| nfm_csr | 45,430 cells, 7,317 flip-flops | 1 of 12 passed, the rest not finished (Icarus runs about 5 cycles a second) | fails: 174 flip-flops and `s_csr_rdata` stay X |
+| nfm_exec | 4,403 flip-flops | 0 of 6: the tests read internal signals that a netlist does not have | fails: 3,906 flip-flops and 8 data outputs stay X |
+| nfm_out | 111,765 cells, 20,195 flip-flops, 28 macros | not run | fails: 15,504 flip-flops and 9 outputs, among them `m_host_wlast` and `m_host_awaddr`, stay X |
+
+Every flip-flop with a reset leaves reset known in all five units. The reset
+check asks that no flip-flop and no output stays X, while the RTL resets
+control state only, so the data registers and the data outputs they drive
+stay X until first written. Whether a control output such as `m_host_wlast`
+can be X while its valid is high was not checked separately.
 
 ## Known issues
 
