@@ -953,22 +953,21 @@ the tag stage for the write-back of its own record and then reaches
 ``nfm_exec`` (cycle 13). Order and the single arrival are therefore proved
 through write-backs within the depth.
 
-No arrival bound is proved. A wait bound checked in every cycle can fail
-only for an operation whose wait ends within the depth, and the first
-operation passes the arbiter in cycle 2. With a bound of 12 cycles the
-16-cycle check fails in cycle 15 on a legal trace: during a flush walk that
-writes a dirty line back, an operation passes the arbiter in cycle 3, joins
-the chain of a miss, and has not reached ``nfm_exec`` 12 cycles later. On the
-design before the latest revision of ``nfm_exec`` the same check failed on a
-miss that waited at the tag stage for the write-back of its own record (B
-response in cycle 10) and then fetched it again. A bound that covers such
-waits needs a depth of about 20 cycles, and runs to 18 cycles did not finish
-within the task limit. The 11-cycle bound stated for the earlier version of
-this proof was checked in a form that could not fail within its depth of 15
-cycles. The harness and the bound checker therefore no longer carry an
-arrival bound. Each marked operation is still shown to arrive at most once
-and in order within the depth, and the cover task shows arrivals through
-every path.
+The ``cover_writeback`` task (20 cycles, engine ``btormc``) reaches a miss
+that parks behind the write-back of its own record and then reaches
+``nfm_exec`` in step 17.
+
+An arrival bound is checked by two tasks of their own. The ``response`` task
+constrains DRAM to answer every read and write within its latency and asserts
+that every marked operation reaches ``nfm_exec`` at most 26 cycles after it
+passed the arbiter, to a depth of 30 cycles. The ``response_cover`` task
+reaches an arrival that takes exactly 26 cycles. Arrival times of 16 to 26
+cycles are all reachable within the depth, so the worst case grows with the
+depth, and the bound covers only operations taken in the first cycles after
+reset. The ``response`` task is not decided. It reached step 18 in about nine
+minutes, so it runs in ``make formal-long`` and is listed as a known failure.
+The same properties are concurrent SVA in the record cache checker, live
+while DRAM has answered promptly since reset.
 
 6.2 Rule Visibility
 -------------------
@@ -1160,13 +1159,15 @@ visibility checker in simulation.
 6.3 Results
 -----------
 
-The results below come from ``make formal JOBS=2`` and ``make formal-long``
-on the proofs of this revision before merge, on a shared machine with a load
-of 25 to 32 on 8 threads (15 to 20 during ``make formal-long``), so each task
-got less than half a core. The processor time is the one SymbiYosys reports,
-and a task that timed out has none. The proof engine is ``abc bmc3`` for the
-bounded tasks of ``nfm_cmd_visibility`` and ``smtbmc`` with Yices for its
-cover tasks. The ``nfm_rcache_order`` rows come from a separate run.
+The results below come from ``make formal JOBS=3`` on the final RTL of this
+release, on a shared machine at a load of 11 to 16 on 8 threads. Two tasks
+(``reach`` and ``path`` of ``nfm_cmd_visibility``) ran past the wall limit
+of that run, which was then 600 s, and passed when run again alone with the
+SymbiYosys command of ``formal/run.sh``. The wall limit of ``make formal`` is
+now 30 minutes, and a task is placed in ``make formal-long`` by its processor
+time. The processor time is the one SymbiYosys reports. The ``path_wide`` row
+comes from a run on the command engine before the rule marks, and the
+``response`` row from a run of the record cache task alone.
 
 .. list-table::
    :header-rows: 1
@@ -1180,54 +1181,54 @@ cover tasks. The ``nfm_rcache_order`` rows come from a separate run.
    * - ``nfm_cmd_path`` bmc
      - 12 cycles
      - PASS
-     - 55 s
-     - 129 s
+     - 50 s
+     - 56 s
    * - ``nfm_cmd_path`` cover
      - 16 cycles
      - PASS, 8 covers
-     - 156 s
-     - 395 s
+     - 142 s
+     - 184 s
    * - ``nfm_cmd_visibility`` bmc
      - 10 cycles
      - PASS
      - 178 s
-     - 396 s
+     - 190 s
    * - ``nfm_cmd_visibility`` reach
      - 10 cycles
-     - TIMEOUT, 1 of 4 covers reached
-     -
+     - PASS, 4 covers (run again alone)
+     - 417 s
      - 600 s
    * - ``nfm_cmd_visibility`` move
      - 18 cycles
-     - TIMEOUT
-     -
-     - 600 s
+     - PASS
+     - 196 s
+     - 360 s
    * - ``nfm_cmd_visibility`` cover
      - 18 cycles
      - PASS, 3 covers
-     - 127 s
-     - 254 s
+     - 103 s
+     - 137 s
    * - ``nfm_cmd_visibility`` stash
      - 12 cycles
      - PASS
-     - 179 s
-     - 447 s
+     - 177 s
+     - 409 s
    * - ``nfm_cmd_visibility`` stash_cover
      - 12 cycles
      - PASS, 2 covers
-     - 79 s
-     - 172 s
+     - 81 s
+     - 185 s
    * - ``nfm_cmd_visibility`` path
      - 24 cycles
-     - PASS
-     - 237 s
-     - 585 s
+     - PASS (run again alone)
+     - 215 s
+     - 341 s
    * - ``nfm_cmd_visibility`` path_cover
      - 24 cycles
      - PASS, 6 covers
-     - 142 s
-     - 254 s
-   * - ``nfm_cmd_visibility`` path_wide (``make formal-long``)
+     - 153 s
+     - 370 s
+   * - ``nfm_cmd_visibility`` path_wide (``make formal-long``, engine before the rule marks)
      - 24 cycles
      - PASS
      - 950 s
@@ -1235,53 +1236,38 @@ cover tasks. The ``nfm_rcache_order`` rows come from a separate run.
    * - ``nfm_cmd_write_log`` prove
      - k-induction, 20 steps
      - PASS
-     - 25 s
-     - 27 s
+     - 28 s
+     - 46 s
    * - ``nfm_cmd_write_log`` cover
      - 20 cycles
      - PASS, 3 covers
-     - 25 s
-     - 36 s
+     - 24 s
+     - 52 s
    * - ``nfm_rcache_order`` bmc
      - 16 cycles
      - PASS
-     - 308 s
-     - 311 s
+     - 19 s
+     - 45 s
    * - ``nfm_rcache_order`` cover
      - 16 cycles
      - PASS, 6 covers
-     -
-     - 54 s
+     - 34 s
+     - 77 s
    * - ``nfm_rcache_order`` cover_writeback
-     - 16 cycles
-     - FAIL, ``c_first_after_writeback`` not reached (known failure)
+     - 20 cycles
+     - PASS, reached in step 17
+     - 24 s
+     - 71 s
+   * - ``nfm_rcache_order`` response_cover
+     - 31 cycles
+     - PASS, bound of 26 cycles reached
+     - 72 s
+     - 196 s
+   * - ``nfm_rcache_order`` response (``make formal-long``)
+     - 30 cycles
+     - not decided, step 18 after about nine minutes (known failure)
      -
-     - 456 s
-
-The run above failed on three time-outs: ``reach`` and ``move`` of
-``nfm_cmd_visibility`` and the bounded task of ``nfm_rcache_order``. The
-``cover_writeback`` task of that proof timed out as well, and is a known
-failure. The ``reach`` task had reached ``c_first_write`` in step 9 and was
-still searching for its other three covers. Run again alone with a limit of
-30 minutes on the same machine, at a load of 15 to 20, ``reach`` passed
-with all 4 covers in step 9 (378 s processor time, 794 s wall time) and
-``move`` passed (246 s, 403 s). The ``path`` task passed with 15 s to spare,
-so it can time out in CI on a machine that runs more tasks side by side than
-it has free cores. Of the tasks measured here only ``path_wide`` takes over
-ten minutes of processor time, and it is the one task of ``make
-formal-long``.
-
-With the queue of parked misses in the record cache, a miss on a record
-whose write-back waits for its B response parks beside the tag stage (cover
-``c_parked_behind_writeback``, reached in cycle 6), and its arrival at
-``nfm_exec`` (``c_first_after_writeback``) is not reached within 16 cycles.
-That cover has a task of its own, ``cover_writeback``, which is listed as a
-known failure, so ``make formal`` reports it and passes. The order proof of
-section 6.1 therefore does not show such a miss reaching ``nfm_exec`` within
-its depth, and its bounded task took 311 s against 70 s before the queue.
-The two cover
-rows of ``nfm_rcache_order`` come from a run of that proof's three tasks
-alone, side by side, in which its bmc task passed in 347 s.
+     -
 
 The earlier version of the visibility proof was run on the merged engine
 before the rework. Its 9-cycle ``bmc`` task passed in 136 s but holds no

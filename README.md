@@ -215,7 +215,7 @@ and `nfm_out` do not shrink. The unit layouts are listed below.
 | Unit | RTL | Cells | Utilization | Nets routed / unrouted | Router DRC | WC setup / hold (ps) | BC setup / hold (ps) |
 |---|---|---|---|---|---|---|---|
 | nfm_export | previous release | 1,168 | 43.4 % | 1,393 / 0 | 0 | +465.1 / +26.3 | +826.3 / +26.7 |
-| nfm_exec | start of this release, `CORE_UTILIZATION` 30 and `PLACE_DENSITY` 0.45 | 27,957 | 32.7 % after global routing | @@EXEC_PNR@@ | | after global routing +56.1 / +20.3 | |
+| nfm_exec | start of this release, `CORE_UTILIZATION` 30 and `PLACE_DENSITY` 0.45 | 27,957 | 32.7 % after global routing | not finished: the first detailed routing pass left 6,868 violations, and the run was stopped | | after global routing +56.1 / +20.3 | |
 
 The gate-level checks (`make gates UNIT=...`) ran on netlists of the RTL at the
 start of this release, in Icarus with the ASAP7 cell models and the project's
@@ -238,80 +238,90 @@ can be X while its valid is high was not checked separately.
 ## Known issues
 
 Each open issue is listed with its reason. Tests that fail on the design are
-listed in `dv/known_failures.txt`, with a proof task that fails, which the
-test runner, `make coverage` and `make formal` accept.
+listed in `dv/known_failures.txt`, with the proof task that is not decided,
+and the test runner, `make coverage` and `make formal` accept these and no
+others.
 
-1. Timing closure is incomplete. The one full-size `nfm_top` run (on the
-   RTL at the start of this release, ABC area script) misses setup by 385.5
-   ps in the record cache and 27.5 ps in `nfm_out`, and hold by 12.8 ps at the
-   fill RAM. The last two are fixed in the RTL since, and the record cache
-   has changed, but the block has not been synthesized again. `nfm_cmd`
-   misses setup by 8.1 ps on one endpoint from the command ring settings into the fetch state. A
-   register on those settings was tried and taken out again, because it made
-   three seeds of `test_completion_latency` late. The reduced `nfm_rcache`
-   misses setup by 35.0 ps in the tag decision (tracker and write-back slot
-   allocation) since the parked misses were added. `nfm_cmd` was not
-   synthesized again after its record queue and stash move scheduling.
-2. Layout covers `nfm_export` only. The `nfm_exec` layout reached detailed
-   routing with positive slack after global routing and was not finished.
-   `make gates` has not run to the end, because the Icarus compile of the
-   918,000-cell reduced netlist needs more memory than was free (over 7 GB
-   after four minutes), so neither gate-level check has a result.
-3. A wildcard add or delete reaches the lookup read point ahead of frames
-   still in the frame check, merge and parser, so a frame whose last beat was
-   accepted 2 to 4 cycles before the command's fetch can see the change,
-   against section 13.1 of the interface specification (`RuleRace1` to
-   `RuleRace3`, `WildcardWritesLineRate`).
-4. An exact add that started its reads before another key's write to one of
-   them reads and plans again, and can complete after 64 cycles with no move
-   to count (70 cycles in `RuleRace2`).
-5. Stash moves run only while no command holds a slot, so under a steady
-   command stream the stash stays full and adds search for paths instead. An
-   add that then finds no path fails after more than 64 cycles (202 cycles in
-   `ContestedAdds`, which checks its outcome but not its latency).
-6. While an export claim waits for entry queue space, the whole record path
-   waits with it. More than four exports queued behind slow host writes slow
-   packet updates to the host write rate. The effect on overload drops has not
-   been measured.
-7. Sixteen flows on one cache set at line rate lose 6,693 of 10,350 frames for
-   overload (`FullSetFlows`), because misses on the set wait for its ways. The
-   other sets pass, and records stay correct.
-8. The formal proofs are bounded. The visibility proof reaches every write
-   of a one-move path and a background stash move into a free slot, but no
-   path of two or more moves, no stash move that needs a path, and no two
-   overlapping commands beyond one command beside a stash move. The record
-   order proof covers write-backs but proves no bound on the time an
-   operation takes to reach `nfm_exec`. A bound that covers a wait behind a flush write-back
-   needs about 20 cycles of depth, and 18 did not finish. Since misses park,
-   a miss that parked behind its own record's write-back is not seen to reach
-   `nfm_exec` within the 16 cycles of the proof (`cover_writeback` of
-   `nfm_rcache_order`, listed in `dv/known_failures.txt`).
-9. Record ranges are paced while packet updates back up, so a 64-record
-    export under all-miss traffic takes about 7,900 cycles instead of 2,200.
-10. Section 4 of the design review lists points of the command sections that
-    the interface specification leaves open (how latency is counted behind a
-    fence, bounds on fence and record command order at the ports, and others).
-11. Five branch arms are not reached by any test and are listed in the test
-    plan (section 3). Three are held to be unreachable by legal stimulus, but
-    the exclusion file works by line and the other arm of each line is
-    reached, so they are not excluded. The other two are a miss that finds
-    no free park entry, which the record arbiter's reserve of five entries
-    should prevent.
-12. `nfm_wild` stores a 311-bit mask per rule (18,496 flip-flops and about
-    37,000 cells) where two prefix lengths and six field enables would do, and
-    `nfm_ram_1rw` holds its read data during a write, which the macro does
-    not need (1,424 flip-flops in `nfm_exact`).
-13. The parse window is the first 256 bytes. A header stack that ends past
+1. Timing closure is incomplete. `nfm_cmd` misses setup by 45.0 ps at WC on
+   three endpoints, from the command ring settings into the burst length
+   register of the fetch (a register on the settings was tried in the
+   previous release and made completions late, and the compare moved a cycle
+   ahead in this release moved the failing path to the burst length). The
+   burst limits can be formed into registers a cycle ahead, which was not
+   done. @@OUT_TIMING@@ The full-size `nfm_rcache` and `nfm_top` have no
+   synthesis figure from the final RTL (the runs were stopped in ABC, the
+   block run after more than two hours on the command engine).
+2. Layout covers `nfm_export` only, on the RTL of the previous release. The
+   `nfm_exec` layout (utilization 30 %, placement density 0.45, RTL at the
+   start of this release) reached detailed routing with 0 global routing
+   overflow and positive slack after global routing, and its first detailed
+   routing pass left 6,868 violations (6,808 at utilization 40 % and density
+   0.55 in the previous release). It was stopped there, so lower density was
+   not enough and the cause of the violations has not been found. No
+   unit with RAM macros has been laid out (the `nfm_out` run stopped in
+   floorplanning).
+3. The gate-level reset check fails on every unit it ran on, because the data
+   registers have no reset and stay X until written, and the check asks for
+   every flip-flop and output to be known. The `nfm_exec` unit tests and the
+   `nfm_csr` counter test read internal signals, so they cannot run on a
+   netlist, and the `nfm_csr` tests did not finish in Icarus.
+4. An add that needs a displacement path searches again after an older
+   command writes to its search sets or the stash, and has no latency bound.
+   In `ContestedAdds` the add that fails completes 202 cycles after its fetch
+   against 64.
+5. Under one add or delete every 16 cycles at 85 % load the stash drains
+   only in part (at least 2 of 8 entries stay in use, mean 3.6, in the unit
+   test `test_stash_drain`). @@STASH_LONG@@
+6. A table write waits for the rule mark of its fetch, which waits behind
+   every descriptor queued at the fetch. Under an overload backlog this wait
+   adds to the command's latency (exact adds behind 27 to 41 queued
+   descriptors completed 76 to 91 cycles after fetch in `WritesBehindBacklog`,
+   which checks the classification, not the latency).
+7. With the host write channel stalled for 1,000 cycles during a timeout
+   burst and a command export, 23 of 2,070 all-miss frames are dropped for
+   overload (`HostWriteStall`), although export entry space is now reserved
+   before the record path. The cause has not been found. @@SLOW_LONG@@
+8. Sixteen flows on one cache set at line rate lose frames for overload
+   (`FullSetFlows`, 6,693 of 10,350 in the previous release, not run again),
+   because misses on the set wait for its ways. The other sets pass, and
+   records stay correct.
+9. The formal proofs are bounded. The visibility proof covers every write of
+   a path of one and two moves, but the two-move task assumes a table that
+   never stalls, and no path of three or more moves, no stash move that needs
+   a path, and no two overlapping commands beyond one command beside a stash
+   move are proved. The record arrival bound (26 cycles, task `response` of
+   `nfm_rcache_order`, 30 cycles deep) is not decided: it reached step 18 in
+   about nine minutes and runs in `make formal-long`, where it is listed as a
+   known failure. Its cover reaches the bound, and it applies only to
+   operations taken in the first cycles after reset.
+10. The record cache unit test `test_victim_read_behind_replay` no longer
+    reaches the case it was written for (a dirty victim read held behind a
+    long replay) with the new tag stage. Records and counters still match the
+    model.
+11. Record ranges are paced while packet updates back up, and a wait for an
+    export reservation looks like such a stall, so under a very slow host a
+    command export runs at one record per 256 cycles. Packet updates are not
+    affected.
+12. @@BRANCHES@@
+13. `nfm_wild` stores a 311-bit mask per rule where two prefix lengths and
+    six field enables would do, and `nfm_ram_1rw` holds its read data during
+    a write, which the macro does not need.
+14. The parse window is the first 256 bytes. A header stack that ends past
     byte 256 is flagged truncated and classified without its ports.
-14. Several tests reach internal signal names: the counter test of `nfm_csr`,
-    the rule-visibility checker and the proofs of `nfm_cmd` and `nfm_rcache`,
-    the receive unit test (buffer free lists) and `RuleUpdateRate` (the
-    engine's stash copy). A rename there breaks them.
-15. At the reduced size Verilator warns that bits of `exec_write_line` are
-    unused in `nfm_rcache_tag`, and `make lint` checks the full size only.
-16. `make model` took 2,251 s on a machine at a load of 27 to 44, mostly in
-    compiling the models; each model checks in 62 to 85 s.
-17. CI has not been timed on a 2-core machine.
+15. Several tests reach internal signal names: the counter test of `nfm_csr`,
+    the record execution unit tests, the rule-visibility checker and the
+    proofs of `nfm_cmd` and `nfm_rcache`, the receive unit test (buffer free
+    lists) and `RuleUpdateRate` (the engine's stash copy). A rename there
+    breaks them.
+16. In-source lint pragmas in the record cache hide unused bits that appear
+    at the reduced size only (`exec_write_line`, `track_tag_release_line` and
+    `wb_tag_release_line` bits 12:9 in `nfm_rcache_tag`, and the top bit of
+    `m_dram_bid` and `m_dram_rid` in `nfm_rcache_dram`).
+17. The command engine counts the exact table clear (10,240 cycles) itself
+    before its first fetch, instead of taking a done signal from `nfm_exact`.
+18. @@CI2@@
+19. The Murphi message model and its bug copies were not run again after the
+    record cache changes of this release; the pipeline model was.
 
 ## Tools and packages
 
