@@ -6,9 +6,11 @@ module nfm_rcache_checker
   import nfm_pkg::*;
   import nfm_rcache_pkg::*;
 #(
+    parameter  int unsigned CACHE_SET_COUNT   = CACHE_SETS,
     parameter  int unsigned TRACKER_COUNT     = TRACKERS,
     parameter  int unsigned RECORD_COUNT      = RECORDS,
     localparam int unsigned INDEX_W           = $clog2(RECORD_COUNT),
+    localparam int unsigned SET_W             = $clog2(CACHE_SET_COUNT),
     localparam int unsigned TRACKER_INDEX_W   = $clog2(TRACKER_COUNT),
     localparam int unsigned SLOT_COUNT        = TRACKER_COUNT,
     localparam int unsigned CHAIN_COUNT       = 2 * TRACKER_COUNT,
@@ -113,6 +115,18 @@ module nfm_rcache_checker
     input logic                    t0_valid,
     input logic                    t0_retry,
     input logic                    t1_retry,
+    input logic                    t1_tracker_match,
+    input logic                    park_repark,
+    input logic [PARK_INDEX_W-1:0] park_write_index,
+    input logic [PARK_INDEX_W-1:0] park_retry_index,
+    input logic                    retry_take,
+    input logic                    track_release_valid,
+    input logic [       SET_W-1:0] track_release_set,
+    input logic                    wb_release_valid,
+    input logic [     INDEX_W-1:0] wb_release_record,
+    input logic [       SET_W-1:0] wb_release_set,
+    input logic                    wb_alloc_valid,
+    input logic                    wb_line_dirty,
 
     // Data stage
     input logic                    exec_write_valid,
@@ -386,6 +400,107 @@ module nfm_rcache_checker
   assert property (park_release |-> park_valid[park_release_index])
   else $error("free park entry released");
 
+  // Wake events of a miss parked on its record's write-back, kept for two
+  // more cycles because the park sees them two cycles late and an event just
+  // before the park write still wakes the new entry.
+  typedef struct packed {
+    logic               track;
+    logic [SET_W-1:0]   track_set;
+    logic               wb;
+    logic [SET_W-1:0]   wb_set;
+    logic [INDEX_W-1:0] wb_record;
+    logic               leave;
+    logic [SET_W-1:0]   leave_set;
+  } wake_event_t;
+
+  function automatic logic wakes(wake_event_t event_item, logic [INDEX_W-1:0] record);
+    logic [SET_W-1:0] set = record[SET_W-1:0];
+    return (event_item.track && (event_item.track_set == set))
+        || (event_item.wb && ((event_item.wb_set == set) || (event_item.wb_record == record)))
+        || (event_item.leave && (event_item.leave_set == set));
+  endfunction
+
+  wake_event_t                         event_now;
+  wake_event_t                         event_last_q;
+  wake_event_t                         event_older_q;
+  logic        [ PARK_ENTRIES-1:0]     wait_wb_q;
+  logic        [ PARK_ENTRIES-1:0]     woken_q;
+  logic        [ PARK_ENTRIES-1:0][INDEX_W-1:0] park_record_q;
+  logic                                park_on_wb;
+  logic        [      INDEX_W-1:0]     t1_record;
+
+  assign t1_record = t1_op.op.record_index[INDEX_W-1:0];
+
+  always_comb begin
+    event_now           = '0;
+    event_now.track     = track_release_valid;
+    event_now.track_set = track_release_set;
+    event_now.wb        = wb_release_valid;
+    event_now.wb_set    = wb_release_set;
+    event_now.wb_record = wb_release_record;
+    event_now.leave     = park_release;
+    event_now.leave_set = t1_record[SET_W-1:0];
+  end
+
+  function automatic logic recent(logic [INDEX_W-1:0] record);
+    return wakes(event_now, record) || wakes(event_last_q, record)
+        || wakes(event_older_q, record);
+  endfunction
+
+  // A miss, not a hit or a chain join, that meets its own record's write-back
+  assign park_on_wb = t1_valid && !t1_op.flush_step && t1_wb_match && !t1_hit
+      && !t1_tracker_match;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_last_q  <= '0;
+      event_older_q <= '0;
+      wait_wb_q     <= '0;
+      woken_q       <= '0;
+    end else begin
+      event_last_q  <= event_now;
+      event_older_q <= event_last_q;
+
+      for (int i = 0; i < PARK_ENTRIES; i++) begin
+        if (wakes(event_now, park_record_q[i])) begin
+          woken_q[i] <= 1'b1;
+        end
+      end
+
+      if (retry_take) begin
+        woken_q[park_retry_index] <= recent(park_record_q[park_retry_index]);
+      end
+
+      if (park_repark) begin
+        wait_wb_q[park_release_index] <= park_on_wb;
+      end
+
+      if (park_write) begin
+        wait_wb_q[park_write_index] <= park_on_wb;
+        woken_q[park_write_index]   <= recent(t1_record);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (park_write) begin
+      park_record_q[park_write_index] <= t1_record;
+    end
+  end
+
+  // Ready bits are set by events, not by polling, so such a miss is not
+  // retried before a B response, a tracker free or a retry leaving its set
+  assert property (retry_take && wait_wb_q[park_retry_index] |-> woken_q[park_retry_index])
+  else $error("miss parked on its record's write-back retried without a wake event");
+
+  // ===========================================================================
+  // Write-backs
+  // ===========================================================================
+
+  // An eviction or flush step writes back only a line marked dirty
+  assert property (wb_alloc_valid |-> wb_line_dirty)
+  else $error("write-back of a clean line");
+
   // T1 never waits, so it sends the data stage nothing it cannot take
   assert property (tag_data_valid |-> data_tag_ready)
   else $error("tag stage item without room in the data stage");
@@ -534,8 +649,9 @@ module nfm_rcache_checker
 endmodule
 
 bind nfm_rcache nfm_rcache_checker #(
-    .TRACKER_COUNT(TRACKER_COUNT),
-    .RECORD_COUNT (RECORD_COUNT)
+    .CACHE_SET_COUNT(CACHE_SET_COUNT),
+    .TRACKER_COUNT  (TRACKER_COUNT),
+    .RECORD_COUNT   (RECORD_COUNT)
 ) checker_i (
     .clk                   (clk),
     .rst_n                 (rst_n),
@@ -615,6 +731,19 @@ bind nfm_rcache nfm_rcache_checker #(
     .t0_valid              (u_tag.t0_valid_q),
     .t0_retry              (u_tag.t0_retry_q),
     .t1_retry              (u_tag.t1_retry_q),
+    .t1_tracker_match      (u_tag.tracker_match),
+    .park_repark           (u_tag.u_park.tag_park_repark),
+    .park_write_index      (u_tag.u_park.free_index),
+    .park_retry_index      (u_tag.park_retry_index),
+    .retry_take            (u_tag.retry_take),
+    .track_release_valid   (u_tag.u_park.track_park_release_valid),
+    .track_release_set     (u_tag.u_park.track_park_release_set),
+    .wb_release_valid      (u_tag.u_park.wb_park_release_valid),
+    .wb_release_record     (u_tag.u_park.wb_park_release_record),
+    .wb_release_set        (u_tag.u_park.wb_park_release_set),
+    .wb_alloc_valid        (u_tag.tag_wb_alloc_valid),
+    .wb_line_dirty         (u_tag.dirty_q[u_tag.set][u_tag.tag_wb_keep ? u_tag.flush_way
+                                                                        : u_tag.victim_way]),
     .exec_write_valid      (exec_write_valid),
     .exec_write_line       (exec_write_line),
     .skid_valid            (u_data.skid_valid_q),

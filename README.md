@@ -302,7 +302,14 @@ others.
     export reservation looks like such a stall, so under a very slow host a
     command export runs at one record per 256 cycles. Packet updates are not
     affected.
-12. @@BRANCHES@@
+12. Seven branch arms are not reached by any test: in the record cache tag
+    stage a flush step that finds no write-back slot or data room, a flush
+    step whose candidate lines are all busy, and a chain join that finds no
+    free chain entry (each parks and retries); in the command fetch an empty
+    burst after a ring resized while enabled; and one arm each in the
+    settings commit (the commit done in the cycle of its insertion) and the
+    ring writer of `nfm_out`. They are not excluded, because the exclusion
+    file works by line and the other arm of each line is reached.
 13. `nfm_wild` stores a 311-bit mask per rule where two prefix lengths and
     six field enables would do, and `nfm_ram_1rw` holds its read data during
     a write, which the macro does not need.
