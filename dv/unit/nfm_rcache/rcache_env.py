@@ -83,6 +83,7 @@ class Dram:
         self.outstanding = {}
         self.reads_issued = 0
         self.writes_issued = 0
+        self.written = []
         self.max_outstanding_reads = 0
 
     def index(self, addr):
@@ -377,6 +378,7 @@ class Env:
             dram.claim(index, "write")
             dram.aw.append((ident, index))
             dram.writes_issued += 1
+            dram.written.append(index)
         if int(d.m_dram_wvalid.value) and int(d.m_dram_wready.value):
             if int(d.m_dram_wstrb.value) != (1 << 64) - 1 or not int(d.m_dram_wlast.value):
                 raise CheckFailure("write beat without full strobes and last")

@@ -649,6 +649,62 @@ async def test_flush_point_exact(dut):
 
 
 @cocotb.test()
+async def test_flush_leaves_clean_lines_unwritten(dut):
+    """Misses reach the tag stage right behind the flush step of their full
+    set. The clean victims they evict and the clean lines the step passes are
+    never written to DRAM."""
+    env = Env(dut, SEED + 21)
+    await env.start(80_000)
+    flows = Flows(env.rng)
+    sets = range(64)
+    age_limit = 32
+
+    # Full sets made clean by a flush, then one dirty line in each
+    full = [index for s in sets for index in one_set(s, WAYS)]
+    await offer_packets(env, [flows.update(index) for index in full], rate=1.0)
+    await env.flush()
+    await offer_packets(env, [flows.update(s) for s in sets], rate=1.0)
+    await env.settle(150)
+    clean = set(full) - set(sets)
+
+    # Steady hits on a line of the last set keep the FIFO short but never
+    # empty, so each step waits for its age limit. Each set gets one miss,
+    # sent a few cycles before its step leaves, with the lead swept over the
+    # sets so that some misses follow their step through T1 by one cycle.
+    filler = SETS - 1 + SETS * 500
+    misses = {}
+    behind = 0
+    done = env.flush_done
+    first_write = len(env.dram.written)
+    env.flush_request = True
+    while env.flush_done == done:
+        walking = int(dut.flush_arb_valid.value)
+        step_set = int(dut.flush_arb_set.value)
+        feeding = walking and step_set < len(sets)
+        if feeding and step_set not in misses:
+            age = int(dut.u_arb.flush_age_q.value)
+            if age >= age_limit - step_set % 12:
+                misses[step_set] = step_set + SETS * (300 + step_set)
+                env.packets.append(flows.update(misses[step_set]))
+        shallow = int(dut.fifo_count.value) <= 1
+        if (feeding or not walking) and shallow and not env.packets and env.packet_offer is None:
+            env.packets.append(flows.update(filler))
+        await env.step()
+        if walking and step_set <= len(sets):
+            behind += (int(dut.u_tag.t0_same_set.value) & int(dut.u_tag.tag_wb_keep.value)
+                       & int(dut.u_tag.t0_valid_q.value) & (1 - int(dut.u_tag.t0_retry_q.value)))
+    dut._log.info(f"{behind} of {len(misses)} misses one cycle behind a flush write of their set")
+    if not behind:
+        raise CheckFailure("no miss reached T0 while a flush write of its set was in T1")
+
+    # The model knows which records changed since their last write-back
+    for index in env.dram.written[first_write:]:
+        if index in clean:
+            raise CheckFailure(f"record {index} written back with no change since its last write")
+    await finish(env)
+
+
+@cocotb.test()
 async def test_miss_during_writeback(dut):
     """A record evicted with a slow write response is missed again at once."""
     env = Env(dut, SEED + 18)
