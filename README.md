@@ -1,7 +1,5 @@
 # Nectarine-FMU
 
-Release 1.0.
-
 Nectarine-FMU is a flow-monitoring offload engine for two 100 GbE receive
 ports, written in SystemVerilog for a probe ASIC. It time stamps, checks and
 parses every frame, classifies it against 32,768 exact-match rules and 64
@@ -83,7 +81,16 @@ cache. The tools expected on the path are Verilator 5.052, slang, Yosys with
 | `make pnr UNIT=...` | Layout of one unit at the reduced size through the stock OpenROAD flow, with a summary of the final reports (outside CI) |
 | `make gates UNIT=...` | One unit's netlist from `make synth` in Icarus: a reset check from all-X state and the unit's own tests (outside CI) |
 
-@@CI_TIMES@@
+One `.ci/run` of the previous release on an 8-core machine took 1,535 s. On
+two cores (`taskset -c 0,1`, `JOBS=2`) the stages were timed one by one on
+the RTL at the start of this release, at machine loads of 7 to 28 from other
+jobs: format, lint, elaboration and coverage about 2.5 minutes, `make test`
+4,165 s (3,623 s of processor time), 30 mutants 789 s and `make formal` about
+32 minutes with one task timed out. Since then builds share a compiler cache
+and a mutant stops at its first failing test, and the test suite, the mutant
+table and the proofs have grown. A whole `.ci/run` on two cores was not
+timed, and the estimate for an idle 2-core machine is 55 to 80 minutes,
+against the 60-minute aim (known issues).
 
 The long target runs, the long proof tasks, the Murphi models, synthesis,
 layout and the gate-level checks are not part of `make ci`, because together
@@ -127,41 +134,44 @@ Every unit below is in `nfm_top` and runs in the top-level tests.
 
 Each figure below was measured by the make target named beside it, in simulated
 cycles at the 575 MHz clock. The targets are the customer's figures. The long
-runs of `make targets` take ten to thirty minutes each, and not all of them
-were repeated on the final RTL of this release. The column "RTL" says which
-design each figure comes from: "final", or "before" for the RTL before the
-last command engine change (the record command queue and the scheduling of
-stash moves), or "engine" for the final command engine with the record path
-and packet buffer of an earlier step of this release.
+runs of `make targets` take ten to forty minutes each. The column "RTL" says
+which design each figure comes from: "final" for the RTL of this release, or
+a branch of this release's work, or "previous" for the RTL of the previous
+release where a run was not repeated.
 
 The requirement figures are listed below.
 
 | Requirement | Target | Measured | RTL | Make target |
 |---|---|---|---|---|
-| No overload drop, both ports of back-to-back 64-byte wire frames, every frame a NetFlow update, 65,536 records so every access misses, 115-cycle DRAM, 20,000 cycles | 0 drops | 0 drops of 10,350 frames (`NoOverloadAllMiss`); the export issued at cycle 6,666 completed at 14,535 and the flush at 26,820; 0 drops with a sequential record sweep (`NoOverloadSweep`) | before | `make targets` |
-| Rule updates at 85 % table load with lookups at full rate | one add or delete every 16 cycles, insertion failures under 1 % of adds | seeds 20261222 (final) and 20261223 (engine): 34,801 and 34,809 rules, one update per 16.0 cycles, 0 failures of 618 and 622 adds, 0 overload drops | final, engine | `make targets` (`RuleUpdateRate`) |
-| Completion latency under full traffic | 64 cycles from fetch, plus 64 per move of the same command | `RuleUpdateRate` seeds 20261222 and 20261223: latency at most 98 and 117 cycles, worst margin 7 and 5 cycles, 0 late; command engine on nine seeds: 0 late; an add into a full candidate set goes to the stash in 27 cycles (`StashAddBothPorts`) and 28 at most (`test_stash_add_latency`); an add behind four record commands 33 cycles; **missed** by the cases of known issues 4 and 5 | final, engine | `make targets`, `make test` |
-| Rule commands behind a record export | as above | add 29 and delete 32 cycles after fetch behind an export of 65,536 records | final | `make test` (`RuleCommandsBehindExport`) |
-| Command engine update rate at 85 % load (unit test, table model) | one per 16 cycles | one per 12.1 cycles, 0 of 200 adds failed | before | `make test` (`test_update_rate`) |
-| Whole delivery of 64-byte and 69-byte wire frames on both ports | no drop | 1,034 and 976 frames in 1,993 cycles, 0 drops, every entry checked (short runs); the 20,000-cycle runs were not repeated on this release | final | `make test` (`WholeDelivery64`, `WholeDelivery69`) |
-| Sixteen heavy flows at line rate | no drop | 10,350 frames on 16 records, 0 drops | before | `make targets` (`HeavyFlows`) |
-| Sixteen flows on one cache set at a tenth of line rate among all-miss traffic | no drop of other flows | 0 overload drops of 10,350 frames (1,034 on the hot set) | before | `make targets` (`HotSetMixed`) |
+| No overload drop, both ports of back-to-back 64-byte wire frames, every frame a NetFlow update, 65,536 records so every access misses, 115-cycle DRAM, 20,000 cycles | 0 drops | **missed**: 378 of 10,350 frames dropped for overload (`NoOverloadAllMiss`, known issue 1); the record cache of this release alone gives 386, and the rest of this release's changes without it give 0; 0 drops with a sequential record sweep (`NoOverloadSweep`) | final | `make targets` |
+| Rule updates at 85 % table load with lookups at full rate | one add or delete every 16 cycles, insertion failures under 1 % of adds | @@RULE_RATE@@ | @@RULE_RTL@@ | `make targets` (`RuleUpdateRate`) |
+| Completion latency under full traffic | 64 cycles from fetch, plus 64 per move of the command's own path and of the older commands it waits for by rule | @@LATENCY@@; command engine unit test on nine seeds with the marker return modelled: 0 late, worst margin 13 cycles; **missed** by an add that searches again and fails (202 cycles in `ContestedAdds`, known issue 5) and behind an overload backlog (known issue 7) | final | `make targets`, `make test` |
+| Rule commands behind a record export | as above | passes its bound behind an export of 65,536 records (`RuleCommandsBehindExport`) | final | `make test` |
+| Command engine update rate at 85 % load (unit test, table model) | one per 16 cycles | one per 11.3 cycles, 0 of 200 adds failed | final | `make test` (`test_update_rate`) |
+| Export of 65,536 records without traffic | no slower than before the export reservations | 368,136 cycles before and after (0.178 records per cycle) | export branch | `ExportRateQuiet` (`NFM_LONG=1`, `dv/unit/nfm_export/test_nfm_export_rate.py`) |
+| Whole delivery of 64-byte and 69-byte wire frames on both ports | no drop | 0 drops, every entry checked (short runs, 1,993 cycles); the 20,000-cycle runs were not repeated | final | `make test` (`WholeDelivery64`, `WholeDelivery69`) |
+| Sixteen heavy flows at line rate | no drop | 10,350 frames on 16 records, 0 drops | final | `make targets` (`HeavyFlows`) |
+| Sixteen flows on one cache set at a tenth of line rate among all-miss traffic | no drop of other flows | @@HOTSET@@ | @@HOTSET_RTL@@ | `make targets` (`HotSetMixed`) |
+| Slow host during exports: host takes one write beat in four, all-miss traffic, timeout burst over 4,096 records and an export-and-reset of 1,024, 20,000 cycles | 0 drops, every export checked | **missed**: 445 of 10,350 frames dropped for overload (`SlowHostExports`, known issue 8); the short run of 512 and 256 records in `make test` passes | final | `make targets`, `make test` |
+| Adds and deletes every 16 cycles at 85 % load with the stash full at the start, 20,000 cycles | every completion in its bound, failures under 1 % | @@CHURN@@ | final | `make targets` (`StashChurn`) |
 
 Coverage, proofs and mutants are listed below.
 
 | Check | Target | Measured | Make target |
 |---|---|---|---|
-| Line coverage of the RTL, unit and top-level tests merged | 90 % | 3,783 of 3,783 lines (100.0 %), every unit at 100 % | `make coverage` |
-| Branch coverage (if, case and conditional arms) | 90 % | 1,636 of 1,641 arms (99.7 %), lowest unit `nfm_rcache` at 99.0 %; the five arms no test reaches are listed in the test plan | `make coverage` |
-| Test plan cover points | every point hit | all 79 points hit, by 39 top-level tests | `make coverage` |
+| Line coverage of the RTL, unit and top-level tests merged | 90 % | 4,034 of 4,043 lines (99.8 %), lowest unit `nfm_rcache` at 99.3 % | `make coverage` |
+| Branch coverage (if, case and conditional arms) | 90 % | 1,701 of 1,708 arms (99.6 %), lowest unit `nfm_rcache` at 99.0 %; the seven arms no test reaches are listed in the known issues | `make coverage` |
+| Test plan cover points | every point hit | all 83 points hit, by 48 top-level tests | `make coverage` |
 | Cuckoo path (`nfm_cmd_path`) | proof | bounded, 12 cycles, pass | `make formal` |
 | Re-plan write log (`nfm_cmd_write_log`) | proof | unbounded (k-induction, 20 steps), pass | `make formal` |
-| Rule visibility against an abstract table (`nfm_cmd_visibility`), 2 stash entries, 2 to 4 slots per way, 3- and 4-bit keys | proof | bounded, pass: 10 cycles for the first table writes of any exact command, 18 cycles for every write of a one-move path from a full stash, 12 cycles for a background stash move into a free slot (its slot write and stash clear) | `make formal` |
-| Per-record order into `nfm_exec` (`nfm_rcache_order`), 2 sets x 2 ways x 2 trackers, from any cache contents with dirty lines | proof | bounded, 16 cycles, pass; order and at most one arrival per operation through write-backs; a miss parks behind the write-back of its own record in cycle 6, but its arrival is not reached within 16 cycles (`cover_writeback`, known failure); no arrival bound (known issue 8) | `make formal` |
-| Mutants | 30 drawn, each caught or proved equivalent | 29 caught, 1 proved equivalent (row 30, proved again on this release); rows 22 and 31 follow their lines, which moved with the command engine changes | `make mutants` |
+| Rule visibility against an abstract table (`nfm_cmd_visibility`), 2 stash entries, 2 to 4 slots per way, 3- and 4-bit keys | proof | bounded, pass: 10 cycles for the first table writes of any exact command, 18 cycles for every write of a one-move path from a full stash, 12 cycles for a background stash move into a free slot, 24 cycles for every write of a two-move path (cuckoo depth 2, table without stalls; 4 slots per way and 4-bit keys in `make formal-long`) | `make formal`, `make formal-long` |
+| Per-record order into `nfm_exec` (`nfm_rcache_order`), 2 sets x 2 ways x 2 trackers, from any cache contents with dirty lines | proof | bounded, 16 cycles, pass; order and at most one arrival per operation through write-backs; a miss parked behind the write-back of its own record reaches `nfm_exec` in step 17 of 20 (`cover_writeback`); an arrival of exactly 26 cycles is reached (`response_cover`), and the 26-cycle arrival bound is not decided (`response`, known issue 10) | `make formal`, `make formal-long` |
+| Mutants | 60 drawn, each caught or proved equivalent, at most two waived | 59 caught, 1 proved equivalent (row 30); the 30 rows of this release were drawn on its final RTL, and the three that first survived (a park retry rule and a flush dirty mask in the tag stage, and the command reservation stage, whose row now names the top-level test that builds it) are caught by two new checker properties and a new record cache test | `make mutants` |
 
-The coverage and mutant figures come from the `make ci` run of `.ci/run` on this
-release. CI repeats the checks on every run.
+The coverage, proof and mutant figures come from runs of `make test`,
+`make coverage`, `make formal` and `make mutants` on the final RTL of this
+release (proof times and the two proof tasks run again alone are in the test
+plan). CI repeats the checks on every run.
 
 ## Synthesis and layout
 
@@ -183,7 +193,7 @@ is a setup slack of at least 0 at WC and a hold slack of at least 0 at BC, at
 | nfm_rcache, reduced size (64 sets, 8 ways, 32 trackers) | 89,405 | 14,658 | 60 | 23,911 | +158.8 | +9.8 |
 | nfm_exec | 24,729 | 4,404 | 0 | 3,531 | +213.6 | +17.1 |
 | nfm_export | 1,059 | 184 | 0 | 155 | +135.3 | +17.3 |
-| nfm_out | @@OUT@@ |
+| nfm_out | 115,563 | 20,279 | 24 | 20,404 | +145.3 | +12.0 |
 | nfm_csr (RTL unchanged in this release, run of the previous one) | 40,477 | 7,317 | 0 | 5,919 | +768.9 | +17.1 |
 
 The full-size `nfm_rcache` and `nfm_top` have no figures from this release.
@@ -242,16 +252,25 @@ listed in `dv/known_failures.txt`, with the proof task that is not decided,
 and the test runner, `make coverage` and `make formal` accept these and no
 others.
 
-1. Timing closure is incomplete. `nfm_cmd` misses setup by 45.0 ps at WC on
+1. The re-pipelined tag stage of the record cache misses the first target:
+   `NoOverloadAllMiss` (20,000 cycles, every access a miss) drops 378 of
+   10,350 frames for overload, where the previous release dropped none. Run
+   on the record cache of this release alone it drops 386, and the other
+   changes of this release without it drop none. The record arbiter now takes
+   an operation only while trackers, chain entries and write-back slots have
+   room for it and for every operation in T0 and T1, so it stops early when
+   the trackers are nearly all in use, and all-miss traffic leaves about one
+   tracker to spare. The short run in `make test` passes.
+2. Timing closure is incomplete. `nfm_cmd` misses setup by 45.0 ps at WC on
    three endpoints, from the command ring settings into the burst length
    register of the fetch (a register on the settings was tried in the
    previous release and made completions late, and the compare moved a cycle
    ahead in this release moved the failing path to the burst length). The
    burst limits can be formed into registers a cycle ahead, which was not
-   done. @@OUT_TIMING@@ The full-size `nfm_rcache` and `nfm_top` have no
+   done. The full-size `nfm_rcache` and `nfm_top` have no
    synthesis figure from the final RTL (the runs were stopped in ABC, the
    block run after more than two hours on the command engine).
-2. Layout covers `nfm_export` only, on the RTL of the previous release. The
+3. Layout covers `nfm_export` only, on the RTL of the previous release. The
    `nfm_exec` layout (utilization 30 %, placement density 0.45, RTL at the
    start of this release) reached detailed routing with 0 global routing
    overflow and positive slack after global routing, and its first detailed
@@ -260,32 +279,32 @@ others.
    not enough and the cause of the violations has not been found. No
    unit with RAM macros has been laid out (the `nfm_out` run stopped in
    floorplanning).
-3. The gate-level reset check fails on every unit it ran on, because the data
+4. The gate-level reset check fails on every unit it ran on, because the data
    registers have no reset and stay X until written, and the check asks for
    every flip-flop and output to be known. The `nfm_exec` unit tests and the
    `nfm_csr` counter test read internal signals, so they cannot run on a
    netlist, and the `nfm_csr` tests did not finish in Icarus.
-4. An add that needs a displacement path searches again after an older
+5. An add that needs a displacement path searches again after an older
    command writes to its search sets or the stash, and has no latency bound.
    In `ContestedAdds` the add that fails completes 202 cycles after its fetch
    against 64.
-5. Under one add or delete every 16 cycles at 85 % load the stash drains
+6. Under one add or delete every 16 cycles at 85 % load the stash drains
    only in part (at least 2 of 8 entries stay in use, mean 3.6, in the unit
    test `test_stash_drain`). @@STASH_LONG@@
-6. A table write waits for the rule mark of its fetch, which waits behind
+7. A table write waits for the rule mark of its fetch, which waits behind
    every descriptor queued at the fetch. Under an overload backlog this wait
    adds to the command's latency (exact adds behind 27 to 41 queued
    descriptors completed 76 to 91 cycles after fetch in `WritesBehindBacklog`,
    which checks the classification, not the latency).
-7. With the host write channel stalled for 1,000 cycles during a timeout
+8. With the host write channel stalled for 1,000 cycles during a timeout
    burst and a command export, 23 of 2,070 all-miss frames are dropped for
    overload (`HostWriteStall`), although export entry space is now reserved
    before the record path. The cause has not been found. @@SLOW_LONG@@
-8. Sixteen flows on one cache set at line rate lose frames for overload
+9. Sixteen flows on one cache set at line rate lose frames for overload
    (`FullSetFlows`, 6,693 of 10,350 in the previous release, not run again),
    because misses on the set wait for its ways. The other sets pass, and
    records stay correct.
-9. The formal proofs are bounded. The visibility proof covers every write of
+10. The formal proofs are bounded. The visibility proof covers every write of
    a path of one and two moves, but the two-move task assumes a table that
    never stalls, and no path of three or more moves, no stash move that needs
    a path, and no two overlapping commands beyond one command beside a stash
@@ -294,15 +313,15 @@ others.
    about nine minutes and runs in `make formal-long`, where it is listed as a
    known failure. Its cover reaches the bound, and it applies only to
    operations taken in the first cycles after reset.
-10. The record cache unit test `test_victim_read_behind_replay` no longer
+11. The record cache unit test `test_victim_read_behind_replay` no longer
     reaches the case it was written for (a dirty victim read held behind a
     long replay) with the new tag stage. Records and counters still match the
     model.
-11. Record ranges are paced while packet updates back up, and a wait for an
+12. Record ranges are paced while packet updates back up, and a wait for an
     export reservation looks like such a stall, so under a very slow host a
     command export runs at one record per 256 cycles. Packet updates are not
     affected.
-12. Seven branch arms are not reached by any test: in the record cache tag
+13. Seven branch arms are not reached by any test: in the record cache tag
     stage a flush step that finds no write-back slot or data room, a flush
     step whose candidate lines are all busy, and a chain join that finds no
     free chain entry (each parks and retries); in the command fetch an empty
@@ -310,24 +329,26 @@ others.
     settings commit (the commit done in the cycle of its insertion) and the
     ring writer of `nfm_out`. They are not excluded, because the exclusion
     file works by line and the other arm of each line is reached.
-13. `nfm_wild` stores a 311-bit mask per rule where two prefix lengths and
+14. `nfm_wild` stores a 311-bit mask per rule where two prefix lengths and
     six field enables would do, and `nfm_ram_1rw` holds its read data during
     a write, which the macro does not need.
-14. The parse window is the first 256 bytes. A header stack that ends past
+15. The parse window is the first 256 bytes. A header stack that ends past
     byte 256 is flagged truncated and classified without its ports.
-15. Several tests reach internal signal names: the counter test of `nfm_csr`,
+16. Several tests reach internal signal names: the counter test of `nfm_csr`,
     the record execution unit tests, the rule-visibility checker and the
     proofs of `nfm_cmd` and `nfm_rcache`, the receive unit test (buffer free
     lists) and `RuleUpdateRate` (the engine's stash copy). A rename there
     breaks them.
-16. In-source lint pragmas in the record cache hide unused bits that appear
+17. In-source lint pragmas in the record cache hide unused bits that appear
     at the reduced size only (`exec_write_line`, `track_tag_release_line` and
     `wb_tag_release_line` bits 12:9 in `nfm_rcache_tag`, and the top bit of
     `m_dram_bid` and `m_dram_rid` in `nfm_rcache_dram`).
-17. The command engine counts the exact table clear (10,240 cycles) itself
+18. The command engine counts the exact table clear (10,240 cycles) itself
     before its first fetch, instead of taking a done signal from `nfm_exact`.
-18. @@CI2@@
-19. The Murphi message model and its bug copies were not run again after the
+19. A whole `.ci/run` has not been timed on two cores. The stage times
+    above put it at 55 to 80 minutes on an idle 2-core machine, so it may
+    miss the 60-minute aim there.
+20. The Murphi message model and its bug copies were not run again after the
     record cache changes of this release; the pipeline model was.
 
 ## Tools and packages
