@@ -376,7 +376,17 @@ listed in section 4.
        parks what it cannot finish. The arbiter ready and the T0 load come
        from flops only, with room counts for trackers, chain entries and
        write-back slots.
-     - ``make synth UNIT=nfm_rcache NFM_SIZE=reduced`` (+158.8 ps), record cache ``test_one_set_mixed`` and ``test_prompt_dram_response``, top level ``NoOverloadAllMiss`` (``make targets``), pipeline model (``make model``).
+     - ``make synth UNIT=nfm_rcache NFM_SIZE=reduced`` (+158.8 ps), record cache ``test_one_set_mixed`` and ``test_prompt_dram_response``, pipeline model (``make model``).
+   * - room-check-throughput
+     - major
+     - All-miss traffic at line rate for 20,000 cycles on the re-pipelined tag
+       stage. The arbiter keeps room for the operations in T0 and T1 as well
+       as the new one, so it stops taking operations while two or three
+       trackers are still free, and all-miss traffic needs all but about one.
+       378 of 10,350 frames are dropped for overload.
+     - None yet. The room check must reserve only for operations that can
+       take a tracker, or T1 must take a tracker freed in its own cycle.
+     - Top level ``NoOverloadAllMiss`` and ``HotSetMixed`` (``make targets``, missed).
    * - pbuf-link-flops
      - minor
      - The eight per-bank cell link arrays (256 x 11 bits each) sat below

@@ -151,9 +151,9 @@ The requirement figures are listed below.
 | Export of 65,536 records without traffic | no slower than before the export reservations | 368,136 cycles before and after (0.178 records per cycle) | export branch | `ExportRateQuiet` (`NFM_LONG=1`, `dv/unit/nfm_export/test_nfm_export_rate.py`) |
 | Whole delivery of 64-byte and 69-byte wire frames on both ports | no drop | 0 drops, every entry checked (short runs, 1,993 cycles); the 20,000-cycle runs were not repeated | final | `make test` (`WholeDelivery64`, `WholeDelivery69`) |
 | Sixteen heavy flows at line rate | no drop | 10,350 frames on 16 records, 0 drops | final | `make targets` (`HeavyFlows`) |
-| Sixteen flows on one cache set at a tenth of line rate among all-miss traffic | no drop of other flows | @@HOTSET@@ | @@HOTSET_RTL@@ | `make targets` (`HotSetMixed`) |
+| Sixteen flows on one cache set at a tenth of line rate among all-miss traffic | no drop of other flows | **missed**: 329 of 10,350 frames dropped for overload, 295 of them (3.17 %) on records outside the hot set, every record consistent (the previous release dropped none; known issue 1) | final | `make targets` (`HotSetMixed`) |
 | Slow host during exports: host takes one write beat in four, all-miss traffic, timeout burst over 4,096 records and an export-and-reset of 1,024, 20,000 cycles | 0 drops, every export checked | **missed**: 445 of 10,350 frames dropped for overload (`SlowHostExports`, known issue 8); the short run of 512 and 256 records in `make test` passes | final | `make targets`, `make test` |
-| Adds and deletes every 16 cycles at 85 % load with the stash full at the start, 20,000 cycles | every completion in its bound, failures under 1 % | @@CHURN@@ | final | `make targets` (`StashChurn`) |
+| Adds and deletes every 16 cycles at 85 % load with the stash full at the start, 20,000 cycles | every completion in its bound, failures under 1 % | **missed**: 1 of 517 adds late (86 cycles with no move against 64), 0 insertion failures, 0 path searches, stash entries known held 0 to 7 over the run (the run before this release's stash move changes had 20 late adds, up to 152 cycles) | final | `make targets` (`StashChurn`) |
 
 Coverage, proofs and mutants are listed below.
 
@@ -260,7 +260,8 @@ others.
    an operation only while trackers, chain entries and write-back slots have
    room for it and for every operation in T0 and T1, so it stops early when
    the trackers are nearly all in use, and all-miss traffic leaves about one
-   tracker to spare. The short run in `make test` passes.
+   tracker to spare. `HotSetMixed` now drops 329 frames as well, 295 of them
+   outside the hot set. The short runs in `make test` pass.
 2. Timing closure is incomplete. `nfm_cmd` misses setup by 45.0 ps at WC on
    three endpoints, from the command ring settings into the burst length
    register of the fetch (a register on the settings was tried in the
@@ -290,7 +291,10 @@ others.
    against 64.
 6. Under one add or delete every 16 cycles at 85 % load the stash drains
    only in part (at least 2 of 8 entries stay in use, mean 3.6, in the unit
-   test `test_stash_drain`). @@STASH_LONG@@
+   test `test_stash_drain`). In the 20,000-cycle `StashChurn` run (`make targets`) one of 517 adds
+   completes 86 cycles after fetch with no move. Known failures are listed
+   by test name, so the listing of `StashChurn` also accepts a failure of its
+   short run in `make test`, which passes today.
 7. A table write waits for the rule mark of its fetch, which waits behind
    every descriptor queued at the fetch. Under an overload backlog this wait
    adds to the command's latency (exact adds behind 27 to 41 queued
@@ -299,7 +303,9 @@ others.
 8. With the host write channel stalled for 1,000 cycles during a timeout
    burst and a command export, 23 of 2,070 all-miss frames are dropped for
    overload (`HostWriteStall`), although export entry space is now reserved
-   before the record path. The cause has not been found. @@SLOW_LONG@@
+   before the record path. The cause has not been found. With the host taking one write beat in four
+   cycles for 20,000 cycles (`SlowHostExports` in `make targets`) 445 of
+   10,350 frames are dropped.
 9. Sixteen flows on one cache set at line rate lose frames for overload
    (`FullSetFlows`, 6,693 of 10,350 in the previous release, not run again),
    because misses on the set wait for its ways. The other sets pass, and
