@@ -144,8 +144,8 @@ The requirement figures are listed below.
 | Requirement | Target | Measured | RTL | Make target |
 |---|---|---|---|---|
 | No overload drop, both ports of back-to-back 64-byte wire frames, every frame a NetFlow update, 65,536 records so every access misses, 115-cycle DRAM, 20,000 cycles | 0 drops | **missed**: 378 of 10,350 frames dropped for overload (`NoOverloadAllMiss`, known issue 1); the record cache of this release alone gives 386, and the rest of this release's changes without it give 0; 0 drops with a sequential record sweep (`NoOverloadSweep`) | final | `make targets` |
-| Rule updates at 85 % table load with lookups at full rate | one add or delete every 16 cycles, insertion failures under 1 % of adds | @@RULE_RATE@@ | @@RULE_RTL@@ | `make targets` (`RuleUpdateRate`) |
-| Completion latency under full traffic | 64 cycles from fetch, plus 64 per move of the command's own path and of the older commands it waits for by rule | @@LATENCY@@; command engine unit test on nine seeds with the marker return modelled: 0 late, worst margin 13 cycles; **missed** by an add that searches again and fails (202 cycles in `ContestedAdds`, known issue 5) and behind an overload backlog (known issue 7) | final | `make targets`, `make test` |
+| Rule updates at 85 % table load with lookups at full rate | one add or delete every 16 cycles, insertion failures under 1 % of adds | seeds 20261221, 20261222 and 20261223: 34,783, 34,801 and 34,809 rules (85 %), one update per 16.0 cycles, 0 insertion failures of 609, 618 and 622 adds, 0 overload drops, at most 7 of 8 stash entries in use | final | `make targets` (`RuleUpdateRate`) |
+| Completion latency under full traffic | 64 cycles from fetch, plus 64 per move of the command's own path and of the older commands it waits for by rule | `RuleUpdateRate` on the three seeds: latency at most 44, 43 and 44 cycles, worst margin 20 cycles, 0 late; command engine unit test on nine seeds with the marker return modelled: 0 late, worst margin 13 cycles; **missed** by an add that searches again and fails (202 cycles in `ContestedAdds`, known issue 5) and behind an overload backlog (known issue 7) | final | `make targets`, `make test` |
 | Rule commands behind a record export | as above | passes its bound behind an export of 65,536 records (`RuleCommandsBehindExport`) | final | `make test` |
 | Command engine update rate at 85 % load (unit test, table model) | one per 16 cycles | one per 11.3 cycles, 0 of 200 adds failed | final | `make test` (`test_update_rate`) |
 | Export of 65,536 records without traffic | no slower than before the export reservations | 368,136 cycles before and after (0.178 records per cycle) | export branch | `ExportRateQuiet` (`NFM_LONG=1`, `dv/unit/nfm_export/test_nfm_export_rate.py`) |
