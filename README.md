@@ -81,7 +81,9 @@ cache. The tools expected on the path are Verilator 5.052, slang, Yosys with
 | `make pnr UNIT=...` | Layout of one unit at the reduced size through the stock OpenROAD flow, with a summary of the final reports (outside CI) |
 | `make gates UNIT=...` | One unit's netlist from `make synth` in Icarus: a reset check from all-X state and the unit's own tests (outside CI) |
 
-One `.ci/run` of the previous release on an 8-core machine took 1,535 s. On
+One `.ci/run` of this release on a clean clone with an empty HOME took
+1,613 s on an 8-core machine at a starting load of 5 (`make test` 592 s),
+and passed. On
 two cores (`taskset -c 0,1`, `JOBS=2`) the stages were timed one by one on
 the RTL at the start of this release, at machine loads of 7 to 28 from other
 jobs: format, lint, elaboration and coverage about 2.5 minutes, `make test`
