@@ -963,7 +963,7 @@ if "COCOTB_TEST_MODULES" not in os.environ:
         "test_timeout_after_reset",
     ]
 
-    def test_nfm_rcache_small():
+    def run_small(cases):
         import nfm_runner
 
         sizes = ",".join(str(SMALL_SIZES[name]) for name in
@@ -974,27 +974,17 @@ if "COCOTB_TEST_MODULES" not in os.environ:
             sources=rcache_sources(),
             test_dir=Path(__file__).resolve().parent,
             parameters=SMALL_SIZES,
-            testcase=os.environ.get("NFM_TESTCASE") or SMALL_CASES,
+            testcase=cases,
             extra_env={"NFM_RCACHE_SIZES": sizes},
             build_name="nfm_rcache_small",
         )
+
+    def test_nfm_rcache_small():
+        run_small(os.environ.get("NFM_TESTCASE") or SMALL_CASES)
 
     # A second case list on the same build, since the results file is named
     # after the cases it holds
     SMALL_PARK_CASES = ["test_one_set_mixed", "test_prompt_dram_response"]
 
     def test_nfm_rcache_small_park():
-        import nfm_runner
-
-        sizes = ",".join(str(SMALL_SIZES[name]) for name in
-                         ("CACHE_SET_COUNT", "CACHE_WAY_COUNT", "TRACKER_COUNT", "RECORD_COUNT"))
-        nfm_runner.run(
-            toplevel="nfm_rcache",
-            test_module="test_nfm_rcache",
-            sources=rcache_sources(),
-            test_dir=Path(__file__).resolve().parent,
-            parameters=SMALL_SIZES,
-            testcase=SMALL_PARK_CASES,
-            extra_env={"NFM_RCACHE_SIZES": sizes},
-            build_name="nfm_rcache_small",
-        )
+        run_small(SMALL_PARK_CASES)
