@@ -4,7 +4,6 @@
 
 import argparse
 import ast
-import os
 import re
 import sys
 import xml.etree.ElementTree as ElementTree
@@ -14,25 +13,39 @@ from cocotb_tools.runner import get_runner
 
 REPO = Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(REPO / "dv" / "common"))
+sys.path.insert(0, str(REPO / "dv" / "gates"))
 
+import gates_ports  # noqa: E402
 import nfm_runner  # noqa: E402
 
 # -----------------------------------------------------------------------------
-# Units run at a size other than their default
+# Units run at a size other than their default or on other tests
 # -----------------------------------------------------------------------------
 
-# nfm_top runs at the layout size of syn/config.mk. nfm_rcache runs at the
-# small size and on the cases its own test module gives for that size, because
-# the full cache does not fit a four-state simulation here.
+# A netlist runs the unit's tests that drive and read ports only. nfm_exec and
+# nfm_csr have a port-only test module beside the RTL-only one. nfm_top runs at
+# the layout size of syn/config.mk. nfm_rcache runs at the small size of its
+# own test module, because the full cache does not fit a four-state
+# simulation here.
 RUNS = {
     "nfm_top": {
         "size": "reduced",
         "test_dir": REPO / "dv" / "top",
         "test_module": "test_nfm_reduced",
     },
+    "nfm_exec": {
+        "test_module": "test_nfm_exec_ports",
+    },
+    "nfm_csr": {
+        "test_module": "test_nfm_csr_ports",
+    },
+    "nfm_out": {
+        "test_module": "test_nfm_out_ports",
+    },
     "nfm_rcache": {
         "sizes": "SMALL_SIZES",
-        "cases": "SMALL_CASES",
+        "sizes_module": "test_nfm_rcache",
+        "test_module": "test_nfm_rcache_ports",
         "size_variable": "NFM_RCACHE_SIZES",
         "size_order": ["CACHE_SET_COUNT", "CACHE_WAY_COUNT", "TRACKER_COUNT", "RECORD_COUNT"],
     },
@@ -46,9 +59,10 @@ def test_source(unit):
     return test_dir, test_module
 
 
-def module_constant(unit, name):
+def module_constant(unit, name, test_module=None):
     """A list or dict literal assigned to name in the unit's test module."""
-    test_dir, test_module = test_source(unit)
+    test_dir, unit_module = test_source(unit)
+    test_module = test_module or unit_module
     text = (test_dir / f"{test_module}.py").read_text()
     match = re.search(rf"^\s*{name} = ([\[{{].*?[\]}}])\s*$", text, re.M | re.S)
     if not match:
@@ -60,7 +74,7 @@ def parameters(unit):
     run = RUNS.get(unit, {})
     if "sizes" not in run:
         return {}
-    return module_constant(unit, run["sizes"])
+    return module_constant(unit, run["sizes"], run.get("sizes_module"))
 
 
 def top_ports(netlist, unit):
@@ -88,48 +102,48 @@ def run_check(unit, check, netlist, build_dir, models):
         if not path.exists():
             sys.exit(f"run_gates_unit.py: missing {path}")
 
-    # Both checks run in Icarus, which keeps the netlist four-state.
-    # GATES_SIMULATOR=verilator runs the unit tests in Verilator instead, which
-    # is faster once built, but wrote 393 MB of C++ for the nfm_csr netlist and
-    # had not compiled it after 20 minutes on a loaded machine.
-    simulator = "icarus" if check == "reset" else os.environ.get("GATES_SIMULATOR", "icarus")
-    build_dir = build_dir / simulator
-    build_args = []
-    plusargs = []
-    if simulator == "icarus":
-        runner = get_runner("icarus")
-    else:
-        runner = get_runner("verilator")
-        build_args = nfm_runner.BUILD_ARGS + ["-j", os.environ.get("NFM_JOBS", "2")]
-        plusargs = ["+verilator+rand+reset+2",
-                    f"+verilator+seed+{nfm_runner.DEFAULT_SEED % 65536 + 1}"]
+    # Both checks run in Icarus, which keeps the netlist four-state. A
+    # two-state simulator would hide every unknown value the checks look for.
+    runner = get_runner("icarus")
+    build_dir = (build_dir / "icarus").resolve()
     runner.build(sources=[str(path) for path in sources], hdl_toplevel=unit,
-                 build_dir=build_dir, build_args=build_args, timescale=("1ns", "1ps"),
-                 always=False)
+                 build_dir=build_dir, timescale=("1ns", "1ps"), always=False)
 
     run = RUNS.get(unit, {})
+    ports = top_ports(netlist, unit)
+    gates_dir = Path(__file__).resolve().parent
     cases = None
-    extra_env = {"NFM_REPORT_DIR": str(build_dir)}
+    extra_env = {
+        "NFM_REPORT_DIR": str(build_dir),
+        "NFM_GATES_UNIT": unit,
+        "NFM_GATES_INPUTS": " ".join(ports["input"]),
+        "NFM_GATES_OUTPUTS": " ".join(ports["output"]),
+    }
     if check == "reset":
-        ports = top_ports(netlist, unit)
-        test_dir = Path(__file__).resolve().parent
         test_module = "test_gates_reset"
-        extra_env["NFM_GATES_INPUTS"] = " ".join(ports["input"])
-        extra_env["NFM_GATES_OUTPUTS"] = " ".join(ports["output"])
+        declared = nfm_runner.declared_tests(gates_dir / f"{test_module}.py")
     else:
-        test_dir, test_module = test_source(unit)
+        unit_dir, unit_module = test_source(unit)
+        unit_file = unit_dir / f"{unit_module}.py"
+        if not unit_file.exists():
+            sys.exit(f"run_gates_unit.py: {unit} has no port-only test module {unit_file}")
+        test_module = "gates_unit"
+        extra_env["NFM_GATES_TEST_DIR"] = str(unit_dir)
+        extra_env["NFM_GATES_TEST_MODULE"] = unit_module
+        declared = nfm_runner.declared_tests(unit_file)
         if "cases" in run:
             cases = module_constant(unit, run["cases"])
+            declared = cases
         if "size_variable" in run:
             sizes = parameters(unit)
             extra_env[run["size_variable"]] = ",".join(str(sizes[name]) for name in run["size_order"])
 
-    results_xml = build_dir / f"{test_module}.results.xml"
+    results_xml = build_dir / f"{check}.results.xml"
     results_xml.unlink(missing_ok=True)
     try:
-        runner.test(hdl_toplevel=unit, test_module=test_module, test_dir=str(test_dir),
+        runner.test(hdl_toplevel=unit, test_module=test_module, test_dir=str(gates_dir),
                     build_dir=build_dir, seed=nfm_runner.DEFAULT_SEED, testcase=cases,
-                    results_xml=str(results_xml), plusargs=plusargs, extra_env=extra_env)
+                    results_xml=str(results_xml), extra_env=extra_env)
     except SystemExit:
         pass
 
@@ -140,17 +154,44 @@ def run_check(unit, check, netlist, build_dir, models):
     names = [case.get("name") for case in ElementTree.parse(results_xml).getroot().iter("testcase")]
     failed = nfm_runner.failed_tests(results_xml)
     known = nfm_runner.known_failures()
-    declared = len(cases) if cases else nfm_runner.count_tests(test_dir / f"{test_module}.py")
     for name in names:
         state = "pass"
         if name in failed:
             state = "known failure" if name in known else "FAIL"
         print(f"gates {unit} {check} {name}: {state}")
+    missing = [name for name in declared if name not in names]
     unexpected = [name for name in failed if name not in known]
-    print(f"gates {unit} {check}: {len(names)} of {declared} cases ran, {len(unexpected)} failed")
-    if len(names) < declared or unexpected:
+    print(f"gates {unit} {check}: {len(names)} of {len(declared)} cases ran, "
+          f"{len(unexpected)} failed")
+    if missing:
+        print(f"gates {unit} {check}: not run {missing}")
+    if missing or unexpected:
         sys.exit(1)
     print(f"GATES {check.upper()} PASS")
+
+
+def rtl_outputs(unit):
+    """Output names of the unit's RTL module, in port order."""
+    text = (REPO / "rtl" / f"{unit}.sv").read_text()
+    header = text[text.index(f"module {unit}"):]
+    header = header[:header.index(");")]
+    names = []
+    for line in header.splitlines():
+        line = re.sub(r"\[[^\]]*\]", " ", line.split("//")[0])
+        if re.match(r"\s*output\b", line):
+            names.append(re.findall(r"\w+", line)[-1])
+    return names
+
+
+def print_classes(unit):
+    """Control and payload outputs of one unit, for the gate-level section of the README."""
+    control, payload = gates_ports.port_classes(unit, rtl_outputs(unit))
+    print(f"{unit} control: {', '.join(control)}")
+    by_valid = {}
+    for name, valid in payload.items():
+        by_valid.setdefault(valid, []).append(name)
+    for valid, names in by_valid.items():
+        print(f"{unit} payload of {valid}: {', '.join(names)}")
 
 
 def main():
@@ -158,6 +199,7 @@ def main():
     parser.add_argument("--unit", required=True)
     parser.add_argument("--size", action="store_true", help="print the NFM_SIZE of synthesis")
     parser.add_argument("--parameters", action="store_true", help="print the top parameters")
+    parser.add_argument("--classes", action="store_true", help="print the control and payload outputs")
     parser.add_argument("--check", choices=["reset", "tests"])
     parser.add_argument("--netlist")
     parser.add_argument("--build")
@@ -168,11 +210,13 @@ def main():
         print(RUNS.get(arguments.unit, {}).get("size", "full"))
     elif arguments.parameters:
         print(" ".join(f"{name} {value}" for name, value in parameters(arguments.unit).items()))
+    elif arguments.classes:
+        print_classes(arguments.unit)
     elif arguments.check and arguments.netlist and arguments.build and arguments.models:
         run_check(arguments.unit, arguments.check, Path(arguments.netlist),
                   Path(arguments.build), arguments.models)
     else:
-        parser.error("give --size, --parameters, or --check with --netlist, --build and models")
+        parser.error("give --size, --parameters, --classes, or --check with --netlist, --build and models")
 
 
 if __name__ == "__main__":

@@ -9,12 +9,15 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge
 
+from gates_monitor import OutputMonitor
+
 PERIOD_NS = 2
 RESET_CYCLES = 16
 CHECK_CYCLES = 200
 REPORT_LIMIT = 20
 
 SEQUENTIAL_CELLS = ("DFF", "ASYNC_DFF", "SDF", "DHL", "DLL")
+RESET_PINS = ("RESETN", "SETN")
 RESET_INPUTS = ("rst_n", "por_n")
 
 
@@ -26,7 +29,7 @@ def flop_outputs(dut):
                 and child._def_name.startswith(SEQUENTIAL_CELLS):
             pins = set(child._keys())
             pin = "QN" if "QN" in pins else "Q"
-            outputs.append((name, getattr(child, pin), "RESETN" in pins or "SETN" in pins))
+            outputs.append((name, getattr(child, pin), any(reset in pins for reset in RESET_PINS)))
     return outputs
 
 
@@ -39,15 +42,17 @@ def registers_of(names):
     return registers
 
 
-def unknown(handles):
-    return [name for name, handle, *_ in handles if not handle.value.is_resolvable]
+def unknown(flops):
+    return [name for name, handle, _ in flops if not handle.value.is_resolvable]
 
 
 @cocotb.test()
 async def test_reset_from_unknown(dut):
-    """Every output and flop is known after reset release with quiet inputs."""
+    """Flip-flops with a reset and control outputs are known after reset release
+    with quiet inputs, and payload outputs while their valid is high."""
     inputs = os.environ["NFM_GATES_INPUTS"].split()
-    outputs = [(name, getattr(dut, name)) for name in os.environ["NFM_GATES_OUTPUTS"].split()]
+    unit = os.environ["NFM_GATES_UNIT"]
+    monitor = OutputMonitor(dut, unit)
 
     # Inputs are quiet from the first cycle and flops and RAM words start
     # unknown, which is the cell models' own initial state.
@@ -55,45 +60,43 @@ async def test_reset_from_unknown(dut):
         if name != "clk":
             getattr(dut, name).value = 0
     cocotb.start_soon(Clock(dut.clk, PERIOD_NS, unit="ns").start())
+    cocotb.start_soon(monitor.run())
     flops = flop_outputs(dut)
     assert flops, "no flip-flop cells found in the netlist"
-    reset_flops = {name for name, _, has_reset in flops if has_reset}
-    dut._log.info(f"{len(inputs)} inputs, {len(outputs)} outputs, {len(flops)} flip-flops")
+    reset_flops = [flop for flop in flops if flop[2]]
+    data_flops = [flop for flop in flops if not flop[2]]
+    dut._log.info(f"{len(inputs)} inputs, {len(monitor.control)} control outputs, "
+                  f"{len(monitor.payload)} payload outputs, {len(flops)} flip-flops, "
+                  f"{len(reset_flops)} with a reset pin")
 
     await ClockCycles(dut.clk, RESET_CYCLES)
     await FallingEdge(dut.clk)
-    dut._log.info(f"in reset: {len(unknown(flops))} unknown flip-flops, "
-                  f"{len(unknown(outputs))} unknown outputs")
+    dut._log.info(f"in reset: {len(unknown(reset_flops))} unknown flip-flops with a reset, "
+                  f"{len(unknown(data_flops))} unknown without")
     for name in RESET_INPUTS:
         if name in inputs:
             getattr(dut, name).value = 1
 
-    # Outputs every cycle, flops on the first edge after release and at the end
-    output_failures = {}
+    # Flip-flops with a reset on the first edge after release and at the end.
+    # Data flip-flops are only counted, since they stay unknown until written.
     flop_failures = {}
     for cycle in range(CHECK_CYCLES):
         await FallingEdge(dut.clk)
-        for name in unknown(outputs):
-            if name not in output_failures:
-                value = str(getattr(dut, name).value)
-                unknown_bits = sum(1 for bit in value if bit not in "01")
-                output_failures[name] = (cycle, unknown_bits, len(value))
         if cycle in (0, CHECK_CYCLES - 1):
-            names = unknown(flops)
+            names = unknown(reset_flops)
             flop_failures[cycle] = names
-            with_reset = len(set(names) & reset_flops)
-            dut._log.info(f"cycle {cycle} after release: {len(names)} unknown flip-flops, "
-                          f"{with_reset} of them with a reset pin")
+            dut._log.info(f"cycle {cycle} after release: {len(names)} unknown flip-flops with "
+                          f"a reset, {len(unknown(data_flops))} unknown without")
 
-    for name, (cycle, unknown_bits, width) in output_failures.items():
-        dut._log.error(f"output {name} has {unknown_bits} of {width} bits unknown "
-                       f"from cycle {cycle} after release")
+    output_failures = monitor.report(dut._log)
     for cycle, names in flop_failures.items():
         registers = registers_of(names)
         for register, bits in list(registers.items())[:REPORT_LIMIT]:
-            dut._log.error(f"register {register} ({bits} bits) unknown at cycle {cycle} after release")
+            dut._log.error(f"register {register} ({bits} bits, with reset) unknown at cycle "
+                           f"{cycle} after release")
         if len(registers) > REPORT_LIMIT:
             dut._log.error(f"and {len(registers) - REPORT_LIMIT} more registers at cycle {cycle}")
+    assert monitor.cycles >= CHECK_CYCLES - 1, f"outputs checked in {monitor.cycles} cycles only"
     assert not output_failures, f"{len(output_failures)} outputs unknown after release"
     assert not any(flop_failures.values()), \
-        f"unknown flip-flops after release: {[len(names) for names in flop_failures.values()]}"
+        f"unknown flip-flops with a reset: {[len(names) for names in flop_failures.values()]}"
