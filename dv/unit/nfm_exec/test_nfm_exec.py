@@ -1,5 +1,5 @@
 # =============================================================================
-# test_nfm_exec.py : record execution pipeline tests
+# test_nfm_exec.py : record execution tests on stage signals, RTL only
 # =============================================================================
 
 import os
@@ -142,15 +142,23 @@ class ExecEnv:
         await ReadOnly()
         self.sample()
 
-    def sample(self):
+    def note_e0(self):
+        """An operation held in E0 behind a reset of its line takes the time of
+        the cycle before it leaves E0."""
         d = self.dut
-        # An operation held in E0 behind a reset of its line takes the time of
-        # the cycle before it leaves E0
         if int(d.e0_advance.value):
             self.flight[self.advanced][2] = self.cycle - 1
             self.advanced += 1
         elif int(d.e0_valid_q.value):
             self.e0_holds += 1
+
+    def entry_cycle(self, recorded):
+        self.advanced -= 1
+        return recorded
+
+    def sample(self):
+        d = self.dut
+        self.note_e0()
         if self.replay_offer is not None and int(d.exec_track_ready.value):
             op, line, _ = self.replay_offer
             self.flight.append([op, line, None])
@@ -178,7 +186,7 @@ class ExecEnv:
 
         if int(d.exec_write_valid.value):
             op, line, entry_cycle = self.flight.popleft()
-            self.advanced -= 1
+            entry_cycle = self.entry_cycle(entry_cycle)
             if int(d.exec_write_line.value) != line:
                 raise CheckFailure(f"write of line {int(d.exec_write_line.value)}, expected {line}")
             self.in_flight[line] -= 1
@@ -255,9 +263,9 @@ class ExecEnv:
 
 
 async def run_random(dut, seed, count, held_rate, chain_rate, wait_rate=0.0, inactive=3000,
-                     active=20_000):
+                     active=20_000, env_class=ExecEnv):
     lines = [3, 4, 8000, 8191]
-    env = ExecEnv(dut, seed, lines)
+    env = env_class(dut, seed, lines)
     env.wait_rate = wait_rate
     env.rules = {line: (env.rng.randrange(4), env.rng.randrange(16)) for line in lines}
     env.inactive = inactive
@@ -299,6 +307,9 @@ async def run_random(dut, seed, count, held_rate, chain_rate, wait_rate=0.0, ina
     if wait_rate and env.ready_low_claims == 0:
         raise CheckFailure("no claim met a low ready")
 
+
+# These tests read the E0 stage signals, so they run on the RTL only.
+# test_nfm_exec_ports.py holds the port-only tests that also run on a netlist.
 
 @cocotb.test()
 async def test_back_to_back_held(dut):
