@@ -600,9 +600,12 @@ def preload(dut, index, low, high):
     dut.counters_i.counters_high_q.value = highs
 
 
+# test_counters preloads the counter flops to reach the carries, so it runs on
+# the RTL only. test_nfm_csr_ports.py holds the counter test for a netlist.
+
 @cocotb.test()
 async def test_counters(dut):
-    """Summed increments from all sources, carries, and the high-word latch."""
+    """Summed increments from all sources, carries, and the high-word latch (RTL only)."""
     env = Env(dut, SEED + 5)
     await env.start()
     env.attach_master(pause=0.2)
