@@ -1,5 +1,5 @@
 # =============================================================================
-# test_nfm_out.py : ring writer tests against the ring model
+# test_nfm_out.py : ring writer tests against the ring model, RTL only
 # =============================================================================
 
 import logging
@@ -276,10 +276,7 @@ class Env:
         """The export issuers take reservations while nfm_out offers them, and each reserved
         operation reaches the claim stage after a random trip through the record path."""
         dut = self.dut
-        # Values read here are those of the cycle that just ended, so the registered ready
-        # of the coming cycle is taken from its input, and checked against the port later.
-        ready = int(dut.port_enable_q.value) and int(dut.open_next.value) >= RESERVE_ISSUERS
-        self.ready_predicted = ready
+        ready = self.reserve_ready()
         for issuer in ISSUERS:
             take = 0
             if issuer not in self.issuers:
@@ -299,6 +296,14 @@ class Env:
                     if self.room() >= RESERVE_ISSUERS + 3:
                         self.waits_with_room += 1
             getattr(dut, f"{issuer}_out_reserve").value = take
+
+    def reserve_ready(self):
+        """Values read here are those of the cycle that just ended, so the registered ready
+        of the coming cycle is taken from its input, and checked against the port later."""
+        dut = self.dut
+        ready = int(dut.port_enable_q.value) and int(dut.open_next.value) >= RESERVE_ISSUERS
+        self.ready_predicted = ready
+        return ready
 
     def room(self):
         """Queue entries free for certain: entries not yet past their tail, deliveries and
@@ -669,6 +674,9 @@ class Env:
         assert self.grants_missed == 0, f"{self.grants_missed} claims refused with space"
         assert self.waits_with_room == 0, f"{self.waits_with_room} reservations waited with room"
         assert self.reserved == 0, f"model holds {self.reserved} reservations"
+        self.check_design_reservations()
+
+    def check_design_reservations(self):
         dut = self.dut
         assert int(dut.open_q.value) == int(dut.slots_q.value), \
             f"design holds {int(dut.slots_q.value) - int(dut.open_q.value)} reservations"
@@ -679,7 +687,7 @@ class Env:
 # =============================================================================
 
 async def start(dut, seed, ring_sizes=None, backpressure=0.0, b_delay=0.0, frame_gap=0.0,
-                reorder_latency=0):
+                reorder_latency=0, env_class=None):
     cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
     for name in ("exact_out_delivery_valid", "exec_out_claim_valid", "exec_out_export_valid",
                  "export_out_reserve", "cmd_out_reserve", "exec_out_reserve_return",
@@ -689,7 +697,9 @@ async def start(dut, seed, ring_sizes=None, backpressure=0.0, b_delay=0.0, frame
                  "pbuf_out_data_last", "csr_ring_config"):
         getattr(dut, name).value = 0
     dut.rst_n.value = 0
-    env = Env(dut, seed, ring_sizes or [14] * RINGS, backpressure, b_delay, frame_gap, reorder_latency)
+    env_class = env_class or Env
+    env = env_class(dut, seed, ring_sizes or [14] * RINGS, backpressure, b_delay, frame_gap,
+                    reorder_latency)
     if reorder_latency:
         dut.m_host_awready.value = 0
         dut.m_host_wready.value = 0
@@ -742,6 +752,10 @@ def offer_paced(channels, rate, frame_len, completion_every=0):
 # =============================================================================
 # Tests
 # =============================================================================
+
+# These tests read the reservation count registers, so they run on the RTL
+# only. test_nfm_out_ports.py holds the port-only tests that also run on a
+# netlist.
 
 @cocotb.test(timeout_time=2, timeout_unit="ms")
 async def test_entry_types(dut):
