@@ -28,14 +28,14 @@ def axi_master(prefix, channels, address=AXI_ADDRESS):
 # -----------------------------------------------------------------------------
 
 NFM_EXEC = {
-    "exec_write_line":                "exec_write_valid",
-    "exec_write_dirty":              "exec_write_valid",
-    "exec_write_epoch":              "exec_write_valid",
-    "exec_write_data":                "exec_write_valid",
-    "exec_tag_flight_line":      "exec_tag_flight_valid",
+    "exec_write_line":         "exec_write_valid",
+    "exec_write_dirty":        "exec_write_valid",
+    "exec_write_epoch":        "exec_write_valid",
+    "exec_write_data":         "exec_write_valid",
+    "exec_tag_flight_line":    "exec_tag_flight_valid",
     "exec_out_claim_channel":  "exec_out_claim_valid",
-    "exec_out_export":                "exec_out_export_valid",
-    "exec_cmd_done_slot":          "exec_cmd_done_valid",
+    "exec_out_export":         "exec_out_export_valid",
+    "exec_cmd_done_slot":      "exec_cmd_done_valid",
     "exec_cmd_done_exported":  "exec_cmd_done_valid",
     "exec_cmd_done_ring_full": "exec_cmd_done_valid",
 }
