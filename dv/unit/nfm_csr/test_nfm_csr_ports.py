@@ -18,6 +18,8 @@ from test_nfm_csr import (  # noqa: E402
     SEED,
     CounterDriver,
     Env,
+    H,
+    RegisterModel,
     read_counter,
     run_with_watchdog,
 )
@@ -31,7 +33,8 @@ CLEARED_STEP = 4
 async def test_ports_counter_sums_and_reset(dut):
     """Increments from all five sources summed per counter, reads in traffic
     between the totals before and after the read, exact totals once quiet,
-    and every fourth counter cleared by a reset."""
+    and every fourth counter cleared by a reset. Two register writes after the
+    reset give the write response channel some traffic."""
     env = Env(dut, SEED + 21)
     await env.start()
     env.attach_master(pause=0.2)
@@ -71,6 +74,15 @@ async def test_ports_counter_sums_and_reset(dut):
         for index in range(0, COUNTERS, CLEARED_STEP):
             got = await read_counter(env, index)
             assert got == 0, f"counter {index}: {got} after reset"
+
+        model = RegisterModel()
+        for name in ("SCAN_FIRST", "IRQ_ENABLE"):
+            offset = H[f"NFM_REG_{name}"]
+            value = env.rng.getrandbits(32)
+            await env.write(offset, value)
+            model.write(offset, value)
+            got = await env.read(offset)
+            assert got == model.read(offset), f"{name}: {got:#x} expected {model.read(offset):#x}"
 
     await run_with_watchdog(body(), 20_000)
 
