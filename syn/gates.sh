@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # =============================================================================
-# gates.sh : reset check and unit tests on one netlist
+# gates.sh : reset check and port-only tests on one netlist
 # =============================================================================
 
 set -euo pipefail
@@ -44,7 +44,7 @@ for model in "${models[@]}"; do
 done
 
 # -----------------------------------------------------------------------------
-# Reset check and unit tests
+# Reset check and port-only tests
 # -----------------------------------------------------------------------------
 
 # CHECKS=reset or CHECKS=tests runs one of the two.
@@ -56,4 +56,4 @@ for check in ${CHECKS:-reset tests}; do
 done
 
 ((${#failed[@]} == 0)) || fail "$unit failed: ${failed[*]}"
-echo "gates.sh: $unit reset check and unit tests pass"
+echo "gates.sh: $unit reset check and port-only tests pass"
