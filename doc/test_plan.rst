@@ -1310,3 +1310,98 @@ size, and the command engine checker passes ``test_cuckoo``,
 where rule commands on different keys complete out of ring order. The record
 cache copy with the tag-stage fault of section 6.3 stops
 ``test_back_to_back_one_record`` with ``a_record_order``.
+
+
+7 Gate-Level Checks
+===================
+
+``make gates UNIT=<unit>`` synthesizes one unit with ``make synth`` at the size
+of its own tests, with ABC's area script, and simulates the netlist in Icarus
+with the ASAP7 cell models and the macro models. The cell models start every
+flip-flop and RAM word unknown (X). Two checks run on the netlist, and a check
+that cannot run, or a declared test that does not run, fails.
+
+7.1 Reset Check
+---------------
+
+The reset check holds every input at 0, holds ``rst_n`` low for 16 cycles and
+releases it. Every flip-flop with a reset pin must be known in the first cycle
+after the release and 200 cycles later. Flip-flops without a reset hold data,
+which the RTL leaves unreset by design, and they are counted but not checked.
+For the 200 cycles after the release the outputs are checked as in section
+7.2.
+
+7.2 Outputs
+-----------
+
+Every output is either a control output or a payload output. A payload output
+is qualified by one valid output of its stream or AXI channel, and must be
+known at every rising clock edge at which that valid is high. A valid of
+several bits qualifies an output of as many equal elements, element *i* by
+bit *i*. Every other output, including each valid, ready, request, interrupt,
+error, counter increment and register output, is a control output and must
+be known at every rising clock edge from the first one after a reset release.
+The classes come from one table per unit in ``dv/gates/gates_ports.py``,
+written from the port names, the stream table of the microarchitecture and
+the AXI channels of the specification. An output that the table does not
+name is a control output, and a table entry that names no output of the unit
+fails the check. The README lists the classes of each unit.
+
+The unit's port-only tests then run on the netlist, each with an output
+monitor beside it that applies the same rules from the first rising edge
+after each reset release until the test ends. A test fails on its own checks
+or on an unknown output. The sample counts of each test (cycles checked and
+cycles in which each qualifying valid was high) are printed in the log.
+
+7.3 Tests on Netlists
+---------------------
+
+A test that reads an internal signal cannot run on a netlist, whose internal
+names are gone, so those tests run on the RTL only. Each unit that has such
+tests also has a port-only test module, which runs in ``make test`` on the
+RTL in Verilator and in ``make gates`` on the netlist. The port-only modules
+reuse the environment and reference model of the RTL tests, with the
+internal reads replaced as listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 30 56
+
+   * - Unit
+     - Tests on the netlist
+     - RTL-only tests and how the port-only tests differ
+   * - ``nfm_export``
+     - ``test_nfm_export``, all 8 tests.
+     - None.
+   * - ``nfm_parse``
+     - ``test_nfm_parse``, all 8 tests.
+     - None.
+   * - ``nfm_exec``
+     - ``test_nfm_exec_ports``, 3 tests of 1,500 operations.
+     - All 6 tests of ``test_nfm_exec`` read the E0 stage signals. The port
+       tests take *now* of an operation from its line write, five cycles
+       after the cycle whose ``ptp_time`` it uses (E1 to E4 move every
+       cycle), and count a hold in E0 as an offered operation not taken.
+   * - ``nfm_csr``
+     - ``test_nfm_csr_ports``, one counter test of about 1,050 cycles.
+     - ``test_counters`` preloads the counter flops to reach the carries of
+       the low halves, which the ports cannot reach in a short test. The
+       port test checks the summed increments of all five sources, reads
+       during traffic, exact totals and the clear by reset. The other 11
+       tests of ``test_nfm_csr`` read ports only but are not run on the
+       netlist, which Icarus simulates at about 8 cycles per second.
+   * - ``nfm_out``
+     - ``test_nfm_out_ports``, 2 tests of 700 cycles of traffic each.
+     - All 17 tests of ``test_nfm_out`` read the reservation count registers
+       (``open_q``, ``slots_q``, ``open_next``, ``port_enable_q``). The port
+       tests drive each cycle just after the clock edge and read the
+       registered reservation ready from its port, so the ready is not
+       predicted, and the final check that the design holds no reservation
+       is left out.
+   * - ``nfm_rcache``
+     - ``test_nfm_rcache_ports``, one test at the small size (64 sets, 4
+       ways, 16 trackers, 65,536 records).
+     - Every test of ``test_nfm_rcache`` reads the record arbiter, and some
+       the tag stage. The port test applies a packet update to the model
+       when its port takes it, with one stream busy at a time and a flush
+       between the phases, so that the port order is the arbiter order.
