@@ -4,6 +4,7 @@
 
 import argparse
 import ast
+import os
 import re
 import sys
 import xml.etree.ElementTree as ElementTree
@@ -22,7 +23,9 @@ import nfm_runner  # noqa: E402
 # Units run at a size other than their default or on other tests
 # -----------------------------------------------------------------------------
 
-# A netlist runs the unit's tests that drive and read ports only. nfm_exec and
+# A netlist runs the unit's tests that drive and read ports only.
+# NFM_GATES_MODULE names another port-only module of the unit, and
+# NFM_GATES_CASES (comma separated) a subset of its tests. nfm_exec and
 # nfm_csr have a port-only test module beside the RTL-only one. nfm_top runs at
 # the layout size of syn/config.mk. nfm_rcache runs at the small size of its
 # own test module, because the full cache does not fit a four-state
@@ -124,6 +127,7 @@ def run_check(unit, check, netlist, build_dir, models):
         declared = nfm_runner.declared_tests(gates_dir / f"{test_module}.py")
     else:
         unit_dir, unit_module = test_source(unit)
+        unit_module = os.environ.get("NFM_GATES_MODULE", unit_module)
         unit_file = unit_dir / f"{unit_module}.py"
         if not unit_file.exists():
             sys.exit(f"run_gates_unit.py: {unit} has no port-only test module {unit_file}")
@@ -133,6 +137,9 @@ def run_check(unit, check, netlist, build_dir, models):
         declared = nfm_runner.declared_tests(unit_file)
         if "cases" in run:
             cases = module_constant(unit, run["cases"])
+            declared = cases
+        if os.environ.get("NFM_GATES_CASES"):
+            cases = os.environ["NFM_GATES_CASES"].split(",")
             declared = cases
         if "size_variable" in run:
             sizes = parameters(unit)
