@@ -19,6 +19,7 @@ from rcache_model import (  # noqa: E402
     ROP_EXPORT_RESET,
     ROP_FENCE,
     ROP_INVALIDATE,
+    ROP_TIMEOUT,
 )
 from test_nfm_rcache import SEED, Flows, finish, offer_packets, one_set  # noqa: E402
 
@@ -94,6 +95,51 @@ async def test_ports_updates_commands_flush(dut):
         raise CheckFailure("no export or no write-back")
     dut._log.info(f"{env.accepted} operations, {env.export_count} exports, "
                   f"{env.dram.writes_issued} write-backs, counters {env.counters}, {SETS} sets")
+
+
+@cocotb.test()
+async def test_ports_timeouts(dut):
+    """Timeout checks over records with packets at spread times, with one
+    channel refusing credit in the first pass, then passes at later times and
+    with the timeouts off. Time moves only after a flush, while the unit is idle."""
+    env = PortEnv(dut, SEED + 42)
+    await env.start(30_000)
+    rng = env.rng
+    flows = Flows(rng)
+    records = [rng.randrange(RECORDS) for _ in range(24)]
+    for index in records:
+        flows.rules[index] = (rng.randrange(4), rng.choice((1, 2)))
+    ops = []
+    for index in records:
+        flows.stamp = 1_000_000 + rng.randrange(0, 200_000, 1000)
+        ops += [flows.update(index) for _ in range(rng.randint(1, 3))]
+    await offer_packets(env, ops, rate=0.7)
+    await env.flush()
+
+    env.ptp = 1_500_000
+    env.inactive = 400_000
+    env.active = 20_000
+    env.refuse = {2}
+    for index in records:
+        env.checks.append(make_op(ROP_TIMEOUT, index))
+    await env.wait_idle()
+    await env.flush()
+    env.refuse = set()
+    env.ptp = 1_900_000
+    for index in records:
+        env.checks.append(make_op(ROP_TIMEOUT, index))
+    await env.wait_idle()
+    await env.flush()
+    env.inactive = 0
+    env.active = 0
+    for index in records:
+        env.checks.append(make_op(ROP_TIMEOUT, index))
+    await env.wait_idle()
+    await finish(env)
+    if not env.model.retries or not env.exports:
+        raise CheckFailure("no timeout check was refused, or none exported")
+    dut._log.info(f"{env.accepted} operations, {env.export_count} exports, "
+                  f"{env.model.retries} refused")
 
 
 # =============================================================================
