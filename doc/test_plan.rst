@@ -1359,7 +1359,9 @@ cycles in which each qualifying valid was high) are printed in the log.
 A test that reads an internal signal cannot run on a netlist, whose internal
 names are gone, so those tests run on the RTL only. Each unit that has such
 tests also has a port-only test module, which runs in ``make test`` on the
-RTL in Verilator and in ``make gates`` on the netlist. The port-only modules
+RTL in Verilator and in ``make gates`` on the netlist. ``NFM_GATES_MODULE``
+names another port-only module of the unit for ``make gates``, and
+``NFM_GATES_CASES`` a comma-separated list of its tests. The port-only modules
 reuse the environment and reference model of the RTL tests, with the
 internal reads replaced as listed below.
 
@@ -1388,8 +1390,10 @@ internal reads replaced as listed below.
        the low halves, which the ports cannot reach in a short test. The
        port test checks the summed increments of all five sources, reads
        during traffic, exact totals and the clear by reset. The other 11
-       tests of ``test_nfm_csr`` read ports only but are not run on the
-       netlist, which Icarus simulates at about 8 cycles per second.
+       tests of ``test_nfm_csr`` read ports only. They are not run on the
+       netlist by default, which Icarus simulates at 5 to 20 cycles per
+       second on a loaded machine, and can be run by name.
+       ``test_walking_patterns`` is the longest of them.
    * - ``nfm_out``
      - ``test_nfm_out_ports``, 2 tests of 700 cycles of traffic each.
      - All 17 tests of ``test_nfm_out`` read the reservation count registers
@@ -1399,8 +1403,9 @@ internal reads replaced as listed below.
        predicted, and the final check that the design holds no reservation
        is left out.
    * - ``nfm_rcache``
-     - ``test_nfm_rcache_ports``, one test at the small size (64 sets, 4
-       ways, 16 trackers, 65,536 records).
+     - ``test_nfm_rcache_ports``, 2 tests at the small size (64 sets, 4
+       ways, 16 trackers, 65,536 records): updates, record commands and
+       flushes, and timeout passes.
      - Every test of ``test_nfm_rcache`` reads the record arbiter, and some
        the tag stage. The port test applies a packet update to the model
        when its port takes it, with one stream busy at a time and a flush

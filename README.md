@@ -229,23 +229,68 @@ and `nfm_out` do not shrink. The unit layouts are listed below.
 | nfm_export | previous release | 1,168 | 43.4 % | 1,393 / 0 | 0 | +465.1 / +26.3 | +826.3 / +26.7 |
 | nfm_exec | start of this release, `CORE_UTILIZATION` 30 and `PLACE_DENSITY` 0.45 | 27,957 | 32.7 % after global routing | not finished: the first detailed routing pass left 6,868 violations, and the run was stopped | | after global routing +56.1 / +20.3 | |
 
-The gate-level checks (`make gates UNIT=...`) ran on netlists of the RTL at the
-start of this release, in Icarus with the ASAP7 cell models and the project's
-macro models. Their results are listed below.
+The gate-level checks (`make gates UNIT=...`) run on `make synth` netlists at
+the size of each unit's own tests, in Icarus with the ASAP7 cell models and the
+project's macro models, from the all-X state of the cell models (test plan,
+section 7). The reset check holds the inputs at 0 and requires every
+flip-flop with a reset to be known after the release. Data registers have no
+reset by design, so flip-flops without one are counted but not checked. The
+unit's port-only tests then run on the netlist beside an output monitor. In
+both checks a control output must be known in every cycle from the first one
+after reset, and a payload output in every cycle in which its valid is high.
+The runs of this release are listed below.
 
-| Unit | Netlist | Unit tests on the netlist | Reset check from all-X |
-|---|---|---|---|
-| nfm_export | 1,412 cells, 184 flip-flops | 7 of 7 pass | fails: 84 data flip-flops without reset stay X, and 84 of 117 bits of `export_rcache_op` with them |
-| nfm_parse | 67,997 cells, 15,640 flip-flops | 7 of 7 pass | fails: the flip-flops without reset (all but 13) and `parse_exact_parsed` stay X |
-| nfm_csr | 45,430 cells, 7,317 flip-flops | 1 of 12 passed, the rest not finished (Icarus runs about 5 cycles a second) | fails: 174 flip-flops and `s_csr_rdata` stay X |
-| nfm_exec | 4,403 flip-flops | 0 of 6: the tests read internal signals that a netlist does not have | fails: 3,906 flip-flops and 8 data outputs stay X |
-| nfm_out | 111,765 cells, 20,195 flip-flops, 28 macros | not run | fails: 15,504 flip-flops and 9 outputs, among them `m_host_wlast` and `m_host_awaddr`, stay X |
+| Unit | RTL | Netlist | Reset check from all-X | Port-only tests on the netlist, with the output monitor |
+|---|---|---|---|---|
+| nfm_export | c44ef22 | 1,337 cells, 184 flip-flops, 100 of them with a reset | pass: the 100 known, the 84 data flip-flops X, both control outputs known for 200 cycles | `test_nfm_export`, 8 of 8 pass; 6,944 cycles checked, `export_rcache_op` in 1,600 with its valid high; no unknown output |
+| nfm_exec | c44ef22 | 28,478 cells, 4,404 flip-flops, 10 of them with a reset | pass: the 10 known, 3,906 data flip-flops X, 10 control outputs known for 200 cycles | `test_nfm_exec_ports`, 3 of 3 pass; 5,762 cycles checked, with `exec_write_valid` high in 4,498, `exec_out_claim_valid` in 713, `exec_out_export_valid` in 509 and `exec_cmd_done_valid` in 810; no unknown output |
+| nfm_parse | c44ef22 | 68,348 cells, 15,730 flip-flops, 13 of them with a reset | pass: the 13 known, 15,717 data flip-flops X, both control outputs known for 200 cycles | `test_nfm_parse`, 8 of 8 pass; 8,421 cycles checked, `parse_exact_parsed` in 7,622 with its valid high; no unknown output |
+| nfm_csr | c44ef22 | 45,430 cells, 7,317 flip-flops, 7,143 of them with a reset | pass: the 7,143 known, 174 data flip-flops X, 12 control outputs known for 200 cycles | `test_nfm_csr_ports` (counters), 1 of 1 pass in 239 s; 1,072 cycles checked, read data in 239 with `s_csr_rvalid` high, write response in 4; no unknown output. Run by name as well, 10 of the 11 other tests of `test_nfm_csr` pass (all but `test_counters`, which is RTL only, and `test_walking_patterns`, which was not run), with 15,068 cycles checked and no unknown output |
+| nfm_out | c44ef22 | 115,920 cells, 20,279 flip-flops, 4,763 of them with a reset, 24 macros | pass: the 4,763 known, 15,516 data flip-flops X, 15 control outputs known for 200 cycles | `test_nfm_out_ports`, 2 of 2 pass; 2,030 cycles checked, with `m_host_awvalid` high in 1,210, `m_host_wvalid` in 1,279, `out_pbuf_read_valid` in 363 and `out_pbuf_free_valid` in 617; no unknown output |
+| nfm_rcache, small size | c44ef22 | 106,319 cells, 19,115 flip-flops, 971 of them with a reset, 40 macros | pass: the 971 known, 17,600 data flip-flops X, 18 control outputs known for 200 cycles | `test_nfm_rcache_ports`, 2 of 2 pass; 2,184 cycles checked, with `m_dram_awvalid` high in 147, `m_dram_wvalid` in 153, `m_dram_arvalid` in 95, `exec_out_claim_valid` in 42, `exec_out_export_valid` in 31 and `rcache_cmd_done_valid` in 12; no unknown output |
 
-Every flip-flop with a reset leaves reset known in all five units. The reset
-check asks that no flip-flop and no output stays X, while the RTL resets
-control state only, so the data registers and the data outputs they drive
-stay X until first written. Whether a control output such as `m_host_wlast`
-can be X while its valid is high was not checked separately.
+Every netlist comes from the RTL of commit c44ef22, and no RTL was changed for
+these checks. The `nfm_rcache` row covers the record cache RTL of that commit
+only, not later changes to it, and ran at the small size of its own tests (64
+sets, 4 ways, 16 trackers, 65,536 records) rather than at the reduced size of
+the layout. No netlist left a control output unknown in any cycle after
+reset, or a payload output unknown while its valid was high. A copy of the
+`nfm_export` netlist with `export_out_reserve` driven from an undriven net
+fails the reset check on that output from the first cycle after the release,
+which shows that the check can fail.
+
+The outputs of each unit are classed as listed below, from the port names, the
+stream table of the microarchitecture and the AXI channels of the
+specification. An output that no valid qualifies is a control output.
+
+| Unit | Class | Outputs |
+|---|---|---|
+| nfm_exec | control | `exec_track_ready`, `exec_data_ready`, `exec_write_valid`, `exec_tag_flight_valid`, `exec_out_claim_valid`, `exec_out_export_valid`, `exec_out_reserve_return`, `exec_cmd_done_valid`, `exec_export_sent`, `exec_export_retry` |
+| nfm_exec | payload of `exec_write_valid` | `exec_write_line`, `exec_write_dirty`, `exec_write_epoch`, `exec_write_data` |
+| nfm_exec | payload of `exec_tag_flight_valid` | `exec_tag_flight_line` |
+| nfm_exec | payload of `exec_out_claim_valid` | `exec_out_claim_channel` |
+| nfm_exec | payload of `exec_out_export_valid` | `exec_out_export` |
+| nfm_exec | payload of `exec_cmd_done_valid` | `exec_cmd_done_slot`, `exec_cmd_done_exported`, `exec_cmd_done_ring_full` |
+| nfm_export | control | `export_out_reserve`, `export_rcache_op_valid` |
+| nfm_export | payload of `export_rcache_op_valid` | `export_rcache_op` |
+| nfm_parse | control | `rx_parse_ready`, `parse_exact_valid` |
+| nfm_parse | payload of `parse_exact_valid` | `parse_exact_parsed` |
+| nfm_csr | control | `s_csr_awready`, `s_csr_wready`, `s_csr_bvalid`, `s_csr_arready`, `s_csr_rvalid`, `csr_settings_snapshot`, `csr_settings_inserted`, `csr_settings_active`, `csr_rx_commit_request`, `csr_ring_config`, `csr_cmd_ring`, `irq` |
+| nfm_csr | payload of `s_csr_bvalid` | `s_csr_bresp` |
+| nfm_csr | payload of `s_csr_rvalid` | `s_csr_rdata`, `s_csr_rresp` |
+| nfm_out | control | `exact_out_delivery_ready`, `out_pbuf_read_valid`, `pbuf_out_data_ready`, `out_pbuf_free_valid`, `out_export_reserve_ready`, `out_cmd_reserve_ready`, `out_exec_claim_grant`, `cmd_out_completion_ready`, `out_csr_ring_tail`, `out_csr_ring_irq`, `out_csr_counter_inc`, `out_csr_host_write_error`, `m_host_awvalid`, `m_host_wvalid`, `m_host_bready` |
+| nfm_out | payload of `out_pbuf_read_valid` | `out_pbuf_read_handle`, `out_pbuf_read_byte_count` |
+| nfm_out | payload of `out_pbuf_free_valid` | `out_pbuf_free_handle` |
+| nfm_out | payload of `m_host_awvalid` | `m_host_awid`, `m_host_awaddr`, `m_host_awlen`, `m_host_awsize`, `m_host_awburst` |
+| nfm_out | payload of `m_host_wvalid` | `m_host_wdata`, `m_host_wstrb`, `m_host_wlast` |
+| nfm_rcache | control | `exact_rcache_op_ready`, `cmd_rcache_op_ready`, `export_rcache_op_ready`, `rcache_cmd_done_valid`, `rcache_cmd_fence_passed`, `rcache_cmd_flush_done`, `exec_out_claim_valid`, `exec_out_export_valid`, `exec_out_reserve_return`, `rcache_csr_flush_busy`, `rcache_csr_dram_read_error`, `rcache_csr_dram_write_error`, `rcache_csr_counter_inc`, `m_dram_awvalid`, `m_dram_wvalid`, `m_dram_bready`, `m_dram_arvalid`, `m_dram_rready` |
+| nfm_rcache | payload of `rcache_cmd_done_valid` | `rcache_cmd_done_slot`, `rcache_cmd_done_exported`, `rcache_cmd_done_ring_full` |
+| nfm_rcache | payload of `exec_out_claim_valid` | `exec_out_claim_channel` |
+| nfm_rcache | payload of `exec_out_export_valid` | `exec_out_export` |
+| nfm_rcache | payload of `m_dram_awvalid` | `m_dram_awid`, `m_dram_awaddr`, `m_dram_awlen`, `m_dram_awsize`, `m_dram_awburst`, `m_dram_awlock`, `m_dram_awcache`, `m_dram_awprot` |
+| nfm_rcache | payload of `m_dram_wvalid` | `m_dram_wdata`, `m_dram_wstrb`, `m_dram_wlast` |
+| nfm_rcache | payload of `m_dram_arvalid` | `m_dram_arid`, `m_dram_araddr`, `m_dram_arlen`, `m_dram_arsize`, `m_dram_arburst`, `m_dram_arlock`, `m_dram_arcache`, `m_dram_arprot` |
+
 
 ## Known issues
 
@@ -282,11 +327,16 @@ others.
    not enough and the cause of the violations has not been found. No
    unit with RAM macros has been laid out (the `nfm_out` run stopped in
    floorplanning).
-4. The gate-level reset check fails on every unit it ran on, because the data
-   registers have no reset and stay X until written, and the check asks for
-   every flip-flop and output to be known. The `nfm_exec` unit tests and the
-   `nfm_csr` counter test read internal signals, so they cannot run on a
-   netlist, and the `nfm_csr` tests did not finish in Icarus.
+4. The netlists run port-only tests, which are shorter than the RTL tests
+   of the same units. `nfm_exec` runs three of the six RTL scenarios at half
+   their length, `nfm_out` runs two tests of 700 cycles of traffic without
+   the check of the design's own reservation count, and `nfm_rcache` runs two
+   tests at the small size with one stream busy at a time, so no race between
+   streams is simulated on a netlist. The `nfm_csr` netlist runs one counter
+   test by default, which cannot reach the carries of the low halves (only the
+   RTL-only `test_counters` does), and `test_walking_patterns` has not run on
+   it. Flip-flops without a reset are not checked, so a data flip-flop that
+   reaches a control output is found only when a test drives it there.
 5. An add that needs a displacement path searches again after an older
    command writes to its search sets or the stash, and has no latency bound.
    In `ContestedAdds` the add that fails completes 202 cycles after its fetch
