@@ -514,6 +514,93 @@ class DramMemory(uvm_component):
     def write_record(self, index, image):
         self.memory.write(self.record_address(index), bytes(image))
 
+
+class DramOccupancy:
+    """Outstanding DRAM reads (AR to R) and writes (AW to B) at the port, cycle by cycle,
+    with read lifetimes. Counts run from the start, peaks and means over a window."""
+
+    def __init__(self, env, trackers=64):
+        self.env = env
+        self.trackers = trackers
+        self.reads = {}
+        self.writes = {}
+        self.total_reads = 0
+        self.total_writes = 0
+        self.last_event = 0
+        self.measuring = False
+        self.clear_window()
+        cocotb.start_soon(self._watch())
+
+    def clear_window(self):
+        self.cycles = 0
+        self.read_sum = 0
+        self.write_sum = 0
+        self.read_peak = 0
+        self.write_peak = 0
+        self.window_reads = 0
+        self.window_writes = 0
+        self.lifetimes = []
+
+    def start(self):
+        self.clear_window()
+        self.measuring = True
+
+    def stop(self):
+        self.measuring = False
+
+    def idle(self):
+        return not self.reads and not self.writes
+
+    def summary(self):
+        cycles = max(self.cycles, 1)
+        lifetimes = self.lifetimes or [0]
+        return {"cycles": self.cycles, "reads": self.window_reads, "writes": self.window_writes,
+                "read_peak": self.read_peak, "read_mean": self.read_sum / cycles,
+                "write_peak": self.write_peak, "write_mean": self.write_sum / cycles,
+                "lifetime_mean": sum(lifetimes) / len(lifetimes),
+                "lifetime_min": min(lifetimes), "lifetime_max": max(lifetimes)}
+
+    async def _watch(self):
+        env, dut = self.env, self.env.dut
+        while True:
+            await RisingEdge(dut.clk)
+            if env.in_reset:
+                self.reads.clear()
+                self.writes.clear()
+                continue
+            cycle = env.cycle
+            if int(dut.m_dram_rvalid.value) and int(dut.m_dram_rready.value):
+                issued = self.reads.pop(int(dut.m_dram_rid.value), None)
+                if issued is None:
+                    env.fail(f"DRAM R beat with ID {int(dut.m_dram_rid.value)} and no read open")
+                elif issued[1]:
+                    self.lifetimes.append(cycle - issued[0])
+            if int(dut.m_dram_bvalid.value) and int(dut.m_dram_bready.value):
+                if self.writes.pop(int(dut.m_dram_bid.value), None) is None:
+                    env.fail(f"DRAM B response with ID {int(dut.m_dram_bid.value)} and no write open")
+            if int(dut.m_dram_arvalid.value) and int(dut.m_dram_arready.value):
+                ident = int(dut.m_dram_arid.value)
+                env.check(ident < self.trackers and ident not in self.reads,
+                          f"DRAM read ID {ident} is no free tracker of {self.trackers}")
+                self.reads[ident] = (cycle, self.measuring)
+                self.total_reads += 1
+                self.window_reads += self.measuring
+                self.last_event = cycle
+            if int(dut.m_dram_awvalid.value) and int(dut.m_dram_awready.value):
+                ident = int(dut.m_dram_awid.value)
+                env.check(64 <= ident < 64 + self.trackers and ident not in self.writes,
+                          f"DRAM write ID {ident} is no free write-back slot of {self.trackers}")
+                self.writes[ident] = cycle
+                self.total_writes += 1
+                self.window_writes += self.measuring
+                self.last_event = cycle
+            if self.measuring:
+                self.cycles += 1
+                self.read_sum += len(self.reads)
+                self.write_sum += len(self.writes)
+                self.read_peak = max(self.read_peak, len(self.reads))
+                self.write_peak = max(self.write_peak, len(self.writes))
+
 # =============================================================================
 # Command ring software
 # =============================================================================
