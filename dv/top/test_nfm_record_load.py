@@ -57,8 +57,8 @@ class NoOverloadDirtyCache(NfmBaseTest):
     evicts a dirty line. An invalidate of records 0 to 8,191 fills the cache before the
     traffic: it writes whole lines without a DRAM read, and the eight records of each set
     take its eight ways. The run is at full size on the shared build. A build with 64 sets
-    would fill and flush in a tenth of the cycles, but it needs a Verilator build of its own,
-    which takes about as long as those cycles, and at full size the budget applies as written.
+    runs in a third of the cycles, but it needs a Verilator build of its own, which takes
+    about as long as the cycles it saves, and at full size the budget applies as written.
 
     Occupancy is measured at the DRAM port. A read is outstanding from its AR handshake to its
     R beat and a write from its AW handshake to its B response. A tracker is taken before its
