@@ -17,7 +17,8 @@
 -- response of its write-back, is parked, and every later miss parks behind
 -- it in arrival order. A hit that finds X held, and a miss or a chain join
 -- that finds no tracker or chain entry, is parked ready to retry. While an
--- entry waits for a tracker or a chain entry, a new chain join parks too.
+-- entry waits for a tracker or a chain entry, a new chain join parks too,
+-- unless two of each are free.
 -- The head of the park retries through the tag stage once it is woken: by a
 -- freed tracker, by a B response, by the departure of the entry ahead of
 -- it, or at once when a way is held only between tag check and data write
@@ -36,6 +37,7 @@ const
   CHAIN_SIZE    : 2;
   INFLIGHT_MAX  : 2;
   PARK_SIZE     : 2;
+  WB_SLOTS      : 1;
 
 type
   rec_t       : scalarset(REC_COUNT);
@@ -234,6 +236,19 @@ end;
 function FreeTracker(): boolean;
 begin
   return exists t: trk_t do !Busy(t) end;
+end;
+
+-- Two trackers, two chain entries and two write-back slots free, so that a
+-- new operation may take one while an entry is parked for one. With one
+-- tracker and one write-back slot this never holds at the model's sizes.
+function Spare(): boolean;
+var n: 0..TRACKER_COUNT;
+begin
+  n := 0;
+  for t: trk_t do
+    if !Busy(t) then n := n + 1; end;
+  end;
+  return n >= 2 & ChainTotal() + 2 <= CHAIN_SIZE & WB_SLOTS >= 2;
 end;
 
 -- A miss on this record can take no way now
@@ -664,7 +679,7 @@ ruleset v: way_t; retry: boolean; ak: kind_t; ar: rec_t do
           end;
         else
           t_done := true;
-          if ChainTotal() < CHAIN_SIZE & (tretry | !ParkResource()) then -- [join-behind]
+          if ChainTotal() < CHAIN_SIZE & (tretry | !ParkResource() | Spare()) then -- [join-behind]
             t_join := true;
             t_jtrk := lines[t_way].trk;
           else
@@ -837,8 +852,9 @@ ruleset v: way_t; retry: boolean; ak: kind_t; ar: rec_t do
     e2 := e_next;
 
     ----------------------------------------------------------------------------
-    -- Replay port: the tracker is freed when its last operation enters
-    -- nfm_exec, unless an operation joined its chain in this cycle
+    -- Replay port: the tracker is freed when its last operation leaves the
+    -- chain, unless an operation joined its chain in this cycle. The replay
+    -- register of the RTL is not modelled, because E1 here never refuses it.
     if e_replay then
       if e_last & !(t_join & t_jtrk = e_trk) then -- [join-last]
         w := trackers[e_trk].way;

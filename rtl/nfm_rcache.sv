@@ -215,7 +215,8 @@ module nfm_rcache
   logic       [  CHAIN_COUNT_W-1:0]                    track_tag_chain_free_count;
   logic                                                track_tag_pop_valid;
   logic                                                track_tag_release_valid;
-  logic                                                track_tag_release_next;
+  logic                                                track_tag_flight_valid;
+  logic       [         LINE_W-1:0]                    track_tag_flight_line;
   logic       [TRACKER_INDEX_W-1:0]                    track_tag_release_id;
   logic       [         LINE_W-1:0]                    track_tag_release_line;
   logic                                                tag_track_alloc_valid;
@@ -276,7 +277,8 @@ module nfm_rcache
       .track_tag_chain_free_count(track_tag_chain_free_count),
       .track_tag_pop_valid       (track_tag_pop_valid),
       .track_tag_release_valid   (track_tag_release_valid),
-      .track_tag_release_next    (track_tag_release_next),
+      .track_tag_flight_valid    (track_tag_flight_valid),
+      .track_tag_flight_line     (track_tag_flight_line),
       .track_tag_release_id      (track_tag_release_id),
       .track_tag_release_line    (track_tag_release_line),
       .tag_track_alloc_valid     (tag_track_alloc_valid),
@@ -352,7 +354,8 @@ module nfm_rcache
       .track_tag_chain_free_count(track_tag_chain_free_count),
       .track_tag_pop_valid       (track_tag_pop_valid),
       .track_tag_release_valid   (track_tag_release_valid),
-      .track_tag_release_next    (track_tag_release_next),
+      .track_tag_flight_valid    (track_tag_flight_valid),
+      .track_tag_flight_line     (track_tag_flight_line),
       .track_tag_release_id      (track_tag_release_id),
       .track_tag_release_line    (track_tag_release_line),
       .tag_track_alloc_valid     (tag_track_alloc_valid),

@@ -153,7 +153,7 @@ module nfm_rcache_dram
   end
 
   always_ff @(posedge clk) begin
-    if (dram_track_read_ready && track_dram_read_valid) begin
+    if (dram_track_read_ready) begin
       ar_id_q   <= track_dram_read_id;
       ar_addr_q <= record_address(csr_rcache_dram_base, base_high_next_q, track_dram_read_record);
     end

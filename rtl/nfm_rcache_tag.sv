@@ -42,7 +42,8 @@ module nfm_rcache_tag
     input  logic       [  CHAIN_COUNT_W-1:0]                    track_tag_chain_free_count,
     input  logic                                                track_tag_pop_valid,
     input  logic                                                track_tag_release_valid,
-    input  logic                                                track_tag_release_next,
+    input  logic                                                track_tag_flight_valid,
+    input  logic       [         LINE_W-1:0]                    track_tag_flight_line,
     input  logic       [TRACKER_INDEX_W-1:0]                    track_tag_release_id,
     // Only the set of a freed tracker line or write-back line is read
     /* verilator lint_off UNUSEDSIGNAL */
@@ -186,69 +187,47 @@ module nfm_rcache_tag
   // so the arbiter ready and the T0 load come from flops only. A woken
   // parked operation takes T0 in a cycle without a new operation, or claims
   // the next cycle from the arbiter.
-  logic       [                2:0]                      tracker_room_q;
-  logic       [                2:0]                      chain_room_q;
-  logic       [                2:0]                      slot_room_q;
-  logic       [                2:0]                      room_flags;
-  logic                                                  room;
+  logic                                                  spare_q;
 
-  assign tag_arb_ready = open_q && room && park_space && data_tag_ready && !retry_claim_q;
+  assign tag_arb_ready = open_q && park_space && data_tag_ready && !retry_claim_q;
   assign arb_take      = tag_arb_ready && arb_tag_valid;
-  assign retry_take    = open_q && room && data_tag_ready && !arb_take && park_retry_valid;
-
-  // Room check: an operation is taken only while it and the operations in
-  // T0 and T1 could each still take a tracker, a chain entry and a
-  // write-back slot, so that a new miss never finds them all in use. Bit k
-  // of each room register is set while at least k + 1 are free.
-  assign room_flags    = tracker_room_q & chain_room_q & slot_room_q;
-  assign room          = room_flags[2'(t1_valid_q)+2'(t0_valid_q)];
+  assign retry_take    = open_q && data_tag_ready && !arb_take && park_retry_valid;
 
   // Free counts of the next cycle; the allocation of this cycle comes late,
   // so it only selects between two compares
   logic [TRACKER_INDEX_W:0] tracker_next;
   logic [  CHAIN_COUNT_W:0] chain_next;
   logic [         SLOT_W:0] slot_next;
-  logic [              2:0] tracker_room;
-  logic [              2:0] chain_room;
-  logic [              2:0] slot_room;
+  logic                     tracker_spare;
+  logic                     chain_spare;
+  logic                     slot_spare;
 
-  // A tracker whose last operation waits in the replay register is counted
-  // free a cycle early, because nfm_exec takes the replay port first. Should
-  // it still be busy, the miss parks for a tracker.
-  assign tracker_next = track_tag_free_count + (TRACKER_INDEX_W + 1)'(track_tag_release_valid)
-      + (TRACKER_INDEX_W + 1)'(track_tag_release_next);
+  assign tracker_next = track_tag_free_count + (TRACKER_INDEX_W + 1)'(track_tag_release_valid);
   assign chain_next = (CHAIN_COUNT_W + 1)'(track_tag_chain_free_count)
       + (CHAIN_COUNT_W + 1)'(track_tag_pop_valid);
   assign slot_next = wb_tag_free_count + (SLOT_W + 1)'(wb_tag_release_valid);
 
-  always_comb begin
-    for (int k = 0; k < 3; k++) begin
-      tracker_room[k] = tag_track_alloc_valid ? (tracker_next > (TRACKER_INDEX_W + 1)'(k + 1))
-                                              : (tracker_next > (TRACKER_INDEX_W + 1)'(k));
-      chain_room[k] = (tag_track_alloc_valid || tag_track_join_valid)
-          ? (chain_next > (CHAIN_COUNT_W + 1)'(k + 1)) : (chain_next > (CHAIN_COUNT_W + 1)'(k));
-      slot_room[k] = tag_wb_alloc_valid ? (slot_next > (SLOT_W + 1)'(k + 1))
-                                        : (slot_next > (SLOT_W + 1)'(k));
-    end
-  end
+  // At least two free in the next cycle
+  assign tracker_spare = tag_track_alloc_valid ? (tracker_next > (TRACKER_INDEX_W + 1)'(2))
+                                               : (tracker_next > (TRACKER_INDEX_W + 1)'(1));
+  assign chain_spare = (tag_track_alloc_valid || tag_track_join_valid)
+      ? (chain_next > (CHAIN_COUNT_W + 1)'(2)) : (chain_next > (CHAIN_COUNT_W + 1)'(1));
+  assign slot_spare = tag_wb_alloc_valid ? (slot_next > (SLOT_W + 1)'(2))
+                                         : (slot_next > (SLOT_W + 1)'(1));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      t0_valid_q     <= 1'b0;
-      t1_valid_q     <= 1'b0;
-      open_q         <= 1'b0;
-      tracker_room_q <= '0;
-      chain_room_q   <= '0;
-      slot_room_q    <= '0;
-      retry_claim_q  <= 1'b0;
+      t0_valid_q    <= 1'b0;
+      t1_valid_q    <= 1'b0;
+      open_q        <= 1'b0;
+      spare_q       <= 1'b0;
+      retry_claim_q <= 1'b0;
     end else begin
-      open_q         <= 1'b1;
-      tracker_room_q <= tracker_room;
-      chain_room_q   <= chain_room;
-      slot_room_q    <= slot_room;
-      retry_claim_q  <= park_retry_valid && !retry_take;
-      t0_valid_q     <= arb_take || retry_take;
-      t1_valid_q     <= t0_valid_q;
+      open_q        <= 1'b1;
+      spare_q       <= tracker_spare && chain_spare && slot_spare;
+      retry_claim_q <= park_retry_valid && !retry_take;
+      t0_valid_q    <= arb_take || retry_take;
+      t1_valid_q    <= t0_valid_q;
     end
   end
 
@@ -375,10 +354,10 @@ module nfm_rcache_tag
   assign miss_no_fetch  = t1_op_q.op.kind == ROP_INVALIDATE;
 
   // While a parked operation waits for a tracker, a chain entry or a
-  // write-back slot, new operations that need one park as well. The park
-  // retries its ready entries in turn, so none of them can be passed for
-  // ever by new misses.
-  assign take_resources = t1_retry_q || !park_resource_wait;
+  // write-back slot, a new operation takes one only if another stays free
+  // for the retry. The park retries its ready entries in turn, so none of
+  // them can be passed for ever by new misses.
+  assign take_resources = t1_retry_q || !park_resource_wait || spare_q;
 
   // An operation whose resources are busy parks ready to retry, and one
   // that waits for a way or a write-back parks until the event that frees it.
@@ -593,6 +572,9 @@ module nfm_rcache_tag
       if (exec_tag_flight_valid[i] && (exec_tag_flight_line[i][WAY_W+:SET_W] == t0_set)) begin
         t0_flight[exec_tag_flight_line[i][WAY_W-1:0]] = 1'b1;
       end
+    end
+    if (track_tag_flight_valid && (track_tag_flight_line[WAY_W+:SET_W] == t0_set)) begin
+      t0_flight[track_tag_flight_line[WAY_W-1:0]] = 1'b1;
     end
     if (t0_same_set && tag_data_valid) begin
       t0_flight[tag_data_item.line[WAY_W-1:0]] = 1'b1;

@@ -29,9 +29,10 @@ module nfm_rcache_track
     output logic       [  CHAIN_COUNT_W-1:0]                    track_tag_chain_free_count,
     output logic                                                track_tag_pop_valid,
     output logic                                                track_tag_release_valid,
-    output logic                                                track_tag_release_next,
     output logic       [TRACKER_INDEX_W-1:0]                    track_tag_release_id,
     output logic       [         LINE_W-1:0]                    track_tag_release_line,
+    output logic                                                track_tag_flight_valid,
+    output logic       [         LINE_W-1:0]                    track_tag_flight_line,
     input  logic                                                tag_track_alloc_valid,
     input  logic                                                tag_track_alloc_victim,
     input  logic                                                tag_track_join_valid,
@@ -131,8 +132,6 @@ module nfm_rcache_track
   logic                       ready_pop;
   logic                       r1_valid_q;
   logic                       r1_first_q;
-  logic                       r1_last_q;
-  logic [TRACKER_INDEX_W-1:0] r1_tracker_q;
   logic [         LINE_W-1:0] r1_line_q;
   logic                       r1_take;
   logic                       pop;
@@ -191,8 +190,8 @@ module nfm_rcache_track
       if (chain_write) begin
         chain_free_q[chain_slot] <= 1'b0;
       end
-      if (r1_take && r1_last_q) begin
-        valid_q[r1_tracker_q] <= 1'b0;
+      if (pop_last) begin
+        valid_q[current_q] <= 1'b0;
       end
       if (data_track_victim_done) begin
         victim_pending_q[data_track_victim_id] <= 1'b0;
@@ -248,7 +247,13 @@ module nfm_rcache_track
   // DRAM reads and fills
   // ===========================================================================
 
+  // The read of a new tracker goes from T1 straight into the AR register, and
+  // waits here only behind a read that the DRAM has not taken
+  logic                       read_fifo_valid;
   logic [TRACKER_INDEX_W-1:0] read_fifo_id;
+  logic                       read_fifo_push;
+
+  assign read_fifo_push = tag_track_alloc_valid && (read_fifo_valid || !dram_track_read_ready);
 
   // One entry per tracker or slot, so these FIFOs never fill
   /* verilator lint_off PINCONNECTEMPTY */
@@ -258,18 +263,20 @@ module nfm_rcache_track
   ) u_read_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(tag_track_alloc_valid),
+      .push_valid(read_fifo_push),
       .push_data (free_id),
       .push_ready(),
-      .pop_valid (track_dram_read_valid),
+      .pop_valid (read_fifo_valid),
       .pop_data  (read_fifo_id),
       .pop_ready (dram_track_read_ready),
       .count     ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign track_dram_read_id     = read_fifo_id;
-  assign track_dram_read_record = record_q[read_fifo_id];
+  assign track_dram_read_valid = read_fifo_valid || tag_track_alloc_valid;
+  assign track_dram_read_id = read_fifo_valid ? read_fifo_id : free_id;
+  assign track_dram_read_record = read_fifo_valid ? record_q[read_fifo_id]
+                                                  : tag_track_op.op.record_index[INDEX_W-1:0];
 
   // One entry per tracker or slot, so these FIFOs never fill
   /* verilator lint_off PINCONNECTEMPTY */
@@ -343,10 +350,8 @@ module nfm_rcache_track
 
   always_ff @(posedge clk) begin
     if (pop) begin
-      r1_first_q   <= !started_q[current_q];
-      r1_last_q    <= pop_last;
-      r1_tracker_q <= current_q;
-      r1_line_q    <= line_q[current_q];
+      r1_first_q <= !started_q[current_q];
+      r1_line_q  <= line_q[current_q];
     end
   end
 
@@ -383,9 +388,12 @@ module nfm_rcache_track
     end
   end
   assign track_tag_pop_valid     = pop;
-  assign track_tag_release_valid = r1_take && r1_last_q;
-  assign track_tag_release_next  = pop ? pop_last : (r1_valid_q && r1_last_q && !r1_take);
-  assign track_tag_release_id    = r1_tracker_q;
-  assign track_tag_release_line  = r1_line_q;
+  // A tracker is free once its last operation leaves for the replay
+  // register, which holds its line until nfm_exec takes it.
+  assign track_tag_release_valid = pop_last;
+  assign track_tag_release_id    = current_q;
+  assign track_tag_release_line  = line_q[current_q];
+  assign track_tag_flight_valid  = r1_valid_q;
+  assign track_tag_flight_line   = r1_line_q;
 
 endmodule

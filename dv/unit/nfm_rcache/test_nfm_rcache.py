@@ -13,7 +13,7 @@ from cocotb.triggers import ReadOnly, RisingEdge
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 from rcache_env import (  # noqa: E402
-    DRAM_LATENCY, RECORDS, SETS, TRACKERS, WAYS, CheckFailure, Env, make_op)
+    CNT_CACHE_MISS, DRAM_LATENCY, RECORDS, SETS, TRACKERS, WAYS, CheckFailure, Env, make_op)
 from rcache_model import (  # noqa: E402
     ROP_EXPORT,
     ROP_EXPORT_RESET,
@@ -872,6 +872,62 @@ async def test_sweep_full_rate(dut):
         raise CheckFailure(f"record FIFO pushed back for {env.backpressure} cycles")
     if env.tracker_life_max > DRAM_LATENCY + 8:
         raise CheckFailure(f"tracker lived {env.tracker_life_max} cycles")
+    await finish(env)
+
+
+@cocotb.test()
+async def test_all_miss_dirty_rate(dut):
+    """Every access misses and evicts a dirty line, at the all-miss line rate."""
+    env = Env(dut, SEED + 17, initial=lambda index: bytes(64))
+    await env.start(200_000)
+    rng = env.rng
+    flows = Flows(rng)
+    env.dram.b_latency = (20, 90)
+
+    # Fill every way of every set with a dirty line
+    lines = SETS * WAYS
+    await offer_packets(env, [flows.update(index) for index in range(lines)], rate=RATE)
+    await env.settle()
+    valid = int(dut.u_tag.valid_q.value)
+    dirty = int(dut.u_tag.dirty_q.value)
+    if valid != (1 << lines) - 1 or dirty != valid:
+        raise CheckFailure("cache not full of dirty lines before the all-miss traffic")
+
+    # Records never cached before, over 65,536 indices
+    cycles = 6_000 if LONG else 3_000
+    count = int(cycles * RATE)
+    records = rng.sample(range(lines, min(RECORDS, 65536)), count)
+    misses = env.counters.get(CNT_CACHE_MISS, 0)
+    writes = env.dram.writes_issued
+    env.backpressure = 0
+    env.watch_trackers = True
+    slots_max = 0
+    start = env.cycle
+    credit = 0.0
+    pending = [flows.update(index) for index in records]
+    while pending:
+        credit += RATE
+        while credit >= 1.0 and pending:
+            env.packets.append(pending.pop(0))
+            credit -= 1.0
+        await env.step()
+        slots_max = max(slots_max, bin(int(dut.wb_tag_valid.value)).count("1"))
+    elapsed = env.cycle - start
+    await env.settle()
+    writebacks = env.dram.writes_issued - writes
+    dut._log.info(f"all-miss traffic of {count} operations in {elapsed} cycles: backpressure "
+                  f"{env.backpressure} cycles, FIFO occupancy at most {env.fifo_max}, "
+                  f"{env.dram.max_outstanding_reads} reads outstanding at most, tracker "
+                  f"lifetime at most {env.tracker_life_max} cycles, {slots_max} write-back "
+                  f"slots in use at most, {writebacks} write-backs")
+    if env.backpressure:
+        raise CheckFailure(f"record FIFO pushed back for {env.backpressure} cycles")
+    if env.tracker_life_max > DRAM_LATENCY + 8:
+        raise CheckFailure(f"tracker lived {env.tracker_life_max} cycles")
+    if env.counters.get(CNT_CACHE_MISS, 0) - misses != count:
+        raise CheckFailure(f"{env.counters.get(CNT_CACHE_MISS, 0) - misses} misses of {count}")
+    if writebacks != count:
+        raise CheckFailure(f"{writebacks} write-backs for {count} dirty victims")
     await finish(env)
 
 
