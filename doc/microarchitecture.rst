@@ -744,15 +744,13 @@ one cycle so that a miss parked on such a stale view is still woken (section
 
 An operation that T1 cannot finish in its cycle is parked instead of held
 (section 10.6). The arbiter ready and the T0 load come from flops only: the
-park's free count, the retry claim, the ready of the data stage, which drops
-while its skid register is full, and the room registers of the trackers, the
-chain buffer and the write-back buffer. An operation is taken only while
-each of these has one free entry for it and one for each operation in T0
-and T1. The free counts of the next cycle are registered as flags of at
-least one, two and three free entries, and the T1 allocation of the cycle
-only selects between two compares. The T1 action reaches no T0 load, no
-arbiter ready and no retry choice. The hit and miss counter increments leave
-``nfm_rcache`` through a register and count one cycle after the decision.
+park's free count, the retry claim and the ready of the data stage, which
+drops while its skid register is full. The arbiter keeps no trackers, chain
+entries or write-back slots in reserve for the operations in T0 and T1. A
+miss that finds none free in T1 is parked (section 10.2). The T1 action
+reaches no T0 load, no arbiter ready and no retry choice. The hit and miss
+counter increments leave ``nfm_rcache`` through a register and count one
+cycle after the decision.
 
 The sizes are parameters of ``nfm_rcache`` and its submodules, with the full
 sizes of the requirements as defaults. They are listed below.
@@ -788,32 +786,98 @@ operation enters ``nfm_exec``. An operation that reaches the tag stage in the
 cycle the chain ends joins it or follows it, and never passes it. Operations on
 other records pass (hit under miss).
 
-With one operation in its chain a tracker lives for the round trip plus at most
-8 cycles. Because of the room check of section 10.1, a miss or chain join
-never finds all trackers, chain entries or write-back slots in use, and the
-arbiter waits instead while they are short. Fills, replays and write-backs
-do not pass the tag stage, so they keep draining and the wait ends. A tracker
-freed in cycle c can be taken by an operation that reaches T1 in cycle c + 3.
-Should a miss or join still find no free entry, it is parked ready to retry,
-and while it is parked new misses and joins are parked as well, so that the
-park retries them in turn. A miss
-whose set has no way to take, or whose record waits for its B response, is
-parked until the event that frees it (section 10.6).
+The tracker lifetime for a chain of one operation is listed below, from the T1
+cycle that allocates it, with the DRAM taking the read at once and returning
+its beat 115 cycles after the handshake.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Cycle
+     - Event
+   * - 0
+     - T1 allocates the tracker and writes the operation into the chain
+       buffer. The read goes straight into the AR register, with the tracker
+       number as ID.
+   * - 1
+     - AR handshake.
+   * - 116
+     - R beat. The tracker number enters the ready FIFO and the beat is
+       registered.
+   * - 117
+     - Fill RAM write. The ready FIFO passes the tracker to the current
+       tracker register.
+   * - 118
+     - Chain pop with the fill RAM and chain RAM reads. The tracker is freed
+       at the end of the cycle.
+   * - 119
+     - The operation enters ``nfm_exec`` from the replay register, and T1 can
+       allocate the tracker to a new miss.
+
+A tracker is therefore busy for 119 cycles, the round trip plus 4, against
+the 123 cycles that 64 trackers allow at 0.5176 misses per cycle, and 64
+trackers serve 0.538 misses per cycle. Each further operation in the chain
+adds one cycle. A read goes through the read FIFO only while the AR register
+still holds an earlier read. The replay register holds the line of its
+operation until ``nfm_exec`` takes it, and the tag stage counts that line as
+in flight, so the way cannot be chosen as a victim in between.
+
+A miss or chain join that finds no free tracker, chain entry or write-back
+slot in T1 is parked ready to retry. While such an entry is parked, a new
+operation takes one of these only if at least two of each were free at the
+start of the cycle, so that the retry still finds one. The flag is formed
+from the free counts of the previous cycle and this cycle's T1 allocation,
+and registered. All-miss traffic at line rate keeps about 62 trackers busy,
+so the park is used for trackers only when misses bunch. Fills, replays and
+write-backs do not pass the tag stage, so they keep draining. A miss whose
+set has no way to take, or whose record waits for its B response, is parked
+until the event that frees it (section 10.6).
 
 The DRAM read beat is registered before it is written into the fill RAM,
 because a path from the port straight into the macro misses its hold time at
-the fast corner. The fill still costs no cycle. The ready FIFO and the current
-tracker register stand between the beat and the first replay read, so that
-read comes two cycles after the beat at the earliest, one cycle after the
-registered write.
+the fast corner. The ready FIFO and the current tracker register stand
+between the beat and the first replay read, so that read comes two cycles
+after the beat at the earliest, one cycle after the registered write.
 
 10.3 Write-Back Buffer
 ----------------------
 
 The write-back buffer holds 64 lines, one per write ID 64 to 127, from the
 eviction or flush read until the B response. A miss on a record that is in the
-buffer takes the line from it or waits, and never reads DRAM first, which keeps
-one DRAM transaction per record outstanding.
+buffer waits for the B response, and never reads DRAM first, which keeps one
+DRAM transaction per record outstanding.
+
+The lifetime of a write-back slot is listed below, from the T1 cycle that
+allocates it, with no wait in the data stage or on the DRAM write channels.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Cycle
+     - Event
+   * - 0
+     - T1 allocates the slot and sends the victim read to the data stage.
+   * - 1
+     - T2 reads the data array.
+   * - 2
+     - T3 writes the line into the slot RAM and the slot into the issue FIFO.
+   * - 3
+     - The issue FIFO passes the slot on, which loads the AW register and
+       reads the slot RAM into the W register.
+   * - 4
+     - AW and W handshakes.
+   * - 4 + B
+     - B response, B cycles after the handshakes. The slot is freed at the
+       end of the cycle.
+   * - 5 + B
+     - T1 can allocate the slot again.
+
+With write responses after 20 to 90 cycles a slot lives 25 to 95 cycles, so
+all-miss traffic with a dirty victim in every miss keeps at most about 50 of
+the 64 slots busy, and 64 slots leave room for the flush walk beside it. The
+slot count is kept equal to the tracker count, which fixes the write IDs.
 
 10.4 Held Operations and Forwarding
 -----------------------------------

@@ -50,7 +50,7 @@ Flushes in progress            1
 
 The tables are the tags and dirty bits, the trackers with their chains and fill data, the fill-order queue of the replay port, the write-back buffer, the park, and the flush state. The data array read returns the line as it was at the start of the cycle. The two 32-bit halves of nfm_exec are one step.
 
-A record operation never waits in the tag stage. A miss that finds no eligible way, or whose record waits for its B response, is parked at the tail of the park, and so is every later miss and every later operation of a parked record. A hit that finds X held, and a miss or chain join that finds no free tracker or chain entry, is parked ready to retry. While an entry waits for a tracker or a chain entry, a new chain join is parked as well. Since all records share one set, only the head of the park can retry. The head is woken by a freed tracker, by a B response, by the departure of the retry ahead of it, or at once when a way is held only by X or E2 or when it was parked for a busy resource. A woken head takes the tag stage ahead of the arbiter at any later edge, and a retry that still cannot finish returns to the head. An event that comes while the head is in the tag stage is kept for it. A flush step still waits in the tag stage.
+A record operation never waits in the tag stage. A miss that finds no eligible way, or whose record waits for its B response, is parked at the tail of the park, and so is every later miss and every later operation of a parked record. A hit that finds X held, and a miss or chain join that finds no free tracker or chain entry, is parked ready to retry. While an entry waits for a tracker or a chain entry, a new chain join is parked as well, unless two trackers, two chain entries and two write-back slots are free, which never holds at the model's sizes. Since all records share one set, only the head of the park can retry. The head is woken by a freed tracker, by a B response, by the departure of the retry ahead of it, or at once when a way is held only by X or E2 or when it was parked for a busy resource. A woken head takes the tag stage ahead of the arbiter at any later edge, and a retry that still cannot finish returns to the head. An event that comes while the head is in the tag stage is kept for it. A flush step still waits in the tag stage.
 
 The model runs at two sizes, listed below. Size B is the one written in the file. Size A is a copy made by ``model/run.sh`` that trades a way for a record, so that misses of several records park in a full set.
 
@@ -224,11 +224,11 @@ The models forced the following decisions. Each is stated as it should read in t
 2. The snoop includes the read cycle because the data array read returns the line from before a write in the same cycle. Without it, an update that follows another on the same line after a one-cycle gap reads the line in the cycle in which the first is written, gets the old line, and nothing forwards to it (test 10). The RAM wrapper needs no bypass for this.
 3. nfm_exec forwards the line of its write stage to an operation entering its first stage on the same line. With decision 1 no other forwarding path is needed.
 4. Once the replay port starts a chain it sends one operation per cycle until the chain is empty, and no other chain comes between. Each operation after the first takes its line from the forwarding of decision 3. Fills are replayed in the order in which they return.
-5. A tracker is freed in the cycle its last chained operation enters nfm_exec, unless an operation joins its chain in that cycle. The joining operation replays in the next cycle (test 11).
+5. A tracker is freed in the cycle its last chained operation enters nfm_exec, unless an operation joins its chain in that cycle. The joining operation replays in the next cycle (test 11). The RTL frees it one cycle earlier, when the last operation leaves the chain for the replay register, and counts the line of the replay register as in flight until nfm_exec takes it.
 6. A victim way has no tracker, no operation in the exec input register and no write in the nfm_exec write stage (tests 4 and 12).
 7. A miss on a record whose write-back waits for its B response is parked until that B response, and its DRAM read follows it. The miss never takes the data from the write-back buffer (test 1). The message model still lets such a miss take a tracker that waits for the B response, which orders the DRAM read the same way.
 8. An invalidate that misses takes a tracker and a victim like any miss. It marks its line dirty, issues no DRAM read and is ready for replay at once, and later operations on the record join its chain.
-9. A record operation never waits at the tag stage. A miss that finds no free tracker, no free chain entry, or a dirty victim and a full write-back buffer is parked ready to retry, and so is a join while the chain buffer is full and a hit while the exec input register is held. While an operation is parked for a tracker or a chain entry, new misses and joins are parked as well, so that the retries take the freed resources in turn. A miss that finds no eligible way is parked until an event frees one (decision 16). Replays, fills and write-backs never wait for the tag stage (tests 5 and 13).
+9. A record operation never waits at the tag stage. A miss that finds no free tracker, no free chain entry, or a dirty victim and a full write-back buffer is parked ready to retry, and so is a join while the chain buffer is full and a hit while the exec input register is held. While an operation is parked for a tracker or a chain entry, new misses and joins are parked as well unless at least two of each are free, so that a retry always finds the freed resource. A miss that finds no eligible way is parked until an event frees one (decision 16). Replays, fills and write-backs never wait for the tag stage (tests 5 and 13).
 10. A refused export credit claim leaves the line and its dirty bit unchanged (test 2).
 11. A write that changes a record sets the dirty bit. A line that has been filled and then only exported stays clean, and a clean line always equals the write-back entry of its record, or DRAM when there is none.
 12. The flush request takes the arbiter grant in its own cycle, which is the flush point. Every operation passes the arbiter either before or after it.
@@ -268,7 +268,8 @@ The pipeline model also leaves out the following:
 - T0 and T1 of the RTL tag stage, which are one stage T here. The RTL forms the valid, dirty, held and match masks of a set in T0, one cycle before the T1 decision, with the update of that cycle's T1 decision merged in, and it delays the tracker and B events of the park by one more cycle to match. The model decides on the state of the cycle itself, so neither the one-cycle-old view nor the delayed events are modelled. The record cache unit tests and the record order proof cover them,
 - the race of a retry in T0 or T1 with a new operation of its record in the other stage. The RTL keeps the entry of a retry valid until the retry leaves, so the new operation still finds it,
 - the data stage of the RTL, of which X stands for the room that a hit or an invalidate needs,
-- the room check of the RTL arbiter, which takes an operation only while trackers, chain entries and write-back slots have room for it and for the operations in T0 and T1. The model takes any operation, so it checks the parking of a miss or join that finds no tracker or chain entry, which the RTL keeps only as a fallback,
+- the replay register of the RTL between the chain and nfm_exec, which nfm_exec takes at once here. The RTL frees the tracker when the last operation enters that register and counts its line as in flight, which the record order proof and the unit tests cover,
+- the spare rule with more than one tracker, because the model has one. A new miss or join beside an entry parked for a resource is parked here in every case,
 - a flush step that parks for another pass over its set. Here it waits in the tag stage, as it did before the RTL parked it,
 - the retry order of the RTL park among several sets, and the hit or join parked for room that waits for no older entry of its set. Here every entry waits behind the head. Whether parked operations retry in turn (a liveness property) is not checked, only that the record path drains once the sources stop,
 - the park reserve of 5 entries and the retry choice among sets, because the model has one tag stage and one set. The reserve is checked by an assertion in the RTL checker instead,

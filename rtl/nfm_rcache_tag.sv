@@ -42,13 +42,14 @@ module nfm_rcache_tag
     input  logic       [  CHAIN_COUNT_W-1:0]                    track_tag_chain_free_count,
     input  logic                                                track_tag_pop_valid,
     input  logic                                                track_tag_release_valid,
-    input  logic                                                track_tag_flight_valid,
-    input  logic       [         LINE_W-1:0]                    track_tag_flight_line,
     input  logic       [TRACKER_INDEX_W-1:0]                    track_tag_release_id,
-    // Only the set of a freed tracker line or write-back line is read
+    // Line bits above the set are zero at reduced sizes, and only the set of
+    // a freed tracker line or write-back line is read
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic       [         LINE_W-1:0]                    track_tag_release_line,
+    input  logic       [         LINE_W-1:0]                    track_tag_flight_line,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                                track_tag_flight_valid,
     output logic                                                tag_track_alloc_valid,
     output logic                                                tag_track_alloc_victim,
     output logic                                                tag_track_join_valid,
