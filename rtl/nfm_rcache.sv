@@ -143,6 +143,8 @@ module nfm_rcache
   logic                    arb_tag_valid;
   rcache_op_t              arb_tag_op;
   logic                    tag_arb_ready;
+  logic                    tag_arb_room;
+  logic                    tag_arb_slot_room;
   logic                    tag_flush_step_done;
   logic                    flush_wb_note;
   logic                    flush_wb_mark;
@@ -174,6 +176,8 @@ module nfm_rcache
       .arb_tag_valid       (arb_tag_valid),
       .arb_tag_op          (arb_tag_op),
       .tag_arb_ready       (tag_arb_ready),
+      .tag_arb_room        (tag_arb_room),
+      .tag_arb_slot_room   (tag_arb_slot_room),
       .arb_cmd_fence_passed(rcache_cmd_fence_passed)
   );
 
@@ -264,6 +268,8 @@ module nfm_rcache
       .arb_tag_valid             (arb_tag_valid),
       .arb_tag_op                (arb_tag_op),
       .tag_arb_ready             (tag_arb_ready),
+      .tag_arb_room              (tag_arb_room),
+      .tag_arb_slot_room         (tag_arb_slot_room),
       .track_tag_valid           (track_tag_valid),
       .track_tag_record          (track_tag_record),
       .track_tag_line            (track_tag_line),

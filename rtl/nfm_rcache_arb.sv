@@ -37,6 +37,8 @@ module nfm_rcache_arb
     output logic       arb_tag_valid,
     output rcache_op_t arb_tag_op,
     input  logic       tag_arb_ready,
+    input  logic       tag_arb_room,
+    input  logic       tag_arb_slot_room,
 
     // Fence marker passed
     output logic arb_cmd_fence_passed
@@ -69,22 +71,30 @@ module nfm_rcache_arb
   // ===========================================================================
 
   logic    any_valid;
+  logic    cmd_valid;
+  logic    scan_valid;
+  logic    flush_valid;
   source_e source;
 
-  assign any_valid = fifo_arb_valid || cmd_arb_valid || scan_arb_valid || flush_arb_valid;
+  // Sources other than packet updates wait while trackers or write-back
+  // slots run short, aged or not
+  assign cmd_valid   = cmd_arb_valid && tag_arb_room;
+  assign scan_valid  = scan_arb_valid && tag_arb_room;
+  assign flush_valid = flush_arb_valid && tag_arb_slot_room;
+  assign any_valid   = fifo_arb_valid || cmd_valid || scan_valid || flush_valid;
 
   always_comb begin
-    if (cmd_arb_valid && cmd_aged) begin
+    if (cmd_valid && cmd_aged) begin
       source = SOURCE_CMD;
-    end else if (scan_arb_valid && scan_aged) begin
+    end else if (scan_valid && scan_aged) begin
       source = SOURCE_SCAN;
-    end else if (flush_arb_valid && flush_aged) begin
+    end else if (flush_valid && flush_aged) begin
       source = SOURCE_FLUSH;
     end else if (fifo_arb_valid) begin
       source = SOURCE_PACKET;
-    end else if (cmd_arb_valid) begin
+    end else if (cmd_valid) begin
       source = SOURCE_CMD;
-    end else if (scan_arb_valid) begin
+    end else if (scan_valid) begin
       source = SOURCE_SCAN;
     end else begin
       source = SOURCE_FLUSH;

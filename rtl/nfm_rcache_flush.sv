@@ -43,6 +43,10 @@ module nfm_rcache_flush
 
   localparam int unsigned STEP_COUNT_W = 4;
 
+  // Steps past the arbiter at once, enough for one step per cycle through T0
+  // and T1 while keeping the steps that wait in the park few
+  localparam int unsigned STEP_LIMIT = 3;
+
   flush_state_e                    state_q;
   logic                            epoch_q;
   logic                            request_pending_q;
@@ -143,7 +147,10 @@ module nfm_rcache_flush
     end
   end
 
-  assign flush_arb_valid       = (state_q == FLUSH_WALK) && !walk_issued_q;
+  logic step_room;
+
+  assign step_room             = steps_q < STEP_COUNT_W'(STEP_LIMIT);
+  assign flush_arb_valid       = (state_q == FLUSH_WALK) && !walk_issued_q && step_room;
   assign flush_arb_set         = set_q;
   assign flush_arb_epoch       = epoch_q;
   assign flush_wb_note         = start;

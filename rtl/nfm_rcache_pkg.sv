@@ -24,6 +24,7 @@ package nfm_rcache_pkg;
   localparam int unsigned PARK_COUNT = 16;
   localparam int unsigned PARK_SMALL_COUNT = 8;
   localparam int unsigned PARK_RESERVE = 5;
+  localparam int unsigned ARBITER_ROOM = 4;
 
   localparam logic [DRAM_ID_W-1:0] WRITE_ID_BASE = DRAM_ID_W'(TRACKERS);
 
@@ -32,6 +33,12 @@ package nfm_rcache_pkg;
   // Parked misses, fewer for builds with few trackers
   function automatic int unsigned park_entries(input int unsigned tracker_count);
     return (tracker_count < 16) ? PARK_SMALL_COUNT : PARK_COUNT;
+  endfunction
+
+  // Free trackers, chain entries and write-back slots that sources other
+  // than packet updates leave at the arbiter, one for builds with few trackers
+  function automatic int unsigned arbiter_room(input int unsigned tracker_count);
+    return (tracker_count < 16) ? 1 : ARBITER_ROOM;
   endfunction
 
   // ===========================================================================

@@ -18,7 +18,8 @@ module nfm_rcache_tag
     localparam int unsigned SLOT_W          = $clog2(SLOT_COUNT),
     localparam int unsigned CHAIN_COUNT_W   = $clog2(2 * TRACKER_COUNT) + 1,
     localparam int unsigned PARK_ENTRIES    = park_entries(TRACKER_COUNT),
-    localparam int unsigned PARK_INDEX_W    = $clog2(PARK_ENTRIES)
+    localparam int unsigned PARK_INDEX_W    = $clog2(PARK_ENTRIES),
+    localparam int unsigned ROOM_COUNT      = arbiter_room(TRACKER_COUNT)
 ) (
     input logic clk,
     input logic rst_n,
@@ -27,6 +28,8 @@ module nfm_rcache_tag
     input  logic       arb_tag_valid,
     input  rcache_op_t arb_tag_op,
     output logic       tag_arb_ready,
+    output logic       tag_arb_room,
+    output logic       tag_arb_slot_room,
 
     // Miss trackers
     input  logic       [  TRACKER_COUNT-1:0]                    track_tag_valid,
@@ -189,6 +192,8 @@ module nfm_rcache_tag
   // parked operation takes T0 in a cycle without a new operation, or claims
   // the next cycle from the arbiter.
   logic                                                  spare_q;
+  logic                                                  room_q;
+  logic                                                  slot_room_q;
 
   assign tag_arb_ready = open_q && park_space && data_tag_ready && !retry_claim_q;
   assign arb_take      = tag_arb_ready && arb_tag_valid;
@@ -202,6 +207,9 @@ module nfm_rcache_tag
   logic                     tracker_spare;
   logic                     chain_spare;
   logic                     slot_spare;
+  logic                     tracker_room;
+  logic                     chain_room;
+  logic                     slot_room;
 
   assign tracker_next = track_tag_free_count + (TRACKER_INDEX_W + 1)'(track_tag_release_valid);
   assign chain_next = (CHAIN_COUNT_W + 1)'(track_tag_chain_free_count)
@@ -216,16 +224,35 @@ module nfm_rcache_tag
   assign slot_spare = tag_wb_alloc_valid ? (slot_next > (SLOT_W + 1)'(2))
                                          : (slot_next > (SLOT_W + 1)'(1));
 
+  // At least ROOM_COUNT free in the next cycle. Command operations and
+  // timeout checks wait for all three at the arbiter and flush steps for the
+  // slots, so that packet updates keep what they need at line rate.
+  assign tracker_room = tag_track_alloc_valid
+      ? (tracker_next > (TRACKER_INDEX_W + 1)'(ROOM_COUNT))
+      : (tracker_next > (TRACKER_INDEX_W + 1)'(ROOM_COUNT - 1));
+  assign chain_room = (tag_track_alloc_valid || tag_track_join_valid)
+      ? (chain_next > (CHAIN_COUNT_W + 1)'(ROOM_COUNT))
+      : (chain_next > (CHAIN_COUNT_W + 1)'(ROOM_COUNT - 1));
+  assign slot_room = tag_wb_alloc_valid ? (slot_next > (SLOT_W + 1)'(ROOM_COUNT))
+                                        : (slot_next > (SLOT_W + 1)'(ROOM_COUNT - 1));
+
+  assign tag_arb_room = room_q;
+  assign tag_arb_slot_room = slot_room_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       t0_valid_q    <= 1'b0;
       t1_valid_q    <= 1'b0;
       open_q        <= 1'b0;
       spare_q       <= 1'b0;
+      room_q        <= 1'b0;
+      slot_room_q   <= 1'b0;
       retry_claim_q <= 1'b0;
     end else begin
       open_q        <= 1'b1;
       spare_q       <= tracker_spare && chain_spare && slot_spare;
+      room_q        <= tracker_room && chain_room && slot_room;
+      slot_room_q   <= slot_room;
       retry_claim_q <= park_retry_valid && !retry_take;
       t0_valid_q    <= arb_take || retry_take;
       t1_valid_q    <= t0_valid_q;

@@ -88,6 +88,7 @@ module nfm_rcache_checker
     input logic       arb_tag_valid,
     input rcache_op_t arb_tag_op,
     input logic       tag_arb_ready,
+    input logic       tag_arb_room,
     input logic       t1_valid,
     input logic       t1_follow,
     input logic       t1_hit,
@@ -192,7 +193,8 @@ module nfm_rcache_checker
   assert property (32'(fifo_count) <= RECORD_FIFO_DEPTH)
   else $error("record FIFO over its depth");
 
-  // Age limit: a waiting command or check is taken within the limit
+  // Age limit: a waiting command or check is taken within the limit, counted
+  // in cycles in which the arbiter has room for it
   logic [7:0] cmd_wait_q;
   logic [7:0] scan_wait_q;
 
@@ -203,12 +205,12 @@ module nfm_rcache_checker
     end else begin
       if (!cmd_rcache_op_valid || cmd_rcache_op_ready) begin
         cmd_wait_q <= '0;
-      end else if (tag_arb_ready) begin
+      end else if (tag_arb_ready && tag_arb_room) begin
         cmd_wait_q <= cmd_wait_q + 1'b1;
       end
       if (!export_rcache_op_valid || export_rcache_op_ready) begin
         scan_wait_q <= '0;
-      end else if (tag_arb_ready) begin
+      end else if (tag_arb_ready && tag_arb_room) begin
         scan_wait_q <= scan_wait_q + 1'b1;
       end
     end
@@ -706,6 +708,7 @@ bind nfm_rcache nfm_rcache_checker #(
     .arb_tag_valid(arb_tag_valid),
     .arb_tag_op(arb_tag_op),
     .tag_arb_ready(tag_arb_ready),
+    .tag_arb_room(tag_arb_room),
     .t1_valid(u_tag.t1_valid_q),
     .t1_follow(u_tag.follow),
     .t1_hit(u_tag.hit),
