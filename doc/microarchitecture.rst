@@ -687,10 +687,15 @@ more (a registered flag).
 
 ``nfm_rcache`` takes one record operation per cycle from its arbiter, in the
 priority order packet updates, command operations, then timeout checks and
-flush steps, with an age limit so that no input waits forever. Fills and their
-chains do not pass the arbiter. The cache has 1,024 sets of 8 ways, selected by
-record index bits 9:0, and the tag is index bits 19:10. The stage plan is
-listed below.
+flush steps, with an age limit so that no input waits forever. Command
+operations and timeout checks are taken only while at least four trackers,
+four chain entries and four write-back slots are free, and flush steps only
+while four write-back slots are free, aged or not (one of each in a build
+with fewer than 16 trackers). Packet updates therefore keep the trackers
+that all-miss traffic needs at line rate, and the other sources use what is
+left. Fills and their chains do not pass the arbiter. The cache has 1,024
+sets of 8 ways, selected by record index bits 9:0, and the tag is index bits
+19:10. The stage plan is listed below.
 
 .. list-table::
    :header-rows: 1
@@ -745,9 +750,11 @@ one cycle so that a miss parked on such a stale view is still woken (section
 An operation that T1 cannot finish in its cycle is parked instead of held
 (section 10.6). The arbiter ready and the T0 load come from flops only: the
 park's free count, the retry claim and the ready of the data stage, which
-drops while its skid register is full. The arbiter keeps no trackers, chain
-entries or write-back slots in reserve for the operations in T0 and T1. A
-miss that finds none free in T1 is parked (section 10.2). The T1 action
+drops while its skid register is full. For packet updates the arbiter keeps
+no trackers, chain entries or write-back slots in reserve for the
+operations in T0 and T1. A miss that finds none free in T1 is parked
+(section 10.2). The room flags of the other sources are formed from the free
+counts of the previous cycle and that cycle's T1 allocation, and registered. The T1 action
 reaches no T0 load, no arbiter ready and no retry choice. The hit and miss
 counter increments leave ``nfm_rcache`` through a register and count one
 cycle after the decision.
@@ -763,7 +770,8 @@ CACHE_WAY_COUNT    8        way index width, pseudo-LRU tree of
                             CACHE_WAY_COUNT - 1 bits
 TRACKER_COUNT      64       tracker index, write-back slots (the same
                             count), chain entries (twice the count), park
-                            entries (8 below 16 trackers)
+                            entries (8 below 16 trackers), arbiter room (1
+                            below 16 trackers)
 RECORD_COUNT       2^20     record index width and tag width
 =================  =======  ===============================================
 
@@ -782,7 +790,7 @@ at one per cycle, rounded up). When the fill returns, the chain replays through
 the replay port straight into ``nfm_exec``, in order, because the tracker
 already holds the set and the way. The replay port has priority over the tag
 stage at the input of ``nfm_exec``. The tracker is freed when its last chained
-operation enters ``nfm_exec``. An operation that reaches the tag stage in the
+operation leaves the chain for the replay register. An operation that reaches the tag stage in the
 cycle the chain ends joins it or follows it, and never passes it. Operations on
 other records pass (hit under miss).
 
@@ -874,10 +882,12 @@ allocates it, with no wait in the data stage or on the DRAM write channels.
    * - 5 + B
      - T1 can allocate the slot again.
 
-With write responses after 20 to 90 cycles a slot lives 25 to 95 cycles, so
-all-miss traffic with a dirty victim in every miss keeps at most about 50 of
-the 64 slots busy, and 64 slots leave room for the flush walk beside it. The
-slot count is kept equal to the tracker count, which fixes the write IDs.
+With write responses after 20 to 90 cycles a slot lives 25 to 95 cycles. All-miss
+traffic with a dirty victim in every miss then keeps about 32 slots busy on
+average and 39 at most in the record cache unit test
+(``test_all_miss_dirty_rate``), so 64 slots leave room for the flush walk
+beside it. The slot count is kept equal to the tracker count, which fixes the
+write IDs.
 
 10.4 Held Operations and Forwarding
 -----------------------------------
@@ -898,7 +908,9 @@ A flush request marks its flush point at the arbiter. The walker first notes
 the busy trackers and the operations in flight between arbiter and data write
 at that point, and waits until all of them have written their lines. It then
 walks the 1,024 sets through the arbiter as flush steps, and each dirty line is
-read into the write-back buffer and marked clean. A step writes one line per
+read into the write-back buffer and marked clean. At most three steps are past
+the arbiter at a time, which keeps one step per cycle through T0 and T1 and
+limits the park entries that steps hold. A step writes one line per
 pass through T1. A step with more dirty lines, or one that waits for a
 write-back slot or for the B response of a line of its set, is parked and
 looks at its set again when it retries. It keeps the ways already written in

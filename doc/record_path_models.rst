@@ -102,19 +102,17 @@ Cover properties make sure that the runs reach the collisions of interest. Both 
 3 Results
 =========
 
-The results below come from ``model/run.sh``, which ``make model`` runs. Each model is translated with ``rumur FILE --output X.c``, compiled with ``cc -O2 -mcx16 -o X X.c -lpthread`` and run with a limit of 300 s. The machine had 8 hardware threads and was shared with other work at a load average between 27 and 44, so the times are those of a heavily loaded machine.
+The results below come from ``model/run.sh``, which ``make model`` runs. Each model is translated with ``rumur FILE --output X.c``, compiled with ``cc -O2 -mcx16 -o X X.c -lpthread`` and run with a limit of 300 s. The machine had 8 hardware threads and was shared with other work at a load average of about 20 to 27, so the times are those of a heavily loaded machine.
 
 =====================  ===========  ==========  ===========  =========
 Model                  States       Rules       State size   Time
 =====================  ===========  ==========  ===========  =========
-nfm_rcache_msg         953,218      3,981,072   151 bits     62 s
-nfm_rcache_pipe        1,317,008    12,501,426  160 bits     121 s
-nfm_rcache_pipe_a      305,808      3,938,486   146 bits     28 s
+nfm_rcache_msg         953,218      3,981,072   151 bits     47 s
+nfm_rcache_pipe        1,317,008    12,501,426  160 bits     142 s
+nfm_rcache_pipe_a      305,808      3,938,486   146 bits     32 s
 =====================  ===========  ==========  ===========  =========
 
-The two pipeline rows come from the model in which the tag stage parks what it cannot finish. Both models were translated, compiled and run alone with the options above, passed and reached every cover. The message model row and the bug copies below are those of the earlier pipeline model and were not run again with it.
-
-Every model passed with every cover reached. Each bug copy removes one rule from a model and is translated with ``--symmetry-reduction off --counterexample-trace full``, so that the records and trackers keep their names along the trace. The whole run, including 25 compilations, took 2,251 s, most of it in the compiler on the loaded machine. Every bug copy stopped with its expected counterexample, except that pipe_replay_port stopped on the data property while the script still expected a deadlock. The script now expects that counterexample (see below), and the copy, run again alone with the same options, stopped with it. The bug copies and the properties that stopped them are listed below. The traces are left in the build folder as ``NAME.log`` and ``NAME.trace``, and the test numbers refer to section 6.
+The rows come from one run of ``make model`` on the pipeline model with the spare rule of decision 9, in which the tag stage parks what it cannot finish. Every model passed with every cover reached. Each bug copy removes one rule from a model and is translated with ``--symmetry-reduction off --counterexample-trace full``, so that the records and trackers keep their names along the trace. The whole run, including 25 compilations, took 1,019 s, most of it in the compiler on the loaded machine. Every bug copy stopped with its expected counterexample. The bug copies and the properties that stopped them are listed below. The traces are left in the build folder as ``NAME.log`` and ``NAME.trace``, and the test numbers refer to section 6.
 
 .. list-table::
    :header-rows: 1
@@ -264,7 +262,7 @@ The pipeline model also leaves out the following:
 - the clean-line invariant of the message model,
 - a second miss tracker, and more than two operations of one record in flight (the arbiter holds back a third), both cut to stay within the limit on a loaded machine,
 - two ways and three records in one run, which are covered by the two sizes instead,
-- separate packet and command inputs to the arbiter, which are one choice per edge here,
+- separate packet and command inputs to the arbiter, which are one choice per edge here. The RTL arbiter holds command operations, timeout checks and flush steps back while few trackers or write-back slots are free. For operations that is one of the choices the model makes at each edge, and for a flush step it stands in for the step's wait in the tag stage for the write-back slot,
 - T0 and T1 of the RTL tag stage, which are one stage T here. The RTL forms the valid, dirty, held and match masks of a set in T0, one cycle before the T1 decision, with the update of that cycle's T1 decision merged in, and it delays the tracker and B events of the park by one more cycle to match. The model decides on the state of the cycle itself, so neither the one-cycle-old view nor the delayed events are modelled. The record cache unit tests and the record order proof cover them,
 - the race of a retry in T0 or T1 with a new operation of its record in the other stage. The RTL keeps the entry of a retry valid until the retry leaves, so the new operation still finds it,
 - the data stage of the RTL, of which X stands for the room that a hit or an invalidate needs,
