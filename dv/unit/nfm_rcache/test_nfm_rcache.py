@@ -877,7 +877,8 @@ async def test_sweep_full_rate(dut):
 
 @cocotb.test()
 async def test_all_miss_dirty_rate(dut):
-    """Every access misses and evicts a dirty line, at the all-miss line rate."""
+    """Every access misses and evicts a dirty line, at the all-miss line rate and then
+    in a burst of one per cycle on distinct sets."""
     env = Env(dut, SEED + 17, initial=lambda index: bytes(64))
     await env.start(200_000)
     rng = env.rng
@@ -900,6 +901,7 @@ async def test_all_miss_dirty_rate(dut):
     misses = env.counters.get(CNT_CACHE_MISS, 0)
     writes = env.dram.writes_issued
     env.backpressure = 0
+    env.fifo_max = 0
     env.watch_trackers = True
     slots_max = 0
     start = env.cycle
@@ -920,14 +922,37 @@ async def test_all_miss_dirty_rate(dut):
                   f"{env.dram.max_outstanding_reads} reads outstanding at most, tracker "
                   f"lifetime at most {env.tracker_life_max} cycles, {slots_max} write-back "
                   f"slots in use at most, {writebacks} write-backs")
-    if env.backpressure:
-        raise CheckFailure(f"record FIFO pushed back for {env.backpressure} cycles")
+    # A second operation in the record FIFO means the arbiter let one wait
+    if env.backpressure or env.fifo_max > 1:
+        raise CheckFailure(f"record FIFO pushed back for {env.backpressure} cycles, "
+                           f"held {env.fifo_max} operations")
     if env.tracker_life_max > DRAM_LATENCY + 8:
         raise CheckFailure(f"tracker lived {env.tracker_life_max} cycles")
     if env.counters.get(CNT_CACHE_MISS, 0) - misses != count:
         raise CheckFailure(f"{env.counters.get(CNT_CACHE_MISS, 0) - misses} misses of {count}")
     if writebacks != count:
         raise CheckFailure(f"{writebacks} write-backs for {count} dirty victims")
+
+    # Back-to-back misses on distinct sets, each with a dirty victim
+    used = set(records)
+    burst = []
+    for set_index in rng.sample(range(SETS), 48):
+        index = set_index + SETS * rng.randrange(WAYS, min(RECORDS, 65536) // SETS)
+        while index in used:
+            index = set_index + SETS * rng.randrange(WAYS, min(RECORDS, 65536) // SETS)
+        burst.append(index)
+    misses = env.counters.get(CNT_CACHE_MISS, 0)
+    writes = env.dram.writes_issued
+    env.fifo_max = 0
+    await offer_packets(env, [flows.update(index) for index in burst], rate=1.0)
+    await env.settle()
+    dut._log.info(f"burst of {len(burst)} misses at one per cycle: FIFO occupancy at most "
+                  f"{env.fifo_max}, backpressure {env.backpressure} cycles")
+    if env.backpressure or env.fifo_max > 1:
+        raise CheckFailure(f"burst not taken at one per cycle: FIFO held {env.fifo_max}")
+    if (env.counters.get(CNT_CACHE_MISS, 0) - misses != len(burst)
+            or env.dram.writes_issued - writes != len(burst)):
+        raise CheckFailure("burst operations did not all miss and write back")
     await finish(env)
 
 
