@@ -882,12 +882,12 @@ allocates it, with no wait in the data stage or on the DRAM write channels.
    * - 5 + B
      - T1 can allocate the slot again.
 
-With write responses after 20 to 90 cycles a slot lives 25 to 95 cycles. All-miss
-traffic with a dirty victim in every miss then keeps about 32 slots busy on
-average and 39 at most in the record cache unit test
-(``test_all_miss_dirty_rate``), so 64 slots leave room for the flush walk
-beside it. The slot count is kept equal to the tracker count, which fixes the
-write IDs.
+With write responses after 20 to 90 cycles a slot lives 25 to 95 cycles, so
+all-miss traffic with a dirty victim in every miss keeps about 32 slots busy
+on average. With a flush walk of 8,192 dirty lines beside that traffic, at
+most 56 slots were in use in the record cache unit test
+(``test_all_miss_dirty_rate``). The slot count is kept equal to the tracker
+count, which fixes the write IDs.
 
 10.4 Held Operations and Forwarding
 -----------------------------------

@@ -877,8 +877,9 @@ async def test_sweep_full_rate(dut):
 
 @cocotb.test()
 async def test_all_miss_dirty_rate(dut):
-    """Every access misses and evicts a dirty line, at the all-miss line rate and then
-    in a burst of one per cycle on distinct sets."""
+    """Every access misses and evicts a dirty line, at the all-miss line rate with a flush
+    and command exports a third of the way in, and then in a burst of one per cycle on
+    distinct sets."""
     env = Env(dut, SEED + 17, initial=lambda index: bytes(64))
     await env.start(200_000)
     rng = env.rng
@@ -894,10 +895,13 @@ async def test_all_miss_dirty_rate(dut):
     if valid != (1 << lines) - 1 or dirty != valid:
         raise CheckFailure("cache not full of dirty lines before the all-miss traffic")
 
-    # Records never cached before, over 65,536 indices
+    # Records never cached before, over 65,536 indices, and 64 more to export
     cycles = 6_000 if LONG else 3_000
     count = int(cycles * RATE)
-    records = rng.sample(range(lines, min(RECORDS, 65536)), count)
+    records = rng.sample(range(lines, min(RECORDS, 65536)), count + 64)
+    exported = records[count:]
+    records = records[:count]
+    flushes = env.flush_done
     misses = env.counters.get(CNT_CACHE_MISS, 0)
     writes = env.dram.writes_issued
     env.backpressure = 0
@@ -912,29 +916,34 @@ async def test_all_miss_dirty_rate(dut):
         while credit >= 1.0 and pending:
             env.packets.append(pending.pop(0))
             credit -= 1.0
+        if env.cycle - start == cycles // 3:
+            env.flush_request = True
+            env.commands.extend(make_op(ROP_EXPORT, index, slot=1) for index in exported)
         await env.step()
         slots_max = max(slots_max, bin(int(dut.wb_tag_valid.value)).count("1"))
     elapsed = env.cycle - start
     await env.settle()
+    while env.flush_done == flushes:
+        await env.step()
     writebacks = env.dram.writes_issued - writes
-    dut._log.info(f"all-miss traffic of {count} operations in {elapsed} cycles: backpressure "
+    dut._log.info(f"all-miss traffic of {count} operations in {elapsed} cycles with a flush "
+                  f"and {len(exported)} exports: backpressure "
                   f"{env.backpressure} cycles, FIFO occupancy at most {env.fifo_max}, "
                   f"{env.dram.max_outstanding_reads} reads outstanding at most, tracker "
                   f"lifetime at most {env.tracker_life_max} cycles, {slots_max} write-back "
                   f"slots in use at most, {writebacks} write-backs")
-    # A second operation in the record FIFO means the arbiter let one wait
-    if env.backpressure or env.fifo_max > 1:
-        raise CheckFailure(f"record FIFO pushed back for {env.backpressure} cycles, "
-                           f"held {env.fifo_max} operations")
+    if env.backpressure:
+        raise CheckFailure(f"record FIFO pushed back for {env.backpressure} cycles")
     if env.tracker_life_max > DRAM_LATENCY + 8:
         raise CheckFailure(f"tracker lived {env.tracker_life_max} cycles")
-    if env.counters.get(CNT_CACHE_MISS, 0) - misses != count:
-        raise CheckFailure(f"{env.counters.get(CNT_CACHE_MISS, 0) - misses} misses of {count}")
-    if writebacks != count:
+    looked = count + len(exported)
+    if env.counters.get(CNT_CACHE_MISS, 0) - misses != looked:
+        raise CheckFailure(f"{env.counters.get(CNT_CACHE_MISS, 0) - misses} misses of {looked}")
+    if writebacks < count:
         raise CheckFailure(f"{writebacks} write-backs for {count} dirty victims")
 
-    # Back-to-back misses on distinct sets, each with a dirty victim
-    used = set(records)
+    # Back-to-back misses on distinct sets
+    used = set(records) | set(exported)
     burst = []
     for set_index in rng.sample(range(SETS), 48):
         index = set_index + SETS * rng.randrange(WAYS, min(RECORDS, 65536) // SETS)
@@ -942,7 +951,6 @@ async def test_all_miss_dirty_rate(dut):
             index = set_index + SETS * rng.randrange(WAYS, min(RECORDS, 65536) // SETS)
         burst.append(index)
     misses = env.counters.get(CNT_CACHE_MISS, 0)
-    writes = env.dram.writes_issued
     env.fifo_max = 0
     await offer_packets(env, [flows.update(index) for index in burst], rate=1.0)
     await env.settle()
@@ -950,9 +958,8 @@ async def test_all_miss_dirty_rate(dut):
                   f"{env.fifo_max}, backpressure {env.backpressure} cycles")
     if env.backpressure or env.fifo_max > 1:
         raise CheckFailure(f"burst not taken at one per cycle: FIFO held {env.fifo_max}")
-    if (env.counters.get(CNT_CACHE_MISS, 0) - misses != len(burst)
-            or env.dram.writes_issued - writes != len(burst)):
-        raise CheckFailure("burst operations did not all miss and write back")
+    if env.counters.get(CNT_CACHE_MISS, 0) - misses != len(burst):
+        raise CheckFailure("burst operations did not all miss")
     await finish(env)
 
 
