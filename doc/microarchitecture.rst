@@ -582,8 +582,8 @@ such a back-up, because packet updates come first and the arbiter's age limit
 takes a command operation after 32 cycles. For the next 256 cycles the block
 then offers an operation only when 256 cycles have passed since it sent the
 last one. Otherwise it offers one operation per cycle. An operation on a
-missing record holds a miss tracker for about 121 cycles, and at 0.52 packet
-updates per cycle the 64 trackers have about one to spare. A range at the age
+missing record holds a miss tracker for about 119 cycles, and at 0.52 packet
+updates per cycle the 64 trackers have about two to spare. A range at the age
 limit rate would take trackers that packet updates need and overflow the
 receive FIFOs. The pacing keeps the priority order of the record arbiter
 (section 10.1), and an offered operation stays valid until it is taken.
@@ -687,13 +687,15 @@ more (a registered flag).
 
 ``nfm_rcache`` takes one record operation per cycle from its arbiter, in the
 priority order packet updates, command operations, then timeout checks and
-flush steps, with an age limit so that no input waits forever. Command
-operations and timeout checks are taken only while at least four trackers,
-four chain entries and four write-back slots are free, and flush steps only
-while four write-back slots are free, aged or not (one of each in a build
-with fewer than 16 trackers). Packet updates therefore keep the trackers
-that all-miss traffic needs at line rate, and the other sources use what is
-left. Fills and their chains do not pass the arbiter. The cache has 1,024
+flush steps. An age limit of 32 cycles takes a waiting command operation,
+timeout check or flush step ahead of packet updates. Command operations and
+timeout checks are taken only while at least four trackers, four chain
+entries and four write-back slots are free, and flush steps only while four
+write-back slots are free, aged or not (one of each in a build with fewer
+than 16 trackers). Packet updates therefore keep the trackers that all-miss
+traffic needs at line rate, and the other sources use what is left. Under
+all-miss traffic at line rate about two trackers are free on average, so
+these sources go on only when misses thin out, and their wait has no bound. Fills and their chains do not pass the arbiter. The cache has 1,024
 sets of 8 ways, selected by record index bits 9:0, and the tag is index bits
 19:10. The stage plan is listed below.
 
@@ -886,7 +888,9 @@ With write responses after 20 to 90 cycles a slot lives 25 to 95 cycles, so
 all-miss traffic with a dirty victim in every miss keeps about 32 slots busy
 on average. With a flush walk of 8,192 dirty lines beside that traffic, at
 most 56 slots were in use in the record cache unit test
-(``test_all_miss_dirty_rate``). The slot count is kept equal to the tracker
+(``test_all_miss_dirty_rate``). At 0.5176 write-backs per cycle 64 slots
+hold while a slot lives at most 123 cycles on average, that is for write
+responses up to 118 cycles. The slot count is kept equal to the tracker
 count, which fixes the write IDs.
 
 10.4 Held Operations and Forwarding
@@ -1237,10 +1241,16 @@ and their tiling intent are listed below.
      - 9
    * - Chain buffer
      - ``nfm_rcache``
-     - 128 x 124
+     - 128 x 119
      - 1R1W
      - fakeregfile_128x64, 1 deep x 2 wide
      - 2
+   * - Fill data
+     - ``nfm_rcache``
+     - 64 x 512
+     - 1R1W
+     - fakeregfile_128x64, 1 deep x 8 wide
+     - 8
    * - Command FIFO
      - ``nfm_cmd``
      - 32 x 512
@@ -1268,7 +1278,9 @@ and their tiling intent are listed below.
 
 The cache tag RAM holds the eight 10-bit tags of a set. The valid, dirty and
 pseudo-LRU bits of the sets (23 bits per set) are flops, because they must be
-clear after reset. The chain buffer word is a ``record_op_t`` and a 7-bit link.
+clear after reset. The chain buffer word is an ``rcache_op_t``. Its 7-bit
+links are flops, because a join writes the link of the old tail in the cycle
+in which it writes its own word. The fill data RAM holds one line per tracker.
 The write-back buffer word is a line and its 20-bit record index. The
 descriptor queues keep one 512-bit RAM per window beat, and their metadata
 (below 4,096 bits) in flops. The stash, the wildcard rules, the record FIFO,
