@@ -276,6 +276,12 @@ module nfm_rcache_checker
   assert property (tag_track_join_valid |-> track_tag_valid[tag_track_join_id])
   else $error("operation joined a free tracker");
 
+  // The tracker is freed at the pop of its last chained operation, so a join
+  // in that cycle would be left in a free tracker
+  assert property (tag_track_join_valid && chain_pop && (chain_pop_tracker == tag_track_join_id)
+                   |-> track_tag_count[tag_track_join_id] != CHAIN_COUNT_W'(1))
+  else $error("operation joined a chain in the cycle of its last pop");
+
   assert property (dram_track_fill_valid |-> track_tag_valid[dram_track_fill_id]
                    && !filled_q[dram_track_fill_id])
   else $error("fill for a tracker that is free or filled");
