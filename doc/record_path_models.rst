@@ -266,7 +266,7 @@ The pipeline model also leaves out the following:
 - T0 and T1 of the RTL tag stage, which are one stage T here. The RTL forms the valid, dirty, held and match masks of a set in T0, one cycle before the T1 decision, with the update of that cycle's T1 decision merged in, and it delays the tracker and B events of the park by one more cycle to match. The model decides on the state of the cycle itself, so neither the one-cycle-old view nor the delayed events are modelled. The record cache unit tests and the record order proof cover them,
 - the race of a retry in T0 or T1 with a new operation of its record in the other stage. The RTL keeps the entry of a retry valid until the retry leaves, so the new operation still finds it,
 - the data stage of the RTL, of which X stands for the room that a hit or an invalidate needs,
-- the replay register of the RTL between the chain and nfm_exec, which nfm_exec takes at once here. The RTL frees the tracker when the last operation enters that register and counts its line as in flight, which the record order proof and the unit tests cover,
+- the replay register of the RTL between the chain and nfm_exec, which nfm_exec takes at once here. The RTL frees the tracker when the last operation enters that register and counts its line as in flight, which the record order proof and the unit tests cover, with a checker assertion that no chain join meets the last pop of its chain,
 - the spare rule with more than one tracker, because the model has one. A new miss or join beside an entry parked for a resource is parked here in every case,
 - a flush step that parks for another pass over its set. Here it waits in the tag stage, as it did before the RTL parked it,
 - the retry order of the RTL park among several sets, and the hit or join parked for room that waits for no older entry of its set. Here every entry waits behind the head. Whether parked operations retry in turn (a liveness property) is not checked, only that the record path drains once the sources stop,
