@@ -582,8 +582,8 @@ such a back-up, because packet updates come first and the arbiter's age limit
 takes a command operation after 32 cycles. For the next 256 cycles the block
 then offers an operation only when 256 cycles have passed since it sent the
 last one. Otherwise it offers one operation per cycle. An operation on a
-missing record holds a miss tracker for about 121 cycles, and at 0.52 packet
-updates per cycle the 64 trackers have about one to spare. A range at the age
+missing record holds a miss tracker for about 119 cycles, and at 0.52 packet
+updates per cycle the 64 trackers have about two to spare. A range at the age
 limit rate would take trackers that packet updates need and overflow the
 receive FIFOs. The pacing keeps the priority order of the record arbiter
 (section 10.1), and an offered operation stays valid until it is taken.
@@ -687,10 +687,17 @@ more (a registered flag).
 
 ``nfm_rcache`` takes one record operation per cycle from its arbiter, in the
 priority order packet updates, command operations, then timeout checks and
-flush steps, with an age limit so that no input waits forever. Fills and their
-chains do not pass the arbiter. The cache has 1,024 sets of 8 ways, selected by
-record index bits 9:0, and the tag is index bits 19:10. The stage plan is
-listed below.
+flush steps. An age limit of 32 cycles takes a waiting command operation,
+timeout check or flush step ahead of packet updates. Command operations and
+timeout checks are taken only while at least four trackers, four chain
+entries and four write-back slots are free, and flush steps only while four
+write-back slots are free, aged or not (one of each in a build with fewer
+than 16 trackers). Packet updates therefore keep the trackers that all-miss
+traffic needs at line rate, and the other sources use what is left. Under
+all-miss traffic at line rate about two trackers are free on average, so
+these sources go on only when misses thin out, and their wait has no bound. Fills and their chains do not pass the arbiter. The cache has 1,024
+sets of 8 ways, selected by record index bits 9:0, and the tag is index bits
+19:10. The stage plan is listed below.
 
 .. list-table::
    :header-rows: 1
@@ -744,15 +751,15 @@ one cycle so that a miss parked on such a stale view is still woken (section
 
 An operation that T1 cannot finish in its cycle is parked instead of held
 (section 10.6). The arbiter ready and the T0 load come from flops only: the
-park's free count, the retry claim, the ready of the data stage, which drops
-while its skid register is full, and the room registers of the trackers, the
-chain buffer and the write-back buffer. An operation is taken only while
-each of these has one free entry for it and one for each operation in T0
-and T1. The free counts of the next cycle are registered as flags of at
-least one, two and three free entries, and the T1 allocation of the cycle
-only selects between two compares. The T1 action reaches no T0 load, no
-arbiter ready and no retry choice. The hit and miss counter increments leave
-``nfm_rcache`` through a register and count one cycle after the decision.
+park's free count, the retry claim and the ready of the data stage, which
+drops while its skid register is full. For packet updates the arbiter keeps
+no trackers, chain entries or write-back slots in reserve for the
+operations in T0 and T1. A miss that finds none free in T1 is parked
+(section 10.2). The room flags of the other sources are formed from the free
+counts of the previous cycle and that cycle's T1 allocation, and registered. The T1 action
+reaches no T0 load, no arbiter ready and no retry choice. The hit and miss
+counter increments leave ``nfm_rcache`` through a register and count one
+cycle after the decision.
 
 The sizes are parameters of ``nfm_rcache`` and its submodules, with the full
 sizes of the requirements as defaults. They are listed below.
@@ -765,7 +772,8 @@ CACHE_WAY_COUNT    8        way index width, pseudo-LRU tree of
                             CACHE_WAY_COUNT - 1 bits
 TRACKER_COUNT      64       tracker index, write-back slots (the same
                             count), chain entries (twice the count), park
-                            entries (8 below 16 trackers)
+                            entries (8 below 16 trackers), arbiter room (1
+                            below 16 trackers)
 RECORD_COUNT       2^20     record index width and tag width
 =================  =======  ===============================================
 
@@ -784,36 +792,106 @@ at one per cycle, rounded up). When the fill returns, the chain replays through
 the replay port straight into ``nfm_exec``, in order, because the tracker
 already holds the set and the way. The replay port has priority over the tag
 stage at the input of ``nfm_exec``. The tracker is freed when its last chained
-operation enters ``nfm_exec``. An operation that reaches the tag stage in the
+operation leaves the chain for the replay register. An operation that reaches the tag stage in the
 cycle the chain ends joins it or follows it, and never passes it. Operations on
 other records pass (hit under miss).
 
-With one operation in its chain a tracker lives for the round trip plus at most
-8 cycles. Because of the room check of section 10.1, a miss or chain join
-never finds all trackers, chain entries or write-back slots in use, and the
-arbiter waits instead while they are short. Fills, replays and write-backs
-do not pass the tag stage, so they keep draining and the wait ends. A tracker
-freed in cycle c can be taken by an operation that reaches T1 in cycle c + 3.
-Should a miss or join still find no free entry, it is parked ready to retry,
-and while it is parked new misses and joins are parked as well, so that the
-park retries them in turn. A miss
-whose set has no way to take, or whose record waits for its B response, is
-parked until the event that frees it (section 10.6).
+The tracker lifetime for a chain of one operation is listed below, from the T1
+cycle that allocates it, with the DRAM taking the read at once and returning
+its beat 115 cycles after the handshake.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Cycle
+     - Event
+   * - 0
+     - T1 allocates the tracker and writes the operation into the chain
+       buffer. The read goes straight into the AR register, with the tracker
+       number as ID.
+   * - 1
+     - AR handshake.
+   * - 116
+     - R beat. The tracker number enters the ready FIFO and the beat is
+       registered.
+   * - 117
+     - Fill RAM write. The ready FIFO passes the tracker to the current
+       tracker register.
+   * - 118
+     - Chain pop with the fill RAM and chain RAM reads. The tracker is freed
+       at the end of the cycle.
+   * - 119
+     - The operation enters ``nfm_exec`` from the replay register, and T1 can
+       allocate the tracker to a new miss.
+
+A tracker is therefore busy for 119 cycles, the round trip plus 4, against
+the 123 cycles that 64 trackers allow at 0.5176 misses per cycle, and 64
+trackers serve 0.538 misses per cycle. Each further operation in the chain
+adds one cycle. A read goes through the read FIFO only while the AR register
+still holds an earlier read. The replay register holds the line of its
+operation until ``nfm_exec`` takes it, and the tag stage counts that line as
+in flight, so the way cannot be chosen as a victim in between.
+
+A miss or chain join that finds no free tracker, chain entry or write-back
+slot in T1 is parked ready to retry. While such an entry is parked, a new
+operation takes one of these only if at least two of each were free at the
+start of the cycle, so that the retry still finds one. The flag is formed
+from the free counts of the previous cycle and this cycle's T1 allocation,
+and registered. All-miss traffic at line rate keeps about 62 trackers busy,
+so the park is used for trackers only when misses bunch. Fills, replays and
+write-backs do not pass the tag stage, so they keep draining. A miss whose
+set has no way to take, or whose record waits for its B response, is parked
+until the event that frees it (section 10.6).
 
 The DRAM read beat is registered before it is written into the fill RAM,
 because a path from the port straight into the macro misses its hold time at
-the fast corner. The fill still costs no cycle. The ready FIFO and the current
-tracker register stand between the beat and the first replay read, so that
-read comes two cycles after the beat at the earliest, one cycle after the
-registered write.
+the fast corner. The ready FIFO and the current tracker register stand
+between the beat and the first replay read, so that read comes two cycles
+after the beat at the earliest, one cycle after the registered write.
 
 10.3 Write-Back Buffer
 ----------------------
 
 The write-back buffer holds 64 lines, one per write ID 64 to 127, from the
 eviction or flush read until the B response. A miss on a record that is in the
-buffer takes the line from it or waits, and never reads DRAM first, which keeps
-one DRAM transaction per record outstanding.
+buffer waits for the B response, and never reads DRAM first, which keeps one
+DRAM transaction per record outstanding.
+
+The lifetime of a write-back slot is listed below, from the T1 cycle that
+allocates it, with no wait in the data stage or on the DRAM write channels.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Cycle
+     - Event
+   * - 0
+     - T1 allocates the slot and sends the victim read to the data stage.
+   * - 1
+     - T2 reads the data array.
+   * - 2
+     - T3 writes the line into the slot RAM and the slot into the issue FIFO.
+   * - 3
+     - The issue FIFO passes the slot on, which loads the AW register and
+       reads the slot RAM into the W register.
+   * - 4
+     - AW and W handshakes.
+   * - 4 + B
+     - B response, B cycles after the handshakes. The slot is freed at the
+       end of the cycle.
+   * - 5 + B
+     - T1 can allocate the slot again.
+
+With write responses after 20 to 90 cycles a slot lives 25 to 95 cycles, so
+all-miss traffic with a dirty victim in every miss keeps about 32 slots busy
+on average. With a flush walk of 8,192 dirty lines beside that traffic, at
+most 56 slots were in use in the record cache unit test
+(``test_all_miss_dirty_rate``). At 0.5176 write-backs per cycle 64 slots
+hold while a slot lives at most 123 cycles on average, that is for write
+responses up to 118 cycles. The slot count is kept equal to the tracker
+count, which fixes the write IDs.
 
 10.4 Held Operations and Forwarding
 -----------------------------------
@@ -834,7 +912,9 @@ A flush request marks its flush point at the arbiter. The walker first notes
 the busy trackers and the operations in flight between arbiter and data write
 at that point, and waits until all of them have written their lines. It then
 walks the 1,024 sets through the arbiter as flush steps, and each dirty line is
-read into the write-back buffer and marked clean. A step writes one line per
+read into the write-back buffer and marked clean. At most three steps are past
+the arbiter at a time, which keeps one step per cycle through T0 and T1 and
+limits the park entries that steps hold. A step writes one line per
 pass through T1. A step with more dirty lines, or one that waits for a
 write-back slot or for the B response of a line of its set, is parked and
 looks at its set again when it retries. It keeps the ways already written in
@@ -1161,10 +1241,16 @@ and their tiling intent are listed below.
      - 9
    * - Chain buffer
      - ``nfm_rcache``
-     - 128 x 124
+     - 128 x 119
      - 1R1W
      - fakeregfile_128x64, 1 deep x 2 wide
      - 2
+   * - Fill data
+     - ``nfm_rcache``
+     - 64 x 512
+     - 1R1W
+     - fakeregfile_128x64, 1 deep x 8 wide
+     - 8
    * - Command FIFO
      - ``nfm_cmd``
      - 32 x 512
@@ -1192,7 +1278,9 @@ and their tiling intent are listed below.
 
 The cache tag RAM holds the eight 10-bit tags of a set. The valid, dirty and
 pseudo-LRU bits of the sets (23 bits per set) are flops, because they must be
-clear after reset. The chain buffer word is a ``record_op_t`` and a 7-bit link.
+clear after reset. The chain buffer word is an ``rcache_op_t``. Its 7-bit
+links are flops, because a join writes the link of the old tail in the cycle
+in which it writes its own word. The fill data RAM holds one line per tracker.
 The write-back buffer word is a line and its 20-bit record index. The
 descriptor queues keep one 512-bit RAM per window beat, and their metadata
 (below 4,096 bits) in flops. The stash, the wildcard rules, the record FIFO,

@@ -143,6 +143,8 @@ module nfm_rcache
   logic                    arb_tag_valid;
   rcache_op_t              arb_tag_op;
   logic                    tag_arb_ready;
+  logic                    tag_arb_room;
+  logic                    tag_arb_slot_room;
   logic                    tag_flush_step_done;
   logic                    flush_wb_note;
   logic                    flush_wb_mark;
@@ -174,6 +176,8 @@ module nfm_rcache
       .arb_tag_valid       (arb_tag_valid),
       .arb_tag_op          (arb_tag_op),
       .tag_arb_ready       (tag_arb_ready),
+      .tag_arb_room        (tag_arb_room),
+      .tag_arb_slot_room   (tag_arb_slot_room),
       .arb_cmd_fence_passed(rcache_cmd_fence_passed)
   );
 
@@ -215,7 +219,8 @@ module nfm_rcache
   logic       [  CHAIN_COUNT_W-1:0]                    track_tag_chain_free_count;
   logic                                                track_tag_pop_valid;
   logic                                                track_tag_release_valid;
-  logic                                                track_tag_release_next;
+  logic                                                track_tag_flight_valid;
+  logic       [         LINE_W-1:0]                    track_tag_flight_line;
   logic       [TRACKER_INDEX_W-1:0]                    track_tag_release_id;
   logic       [         LINE_W-1:0]                    track_tag_release_line;
   logic                                                tag_track_alloc_valid;
@@ -263,6 +268,8 @@ module nfm_rcache
       .arb_tag_valid             (arb_tag_valid),
       .arb_tag_op                (arb_tag_op),
       .tag_arb_ready             (tag_arb_ready),
+      .tag_arb_room              (tag_arb_room),
+      .tag_arb_slot_room         (tag_arb_slot_room),
       .track_tag_valid           (track_tag_valid),
       .track_tag_record          (track_tag_record),
       .track_tag_line            (track_tag_line),
@@ -276,7 +283,8 @@ module nfm_rcache
       .track_tag_chain_free_count(track_tag_chain_free_count),
       .track_tag_pop_valid       (track_tag_pop_valid),
       .track_tag_release_valid   (track_tag_release_valid),
-      .track_tag_release_next    (track_tag_release_next),
+      .track_tag_flight_valid    (track_tag_flight_valid),
+      .track_tag_flight_line     (track_tag_flight_line),
       .track_tag_release_id      (track_tag_release_id),
       .track_tag_release_line    (track_tag_release_line),
       .tag_track_alloc_valid     (tag_track_alloc_valid),
@@ -352,7 +360,8 @@ module nfm_rcache
       .track_tag_chain_free_count(track_tag_chain_free_count),
       .track_tag_pop_valid       (track_tag_pop_valid),
       .track_tag_release_valid   (track_tag_release_valid),
-      .track_tag_release_next    (track_tag_release_next),
+      .track_tag_flight_valid    (track_tag_flight_valid),
+      .track_tag_flight_line     (track_tag_flight_line),
       .track_tag_release_id      (track_tag_release_id),
       .track_tag_release_line    (track_tag_release_line),
       .tag_track_alloc_valid     (tag_track_alloc_valid),
