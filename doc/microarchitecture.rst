@@ -691,13 +691,18 @@ flush steps. An age limit of 32 cycles takes a waiting command operation,
 timeout check or flush step ahead of packet updates. Command operations and
 timeout checks are taken only while at least four trackers, four chain
 entries and four write-back slots are free, and flush steps only while four
-write-back slots are free, aged or not (one of each in a build with fewer
-than 16 trackers). Packet updates therefore keep the trackers that all-miss
-traffic needs at line rate, and the other sources use what is left. Under
-all-miss traffic at line rate about two trackers are free on average, so
-these sources go on only when misses thin out, and their wait has no bound. Fills and their chains do not pass the arbiter. The cache has 1,024
-sets of 8 ways, selected by record index bits 9:0, and the tag is index bits
-19:10. The stage plan is listed below.
+write-back slots are free (one of each in a build with fewer than 16
+trackers). Packet updates therefore keep the trackers that all-miss traffic
+needs at line rate, and the other sources use what is left. Under all-miss
+traffic at line rate about two trackers are free on average, so these
+sources would go on only when misses thin out. To bound their wait, one aged
+operation of theirs passes the room check every 256 cycles (the room pass),
+and it parks in T1 like any miss that finds no tracker. A waiting command
+operation is therefore taken within 256 + 32 cycles in which the arbiter is
+ready, and the room pass costs packet updates at most one tracker
+allocation in 256 cycles. Fills and their chains do not pass the arbiter.
+The cache has 1,024 sets of 8 ways, selected by record index bits 9:0, and
+the tag is index bits 19:10. The stage plan is listed below.
 
 .. list-table::
    :header-rows: 1

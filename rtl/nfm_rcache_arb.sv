@@ -70,17 +70,24 @@ module nfm_rcache_arb
   // Choice
   // ===========================================================================
 
-  logic    any_valid;
-  logic    cmd_valid;
-  logic    scan_valid;
-  logic    flush_valid;
-  source_e source;
+  logic                      any_valid;
+  logic                      cmd_valid;
+  logic                      scan_valid;
+  logic                      flush_valid;
+  source_e                   source;
 
   // Sources other than packet updates wait while trackers or write-back
-  // slots run short, aged or not
-  assign cmd_valid   = cmd_arb_valid && tag_arb_room;
-  assign scan_valid  = scan_arb_valid && tag_arb_room;
-  assign flush_valid = flush_arb_valid && tag_arb_slot_room;
+  // slots run short. One aged operation of theirs still passes every
+  // ROOM_PASS_INTERVAL cycles, so that their wait has a bound under
+  // all-miss traffic at line rate. It parks in T1 if it finds no room.
+  logic    [ROOM_PASS_W-1:0] pass_count_q;
+  logic                      pass_open;
+  logic                      pass_take;
+
+  assign pass_open   = pass_count_q == '1;
+  assign cmd_valid   = cmd_arb_valid && (tag_arb_room || (pass_open && cmd_aged));
+  assign scan_valid  = scan_arb_valid && (tag_arb_room || (pass_open && scan_aged));
+  assign flush_valid = flush_arb_valid && (tag_arb_slot_room || (pass_open && flush_aged));
   assign any_valid   = fifo_arb_valid || cmd_valid || scan_valid || flush_valid;
 
   always_comb begin
@@ -105,16 +112,19 @@ module nfm_rcache_arb
   logic take;
   logic fence;
 
-  assign take                 = any_valid && tag_arb_ready;
-  assign fence                = (source == SOURCE_PACKET) && (fifo_arb_op.kind == ROP_FENCE);
+  assign take = any_valid && tag_arb_ready;
+  assign fence = (source == SOURCE_PACKET) && (fifo_arb_op.kind == ROP_FENCE);
 
-  assign arb_fifo_ready       = take && (source == SOURCE_PACKET);
-  assign arb_cmd_ready        = take && (source == SOURCE_CMD);
-  assign arb_scan_ready       = take && (source == SOURCE_SCAN);
-  assign arb_flush_ready      = take && (source == SOURCE_FLUSH);
+  assign arb_fifo_ready = take && (source == SOURCE_PACKET);
+  assign arb_cmd_ready = take && (source == SOURCE_CMD);
+  assign arb_scan_ready = take && (source == SOURCE_SCAN);
+  assign arb_flush_ready = take && (source == SOURCE_FLUSH);
 
-  assign arb_tag_valid        = any_valid && !fence;
+  assign arb_tag_valid = any_valid && !fence;
   assign arb_cmd_fence_passed = take && fence;
+
+  assign pass_take = ((arb_cmd_ready || arb_scan_ready) && !tag_arb_room)
+      || (arb_flush_ready && !tag_arb_slot_room);
 
   always_comb begin
     arb_tag_op            = '0;
@@ -132,15 +142,21 @@ module nfm_rcache_arb
   end
 
   // ===========================================================================
-  // Age update
+  // Age and room pass update
   // ===========================================================================
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cmd_age_q   <= '0;
-      scan_age_q  <= '0;
-      flush_age_q <= '0;
+      cmd_age_q    <= '0;
+      scan_age_q   <= '0;
+      flush_age_q  <= '0;
+      pass_count_q <= '0;
     end else begin
+      if (pass_take) begin
+        pass_count_q <= '0;
+      end else if (!pass_open) begin
+        pass_count_q <= pass_count_q + 1'b1;
+      end
       if (arb_cmd_ready || !cmd_arb_valid) begin
         cmd_age_q <= '0;
       end else if (!cmd_aged) begin

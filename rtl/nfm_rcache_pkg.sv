@@ -18,6 +18,8 @@ package nfm_rcache_pkg;
   localparam int unsigned WB_SLOT_W = TRACKER_W;
   localparam int unsigned AGE_LIMIT = RECORD_OP_AGE_LIMIT;
   localparam int unsigned AGE_W = $clog2(AGE_LIMIT) + 1;
+  localparam int unsigned ROOM_PASS_INTERVAL = 256;
+  localparam int unsigned ROOM_PASS_W = $clog2(ROOM_PASS_INTERVAL);
   localparam int unsigned EXEC_STAGES = 5;
   localparam int unsigned DATA_FLIGHT = 3;
   localparam int unsigned FLIGHT_W = 10;

@@ -219,6 +219,24 @@ module nfm_rcache_checker
   assert property (cmd_wait_q <= 8'(AGE_LIMIT + 1))
   else $error("command operation waited past the age limit");
 
+  // Room pass: a waiting command is taken within the pass interval and the
+  // age limit, counted in cycles in which the arbiter is ready, with room or
+  // without
+  logic [9:0] cmd_pass_wait_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_pass_wait_q <= '0;
+    end else if (!cmd_rcache_op_valid || cmd_rcache_op_ready) begin
+      cmd_pass_wait_q <= '0;
+    end else if (tag_arb_ready) begin
+      cmd_pass_wait_q <= cmd_pass_wait_q + 1'b1;
+    end
+  end
+
+  assert property (cmd_pass_wait_q <= 10'(ROOM_PASS_INTERVAL + AGE_LIMIT + 1))
+  else $error("command operation waited past the room pass interval");
+
   assert property (scan_wait_q <= 8'(2 * AGE_LIMIT + 2))
   else $error("timeout check waited past the age limit");
 
