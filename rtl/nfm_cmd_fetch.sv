@@ -94,11 +94,16 @@ module nfm_cmd_fetch
   assign to_page_end_s0  = 7'(BEATS_PER_4K) - {1'b0, beat_in_page_s0};
 
   // Burst length, the least of every limit, each clamped first so that the
-  // minimum is a two-level tree of short compares
+  // minimum is a two-level tree of short compares. The ring limits are
+  // registered in the idle step, which always comes just before the plan
+  // step, so the ring settings reach only these flops and no cycle is added.
   logic [BURST_W-1:0] limit_available_s0;
   logic [BURST_W-1:0] limit_end_s0;
   logic [BURST_W-1:0] limit_page_s0;
   logic [BURST_W-1:0] limit_space_s0;
+  logic [BURST_W-1:0] limit_available_q;
+  logic [BURST_W-1:0] limit_end_q;
+  logic [BURST_W-1:0] limit_page_q;
   logic [BURST_W-1:0] min_ring_s0;
   logic [BURST_W-1:0] min_room_s0;
 
@@ -110,12 +115,21 @@ module nfm_cmd_fetch
       ? BURST_W'(MAX_BURST_BEATS) : BURST_W'(to_page_end_s0);
   assign limit_space_s0 = (space_q > (CMD_FIFO_W + 1)'(MAX_BURST_BEATS))
       ? BURST_W'(MAX_BURST_BEATS) : BURST_W'(space_q);
-  assign min_ring_s0 = (limit_available_s0 < limit_end_s0) ? limit_available_s0 : limit_end_s0;
-  assign min_room_s0 = (limit_page_s0 < limit_space_s0) ? limit_page_s0 : limit_space_s0;
+
+  always_ff @(posedge clk) begin
+    if (fetch_state_q == FETCH_IDLE) begin
+      limit_available_q <= limit_available_s0;
+      limit_end_q       <= limit_end_s0;
+      limit_page_q      <= limit_page_s0;
+    end
+  end
+
+  assign min_ring_s0    = (limit_available_q < limit_end_q) ? limit_available_q : limit_end_q;
+  assign min_room_s0    = (limit_page_q < limit_space_s0) ? limit_page_q : limit_space_s0;
   assign burst_beats_s0 = (min_ring_s0 < min_room_s0) ? min_ring_s0 : min_room_s0;
 
-  assign request_fire = m_host_arvalid && m_host_arready;
-  assign beat_fire = m_host_rvalid && m_host_rready;
+  assign request_fire   = m_host_arvalid && m_host_arready;
+  assign beat_fire      = m_host_rvalid && m_host_rready;
 
   // The ring and mark checks are registered to keep the ring settings off the
   // state flops. A check made in the cycle of a request still sees the old
@@ -170,13 +184,10 @@ module nfm_cmd_fetch
             fetch_state_q <= FETCH_IDLE;
           end
         end
-        // Only a ring resized while enabled gives an empty burst here
+        // The burst limits and the ring flag come from one idle cycle, so the
+        // burst is never empty
         FETCH_ADDRESS: begin
-          if (burst_beats_q != '0) begin
-            fetch_state_q <= FETCH_REQUEST;
-          end else begin
-            fetch_state_q <= FETCH_IDLE;
-          end
+          fetch_state_q <= FETCH_REQUEST;
         end
         FETCH_REQUEST: begin
           if (m_host_arready) begin
