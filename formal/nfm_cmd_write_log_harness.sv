@@ -2,10 +2,11 @@
 // nfm_cmd_write_log_harness.sv : stale-read check of the write log
 // =============================================================================
 
-// A write to a slot of a read set made since the read must be reported as a
-// hit, and any stash write made since the read as a stash hit. The log moves only on a write, so a write every
-// cycle gives every sequence of log states, and the proof closes by induction
-// once the log has been refilled. The log treats all ways, sets and index
+// A write to a slot of a read set made since that set was read must be
+// reported as a hit, and any stash write made since the candidate read as a
+// stash hit. The log moves only on a write, so a write every cycle gives every
+// sequence of log states, and the proof closes by induction once the log has
+// been refilled. The log treats all ways, sets and index
 // values alike, so way 0, index 0 of set 0 stands for every slot and set.
 module nfm_cmd_write_log_harness
   import nfm_pkg::*;
@@ -13,13 +14,14 @@ module nfm_cmd_write_log_harness
 (
     input logic clk,
 
-    input logic                                                        log_write_slot,
-    input logic                                                        log_write_stash,
-    input logic [  EXACT_WAY_W-1:0]                                    log_write_way,
-    input logic [EXACT_INDEX_W-1:0]                                    log_write_index,
-    input logic [  SEARCH_SETS-1:0][EXACT_WAYS-1:0][EXACT_INDEX_W-1:0] check_sets,
-    input logic [  SEARCH_SETS-1:0]                                    check_set_valid,
-    input logic [WRITE_COUNT_W-1:0]                                    check_writes
+    input logic                                                           log_write_slot,
+    input logic                                                           log_write_stash,
+    input logic [  EXACT_WAY_W-1:0]                                       log_write_way,
+    input logic [EXACT_INDEX_W-1:0]                                       log_write_index,
+    input logic [  SEARCH_SETS-1:0][   EXACT_WAYS-1:0][EXACT_INDEX_W-1:0] check_sets,
+    input logic [  SEARCH_SETS-1:0]                                       check_set_valid,
+    input logic [  SEARCH_SETS-1:0][WRITE_COUNT_W-1:0]                    check_set_writes,
+    input logic [WRITE_COUNT_W-1:0]                                       check_writes
 );
 
   localparam int unsigned AGE_W = $clog2(WRITE_LOG_DEPTH + 2);
@@ -55,6 +57,8 @@ module nfm_cmd_write_log_harness
         end
       end
     end
+    // A set is read at or after the candidate read
+    assume (check_set_writes[set] <= check_writes);
     assume (log_write_index < EXACT_INDEX_W'(16));
     assume (!(log_write_slot && log_write_stash));
   end
@@ -67,18 +71,19 @@ module nfm_cmd_write_log_harness
   logic check_stash_hit;
 
   nfm_cmd_write_log u_write_log (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .log_write_valid(rst_n),
-      .log_write_slot (log_write_slot),
-      .log_write_stash(log_write_stash),
-      .log_write_way  (log_write_way),
-      .log_write_index(log_write_index),
-      .check_sets     (check_sets),
-      .check_set_valid(check_set_valid),
-      .check_writes   (check_writes),
-      .check_hit      (check_hit),
-      .check_stash_hit(check_stash_hit)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .log_write_valid (rst_n),
+      .log_write_slot  (log_write_slot),
+      .log_write_stash (log_write_stash),
+      .log_write_way   (log_write_way),
+      .log_write_index (log_write_index),
+      .check_sets      (check_sets),
+      .check_set_valid (check_set_valid),
+      .check_set_writes(check_set_writes),
+      .check_writes    (check_writes),
+      .check_hit       (check_hit),
+      .check_stash_hit (check_stash_hit)
   );
 
   // ===========================================================================
@@ -108,13 +113,15 @@ module nfm_cmd_write_log_harness
   // Properties
   // ===========================================================================
 
-  logic slot_in_set;
+  logic                     slot_in_set;
+  logic [WRITE_COUNT_W-1:0] set_since;
 
   assign slot_in_set = check_set_valid[set] && check_sets[set][slot_way] == slot_index;
+  assign set_since   = check_writes - check_set_writes[set];
 
   always_comb begin
     if (rst_n) begin
-      if (slot_in_set && AGE_W'(slot_age_q) < AGE_W'(check_writes)) begin
+      if (slot_in_set && AGE_W'(slot_age_q) < AGE_W'(set_since)) begin
         a_slot_write_seen : assert (check_hit);
       end
       if (AGE_W'(stash_age_q) < AGE_W'(check_writes)) begin
@@ -137,6 +144,9 @@ module nfm_cmd_write_log_harness
       c_no_hit :
       cover (slot_in_set && slot_age_q == AGE_W'(3) && check_writes == WRITE_COUNT_W'(3)
                         && !check_hit);
+      c_seen_by_read :
+      cover (slot_in_set && slot_age_q == AGE_W'(2) && check_writes == WRITE_COUNT_W'(5)
+                        && set_since == WRITE_COUNT_W'(2) && !check_hit);
     end
   end
 

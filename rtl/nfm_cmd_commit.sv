@@ -20,29 +20,31 @@ module nfm_cmd_commit
     input logic rst_n,
 
     // Command at the commit pointer, and the slot to take next
-    output logic         [   CMD_SLOT_W-1:0]                              commit_pointer,
-    input  logic                                                          commit_ready,
-    input  logic                                                          commit_next_valid,
-    input  logic         [   CMD_SLOT_W-1:0]                              commit_next_slot,
+    output logic         [   CMD_SLOT_W-1:0]                                 commit_pointer,
+    input  logic                                                             commit_ready,
+    input  logic                                                             commit_next_valid,
+    input  logic         [   CMD_SLOT_W-1:0]                                 commit_next_slot,
     // The tag is only needed at completion
     /* verilator lint_off UNUSEDSIGNAL */
-    input  cmd_decoded_t                                                  commit_cmd,
+    input  cmd_decoded_t                                                     commit_cmd,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic         [       READ_W-1:0]                              commit_read,
-    input  flow_key_t    [  CMD_OVERLAP-1:0]                              commit_slot_keys,
-    input  logic         [WRITE_COUNT_W-1:0]                              commit_writes,
-    input  logic         [  SEARCH_SETS-1:0][EXACT_WAYS-1:0][INDEX_W-1:0] commit_sets,
-    input  logic         [  SEARCH_SETS-1:0]                              commit_set_valid,
-    input  logic                                                          commit_path_found,
-    input  action_t                                                       commit_stash_action,
-    input  logic                                                          commit_yield,
-    output logic                                                          commit_stale,
-    output logic                                                          commit_finish,
-    output cmd_status_e                                                   commit_status,
-    output logic         [       INFO_W-1:0]                              commit_info,
-    output logic                                                          commit_issued,
-    output logic                                                          commit_records_range,
-    output logic                                                          commit_records_flush,
+    input  logic         [       READ_W-1:0]                                 commit_read,
+    input  flow_key_t    [  CMD_OVERLAP-1:0]                                 commit_slot_keys,
+    input  logic         [WRITE_COUNT_W-1:0]                                 commit_writes,
+    input  logic         [  SEARCH_SETS-1:0][   EXACT_WAYS-1:0][INDEX_W-1:0] commit_sets,
+    input  logic         [  SEARCH_SETS-1:0]                                 commit_set_valid,
+    input  logic         [  SEARCH_SETS-1:0][WRITE_COUNT_W-1:0]              commit_set_writes,
+    input  logic                                                             commit_path_found,
+    input  action_t                                                          commit_stash_action,
+    input  logic                                                             commit_yield,
+    output logic                                                             commit_stale,
+    output logic                                                             commit_idle,
+    output logic                                                             commit_finish,
+    output cmd_status_e                                                      commit_status,
+    output logic         [       INFO_W-1:0]                                 commit_info,
+    output logic                                                             commit_issued,
+    output logic                                                             commit_records_range,
+    output logic                                                             commit_records_flush,
 
     // Table operations, through the engine's output register
     output logic      commit_op_pending,
@@ -161,18 +163,19 @@ module nfm_cmd_commit
   nfm_cmd_write_log #(
       .EXACT_WAY_DEPTH(EXACT_WAY_DEPTH)
   ) u_write_log (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .log_write_valid(commit_write_load),
-      .log_write_slot (op_q.kind == TOP_WRITE_SLOT),
-      .log_write_stash(op_q.kind == TOP_WRITE_STASH),
-      .log_write_way  (op_q.way),
-      .log_write_index(INDEX_W'(op_q.index)),
-      .check_sets     (commit_sets),
-      .check_set_valid(commit_set_valid),
-      .check_writes   (commit_writes),
-      .check_hit      (check_hit),
-      .check_stash_hit(check_stash_hit)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .log_write_valid (commit_write_load),
+      .log_write_slot  (op_q.kind == TOP_WRITE_SLOT),
+      .log_write_stash (op_q.kind == TOP_WRITE_STASH),
+      .log_write_way   (op_q.way),
+      .log_write_index (INDEX_W'(op_q.index)),
+      .check_sets      (commit_sets),
+      .check_set_valid (commit_set_valid),
+      .check_set_writes(commit_set_writes),
+      .check_writes    (commit_writes),
+      .check_hit       (check_hit),
+      .check_stash_hit (check_stash_hit)
   );
 
   // The writes made since the candidate read are replayed onto it, so that a
@@ -571,6 +574,7 @@ module nfm_cmd_commit
 
   assign commit_pointer = commit_pointer_q;
   assign commit_stale = commit_state_q == COMMIT_PLAN && stale;
+  assign commit_idle = commit_state_q == COMMIT_IDLE;
   assign commit_finish = finish;
   assign commit_status = finish_status;
   assign commit_info              = (commit_state_q == COMMIT_WRITE || commit_state_q == COMMIT_MOVE)

@@ -132,6 +132,7 @@ module nfm_cmd_engine
   // Paths, one per slot
   logic          [     SLOTS-1:0]                    path_candidate;
   logic          [     SLOTS-1:0]                    path_start;
+  logic          [     SLOTS-1:0]                    path_clear;
   logic          [     SLOTS-1:0]                    path_issue;
   logic          [     SLOTS-1:0]                    path_result;
   logic          [     SLOTS-1:0][ CUCKOO_WALKS-1:0] path_read_need;
@@ -199,22 +200,67 @@ module nfm_cmd_engine
     end
   end
 
+  // Moves in flight and their stash entries
+  logic        [STASH_INDEX_W-1:0]                    move_index;
+  logic        [        SLOTS-1:0][STASH_INDEX_W-1:0] slot_move_index_q;
+  logic        [        SLOTS-1:0]                    slot_evictable;
+  logic                                               move_drop;
+  logic        [   CMD_SLOT_W-1:0]                    move_drop_slot;
+  logic                                               commit_idle;
+  int unsigned                                        slots_free;
+
   // A stash move enters a free slot only while no command waits, and never
   // beside a command on the same key
   assign decode_engine_ready = alloc_valid && !fence_held;
   assign decode_fire = decode_engine_valid && decode_engine_ready;
   assign move_dispatch       = !decode_engine_valid && alloc_valid && !fence_held && move_request
-      && !new_conflict;
+      && !new_conflict && (!move_busy || slots_free > 1);
   assign dispatch_fire = decode_fire || move_dispatch;
   assign dispatch_cmd = decode_engine_valid ? decode_engine_cmd : move_cmd;
 
   always_ff @(posedge clk) begin
     for (int s = 0; s < SLOTS; s++) begin
       if (dispatch_fire && alloc_slot == CMD_SLOT_W'(s)) begin
-        slot_cmd_q[s] <= dispatch_cmd;
+        slot_cmd_q[s]        <= dispatch_cmd;
+        slot_move_index_q[s] <= move_index;
       end
     end
   end
+  // A command that finds every slot taken drops a stash move that has made
+  // no write, and takes its slot in the next cycle. The move's reads in
+  // flight are dropped on return and its entry is not marked as tried.
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      slot_evictable[s] = slot_valid_q[s] && slot_move[s] && (commit_pointer != CMD_SLOT_W'(s)
+          || (commit_idle && !commit_ready[s]));
+    end
+  end
+
+  // A move still reading or searching is dropped ahead of one with a plan
+  logic [SLOTS-1:0] slot_evict_first;
+
+  assign slot_evict_first = slot_evictable & ~slot_have_result_q;
+
+  always_comb begin
+    move_drop_slot = '0;
+    for (int s = SLOTS - 1; s >= 0; s--) begin
+      if ((slot_evict_first != '0) ? slot_evict_first[s] : slot_evictable[s]) begin
+        move_drop_slot = CMD_SLOT_W'(s);
+      end
+    end
+  end
+
+  // A second move starts only while it leaves a slot free for a command
+  always_comb begin
+    slots_free = 0;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (!slot_valid_q[s]) begin
+        slots_free++;
+      end
+    end
+  end
+
+  assign move_drop = decode_engine_valid && !alloc_valid && !fence_held && slot_evictable != '0;
 
   // ===========================================================================
   // Rule-change barrier
@@ -306,7 +352,9 @@ module nfm_cmd_engine
     end
   end
 
-  assign move_read_open = move_tags < MOVE_TAGS;
+  // No move read goes out while a command waits for a slot, so that a move
+  // dropped in that cycle has no read to lose
+  assign move_read_open = move_tags < MOVE_TAGS && !(decode_engine_valid && !alloc_valid);
 
   // Oldest slot first among those waiting to read. A slot has either its
   // candidate read or walk reads to make, never both. Candidate reads go
@@ -382,6 +430,7 @@ module nfm_cmd_engine
   logic                        result_read_valid;
   logic                        result_store;
   logic                        result_step;
+  logic                        result_dropped;
   flow_key_t                   result_key;
 
   // The result is registered on entry, because the victim choice and the
@@ -400,18 +449,20 @@ module nfm_cmd_engine
     end
   end
 
-  assign result_valid = result_valid_q;
-  assign result = result_q;
+  assign result_valid      = result_valid_q;
+  assign result            = result_q;
 
-  assign result_tag = result.cmd_slot;
-  assign result_slot = tag_slot_q[result_tag];
-  assign result_walk = tag_walk_q[result_tag];
+  assign result_tag        = result.cmd_slot;
+  assign result_slot       = tag_slot_q[result_tag];
+  assign result_walk       = tag_walk_q[result_tag];
   assign result_read_valid = result_valid && !result.fence && tag_busy_q[result_tag];
-  assign result_store = result_read_valid && tag_candidate_q[result_tag];
-  assign result_step = result_read_valid && !tag_candidate_q[result_tag] && !tag_drop_q[result_tag];
-  assign result_key = slot_cmd_q[result_slot].key;
+  assign result_dropped    = tag_drop_q[result_tag] || (move_drop && result_slot == move_drop_slot);
+  assign result_store      = result_read_valid && tag_candidate_q[result_tag] && !result_dropped;
+  assign result_step       = result_read_valid && !tag_candidate_q[result_tag] && !result_dropped;
+  assign result_key        = slot_cmd_q[result_slot].key;
 
-  // A walk read still in flight when its search ends is dropped on return
+  // A walk read still in flight when its search ends is dropped on return,
+  // and so is every read of a dropped stash move
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tag_busy_q <= '0;
@@ -424,7 +475,8 @@ module nfm_cmd_engine
         end else if (result_read_valid && result_tag == CMD_SLOT_W'(t)) begin
           tag_busy_q[t] <= 1'b0;
           tag_drop_q[t] <= 1'b0;
-        end else if (tag_busy_q[t] && !tag_candidate_q[t] && path_done[tag_slot_q[t]]) begin
+        end else if (tag_busy_q[t] && ((move_drop && tag_slot_q[t] == move_drop_slot)
+                                       || (!tag_candidate_q[t] && path_done[tag_slot_q[t]]))) begin
           tag_drop_q[t] <= 1'b1;
         end
       end
@@ -460,7 +512,8 @@ module nfm_cmd_engine
   // Cuckoo paths
   // ===========================================================================
 
-  logic result_needs_path;
+  logic                                                 result_needs_path;
+  logic [SLOTS-1:0][SEARCH_SETS-1:0][WRITE_COUNT_W-1:0] path_set_writes;
 
   // Depth 0 reads as 1 and anything past the maximum as the maximum
   always_comb begin
@@ -482,6 +535,7 @@ module nfm_cmd_engine
   for (genvar s = 0; s < SLOTS; s++) begin : g_path
     assign path_candidate[s] = result_store && result_slot == CMD_SLOT_W'(s);
     assign path_start[s]     = path_candidate[s] && result_needs_path;
+    assign path_clear[s]     = move_drop && move_drop_slot == CMD_SLOT_W'(s);
     assign path_issue[s]     = read_load && !read_candidate && read_slot == CMD_SLOT_W'(s);
     assign path_result[s]    = result_step && result_slot == CMD_SLOT_W'(s);
     assign path_move_next[s] = commit_move_next && commit_pointer == CMD_SLOT_W'(s);
@@ -492,10 +546,12 @@ module nfm_cmd_engine
         .clk                  (clk),
         .rst_n                (rst_n),
         .path_depth_limit     (depth_limit),
+        .path_clear           (path_clear[s]),
         .path_candidate       (path_candidate[s]),
         .path_start           (path_start[s]),
         .path_issue           (path_issue[s]),
         .path_issue_walk      (read_walk),
+        .path_issue_writes    (slot_writes_q[s]),
         .path_result          (path_result[s]),
         .path_result_walk     (result_walk),
         .path_result_index    (result_index),
@@ -514,6 +570,7 @@ module nfm_cmd_engine
         .path_found           (path_found[s]),
         .path_set_index       (path_set_index[s]),
         .path_set_valid       (path_set_valid[s]),
+        .path_set_writes      (path_set_writes[s]),
         .path_move_next       (path_move_next[s]),
         .path_move_way        (path_move_way[s]),
         .path_move_index      (path_move_index[s]),
@@ -586,10 +643,12 @@ module nfm_cmd_engine
       .commit_writes          (slot_writes_q[commit_pointer]),
       .commit_sets            (path_set_index[commit_pointer]),
       .commit_set_valid       (path_set_valid[commit_pointer]),
+      .commit_set_writes      (path_set_writes[commit_pointer]),
       .commit_path_found      (path_found[commit_pointer]),
       .commit_stash_action    (move_action),
       .commit_yield           (command_ready),
       .commit_stale           (commit_stale),
+      .commit_idle            (commit_idle),
       .commit_finish          (commit_finish),
       .commit_status          (commit_status),
       .commit_info            (commit_info),
@@ -651,17 +710,21 @@ module nfm_cmd_engine
   nfm_cmd_stash #(
       .EXACT_STASH_DEPTH(EXACT_STASH_DEPTH)
   ) u_stash (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .stash_write_valid (write_load),
-      .stash_write_op    (commit_op),
-      .stash_move_request(move_request),
-      .stash_move_cmd    (move_cmd),
-      .stash_move_start  (move_dispatch),
-      .stash_move_end    (move_end),
-      .stash_move_busy   (move_busy),
-      .stash_action_index(commit_read.stash_hit_index),
-      .stash_action      (move_action)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .stash_write_valid    (write_load),
+      .stash_write_op       (commit_op),
+      .stash_move_request   (move_request),
+      .stash_move_cmd       (move_cmd),
+      .stash_move_index     (move_index),
+      .stash_move_start     (move_dispatch),
+      .stash_move_end       (move_end),
+      .stash_move_end_index (slot_move_index_q[commit_pointer]),
+      .stash_move_drop      (move_drop),
+      .stash_move_drop_index(slot_move_index_q[move_drop_slot]),
+      .stash_move_busy      (move_busy),
+      .stash_action_index   (commit_read.stash_hit_index),
+      .stash_action         (move_action)
   );
 
   // ===========================================================================
@@ -744,6 +807,14 @@ module nfm_cmd_engine
 
           if (commit_issued && commit_pointer == CMD_SLOT_W'(s)) begin
             slot_issued_q[s] <= 1'b1;
+          end
+
+          // A dropped move leaves nothing behind in its slot
+          if (move_drop && move_drop_slot == CMD_SLOT_W'(s)) begin
+            slot_valid_q[s]        <= 1'b0;
+            slot_need_read_q[s]    <= 1'b0;
+            slot_read_pending_q[s] <= 1'b0;
+            slot_have_result_q[s]  <= 1'b0;
           end
         end
 

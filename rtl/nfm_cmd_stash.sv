@@ -19,12 +19,18 @@ module nfm_cmd_stash
     input table_op_t stash_write_op,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // Move of one stash rule into the ways
-    output logic         stash_move_request,
-    output cmd_decoded_t stash_move_cmd,
-    input  logic         stash_move_start,
-    input  logic         stash_move_end,
-    output logic         stash_move_busy,
+    // Moves of stash rules into the ways, up to two at a time. A move ends
+    // after its writes or with no place found, and is dropped when it gives
+    // up its command slot before any write.
+    output logic                             stash_move_request,
+    output cmd_decoded_t                     stash_move_cmd,
+    output logic         [STASH_INDEX_W-1:0] stash_move_index,
+    input  logic                             stash_move_start,
+    input  logic                             stash_move_end,
+    input  logic         [STASH_INDEX_W-1:0] stash_move_end_index,
+    input  logic                             stash_move_drop,
+    input  logic         [STASH_INDEX_W-1:0] stash_move_drop_index,
+    output logic                             stash_move_busy,
 
     // Action held in a stash entry, for the move's slot write
     input  logic    [STASH_INDEX_W-1:0] stash_action_index,
@@ -69,19 +75,20 @@ module nfm_cmd_stash
 
   // An entry whose move found no place is tried again only after a write has
   // cleared a slot or a stash entry, because only that can open a new path.
-  logic                          busy_q;
-  logic      [STASH_INDEX_W-1:0] move_index_q;
-  logic                          pick_valid;
-  logic      [STASH_INDEX_W-1:0] pick_index;
-  logic                          candidate_valid_q;
-  logic      [STASH_INDEX_W-1:0] candidate_index_q;
-  flow_key_t                     candidate_key_q;
+  localparam int unsigned MOVES_MAX = 2;
+
+  logic      [EXACT_STASH_DEPTH-1:0] moving_q;
+  logic                              pick_valid;
+  logic      [    STASH_INDEX_W-1:0] pick_index;
+  logic                              candidate_valid_q;
+  logic      [    STASH_INDEX_W-1:0] candidate_index_q;
+  flow_key_t                         candidate_key_q;
 
   always_comb begin
     pick_valid = 1'b0;
     pick_index = '0;
     for (int e = EXACT_STASH_DEPTH - 1; e >= 0; e--) begin
-      if (valid_q[e] && !tried_q[e]) begin
+      if (valid_q[e] && !tried_q[e] && !moving_q[e]) begin
         pick_valid = 1'b1;
         pick_index = STASH_INDEX_W'(e);
       end
@@ -95,7 +102,7 @@ module nfm_cmd_stash
       tried_q <= '0;
     end else begin
       if (stash_move_end) begin
-        tried_q[move_index_q] <= 1'b1;
+        tried_q[stash_move_end_index] <= 1'b1;
       end
       if (stash_write) begin
         tried_q[write_index] <= 1'b0;
@@ -110,7 +117,8 @@ module nfm_cmd_stash
     if (!rst_n) begin
       candidate_valid_q <= 1'b0;
     end else begin
-      candidate_valid_q <= pick_valid && !stash_write && !stash_move_start && !stash_move_end;
+      candidate_valid_q <= pick_valid && !stash_write && !stash_move_start && !stash_move_end
+          && !stash_move_drop;
     end
   end
 
@@ -119,19 +127,19 @@ module nfm_cmd_stash
     candidate_key_q   <= entry_q[pick_index].key;
   end
 
+  // Entries with a move in flight
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      busy_q <= 1'b0;
-    end else if (stash_move_start) begin
-      busy_q <= 1'b1;
-    end else if (stash_move_end) begin
-      busy_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (stash_move_start) begin
-      move_index_q <= candidate_index_q;
+      moving_q <= '0;
+    end else begin
+      for (int e = 0; e < EXACT_STASH_DEPTH; e++) begin
+        if (stash_move_start && candidate_index_q == STASH_INDEX_W'(e)) begin
+          moving_q[e] <= 1'b1;
+        end else if ((stash_move_end && stash_move_end_index == STASH_INDEX_W'(e))
+                     || (stash_move_drop && stash_move_drop_index == STASH_INDEX_W'(e))) begin
+          moving_q[e] <= 1'b0;
+        end
+      end
     end
   end
 
@@ -142,7 +150,19 @@ module nfm_cmd_stash
     stash_move_cmd.key    = candidate_key_q;
   end
 
-  assign stash_move_request = candidate_valid_q && !busy_q;
-  assign stash_move_busy    = busy_q;
+  int unsigned moves;
+
+  always_comb begin
+    moves = 0;
+    for (int e = 0; e < EXACT_STASH_DEPTH; e++) begin
+      if (moving_q[e]) begin
+        moves++;
+      end
+    end
+  end
+
+  assign stash_move_request = candidate_valid_q && (moves < MOVES_MAX);
+  assign stash_move_index   = candidate_index_q;
+  assign stash_move_busy    = moving_q != '0;
 
 endmodule

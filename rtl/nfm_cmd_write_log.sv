@@ -18,11 +18,12 @@ module nfm_cmd_write_log
     input logic [EXACT_WAY_W-1:0] log_write_way,
     input logic [    INDEX_W-1:0] log_write_index,
 
-    input  logic [  SEARCH_SETS-1:0][EXACT_WAYS-1:0][INDEX_W-1:0] check_sets,
-    input  logic [  SEARCH_SETS-1:0]                              check_set_valid,
-    input  logic [WRITE_COUNT_W-1:0]                              check_writes,
-    output logic                                                  check_hit,
-    output logic                                                  check_stash_hit
+    input  logic [  SEARCH_SETS-1:0][   EXACT_WAYS-1:0][INDEX_W-1:0] check_sets,
+    input  logic [  SEARCH_SETS-1:0]                                 check_set_valid,
+    input  logic [  SEARCH_SETS-1:0][WRITE_COUNT_W-1:0]              check_set_writes,
+    input  logic [WRITE_COUNT_W-1:0]                                 check_writes,
+    output logic                                                     check_hit,
+    output logic                                                     check_stash_hit
 );
 
   typedef struct packed {
@@ -47,20 +48,29 @@ module nfm_cmd_write_log
     end
   end
 
-  // Only the writes made since the candidate read count. A candidate set has
-  // one slot per way, so each entry needs one compare per set. A stash write
-  // changes the free map of every read and is reported on its own.
+  // Only the writes made since a set was read count against it. A set
+  // counts the writes between the candidate read and its own read, which its
+  // read already saw. A candidate set has one slot per way, so each entry
+  // needs one compare per set. A stash write changes the free map of every
+  // read and is reported on its own.
+  logic [SEARCH_SETS-1:0][WRITE_COUNT_W-1:0] set_since;
+
+  always_comb begin
+    for (int k = 0; k < SEARCH_SETS; k++) begin
+      set_since[k] = check_writes - check_set_writes[k];
+    end
+  end
+
   always_comb begin
     for (int e = 0; e < WRITE_LOG_DEPTH; e++) begin
       stash_hit[e] = log_q[e].stash_write && (WRITE_COUNT_W'(e) < check_writes);
       entry_hit[e] = 1'b0;
       for (int k = 0; k < SEARCH_SETS; k++) begin
-        if (check_set_valid[k] && log_q[e].slot_write
+        if (check_set_valid[k] && log_q[e].slot_write && (WRITE_COUNT_W'(e) < set_since[k])
             && log_q[e].index == check_sets[k][log_q[e].way]) begin
           entry_hit[e] = 1'b1;
         end
       end
-      entry_hit[e] = entry_hit[e] && (WRITE_COUNT_W'(e) < check_writes);
     end
   end
 

@@ -79,7 +79,12 @@ module nfm_cmd_checker
     input mark_sequence_t                   exact_cmd_mark_sequence,
     input logic           [CMD_OVERLAP-1:0] slot_mark_passed,
     input logic                             commit_op_taken,
-    input table_op_t                        commit_op
+    input table_op_t                        commit_op,
+
+    input logic                                  move_drop,
+    input logic [CMD_SLOT_W-1:0]                 move_drop_slot,
+    input logic                                  commit_idle,
+    input logic [ READ_TAGS-1:0][CMD_SLOT_W-1:0] tag_slot
 );
 
   default clocking cb @(posedge clk);
@@ -264,8 +269,20 @@ module nfm_cmd_checker
     end
   end
 
-  a_one_move :
-  assert property ($countones(move_slots) <= 1);
+  a_two_moves :
+  assert property ($countones(move_slots) <= 2);
+
+  // A move gives up its slot only before its first write, and every read it
+  // has in flight is dropped on return
+  a_drop_before_write :
+  assert property (move_drop |-> move_slots[move_drop_slot]
+                   && (commit_pointer != move_drop_slot || commit_idle));
+
+  for (genvar t = 0; t < READ_TAGS; t++) begin : g_drop_reads
+    a_drop_reads :
+    assert property (move_drop && tag_busy[t] && tag_slot[t] == move_drop_slot
+                     |=> tag_drop[t] || !tag_busy[t]);
+  end
 
   a_move_silent :
   assert property (retire_load |-> slot_cmd[retire_slot].kind != KIND_STASH_MOVE);
@@ -362,5 +379,9 @@ bind nfm_cmd nfm_cmd_checker #(
     .exact_cmd_mark_sequence (exact_cmd_mark_sequence),
     .slot_mark_passed        (u_engine.slot_mark_passed_q),
     .commit_op_taken         (u_engine.commit_op_taken),
-    .commit_op               (u_engine.commit_op)
+    .commit_op               (u_engine.commit_op),
+    .move_drop               (u_engine.move_drop),
+    .move_drop_slot          (u_engine.move_drop_slot),
+    .commit_idle             (u_engine.commit_idle),
+    .tag_slot                (u_engine.tag_slot_q)
 );
