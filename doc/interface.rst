@@ -880,11 +880,13 @@ move is started only while no command waits to start and no command in
 progress names the rule's key. Its reads go out after those of commands, and
 it starts its writes only in a cycle in which no command is ready to write. A
 move that has made no write when a command becomes ready gives way and plans
-again later. Once a move has made its
-first write, its writes follow one another without a command write between
-them, so a command waits for at most ``CUCKOO_DEPTH`` + 2 move writes. It
-takes the lowest-numbered stash entry that has not been tried since the last
-write that cleared a slot or a stash entry. Its rule is placed
+again later, and such a move also gives up its place when a fetched command
+finds no free command slot (section 13.9). Once a move has made its first
+write, its writes follow one another without a command write between them,
+and moves write one at a time, so a command waits for at most
+``CUCKOO_DEPTH`` + 2 move writes. Up to two moves run at a time. Each takes
+the lowest-numbered stash entry that no other move holds and that has not been
+tried since the last write that cleared a slot or a stash entry. Its rule is placed
 by step 2, or else by steps 4 and 5, with the rule written to s0 last. The
 stash entry is cleared by the next table write. From the slot write to that
 clear the rule is held twice with one action, so a lookup sees the rule with

@@ -509,7 +509,11 @@ corner. The ring check (entries available), the FIFO space check and the mark
 check (section 9.4) are registered flags, so the ring settings reach no state
 flop in the cycle they change. A flag taken in the cycle of a request still
 sees the old request index, and the plan step tests it again one cycle later,
-which costs no cycle after fetch. A counter holds the fetch for the 10,240
+which costs no cycle after fetch. The burst limits of the ring (entries
+available, ring end and 4 KB page) are registered in the idle step, which
+always comes just before the plan step, so the plan step takes the least of
+three registers and the FIFO space. The flag and the limits come from the same
+cycle, so a burst is never empty. A counter holds the fetch for the 10,240
 cycles of the exact table clear after reset. Up to four commands are in flight, one
 per command slot (``cmd_slot``). A command takes the lowest free slot, and an
 age matrix of the slots keeps their ring order. The fetch, decode and table
@@ -543,14 +547,16 @@ ones. A fence is ready when every older command has committed.
 
 A stash move is an internal command of its own kind. ``nfm_cmd_stash`` keeps a
 copy of every stash entry (valid bit, key and action), taken from the stash
-writes as the output register takes them, and a tried bit per entry. In a
-cycle where the decode stage offers no command, a slot is free, no fence is
-held and no slot holds a command on the key, the engine places a move of the
-lowest-numbered untried entry in the free slot. The entry choice is
-registered, so a move can name a rule that has just left the stash and then
-ends without a write. The move reads and searches like an add whose stash is
-full. Its reads go after every command read, and it keeps at most three reads
-in flight, so a command always finds a free read tag. The commit stage takes
+writes as the output register takes them, a tried bit and a moving bit per
+entry. In a cycle where the decode stage offers no command, a slot is free, no
+fence is held and no slot holds a command on the key, the engine places a move
+of the lowest-numbered entry that is neither tried nor moving in the free
+slot. Up to two moves run at a time, so that the stash drains under a steady
+command stream. The entry choice is registered, so a move can name a rule that
+has just left the stash and then ends without a write. The move reads and
+searches like an add whose stash is full. Its reads go after every command
+read, and the moves keep at most three reads in flight between them, so a
+command always finds a free read tag. The commit stage takes
 the move in a cycle in which no command is ready to commit, and a move that is
 still in its plan cycle when a command becomes ready steps back and keeps its
 read, which the re-plan check covers later. Under a steady command stream the
@@ -563,7 +569,14 @@ no place sets the entry's tried bit, and every write that clears a slot or a
 stash entry clears all tried bits. No command waits for a move on its key,
 because the move re-plans when that command writes first (section 9.2). A
 command that arrives while a move commits waits for the move's last write, at
-most ``CUCKOO_DEPTH`` + 2 writes.
+most ``CUCKOO_DEPTH`` + 2 writes. The commit stage takes one move at a time,
+so a command never waits for the writes of two moves.
+
+A command that finds every slot taken drops a move that has made no write and
+takes its slot in the next cycle. The move's reads in flight are dropped when
+they return, and its entry is not marked as tried. A move that the commit
+stage is planning or writing cannot be dropped. No move read goes out while a
+command waits for a slot, so a move dropped in that cycle has no read to lose.
 
 Record commands and flushes are handed over, oldest first, to a record issue
 block beside the commit stage, and the command slot is freed at the hand-over.
@@ -594,7 +607,11 @@ receive FIFOs. The pacing keeps the priority order of the record arbiter
 A command keeps the addresses it read: candidate slots, every slot set that
 any of its walks read (up to 1 + 4 x depth sets), the slots of its duplicate
 check and the stash entry it chose. Two logs hold the last 16 table writes, and
-each command counts the writes made since its candidate read.
+each command counts the writes made since its candidate read. Each set that a
+walk reads keeps that count as it stood when its read was issued. Reads and
+writes leave through one output register in order, so a set's read has seen
+every write counted before it, and only the later writes are checked against
+that set.
 
 ``nfm_cmd_replay`` brings the candidate read up to date instead of reading
 again. Each logged write keeps its place, its valid bit and, per slot, whether
@@ -610,7 +627,8 @@ since the read.
 
 * More writes were made than the log holds.
 * An add needs a path (its candidates and the stash are full after the
-  replay), and a write has touched a set of its search or the stash.
+  replay), and a write made after a set of its search was read has touched
+  that set, or a stash write was made since the candidate read.
 * A stash move, whose plan rests on every set it read and on its entry, meets
   any such write. A later command on the move's key is caught this way.
 
