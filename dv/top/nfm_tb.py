@@ -535,6 +535,11 @@ class PendingCommand:
     moves: int = 0
     bound: int = None
     contested: bool = False
+    submitted: int = -1
+    fetched: int = -1
+    written: int = -1
+    position: int = -1
+    completed: int = -1
 
 
 class CommandAgent(uvm_component):
@@ -550,6 +555,9 @@ class CommandAgent(uvm_component):
         self.latencies = []
         self.sequence = 0
         self.unfinished = deque()
+        self.history = []
+        self.by_rule = defaultdict(list)
+        self.completions = 0
 
     @property
     def entries(self):
@@ -585,7 +593,9 @@ class CommandAgent(uvm_component):
         expected = (self.env.model.command(bytes(data), host_read_error) if expect == "model"
                     else expect)
         command = PendingCommand(tag, bytes(data), address, expected, check=check,
-                                 sequence=self.sequence, contested=bool(rivals))
+                                 sequence=self.sequence, contested=bool(rivals),
+                                 submitted=self.env.cycle, position=len(self.history))
+        self.history.append(command)
         for rival in rivals:
             rival.contested = True
         self.sequence += 1
@@ -626,6 +636,9 @@ class CommandAgent(uvm_component):
             self.env.fail(f"completion with unknown tag {tag:#x}")
             return
         command.completion = header
+        # Entries are read in ring order, which is the order of completion
+        command.completed = self.completions
+        self.completions += 1
         self._check_order(command)
         status, info = header["flags"], header["time"]
         opcode = command.data[0]
@@ -636,6 +649,7 @@ class CommandAgent(uvm_component):
         fetch_cycle = self.env.host.read_if.fetch_cycle.get(command.address)
         if write_cycle is not None and fetch_cycle is not None:
             command.latency = write_cycle - fetch_cycle
+            command.fetched, command.written = fetch_cycle, write_cycle
             self.latencies.append((opcode, command.latency, command))
         if header["length"] != 0:
             self.env.fail(f"completion {tag:#x} length {header['length']}")
@@ -658,6 +672,9 @@ class CommandAgent(uvm_component):
                 self.env.fail(f"command {opcode:#04x} tag {tag:#x}: status {status} info {info:#x},"
                               f" expected status {expected.status} info {expected_info:#x}")
         command.done_cycle = self.env.cycle
+        waits = "fence" if opcode == m.OP_FENCE else m.rule_name(command.data, status)
+        if waits is not None:
+            self.by_rule[waits].append(command)
         self.env.cover(f"command.{command.data[0]:#04x}.status{status}")
         if command.data[0] == m.OP_EXACT_ADD and status == m.DONE:
             # Info bits 11:8 carry the moves, so the place is bits 3:0 only
@@ -706,6 +723,79 @@ class CommandAgent(uvm_component):
         """Commands whose completion came later than their own latency bound."""
         return [command for command in commands
                 if command.bound is not None and command.latency > command.bound]
+
+    # -------------------------------------------------------------------------
+    # Completion latency bound with waits by rule
+    # -------------------------------------------------------------------------
+
+    FENCE_LOOKBACK = 256
+
+    def _open_at(self, older, cycle):
+        return older.written < 0 or older.written > cycle
+
+    def full_bound(self, command):
+        """Bound of a rule command from its fetch: 64 + 64 x M, where M adds to its own moves
+        those of every older command it waits for, an older command on its rule or, behind a
+        fence, a rule command ahead of the fence. Only commands still open at its fetch hold it
+        back. The time of a record command or flush ahead of such a fence is added as well.
+        Returns (bound, M), or None for a command with no bound."""
+        if command.data[0] not in m.RULE_OPCODES or command.completion is None:
+            return None
+        status = command.completion["flags"]
+        if status in (m.BAD_ARG, m.BAD_OPCODE, m.UNSUPPORTED) or command.fetched < 0:
+            return None
+        fetch = command.fetched
+        moves, extra = command.moves, 0
+        name = m.rule_name(command.data, status)
+        for older in self.by_rule.get(name, ()):
+            if older.sequence < command.sequence and self._open_at(older, fetch):
+                moves += older.moves
+        ahead = set()
+        for fence in self.by_rule.get("fence", ()):
+            if fence.sequence > command.sequence or not self._open_at(fence, fetch):
+                continue
+            first = max(0, fence.position - self.FENCE_LOOKBACK)
+            for older in self.history[first:fence.position]:
+                if older.tag in ahead or not self._open_at(older, fetch):
+                    continue
+                ahead.add(older.tag)
+                if older.data[0] in m.RULE_OPCODES and m.rule_name(older.data, older.completion and
+                                                                   older.completion["flags"]) != name:
+                    moves += older.moves
+                elif older.data[0] in m.RECORD_OPCODES + (m.OP_CACHE_FLUSH,):
+                    extra = max(extra, (older.written if older.written >= 0 else self.env.cycle) - fetch)
+        return m.completion_bound(command.data[0], moves) + extra, moves
+
+    def check_latency(self, commands=None):
+        """Every rule command's completion against its bound of section 7.7. A command with no
+        completion or no measured latency fails. Cycles with the completion ring full are not
+        taken off, so a test that leaves ring 16 full cannot use this check. Returns the lines
+        of a report."""
+        commands = self.history if commands is None else commands
+        env = self.env
+        checked, margins, late, missing = 0, [], [], []
+        for command in commands:
+            if command.data[0] not in m.RULE_OPCODES:
+                continue
+            if command.completion is None or command.latency < 0:
+                missing.append(command)
+                continue
+            result = self.full_bound(command)
+            if result is None:
+                continue
+            bound, moves = result
+            checked += 1
+            margins.append(bound - command.latency)
+            if command.latency > bound:
+                late.append(f"    {command.data[0]:#04x} tag {command.tag:#x}: status "
+                            f"{command.completion['flags']}, {command.moves} own moves, M {moves}, "
+                            f"fetched {command.fetched}, latency {command.latency} of {bound}")
+        env.check(not missing, f"{len(missing)} rule commands without a measured completion latency, "
+                               f"tags {[hex(command.tag) for command in missing[:8]]}")
+        env.check(not late, f"{len(late)} of {checked} rule completions later than 64 + 64 x M "
+                            f"from fetch:\n" + "\n".join(late[:16]))
+        return [f"  command latency: {checked} rule completions checked, worst margin "
+                f"{min(margins, default=None)}, late {len(late)}"]
 
 # =============================================================================
 # Ring reader and scoreboard
@@ -1331,6 +1421,8 @@ class NfmEnv(uvm_env):
         self.scoreboard.reset()
         self.commands.pending.clear()
         self.commands.unfinished.clear()
+        self.commands.history.clear()
+        self.commands.by_rule.clear()
         self.host.write_count.clear()
         self.dram.reset_state()
         self.results = []
@@ -1475,12 +1567,15 @@ class NfmBaseTest(uvm_test):
     cycle_limit = 200_000
     ring_size_log2 = 16
     master_ready_quiet = False
+    # Every rule completion against its bound of section 7.7 at the end of the test
+    latency_checked = False
 
     def build_phase(self):
         self.env = NfmEnv("env", self)
 
     async def run_phase(self):
         self.raise_objection()
+        latency = []
         try:
             env = self.env
             env.cycle_limit = self.cycle_limit
@@ -1491,13 +1586,15 @@ class NfmBaseTest(uvm_test):
             env.logger.info(f"initialization: {init_cycles} cycles, first ready cycles "
                             f"{dict(env.first_ready)} after release at {env.release_cycle}")
             await self.body()
+            if self.latency_checked or os.environ.get("NFM_LATENCY_AUDIT") == "1":
+                latency = env.commands.check_latency()
         except CheckFailure as error:
             env.fail(str(error))
         finally:
             self.drop_objection()
         hits = sorted(f"{name}={count}" for name, count in env.coverage.items())
         report(env, [f"{type(self).__name__}: {'passed' if not env.failures else 'FAILED'} "
-                     f"in {env.cycle} cycles", "  cover " + " ".join(hits)])
+                     f"in {env.cycle} cycles"] + latency + ["  cover " + " ".join(hits)])
         self.env.raise_failures()
 
     async def body(self):

@@ -162,3 +162,65 @@ def test_stream_frame_tuser_and_keep():
 def test_wire_pacing():
     assert abs(tb.wire_cycles(60) - 3.864) < 0.01
     assert abs(tb.wire_cycles(65) - 4.094) < 0.01
+
+
+class FakeCommands:
+    FENCE_LOOKBACK = tb.CommandAgent.FENCE_LOOKBACK
+    _open_at = tb.CommandAgent._open_at
+    full_bound = tb.CommandAgent.full_bound
+    check_latency = tb.CommandAgent.check_latency
+
+    def __init__(self, env):
+        self.env = env
+        self.history = []
+        self.by_rule = defaultdict(list)
+
+    def done(self, data, fetched, written, status=m.DONE, moves=0):
+        command = tb.PendingCommand(len(self.history) + 1, bytes(data), 0, None, sequence=len(self.history),
+                                    position=len(self.history), fetched=fetched, written=written,
+                                    latency=written - fetched, moves=moves)
+        command.completion = {"flags": status, "time": 0}
+        self.history.append(command)
+        name = "fence" if data[0] == m.OP_FENCE else m.rule_name(command.data, status)
+        if name is not None:
+            self.by_rule[name].append(command)
+        return command
+
+
+def test_latency_bound_counts_waits_by_rule():
+    env = FakeEnv()
+    env.cycle = 10000
+    env.check = lambda condition, message: condition or env.fail(message)
+    commands = FakeCommands(env)
+    key = Flow(0, 1).key()
+    other = Flow(0, 2).key()
+    drop = m.Action(kind=m.ACT_DROP)
+    long_add = commands.done(m.exact_command(m.OP_EXACT_ADD, 0, key, drop), 100, 300, moves=3)
+    same = commands.done(m.exact_command(m.OP_EXACT_DELETE, 0, key), 110, 310)
+    apart = commands.done(m.exact_command(m.OP_EXACT_ADD, 0, other, drop), 120, 180)
+    assert commands.full_bound(long_add) == (64 + 3 * 64, 3)
+    assert commands.full_bound(same) == (64 + 3 * 64, 3)
+    assert commands.full_bound(apart) == (64, 0)
+
+    # An older command that completed before the fetch holds nothing back
+    later = commands.done(m.exact_command(m.OP_EXACT_MODIFY, 0, key, drop), 400, 460)
+    assert commands.full_bound(later) == (64, 0)
+
+    # Behind a fence, the moves of every rule command ahead of it, and a record command's time
+    slow = commands.done(m.exact_command(m.OP_EXACT_ADD, 0, other, drop), 500, 690, moves=2)
+    ranged = commands.done(m.record_command(m.OP_RECORD_INVALIDATE, 0, 0, 64), 501, 650)
+    commands.done(m.simple_command(m.OP_FENCE, 0), 502, 700)
+    behind = commands.done(m.wild_command(m.OP_WILD_DELETE, 0, 3), 503, 760)
+    assert commands.full_bound(behind) == (64 + 2 * 64 + 650 - 503, 2)
+    assert commands.full_bound(slow) == (64 + 2 * 64, 2)
+    assert commands.full_bound(ranged) is None
+
+    # A rejected command has no bound, and a late one fails the check
+    rejected = commands.done(m.wild_command(m.OP_WILD_DELETE, 0, 70), 800, 1000, status=m.BAD_ARG)
+    assert commands.full_bound(rejected) is None
+    assert env.failures == []
+    commands.check_latency()
+    assert env.failures == []
+    commands.done(m.wild_command(m.OP_WILD_DELETE, 0, 4), 900, 965)
+    commands.check_latency()
+    assert len(env.failures) == 1 and "1 of" in env.failures[0] and "latency 65 of 64" in env.failures[0]
