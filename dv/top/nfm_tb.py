@@ -738,22 +738,24 @@ class CommandAgent(uvm_component):
         those of every older command it waits for, an older command on its rule or, behind a
         fence, a rule command ahead of the fence. Only commands still open at its fetch hold it
         back. The time of a record command or flush ahead of such a fence is added as well.
-        Returns (bound, M), or None for a command with no bound."""
+        Returns (bound, M, tags waited for), or None for a command with no bound."""
         if command.data[0] not in m.RULE_OPCODES or command.completion is None:
             return None
         status = command.completion["flags"]
         if status in (m.BAD_ARG, m.BAD_OPCODE, m.UNSUPPORTED) or command.fetched < 0:
             return None
         fetch = command.fetched
-        moves, extra = command.moves, 0
+        moves, extra, waits = command.moves, 0, []
         name = m.rule_name(command.data, status)
         for older in self.by_rule.get(name, ()):
             if older.sequence < command.sequence and self._open_at(older, fetch):
                 moves += older.moves
+                waits.append(older.tag)
         ahead = set()
         for fence in self.by_rule.get("fence", ()):
             if fence.sequence > command.sequence or not self._open_at(fence, fetch):
                 continue
+            waits.append(fence.tag)
             first = max(0, fence.position - self.FENCE_LOOKBACK)
             for older in self.history[first:fence.position]:
                 if older.tag in ahead or not self._open_at(older, fetch):
@@ -762,9 +764,11 @@ class CommandAgent(uvm_component):
                 if older.data[0] in m.RULE_OPCODES and m.rule_name(older.data, older.completion and
                                                                    older.completion["flags"]) != name:
                     moves += older.moves
+                    waits.append(older.tag)
                 elif older.data[0] in m.RECORD_OPCODES + (m.OP_CACHE_FLUSH,):
                     extra = max(extra, (older.written if older.written >= 0 else self.env.cycle) - fetch)
-        return m.completion_bound(command.data[0], moves) + extra, moves
+                    waits.append(older.tag)
+        return m.completion_bound(command.data[0], moves) + extra, moves, waits
 
     def check_latency(self, commands=None):
         """Every rule command's completion against its bound of section 7.7. A command with no
@@ -783,13 +787,14 @@ class CommandAgent(uvm_component):
             result = self.full_bound(command)
             if result is None:
                 continue
-            bound, moves = result
+            bound, moves, waits = result
             checked += 1
             margins.append(bound - command.latency)
             if command.latency > bound:
                 late.append(f"    {command.data[0]:#04x} tag {command.tag:#x}: status "
                             f"{command.completion['flags']}, {command.moves} own moves, M {moves}, "
-                            f"fetched {command.fetched}, latency {command.latency} of {bound}")
+                            f"fetched {command.fetched}, latency {command.latency} of {bound}"
+                            + (f", behind tags {[hex(tag) for tag in waits]}" if waits else ""))
         env.check(not missing, f"{len(missing)} rule commands without a measured completion latency, "
                                f"tags {[hex(command.tag) for command in missing[:8]]}")
         env.check(not late, f"{len(late)} of {checked} rule completions later than 64 + 64 x M "

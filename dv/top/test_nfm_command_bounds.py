@@ -15,6 +15,7 @@ from cocotb.triggers import ClockCycles
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 import nfm_tb as tb  # noqa: E402
+import test_nfm_corners as corners  # noqa: E402
 import test_nfm_stress as stress  # noqa: E402
 from nfm_stimulus import Flow, m  # noqa: E402
 from nfm_tb import CheckFailure, NfmBaseTest, report  # noqa: E402
@@ -217,7 +218,7 @@ class BacklogRuleLatency(BacklogRuleWrites):
     rounds = ((40, 12),)
 
 # =============================================================================
-# 2. A full burst of commands fetched back to back
+# 2. Bursts of commands and failed adds
 # =============================================================================
 
 
@@ -257,6 +258,14 @@ class BurstFetchLatency(NfmBaseTest):
             env.check(all(fetch >= 0 for fetch in fetches), f"{name}: fetch cycle not seen")
         report(env, [f"burst of {self.burst} commands in one doorbell:"] + lines)
 
+
+@pyuvm.test()
+class InsertFailLatency(corners.ExactInsertFail):
+    """ExactInsertFail with every completion held to its bound. An add that finds no slot,
+    path or stash entry moves nothing, so its bound is 64 cycles."""
+
+    latency_checked = True
+
 # =============================================================================
 # 3. Adds and deletes every 16 cycles with the stash full at the start
 # =============================================================================
@@ -268,12 +277,14 @@ class StashBounds:
     in a stash entry, so the keys so reported and neither deleted nor replaced by a later add
     reported in the same entry bound the occupancy from above. An add reported in entry e
     shows entries 0 to e held after it, and an add that moved rules or failed shows all held
-    at its effect, which bound it from below."""
+    at its effect, which bound it from below. An entry that such an add shows held must have
+    a key that can still be there."""
 
     def __init__(self):
         self.holder = [None] * m.STASH_ENTRIES
         self.entry_of = {}
         self.samples = []
+        self.skipped = []
 
     def run(self, commands):
         done = sorted((command for command in commands if command.completed >= 0),
@@ -292,6 +303,7 @@ class StashBounds:
                 place, moves = m.completion_place(opcode, status, command.completion["time"])
                 if place >= 4:
                     entry = place - 4
+                    self.shown_held(command, range(entry))
                     if self.holder[entry] is not None:
                         self.entry_of.pop(self.holder[entry], None)
                     self.holder[entry] = key
@@ -299,15 +311,23 @@ class StashBounds:
                     lower = entry + 1
                 elif moves:
                     lower = m.STASH_ENTRIES
+                    self.shown_held(command, range(m.STASH_ENTRIES))
             elif opcode == m.OP_EXACT_ADD and status == m.INSERT_FAIL:
                 lower = m.STASH_ENTRIES
+                self.shown_held(command, range(m.STASH_ENTRIES))
             upper = sum(1 for holder in self.holder if holder is not None)
             self.samples.append((command.written, lower, upper, command))
 
+    def shown_held(self, command, entries):
+        free = [entry for entry in entries if self.holder[entry] is None]
+        if free:
+            place = m.completion_place(m.OP_EXACT_ADD, command.completion["flags"], command.completion["time"])
+            self.skipped.append(f"add tag {command.tag:#x} written at {command.written} with status "
+                                f"{command.completion['flags']}, (place, moves) {place}, while no key "
+                                f"can still be in stash entries {free}")
+
     def contradictions(self):
-        return [f"add tag {command.tag:#x} written at {written} shows {lower} stash entries held, "
-                f"while only {upper} keys reported in the stash can still be there"
-                for written, lower, upper, command in self.samples if lower is not None and lower > upper]
+        return self.skipped
 
     def buckets(self, start, size):
         rows = defaultdict(lambda: [None, m.STASH_ENTRIES, 0, 0])

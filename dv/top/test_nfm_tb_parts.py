@@ -198,21 +198,21 @@ def test_latency_bound_counts_waits_by_rule():
     long_add = commands.done(m.exact_command(m.OP_EXACT_ADD, 0, key, drop), 100, 300, moves=3)
     same = commands.done(m.exact_command(m.OP_EXACT_DELETE, 0, key), 110, 310)
     apart = commands.done(m.exact_command(m.OP_EXACT_ADD, 0, other, drop), 120, 180)
-    assert commands.full_bound(long_add) == (64 + 3 * 64, 3)
-    assert commands.full_bound(same) == (64 + 3 * 64, 3)
-    assert commands.full_bound(apart) == (64, 0)
+    assert commands.full_bound(long_add) == (64 + 3 * 64, 3, [])
+    assert commands.full_bound(same) == (64 + 3 * 64, 3, [long_add.tag])
+    assert commands.full_bound(apart) == (64, 0, [])
 
     # An older command that completed before the fetch holds nothing back
     later = commands.done(m.exact_command(m.OP_EXACT_MODIFY, 0, key, drop), 400, 460)
-    assert commands.full_bound(later) == (64, 0)
+    assert commands.full_bound(later) == (64, 0, [])
 
     # Behind a fence, the moves of every rule command ahead of it, and a record command's time
     slow = commands.done(m.exact_command(m.OP_EXACT_ADD, 0, other, drop), 500, 690, moves=2)
     ranged = commands.done(m.record_command(m.OP_RECORD_INVALIDATE, 0, 0, 64), 501, 650)
-    commands.done(m.simple_command(m.OP_FENCE, 0), 502, 700)
+    fence = commands.done(m.simple_command(m.OP_FENCE, 0), 502, 700)
     behind = commands.done(m.wild_command(m.OP_WILD_DELETE, 0, 3), 503, 760)
-    assert commands.full_bound(behind) == (64 + 2 * 64 + 650 - 503, 2)
-    assert commands.full_bound(slow) == (64 + 2 * 64, 2)
+    assert commands.full_bound(behind) == (64 + 2 * 64 + 650 - 503, 2, [fence.tag, slow.tag, ranged.tag])
+    assert commands.full_bound(slow) == (64 + 2 * 64, 2, [])
     assert commands.full_bound(ranged) is None
 
     # A rejected command has no bound, and a late one fails the check
@@ -224,3 +224,40 @@ def test_latency_bound_counts_waits_by_rule():
     commands.done(m.wild_command(m.OP_WILD_DELETE, 0, 4), 900, 965)
     commands.check_latency()
     assert len(env.failures) == 1 and "1 of" in env.failures[0] and "latency 65 of 64" in env.failures[0]
+
+
+def test_stash_bounds_from_completions():
+    from test_nfm_command_bounds import StashBounds
+
+    commands = FakeCommands(FakeEnv())
+    keys = [Flow(0, 10 + number).key() for number in range(m.STASH_ENTRIES + 2)]
+    drop = m.Action(kind=m.ACT_DROP)
+
+    def add(key, info, status=m.DONE):
+        command = commands.done(m.exact_command(m.OP_EXACT_ADD, 0, key, drop), 0, 10)
+        command.completion = {"flags": status, "time": info}
+        command.completed = len(commands.history)
+        return command
+
+    def delete(key):
+        command = commands.done(m.exact_command(m.OP_EXACT_DELETE, 0, key), 0, 10)
+        command.completed = len(commands.history)
+
+    # Entries in order, then a search with the stash full: consistent
+    for entry in range(m.STASH_ENTRIES):
+        add(keys[entry], 4 + entry)
+    add(keys[8], 1 | (2 << 8))
+    bounds = StashBounds()
+    bounds.run(commands.history)
+    assert bounds.contradictions() == []
+    assert [sample[1:3] for sample in bounds.samples][-2:] == [(8, 8), (8, 8)]
+
+    # A delete frees entry 2, so an add placed in entry 5, or a failed add, skips a free entry
+    delete(keys[2])
+    add(keys[9], 4 + 5)
+    add(keys[9], 0, m.INSERT_FAIL)
+    bounds = StashBounds()
+    bounds.run(commands.history)
+    found = bounds.contradictions()
+    assert len(found) == 2 and all("entries [2]" in line for line in found)
+    assert bounds.samples[-3][1:3] == (None, 7)
