@@ -17,7 +17,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 import nfm_tb as tb  # noqa: E402
 import test_nfm_corners as corners  # noqa: E402
 import test_nfm_stress as stress  # noqa: E402
-from nfm_stimulus import Flow, m  # noqa: E402
+from nfm_stimulus import Flow, m, record_action, spread_record  # noqa: E402
 from nfm_tb import CheckFailure, NfmBaseTest, report  # noqa: E402
 from test_nfm_rule_race import BACKLOG_MINIMUM, STAMP_SLACK, EdgeLog  # noqa: E402
 
@@ -257,6 +257,59 @@ class BurstFetchLatency(NfmBaseTest):
                          f"{[command.latency for command in commands]}")
             env.check(all(fetch >= 0 for fetch in fetches), f"{name}: fetch cycle not seen")
         report(env, [f"burst of {self.burst} commands in one doorbell:"] + lines)
+
+
+@pyuvm.test()
+class AddBehindFence(NfmBaseTest):
+    """Rounds of a fence and an exact add in one doorbell while both ports send record updates
+    of records of their own at line rate, so most miss. The add starts once the fence has
+    completed, which waits for its marker to pass the record arbiter. No rule command is ahead
+    of the fence and nothing moves, so the add's bound is 64 cycles from its fetch."""
+
+    latency_checked = True
+    flows_per_port = 192
+    rounds = 4
+    gap = 120
+
+    async def body(self):
+        env = self.env
+        channel = 3
+        await env.configure(size_log2=20)
+        await env.commands.configure(size_log2=10)
+        await env.wait_exact_clear()
+
+        # Set-up adds four at a time, so that none waits for a command slot
+        flows = [[Flow(port, 8000 + number, kind=1) for number in range(self.flows_per_port)]
+                 for port in range(m.PORTS)]
+        rules = [(flow.key(), record_action(spread_record(port * self.flows_per_port + number), channel))
+                 for port in range(m.PORTS) for number, flow in enumerate(flows[port])]
+        for first in range(0, len(rules), 4):
+            batch = [await env.commands.submit(m.exact_command(m.OP_EXACT_ADD, 0, key, action), doorbell=False)
+                     for key, action in rules[first:first + 4]]
+            await env.commands.doorbell()
+            for command in batch:
+                await env.commands.wait(command)
+
+        frames = [[flow.sent(60, 0x18) for flow in flows[port]] for port in range(m.PORTS)]
+        senders = [cocotb.start_soon(env.rx[port].send_paced(frames[port], env)) for port in range(m.PORTS)]
+        drop = m.Action(kind=m.ACT_DROP)
+        pairs = []
+        for number in range(self.rounds):
+            await ClockCycles(env.dut.clk, self.gap)
+            key = m.FlowKey(l3_type=1, ip_proto=6, src_addr=m.ipv4_mapped(0x0D100000 + number),
+                            dst_addr=m.ipv4_mapped(0x0E100000 + number), dst_port=9)
+            fence = await env.commands.submit(m.simple_command(m.OP_FENCE, 0), doorbell=False)
+            add = await env.commands.submit(m.exact_command(m.OP_EXACT_ADD, 0, key, drop))
+            await env.commands.wait(add, 20000)
+            pairs.append((fence, add))
+        for sender in senders:
+            await sender
+        await env.drain(100000)
+        await env.fence(100000)
+        await env.finish()
+        report(env, [f"add behind a fence under record traffic: (fence, add) latencies "
+                     f"{[(fence.latency, add.latency) for fence, add in pairs]}, add fetched "
+                     f"{[add.fetched - fence.fetched for fence, add in pairs]} cycles after its fence"])
 
 
 @pyuvm.test()
