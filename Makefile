@@ -59,11 +59,13 @@ elab:
 # Tests: cocotb on Verilator, every unit and the top level
 # -----------------------------------------------------------------------------
 
-# Each test module is one Verilator build, and the modules run in parallel.
-# The builds carry line coverage, so make coverage needs no second run.
+# Tests run in parallel, handed out one at a time in the start order of
+# dv/conftest.py, longest first. The builds carry line coverage, so make
+# coverage needs no second run. A listed known failure is reported as xfail
+# and a listed test that passes as XPASS.
 test:
 	rm -rf $(BUILD)/coverage $(BUILD)/nfm_top_results.txt
-	NFM_COVERAGE=1 $(PYTHON) -m pytest -q -p no:cacheprovider -n $(JOBS) --dist worksteal --durations=20 dv
+	NFM_COVERAGE=1 $(PYTHON) -m pytest -q -rfEx -p no:cacheprovider -n $(JOBS) --dist load --maxschedchunk 1 dv
 
 # -----------------------------------------------------------------------------
 # Coverage: lines and branches of the RTL, and the test plan's cover points

@@ -1,8 +1,97 @@
 # =============================================================================
-# conftest.py : keep cocotb test modules out of pytest collection
+# conftest.py : runner path, known failures and test times
 # =============================================================================
 
+import os
 import sys
+import time
 from pathlib import Path
 
+import pytest
+
 sys.path.insert(0, str(Path(__file__).resolve().parent / "common"))
+
+# Tests that take longest, in start order, so that none is left to run alone
+# at the end of make test. The Python-only tests go last.
+LONG_FIRST = [
+    "test_nfm_resets.py::test_nfm_resets",
+    "test_nfm_cmd.py::test_nfm_cmd",
+    "test_nfm_reduced.py::test_nfm_reduced",
+    "test_nfm_rcache.py::test_nfm_rcache",
+    "test_nfm_commands.py::test_nfm_commands[RuleCommandsBehindExport]",
+    "test_nfm_exact.py::test_nfm_exact",
+    "test_nfm_stress.py::test_nfm_stress_short[StashChurn]",
+    "test_nfm_timeouts.py::test_nfm_timeouts",
+    "test_nfm_out.py::test_nfm_out",
+    "test_nfm_rule_race.py::test_nfm_rule_race[RuleRace3]",
+    "test_nfm_rule_race.py::test_nfm_rule_race[RuleRace1]",
+    "test_nfm_rule_race.py::test_nfm_rule_race[RuleRace2]",
+    "test_nfm_rx.py::test_nfm_rx",
+    "test_nfm_csr.py::test_nfm_csr",
+    "test_nfm_pbuf.py::test_nfm_pbuf",
+    "test_nfm_parse.py::test_nfm_parse",
+    "test_nfm_rule_race.py::test_nfm_rule_race[WildcardWritesLineRate]",
+    "test_nfm_rule_race.py::test_nfm_rule_race[AddBehindFourRecordCommands]",
+    "test_nfm_top.py::test_nfm_top[BothPortsAllDeliveries]",
+]
+PYTHON_ONLY = ("dv/model/", "test_nfm_tb_parts.py", "test_header_matches_package")
+
+
+def pytest_collection_modifyitems(config, items):
+    rank = {name: index for index, name in enumerate(LONG_FIRST)}
+
+    def order(item):
+        python_only = any(name in item.nodeid for name in PYTHON_ONLY)
+        return rank.get(item.nodeid.split("/")[-1], len(rank) + python_only)
+
+    items.sort(key=order)
+
+
+# -----------------------------------------------------------------------------
+# Processor time of each test, simulator and compiler included
+# -----------------------------------------------------------------------------
+
+@pytest.hookimpl(hookwrapper=True)
+def pytest_runtest_call(item):
+    start = os.times()
+    wall = time.monotonic()
+    yield
+    end = os.times()
+    processor = sum(end[:4]) - sum(start[:4])
+    item.user_properties.append(("processor_seconds", round(processor, 1)))
+    item.user_properties.append(("wall_seconds", round(time.monotonic() - wall, 1)))
+
+
+# -----------------------------------------------------------------------------
+# Known failures: failed ones are xfail, passing ones XPASS
+# -----------------------------------------------------------------------------
+
+@pytest.hookimpl(hookwrapper=True)
+def pytest_runtest_makereport(item, call):
+    outcome = yield
+    report = outcome.get_result()
+    runner = sys.modules.get("nfm_runner")
+    if report.when != "call" or runner is None:
+        return
+    passed = runner.take_known_passes()
+    if passed:
+        report.user_properties.append(("known_passed", passed))
+        if report.passed:
+            report.wasxfail = "listed as known failures, passed: " + ", ".join(passed)
+
+
+def pytest_terminal_summary(terminalreporter):
+    reports = [report for name in ("passed", "failed", "xfailed", "xpassed")
+               for report in terminalreporter.stats.get(name, []) if report.when == "call"]
+    times = []
+    for report in reports:
+        properties = dict(report.user_properties)
+        if "processor_seconds" in properties:
+            times.append((properties["processor_seconds"], properties["wall_seconds"], report.nodeid))
+        for name in properties.get("known_passed", []):
+            terminalreporter.write_line(f"known failure passed: {name} in {report.nodeid}")
+    if times:
+        terminalreporter.section("processor time")
+        for processor, wall, nodeid in sorted(times, reverse=True):
+            terminalreporter.write_line(f"{processor:8.1f} s {wall:8.1f} s wall  {nodeid}")
+        terminalreporter.write_line(f"{sum(entry[0] for entry in times):8.1f} s in {len(times)} tests")

@@ -61,8 +61,27 @@ while read -r name task _; do
   fi
 done < "$long_list"
 
-selected=()
+# The longest tasks start first, so that none is left to run alone at the end
+first_tasks=(
+  "nfm_cmd_visibility reach"
+  "nfm_cmd_visibility path"
+  "nfm_cmd_visibility move"
+  "nfm_cmd_visibility bmc"
+  "nfm_cmd_visibility stash"
+  "nfm_cmd_visibility path_cover"
+  "nfm_cmd_path cover"
+  "nfm_cmd_visibility cover"
+)
+ordered=()
+for entry in "${first_tasks[@]}"; do
+  printf '%s\n' "${all_tasks[@]}" | grep -qx "$entry" && ordered+=("$entry")
+done
 for entry in "${all_tasks[@]}"; do
+  printf '%s\n' "${first_tasks[@]}" | grep -qx "$entry" || ordered+=("$entry")
+done
+
+selected=()
+for entry in "${ordered[@]}"; do
   if printf '%s\n' "${long_tasks[@]}" | grep -qx "$entry"; then
     [[ $group == long ]] && selected+=("$entry")
   else
@@ -115,7 +134,9 @@ wait
 # =============================================================================
 
 # A task listed in the known failures as formal.<proof>.<task> may fail, and
-# is reported as such
+# is reported as such, and so is a listed task that passes
+known=0
+known_passed=0
 for result in "${results[@]}"; do
   if [[ ! -s $result ]]; then
     echo "formal: no result in $result" | tee -a "$summary"
@@ -123,10 +144,15 @@ for result in "${results[@]}"; do
     continue
   fi
   read -r name task verdict _ < "$result"
-  if [[ $verdict == PASS ]]; then
+  listed=$(grep -E "^formal\.$name\.$task( |$)" "$known_failures" | cut -d' ' -f2-)
+  if [[ $verdict == PASS && -n $listed ]]; then
+    echo "$(cat "$result")  known failure passed: $listed" | tee -a "$summary"
+    known_passed=$((known_passed + 1))
+  elif [[ $verdict == PASS ]]; then
     tee -a "$summary" < "$result"
-  elif grep -qE "^formal\.$name\.$task( |$)" "$known_failures"; then
-    echo "$(cat "$result")  known failure" | tee -a "$summary"
+  elif [[ -n $listed ]]; then
+    echo "$(cat "$result")  known failure: $listed" | tee -a "$summary"
+    known=$((known + 1))
   else
     tee -a "$summary" < "$result"
     failures=$((failures + 1))
@@ -142,4 +168,5 @@ if [[ $failures -ne 0 ]]; then
   echo "formal: $failures $group task(s) failed" | tee -a "$summary"
   exit 1
 fi
-echo "formal: all $group tasks passed" | tee -a "$summary"
+echo "formal: ${#selected[@]} $group tasks, $known known failures, $known_passed listed tasks passed" |
+  tee -a "$summary"

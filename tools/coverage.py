@@ -217,11 +217,12 @@ def read_cover_hits(directory):
 
 
 def known_misses():
-    names = set()
+    names = {}
     if KNOWN_FAILURES.exists():
         for text in KNOWN_FAILURES.read_text().splitlines():
             if text.strip() and not text.startswith("#"):
-                names.add(text.split()[0])
+                name, _, reason = text.strip().partition(" ")
+                names[name] = reason.strip()
     return names
 
 
@@ -260,12 +261,12 @@ def main(build):
     known = known_misses()
     for name, message in misses:
         if name in known:
-            print(f"known issue: {message}")
+            print(f"known failure: {name}: {message}: {known[name]}")
         else:
             errors.append(message)
     met = {"coverage.lines", "coverage.branches"} | {f"cover.{name}" for name in points}
-    for name in sorted((known & met) - {name for name, _ in misses}):
-        print(f"coverage: {name} is listed as a known issue but is met, so its line can go")
+    for name in sorted((set(known) & met) - {name for name, _ in misses}):
+        print(f"known failure passed: {name} is met: {known[name]}")
 
     for message in errors:
         print(f"coverage: FAILED: {message}")

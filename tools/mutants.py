@@ -287,7 +287,8 @@ def moved_line(lines, index, old):
 
 def failing_tests(build_dir, log):
     """Failing test cases and checker assertions of the mutant's simulations,
-    less the known failures.
+    less the known failures, which are returned apart with the listed tests
+    that passed.
 
     A case that failed only because the simulator stopped counts when the log
     shows a checker assertion, and is a crash otherwise.
@@ -296,11 +297,15 @@ def failing_tests(build_dir, log):
     failures = [name for name in TEST_FAILED.findall(log) if name not in known]
     failures += [f"assertion {name}" for name in ASSERTION_FIRED.findall(log)]
     crashes = []
+    accepted = {"failed": set(), "passed": set()}
     for results in sorted(build_dir.glob("sim/*/*.results.xml")):
         for case in ElementTree.parse(results).getroot().iter("testcase"):
             problem = case.find("failure")
             if problem is None:
                 problem = case.find("error")
+            ran = problem is None or problem.get("type") not in ("RegressionTerminated", "SimFailure")
+            if case.get("name") in known and case.find("skipped") is None and ran:
+                accepted["failed" if problem is not None else "passed"].add(case.get("name"))
             if problem is None or case.get("name") in known:
                 continue
             if problem.get("type") == "RegressionTerminated":
@@ -310,7 +315,7 @@ def failing_tests(build_dir, log):
                 crashes.append(case.get("name"))
             else:
                 failures.append(case.get("name"))
-    return failures, crashes
+    return failures, crashes, accepted
 
 
 def selection(test_file, testcase, env):
@@ -370,7 +375,11 @@ def run_one(row):
     # Only a failing test or a watchdog in a test is a kill
     if "AssertionError: NFM BUILD FAILED" in log:
         return row["id"], "build-error", note, seconds
-    failures, crashes = failing_tests(work / "build", log)
+    failures, crashes, accepted = failing_tests(work / "build", log)
+    for name in sorted(accepted["failed"]):
+        print(f"mutant {row['id']:>3} known failure {name}: failed, not counted")
+    for name in sorted(accepted["passed"]):
+        print(f"mutant {row['id']:>3} known failure {name}: passed")
     if failures:
         return row["id"], "killed", " ".join(filter(None, [note, failures[0]])), seconds
     if crashes:

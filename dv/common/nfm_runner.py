@@ -43,7 +43,7 @@ def make_jobs():
     if "NFM_MAKE_JOBS" in os.environ:
         return max(1, int(os.environ["NFM_MAKE_JOBS"]))
     workers = int(os.environ.get("PYTEST_XDIST_WORKER_COUNT", "1"))
-    return max(2, (os.cpu_count() or 2) // workers)
+    return max(2, len(os.sched_getaffinity(0)) // workers)
 
 
 def use_compiler_cache(build_root):
@@ -75,14 +75,31 @@ def known_failures():
     return names
 
 
-def failed_tests(results_xml):
+def case_outcomes(results_xml):
+    """Failed and passed test names of one results file."""
     import xml.etree.ElementTree as ElementTree
 
-    failed = []
+    failed, passed = [], []
     for case in ElementTree.parse(results_xml).getroot().iter("testcase"):
         if case.find("failure") is not None or case.find("error") is not None:
             failed.append(case.get("name"))
-    return failed
+        elif case.find("skipped") is None:
+            passed.append(case.get("name"))
+    return failed, passed
+
+
+def failed_tests(results_xml):
+    return case_outcomes(results_xml)[0]
+
+
+# Listed known failures that passed in this process, for the pytest report
+KNOWN_PASSES = []
+
+
+def take_known_passes():
+    names = list(KNOWN_PASSES)
+    KNOWN_PASSES.clear()
+    return names
 
 
 def run(toplevel, test_module, sources, test_dir, parameters=None, seed=DEFAULT_SEED,
@@ -153,11 +170,17 @@ def run(toplevel, test_module, sources, test_dir, parameters=None, seed=DEFAULT_
     if coverage_enabled():
         assert coverage_file.exists(), f"{run_name}: simulation wrote no coverage data"
     known = known_failures()
-    failed = failed_tests(results_xml)
+    failed, passed = case_outcomes(results_xml)
     unexpected = [name for name in failed if name not in known]
     assert not unexpected, f"{test_module}: failing tests {unexpected}"
-    for name in failed:
-        print(f"known failure: {test_module}.{name}: {known[name]}")
+    KNOWN_PASSES.extend(f"{test_module}.{name}" for name in passed if name in known)
+
+    # Every other test of the module passed, so the pytest item is an xfail
+    if failed:
+        import pytest
+
+        pytest.xfail("; ".join(f"{test_module}.{name} ({len(passed)} other tests passed): {known[name]}"
+                               for name in failed))
 
 
 def count_tests(module_file):
