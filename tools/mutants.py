@@ -329,6 +329,46 @@ def selection(test_file, testcase, env):
     return items or [test_file]
 
 
+def attempt(command, env, log_path):
+    """Run one pytest session, return its exit code (None on a time-out) and
+    the processor time of the session and its simulations."""
+    # The simulator is a grandchild, so a time-out ends the whole session
+    with log_path.open("w") as log_file:
+        process = subprocess.Popen(command, cwd=REPO, env=env, stdout=log_file, stderr=subprocess.STDOUT,
+                                   start_new_session=True)
+        deadline = time.monotonic() + TIMEOUT_SECONDS
+        while True:
+            pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+            if pid:
+                break
+            if time.monotonic() > deadline:
+                os.killpg(process.pid, signal.SIGKILL)
+                _, status, usage = os.wait4(process.pid, 0)
+                process.returncode = -signal.SIGKILL
+                return None, usage.ru_utime + usage.ru_stime
+            time.sleep(0.5)
+        process.returncode = os.waitstatus_to_exitcode(status)
+    return process.returncode, usage.ru_utime + usage.ru_stime
+
+
+def verdict(row, work, log, returncode, note):
+    """Only a failing test, a watchdog in a test or a checker assertion is a kill."""
+    if "AssertionError: NFM BUILD FAILED" in log:
+        return "build-error", note
+    failures, crashes, accepted = failing_tests(work / "build", log)
+    for name in sorted(accepted["failed"]):
+        print(f"mutant {row['id']:>3} known failure {name}: failed, not counted")
+    for name in sorted(accepted["passed"]):
+        print(f"mutant {row['id']:>3} known failure {name}: passed")
+    if failures:
+        return "killed", " ".join(filter(None, [note, failures[0]]))
+    if crashes:
+        return "crashed", " ".join(filter(None, [note, crashes[0]]))
+    if returncode == 0:
+        return "survived", note
+    return "error", note
+
+
 def run_one(row):
     start = time.monotonic()
     work = Path(os.environ.get("NFM_BUILD_DIR", REPO / "build")) / "mutants" / row["id"]
@@ -338,7 +378,7 @@ def run_one(row):
     lines = target.read_text().splitlines(keepends=True)
     index = moved_line(lines, int(row["line"]) - 1, row["old"])
     if index is None:
-        return row["id"], "line-gone", "", 0
+        return row["id"], "line-gone", "", 0, 0
     note = f"line {index + 1}" if index != int(row["line"]) - 1 else ""
     lines[index] = lines[index].replace(row["old"], row["new"], 1)
     target.write_text("".join(lines))
@@ -349,44 +389,33 @@ def run_one(row):
                NFM_JOBS="1", NFM_MAKE_JOBS="1", NFM_COVERAGE="0")
     env.pop("PYTEST_XDIST_WORKER_COUNT", None)
     env.setdefault("CCACHE_DIR", str(work.parents[1] / "ccache"))
-
-    # A simulation stops at its first unexpected failure, which is the kill.
-    # Known failures of the test file may fail first, so the limit counts them.
-    test_text = (REPO / test_file).read_text()
-    listed = [name for name in known_failures() if re.search(rf"\b{re.escape(name)}\b", test_text)]
-    env["COCOTB_MAX_FAILURES"] = str(len(listed) + 1)
     if testcase:
         env["NFM_TESTCASE"] = testcase
     command = [sys.executable, "-m", "pytest", "-x", "-q", "-p", "no:cacheprovider"]
     command += selection(test_file, testcase, env)
-    # The simulator is a grandchild, so a time-out ends the whole session
-    with (work / "pytest.log").open("w") as log_file:
-        process = subprocess.Popen(command, cwd=REPO, env=env, stdout=log_file, stderr=subprocess.STDOUT,
-                                   start_new_session=True)
-        try:
-            process.wait(timeout=TIMEOUT_SECONDS)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            return row["id"], "timeout", note, time.monotonic() - start
-    log = (work / "pytest.log").read_text(errors="replace")
-    seconds = time.monotonic() - start
 
-    # Only a failing test or a watchdog in a test is a kill
-    if "AssertionError: NFM BUILD FAILED" in log:
-        return row["id"], "build-error", note, seconds
-    failures, crashes, accepted = failing_tests(work / "build", log)
-    for name in sorted(accepted["failed"]):
-        print(f"mutant {row['id']:>3} known failure {name}: failed, not counted")
-    for name in sorted(accepted["passed"]):
-        print(f"mutant {row['id']:>3} known failure {name}: passed")
-    if failures:
-        return row["id"], "killed", " ".join(filter(None, [note, failures[0]])), seconds
-    if crashes:
-        return row["id"], "crashed", " ".join(filter(None, [note, crashes[0]])), seconds
-    if process.returncode == 0:
-        return row["id"], "survived", note, seconds
-    return row["id"], "error", note, seconds
+    # A simulation stops at its first failing test, which is the kill. The
+    # known failures of the test file would fail first, so the first run
+    # leaves them out, and a mutant that it does not kill runs again with
+    # them, with the failure limit counting them.
+    test_text = (REPO / test_file).read_text()
+    listed = [name for name in known_failures() if re.search(rf"\b{re.escape(name)}\b", test_text)]
+    runs = [dict(env, COCOTB_MAX_FAILURES=str(len(listed) + 1))]
+    if listed and not testcase:
+        runs.insert(0, dict(env, COCOTB_MAX_FAILURES="1", NFM_EXCLUDE_TESTS=",".join(listed)))
+    processor = 0.0
+    for number, run_env in enumerate(runs):
+        for results in (work / "build").glob("sim/*/*.results.xml"):
+            results.unlink()
+        log_path = work / f"pytest{number or ''}.log"
+        returncode, seconds = attempt(command, run_env, log_path)
+        processor += seconds
+        if returncode is None:
+            return row["id"], "timeout", note, time.monotonic() - start, processor
+        status, detail = verdict(row, work, log_path.read_text(errors="replace"), returncode, note)
+        if status != "survived":
+            break
+    return row["id"], status, detail, time.monotonic() - start, processor
 
 
 def build_size(test):
@@ -415,18 +444,19 @@ def run(args):
     order = sorted(rows, key=lambda row: (-build_size(row["test"]), int(row["id"])))
     print(f"mutants: {len(rows)} rows, {jobs} in parallel")
     with ThreadPoolExecutor(max_workers=max(1, jobs)) as pool:
-        results = {number: (status, note, seconds)
-                   for number, status, note, seconds in pool.map(run_one, order)}
+        results = {number: (status, note, seconds, processor)
+                   for number, status, note, seconds, processor in pool.map(run_one, order)}
 
     failed = 0
     for row in rows:
-        status, note, seconds = results[row["id"]]
+        status, note, seconds, processor = results[row["id"]]
         if status == "survived" and row["id"] in waived:
             note = f"waived: {waived[row['id']]}"
         elif status != "killed":
             failed += 1
         print(f"mutant {row['id']:>3} {row['unit']:<12} {row['operator']:<16} {status:<12} "
-              f"{seconds:6.0f} s  {note}")
+              f"{seconds:6.0f} s {processor:6.0f} s processor  {note}")
+    print(f"mutants: {sum(result[3] for result in results.values()):.0f} s processor")
     for number in sorted(waived):
         if number in results and results[number][0] == "killed":
             print(f"mutants: row {number} is killed, so its waiver is no longer needed")

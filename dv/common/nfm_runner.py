@@ -141,6 +141,16 @@ def run(toplevel, test_module, sources, test_dir, parameters=None, seed=DEFAULT_
             # The mutant flow tells a build error from a kill by this line
             raise AssertionError(f"NFM BUILD FAILED: {toplevel}") from error
 
+    # A mutant run leaves the listed known failures out, so that the
+    # simulation stops at its first failing test
+    excluded = []
+    test_filter = None
+    if testcase is None and os.environ.get("NFM_EXCLUDE_TESTS"):
+        names = declared_tests(Path(test_dir) / f"{test_module}.py")
+        excluded = [name for name in os.environ["NFM_EXCLUDE_TESTS"].split(",") if name in names]
+        if excluded:
+            test_filter = r"^(?!.*\.(?:" + "|".join(re.escape(name) for name in excluded) + r")$)"
+
     results_xml = build_dir / f"{run_name}.results.xml"
     results_xml.unlink(missing_ok=True)
     # Under pytest the runner exits on any failing test; the results file is
@@ -153,6 +163,7 @@ def run(toplevel, test_module, sources, test_dir, parameters=None, seed=DEFAULT_
             build_dir=build_dir,
             seed=seed,
             testcase=testcase,
+            test_filter=test_filter,
             results_xml=str(results_xml),
             plusargs=plusargs,
             extra_env=extra_env or {},
@@ -163,7 +174,7 @@ def run(toplevel, test_module, sources, test_dir, parameters=None, seed=DEFAULT_
     total, _ = get_results(results_xml)
     assert total > 0, f"{test_module}: no test ran"
     if testcase is None:
-        declared = count_tests(Path(test_dir) / f"{test_module}.py")
+        declared = count_tests(Path(test_dir) / f"{test_module}.py") - len(excluded)
         assert total >= declared, f"{test_module}: {total} of {declared} tests ran"
     else:
         assert total >= len(cases), f"{run_name}: {total} of {len(cases)} tests ran"
