@@ -21,6 +21,10 @@ VERIBLE_FLAGS := \
 
 export NFM_BUILD_DIR := $(BUILD)
 
+# Every CI stage reports its wall and processor time
+SHELL := /bin/bash
+TIMED  = TIMEFORMAT="$@: %0R s wall, %0U s user, %0S s sys"; time
+
 .PHONY: all ci lint format format-fix elab test coverage targets formal formal-long mutants model synth pnr gates clean
 
 all: ci
@@ -33,14 +37,14 @@ ci: format lint elab test coverage formal mutants
 # -----------------------------------------------------------------------------
 
 lint:
-	bash lint/run.sh
+	@$(TIMED) bash lint/run.sh
 
 # -----------------------------------------------------------------------------
 # Format: Verible, with the project's alignment settings
 # -----------------------------------------------------------------------------
 
 format:
-	@set -e; for file in $(RTL_FILES); do \
+	@$(TIMED) for file in $(RTL_FILES); do \
 	  verible-verilog-format $(VERIBLE_FLAGS) --verify $$file || { echo "format: $$file"; exit 1; }; \
 	done
 
@@ -53,7 +57,7 @@ format-fix:
 
 elab:
 	mkdir -p $(BUILD)/elab
-	yosys -q -l $(BUILD)/elab/yosys.log -p "read_slang -F rtl/$(TOP).f --top $(TOP); script syn/elab.ys"
+	@$(TIMED) yosys -q -l $(BUILD)/elab/yosys.log -p "read_slang -F rtl/$(TOP).f --top $(TOP); script syn/elab.ys"
 
 # -----------------------------------------------------------------------------
 # Tests: cocotb on Verilator, every unit and the top level
@@ -65,14 +69,14 @@ elab:
 # and a listed test that passes as XPASS.
 test:
 	rm -rf $(BUILD)/coverage $(BUILD)/nfm_top_results.txt
-	NFM_COVERAGE=1 $(PYTHON) -m pytest -q -rfEx -p no:cacheprovider -n $(JOBS) --dist load --maxschedchunk 1 dv
+	@$(TIMED) NFM_COVERAGE=1 $(PYTHON) -m pytest -q -rfEx -p no:cacheprovider -n $(JOBS) --dist load --maxschedchunk 1 dv
 
 # -----------------------------------------------------------------------------
 # Coverage: lines and branches of the RTL, and the test plan's cover points
 # -----------------------------------------------------------------------------
 
 coverage: test
-	$(PYTHON) tools/coverage.py $(BUILD)
+	@$(TIMED) $(PYTHON) tools/coverage.py $(BUILD)
 
 # -----------------------------------------------------------------------------
 # Targets: the 20,000-cycle rate runs of the requirements (outside CI)
@@ -86,7 +90,7 @@ targets:
 # -----------------------------------------------------------------------------
 
 formal:
-	FORMAL_JOBS=$(JOBS) bash formal/run.sh $(BUILD)/formal short
+	@$(TIMED) FORMAL_JOBS=$(JOBS) bash formal/run.sh $(BUILD)/formal short
 
 formal-long:
 	FORMAL_JOBS=$(JOBS) bash formal/run.sh $(BUILD)/formal-long long
@@ -99,7 +103,7 @@ formal-long:
 # Only a failing test, a testbench watchdog or a checker assertion kills a
 # mutant. A build error, a crash or a time-out fails the target.
 mutants:
-	NFM_MUTANT_JOBS=$(JOBS) $(PYTHON) tools/mutants.py run
+	@$(TIMED) NFM_MUTANT_JOBS=$(JOBS) $(PYTHON) tools/mutants.py run
 
 # -----------------------------------------------------------------------------
 # Record path protocol models (outside CI)
