@@ -33,6 +33,10 @@ BUILD_ARGS = [
 # Line and branch points for make coverage
 COVERAGE_ARGS = ["--coverage-line"]
 
+# Model code at -O1 in place of Verilator's -Os: a third less compile time
+# for nfm_top, and the same simulation time, because the testbench dominates
+MODEL_MAKE_FLAGS = "OPT_FAST=-O1"
+
 
 def coverage_enabled():
     return os.environ.get("NFM_COVERAGE") == "1"
@@ -128,6 +132,8 @@ def run(toplevel, test_module, sources, test_dir, parameters=None, seed=DEFAULT_
     # Two test modules may share one build, so one builds while the other waits
     with open(build_dir.parent / f"{build_dir.name}.lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
+        make_flags = os.environ.get("MAKEFLAGS")
+        os.environ["MAKEFLAGS"] = f"{make_flags or ''} {MODEL_MAKE_FLAGS}".strip()
         try:
             runner.build(
                 sources=sources,
@@ -140,6 +146,11 @@ def run(toplevel, test_module, sources, test_dir, parameters=None, seed=DEFAULT_
         except Exception as error:
             # The mutant flow tells a build error from a kill by this line
             raise AssertionError(f"NFM BUILD FAILED: {toplevel}") from error
+        finally:
+            if make_flags is None:
+                del os.environ["MAKEFLAGS"]
+            else:
+                os.environ["MAKEFLAGS"] = make_flags
 
     # A mutant run leaves the listed known failures out, so that the
     # simulation stops at its first failing test
