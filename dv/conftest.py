@@ -11,28 +11,37 @@ import pytest
 
 sys.path.insert(0, str(Path(__file__).resolve().parent / "common"))
 
-# Tests that take longest, in start order, so that none is left to run alone
-# at the end of make test. The Python-only tests go last.
+# Tests of over 40 s of processor time in make test on two cores, longest
+# first, so that none is left to run alone at the end. The first test of a
+# build includes the build. The Python-only tests go last.
 LONG_FIRST = [
-    "test_nfm_resets.py::test_nfm_resets",
     "test_nfm_cmd.py::test_nfm_cmd",
+    "test_nfm_resets.py::test_nfm_resets",
     "test_nfm_reduced.py::test_nfm_reduced",
     "test_nfm_rcache.py::test_nfm_rcache",
-    "test_nfm_commands.py::test_nfm_commands[RuleCommandsBehindExport]",
-    "test_nfm_exact.py::test_nfm_exact",
-    "test_nfm_stress.py::test_nfm_stress_short[StashChurn]",
-    "test_nfm_timeouts.py::test_nfm_timeouts",
     "test_nfm_out.py::test_nfm_out",
-    "test_nfm_rule_race.py::test_nfm_rule_race[RuleRace3]",
-    "test_nfm_rule_race.py::test_nfm_rule_race[RuleRace1]",
-    "test_nfm_rule_race.py::test_nfm_rule_race[RuleRace2]",
+    "test_nfm_exact.py::test_nfm_exact_small",
+    "test_nfm_stress.py::test_nfm_stress_short[HostWriteStall]",
     "test_nfm_rx.py::test_nfm_rx",
-    "test_nfm_csr.py::test_nfm_csr",
-    "test_nfm_pbuf.py::test_nfm_pbuf",
+    "test_nfm_exact.py::test_nfm_exact",
+    "test_nfm_rcache.py::test_nfm_rcache_small",
+    "test_nfm_cmd.py::test_nfm_cmd_small",
+    "test_nfm_targets.py::test_nfm_targets_short[NoOverloadSweep]",
+    "test_nfm_targets.py::test_nfm_targets_short[HotSetMixed]",
+    "test_nfm_commands.py::test_nfm_commands[RuleCommandsBehindExport]",
+    "test_nfm_stress.py::test_nfm_stress_short[SlowHostExports]",
+    "test_nfm_targets.py::test_nfm_targets_short[RuleUpdateRate]",
+    "test_nfm_targets.py::test_nfm_targets_short[NoOverloadAllMiss]",
     "test_nfm_parse.py::test_nfm_parse",
-    "test_nfm_rule_race.py::test_nfm_rule_race[WildcardWritesLineRate]",
-    "test_nfm_rule_race.py::test_nfm_rule_race[AddBehindFourRecordCommands]",
-    "test_nfm_top.py::test_nfm_top[BothPortsAllDeliveries]",
+    "test_nfm_stress.py::test_nfm_stress_short[StashChurn]",
+    "test_nfm_rule_race.py::test_nfm_rule_race[RuleRace3]",
+    "test_nfm_rule_race.py::test_nfm_rule_race[RuleRace2]",
+    "test_nfm_rule_race.py::test_nfm_rule_race[RuleRace1]",
+    "test_nfm_timeouts.py::test_nfm_timeouts",
+    "test_nfm_targets.py::test_nfm_targets_short[FullSetFlows]",
+    "test_nfm_pbuf.py::test_nfm_pbuf",
+    "test_nfm_exec.py::test_nfm_exec",
+    "test_nfm_targets.py::test_nfm_targets_short[HeavyFlows]",
 ]
 PYTHON_ONLY = ("dv/model/", "test_nfm_tb_parts.py", "test_header_matches_package")
 
@@ -93,5 +102,8 @@ def pytest_terminal_summary(terminalreporter):
     if times:
         terminalreporter.section("processor time")
         for processor, wall, nodeid in sorted(times, reverse=True):
-            terminalreporter.write_line(f"{processor:8.1f} s {wall:8.1f} s wall  {nodeid}")
+            if processor >= 1:
+                terminalreporter.write_line(f"{processor:8.1f} s {wall:8.1f} s wall  {nodeid}")
+        short = [entry for entry in times if entry[0] < 1]
+        terminalreporter.write_line(f"{sum(entry[0] for entry in short):8.1f} s in {len(short)} tests under 1 s")
         terminalreporter.write_line(f"{sum(entry[0] for entry in times):8.1f} s in {len(times)} tests")
