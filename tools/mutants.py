@@ -23,7 +23,7 @@ import sys
 import tempfile
 import time
 import xml.etree.ElementTree as ElementTree
-from concurrent.futures import ThreadPoolExecutor
+from concurrent.futures import ThreadPoolExecutor, as_completed
 from pathlib import Path
 
 REPO = Path(__file__).resolve().parents[1]
@@ -357,9 +357,9 @@ def verdict(row, work, log, returncode, note):
         return "build-error", note
     failures, crashes, accepted = failing_tests(work / "build", log)
     for name in sorted(accepted["failed"]):
-        print(f"mutant {row['id']:>3} known failure {name}: failed, not counted")
+        print(f"mutant {row['id']:>3} known failure {name}: failed, not counted", flush=True)
     for name in sorted(accepted["passed"]):
-        print(f"mutant {row['id']:>3} known failure {name}: passed")
+        print(f"mutant {row['id']:>3} known failure {name}: passed", flush=True)
     if failures:
         return "killed", " ".join(filter(None, [note, failures[0]]))
     if crashes:
@@ -443,9 +443,13 @@ def run(args):
     jobs = int(os.environ.get("NFM_MUTANT_JOBS", len(os.sched_getaffinity(0))))
     order = sorted(rows, key=lambda row: (-build_size(row["test"]), int(row["id"])))
     print(f"mutants: {len(rows)} rows, {jobs} in parallel")
+    results = {}
     with ThreadPoolExecutor(max_workers=max(1, jobs)) as pool:
-        results = {number: (status, note, seconds, processor)
-                   for number, status, note, seconds, processor in pool.map(run_one, order)}
+        for future in as_completed([pool.submit(run_one, row) for row in order]):
+            number, status, note, seconds, processor = future.result()
+            results[number] = (status, note, seconds, processor)
+            print(f"mutants: row {number} {status} after {seconds:.0f} s, {len(results)} of {len(rows)} done",
+                  flush=True)
 
     failed = 0
     for row in rows:
