@@ -396,13 +396,14 @@ def run_one(row):
 
     # A simulation stops at its first failing test, which is the kill. The
     # known failures of the test file would fail first, so the first run
-    # leaves them out, and a mutant that it does not kill runs again with
-    # them, with the failure limit counting them.
+    # leaves them out, and a mutant that it does not kill runs them alone,
+    # where only a checker assertion or a watchdog can kill it.
     test_text = (REPO / test_file).read_text()
     listed = [name for name in known_failures() if re.search(rf"\b{re.escape(name)}\b", test_text)]
     runs = [dict(env, COCOTB_MAX_FAILURES=str(len(listed) + 1))]
     if listed and not testcase:
-        runs.insert(0, dict(env, COCOTB_MAX_FAILURES="1", NFM_EXCLUDE_TESTS=",".join(listed)))
+        runs = [dict(env, COCOTB_MAX_FAILURES="1", NFM_EXCLUDE_TESTS=",".join(listed)),
+                dict(env, COCOTB_MAX_FAILURES=str(len(listed)), NFM_ONLY_TESTS=",".join(listed))]
     processor = 0.0
     for number, run_env in enumerate(runs):
         for results in (work / "build").glob("sim/*/*.results.xml"):

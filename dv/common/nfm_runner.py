@@ -114,6 +114,20 @@ def run(toplevel, test_module, sources, test_dir, parameters=None, seed=DEFAULT_
     build_dir.mkdir(parents=True, exist_ok=True)
     runner = get_runner("verilator")
     testcase = testcase or os.environ.get("NFM_TESTCASE") or None
+
+    # The second run of a mutant that its first run left alive holds only
+    # the listed known failures
+    only = [name for name in os.environ.get("NFM_ONLY_TESTS", "").split(",") if name]
+    if only:
+        if testcase is None:
+            names = declared_tests(Path(test_dir) / f"{test_module}.py")
+        else:
+            names = [testcase] if isinstance(testcase, str) else list(testcase)
+        testcase = [name for name in only if name in names]
+        if not testcase:
+            import pytest
+
+            pytest.skip("none of its tests is a listed known failure")
     build_args = BUILD_ARGS + ["-j", os.environ.get("NFM_JOBS", "2")]
     plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{seed % 65536 + 1}"]
     run_name = test_module
