@@ -33,6 +33,10 @@ BUILD_ARGS = [
 # Line and branch points for make coverage
 COVERAGE_ARGS = ["--coverage-line"]
 
+# Model code at -O1 in place of Verilator's -Os: a third less compile time
+# for nfm_top, and the same simulation time, because the testbench dominates
+MODEL_MAKE_FLAGS = "OPT_FAST=-O1"
+
 
 def coverage_enabled():
     return os.environ.get("NFM_COVERAGE") == "1"
@@ -43,7 +47,7 @@ def make_jobs():
     if "NFM_MAKE_JOBS" in os.environ:
         return max(1, int(os.environ["NFM_MAKE_JOBS"]))
     workers = int(os.environ.get("PYTEST_XDIST_WORKER_COUNT", "1"))
-    return max(2, (os.cpu_count() or 2) // workers)
+    return max(2, len(os.sched_getaffinity(0)) // workers)
 
 
 def use_compiler_cache(build_root):
@@ -75,14 +79,31 @@ def known_failures():
     return names
 
 
-def failed_tests(results_xml):
+def case_outcomes(results_xml):
+    """Failed and passed test names of one results file."""
     import xml.etree.ElementTree as ElementTree
 
-    failed = []
+    failed, passed = [], []
     for case in ElementTree.parse(results_xml).getroot().iter("testcase"):
         if case.find("failure") is not None or case.find("error") is not None:
             failed.append(case.get("name"))
-    return failed
+        elif case.find("skipped") is None:
+            passed.append(case.get("name"))
+    return failed, passed
+
+
+def failed_tests(results_xml):
+    return case_outcomes(results_xml)[0]
+
+
+# Listed known failures that passed in this process, for the pytest report
+KNOWN_PASSES = []
+
+
+def take_known_passes():
+    names = list(KNOWN_PASSES)
+    KNOWN_PASSES.clear()
+    return names
 
 
 def run(toplevel, test_module, sources, test_dir, parameters=None, seed=DEFAULT_SEED,
@@ -93,6 +114,20 @@ def run(toplevel, test_module, sources, test_dir, parameters=None, seed=DEFAULT_
     build_dir.mkdir(parents=True, exist_ok=True)
     runner = get_runner("verilator")
     testcase = testcase or os.environ.get("NFM_TESTCASE") or None
+
+    # The second run of a mutant that its first run left alive holds only
+    # the listed known failures
+    only = [name for name in os.environ.get("NFM_ONLY_TESTS", "").split(",") if name]
+    if only:
+        if testcase is None:
+            names = declared_tests(Path(test_dir) / f"{test_module}.py")
+        else:
+            names = [testcase] if isinstance(testcase, str) else list(testcase)
+        testcase = [name for name in only if name in names]
+        if not testcase:
+            import pytest
+
+            pytest.skip("none of its tests is a listed known failure")
     build_args = BUILD_ARGS + ["-j", os.environ.get("NFM_JOBS", "2")]
     plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{seed % 65536 + 1}"]
     run_name = test_module
@@ -111,6 +146,8 @@ def run(toplevel, test_module, sources, test_dir, parameters=None, seed=DEFAULT_
     # Two test modules may share one build, so one builds while the other waits
     with open(build_dir.parent / f"{build_dir.name}.lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
+        make_flags = os.environ.get("MAKEFLAGS")
+        os.environ["MAKEFLAGS"] = f"{make_flags or ''} {MODEL_MAKE_FLAGS}".strip()
         try:
             runner.build(
                 sources=sources,
@@ -123,6 +160,21 @@ def run(toplevel, test_module, sources, test_dir, parameters=None, seed=DEFAULT_
         except Exception as error:
             # The mutant flow tells a build error from a kill by this line
             raise AssertionError(f"NFM BUILD FAILED: {toplevel}") from error
+        finally:
+            if make_flags is None:
+                del os.environ["MAKEFLAGS"]
+            else:
+                os.environ["MAKEFLAGS"] = make_flags
+
+    # A mutant run leaves the listed known failures out, so that the
+    # simulation stops at its first failing test
+    excluded = []
+    test_filter = None
+    if testcase is None and os.environ.get("NFM_EXCLUDE_TESTS"):
+        names = declared_tests(Path(test_dir) / f"{test_module}.py")
+        excluded = [name for name in os.environ["NFM_EXCLUDE_TESTS"].split(",") if name in names]
+        if excluded:
+            test_filter = r"^(?!.*\.(?:" + "|".join(re.escape(name) for name in excluded) + r")$)"
 
     results_xml = build_dir / f"{run_name}.results.xml"
     results_xml.unlink(missing_ok=True)
@@ -136,6 +188,7 @@ def run(toplevel, test_module, sources, test_dir, parameters=None, seed=DEFAULT_
             build_dir=build_dir,
             seed=seed,
             testcase=testcase,
+            test_filter=test_filter,
             results_xml=str(results_xml),
             plusargs=plusargs,
             extra_env=extra_env or {},
@@ -146,18 +199,24 @@ def run(toplevel, test_module, sources, test_dir, parameters=None, seed=DEFAULT_
     total, _ = get_results(results_xml)
     assert total > 0, f"{test_module}: no test ran"
     if testcase is None:
-        declared = count_tests(Path(test_dir) / f"{test_module}.py")
+        declared = count_tests(Path(test_dir) / f"{test_module}.py") - len(excluded)
         assert total >= declared, f"{test_module}: {total} of {declared} tests ran"
     else:
         assert total >= len(cases), f"{run_name}: {total} of {len(cases)} tests ran"
     if coverage_enabled():
         assert coverage_file.exists(), f"{run_name}: simulation wrote no coverage data"
     known = known_failures()
-    failed = failed_tests(results_xml)
+    failed, passed = case_outcomes(results_xml)
     unexpected = [name for name in failed if name not in known]
     assert not unexpected, f"{test_module}: failing tests {unexpected}"
-    for name in failed:
-        print(f"known failure: {test_module}.{name}: {known[name]}")
+    KNOWN_PASSES.extend(f"{test_module}.{name}" for name in passed if name in known)
+
+    # Every other test of the module passed, so the pytest item is an xfail
+    if failed:
+        import pytest
+
+        pytest.xfail("; ".join(f"{test_module}.{name} ({len(passed)} other tests passed): {known[name]}"
+                               for name in failed))
 
 
 def count_tests(module_file):
