@@ -380,13 +380,48 @@ listed in section 4.
    * - room-check-throughput
      - major
      - All-miss traffic at line rate for 20,000 cycles on the re-pipelined tag
-       stage. The arbiter keeps room for the operations in T0 and T1 as well
-       as the new one, so it stops taking operations while two or three
-       trackers are still free, and all-miss traffic needs all but about one.
-       378 of 10,350 frames are dropped for overload.
-     - None yet. The room check must reserve only for operations that can
-       take a tracker, or T1 must take a tracker freed in its own cycle.
-     - Top level ``NoOverloadAllMiss`` and ``HotSetMixed`` (``make targets``, missed).
+       stage, with a command export and a flush beside it. The arbiter kept
+       room for the operations in T0 and T1 as well as the new one, and
+       command operations took trackers that packet misses needed, so
+       packet misses fell to about 0.31 per cycle with 36 trackers busy.
+       378 of 10,350 frames were dropped for overload, and 490 of 1,552 on a
+       cache of dirty lines with an export of 64 records.
+     - Packet updates keep no reserve. A miss that finds no tracker, chain
+       entry or write-back slot in T1 parks and retries. Command operations
+       and timeout checks are taken only while four trackers, chain entries
+       and slots are free, flush steps while four slots are free. The DRAM
+       read is issued from T1, and a tracker is free at the pop of its last
+       chained operation (119 cycles for a chain of one).
+     - Top level ``NoOverloadAllMiss``, ``NoOverloadSweep``, ``HotSetMixed``, ``HeavyFlows``, ``SlowHostExports`` (``make targets``), ``NoOverloadDirtyCache``, ``NoOverloadDirtyCacheExport``, ``HostWriteStall`` (``make test``), record cache ``test_all_miss_dirty_rate``.
+   * - failed-search-latency
+     - major
+     - An exact add that finds no free slot, path or stash entry searches
+       eight levels, one set read after another at about 10 cycles per table
+       round trip, and completes with insertion failed 76 to 108 cycles after
+       its fetch. A failure counts no move, so its bound is 64 cycles.
+     - None yet. Re-plans were cut to writes made after a set's own read,
+       which took the contested add from 202 to 108 cycles. Meeting 64 needs
+       the bound to count search levels or a lower search depth.
+     - Top level ``ContestedAdds``, ``InsertFailLatency`` (``make test``, known failures).
+   * - burst-fetch-latency
+     - major
+     - Sixteen adds fetched in one burst without traffic. The later commands
+       wait for a command slot, and the last eight complete 66 to 85 cycles
+       after their fetch.
+     - None yet. The fetch must bring in no more commands than the engine
+       can finish within the bound, or the bound must count the wait for a
+       slot.
+     - Top level ``BurstFetchLatency`` (``make test``, known failure).
+   * - backlog-barrier-latency
+     - major
+     - A wildcard add and an exact add fetched behind 13 to 41 queued
+       descriptors. Their writes wait for the rule mark behind every
+       queued frame and then for a slot at the lookup arbiter, and complete
+       76 to 103 cycles after their fetch.
+     - None. The wait is the ordering rule of the interface specification
+       (section 13.1), and the engine cannot shorten it. A lookup path that
+       takes two descriptors per cycle would.
+     - Top level ``BacklogRuleLatency``, ``WritesBehindBacklog`` (``make test``).
    * - pbuf-link-flops
      - minor
      - The eight per-bank cell link arrays (256 x 11 bits each) sat below
@@ -409,7 +444,9 @@ The fixes changed the plan in the ways listed below.
      - Change
    * - Record path
      - A replay port from the fill side straight into ``nfm_exec``. Misses
-       that cannot allocate park beside the tag stage. The data array is one 1R1W
+       that cannot allocate park beside the tag stage. Packet updates take
+       trackers without a reserve, and the other sources wait for four free
+       with one aged operation passed every 256 cycles. The data array is one 1R1W
        memory. Held operations snoop the write port of ``nfm_exec``. A flush
        drains the trackers and operations in flight at its flush point before
        it walks.
@@ -520,3 +557,90 @@ Sections are those of the specification as it was read.
      - 64 + *n* cycles from fetch to its last record operation, with no
        record command ahead and the record path taking one operation per
        cycle (section 7.7).
+
+
+5 Review of the Record Cache Admission
+======================================
+
+The admission change of room-check-throughput alters the record path, so it
+was reviewed in the same way, by a reviewer who had only the requirements and
+the changed plan. The findings are listed below, each with what the design
+showed when it was checked against it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 8 30 30 20
+
+   * - Name
+     - Severity
+     - Failing case
+     - Fix or reason for none
+     - Test or run
+   * - chain-end-join-race
+     - critical
+     - A tracker is freed at the pop of its last chained operation. An update
+       of the same record in T0 or T1 in that cycle could join the chain
+       after the pop decided it was the last, and be lost, or be replayed
+       into another record's line once the tracker is reused.
+     - No fix needed. T0 leaves out the tracker released in its cycle, and
+       T1 follows a chain whose count reaches zero in its cycle instead of
+       joining it, as a hit on a line in flight.
+     - Record cache ``test_chain_end_race`` and the checker assertion that
+       no chain is joined in the cycle of its last pop (``make test``).
+   * - room-rule-starves-commands
+     - critical
+     - All-miss traffic at line rate keeps 61 or 62 of 64 trackers busy, so
+       the four-free rule would never take a command operation, timeout
+       check or flush step. A fence behind a record command would never
+       complete.
+     - One aged operation of those sources passes the room check every 256
+       cycles and parks in T1 if it finds no tracker. A waiting command
+       operation is taken within 256 + 32 cycles in which the arbiter is
+       ready.
+     - Checker property on the command wait, ``NoOverloadDirtyCacheExport``
+       (``make test``), ``NoOverloadAllMiss`` with its export and flush
+       (``make targets``).
+   * - tracker-budget-slack
+     - major
+     - A tracker freed in the T0 cycle counts as busy in T1, so reuse would
+       take 120 cycles, and a parked retry passes only once in three cycles.
+       The slack against the 123-cycle budget would be about 2 cycles.
+     - T1 allocates from the tracker flops of its own cycle, so reuse takes
+       119 cycles (118 cycles of the valid flop measured). The slow retry is
+       listed in the known issues.
+     - Record cache ``test_all_miss_dirty_rate`` (``make test``), the
+       all-miss runs of ``make targets``.
+   * - writeback-budget-b-latency
+     - major
+     - A write-back slot lives 5 cycles plus the write response time. With
+       write responses after 115 cycles every slot would be busy under
+       all-miss traffic with dirty victims, and flush steps would wait.
+     - No document fixed the write response time. The microarchitecture now
+       states that 64 slots hold a mean write response of up to 118 cycles.
+       The testbench DRAM answers writes after 20 to 90 cycles.
+     - ``NoOverloadDirtyCache`` (``make test``), which reports the
+       outstanding writes at the DRAM port.
+   * - chain-link-single-write
+     - major
+     - A join would write its own chain word and the link of the old tail
+       into one 1R1W RAM in one cycle.
+     - No fix needed. The links are held in flops and the chain RAM holds
+       operations only. The RAM table of the microarchitecture was
+       corrected.
+     - Record cache unit tests with chains (``make test``).
+   * - invalidate-miss-reads-dram
+     - minor
+     - The miss path always issued a DRAM read, while an invalidate must not
+       fetch.
+     - No fix needed. An invalidate miss takes no tracker and issues no
+       read.
+     - Record cache unit tests and ``NoOverloadDirtyCache``, whose fill by
+       invalidate sees no DRAM read (``make test``).
+   * - stale-lifetime-text
+     - minor
+     - The plan gave the tracker life as the round trip plus 8 cycles with
+       about one tracker to spare, and left the fill RAM out of the RAM
+       table.
+     - Figures made consistent (119 cycles, about two trackers to spare)
+       and the fill RAM added.
+     - Reading of the microarchitecture.
