@@ -856,7 +856,8 @@ listed below.
        the first write of a longer one.
      - One path search, 4-bit keys.
    * - ``nfm_cmd_write_log`` prove, cover
-     - A write made since a read is reported to the re-plan check.
+     - A write made to a set after that set's own read is reported to the
+       re-plan check, and a write the read had already seen is not (cover).
      - Unbounded, k-induction of 20 steps.
      - Write log of 16 entries.
    * - ``nfm_rcache_order`` bmc, cover
