@@ -64,6 +64,7 @@ done < "$long_list"
 # The longest tasks start first, so that none is left to run alone at the end
 first_tasks=(
   "nfm_cmd_visibility reach"
+  "nfm_rcache_order bmc"
   "nfm_cmd_visibility path"
   "nfm_cmd_visibility move"
   "nfm_cmd_visibility bmc"
