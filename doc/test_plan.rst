@@ -423,6 +423,39 @@ below with the design-review findings and requirements they cover.
        overload, every export must equal the model, and after a flush every
        traffic record in DRAM must equal the model.
      - Sections 9.6 and 13.8 with a stalled host, no-overload target.
+   * - ``NoOverloadDirtyCache``
+     - An invalidate of records 0 to 8,191 fills every line of the cache
+       valid and dirty with no DRAM access. Then 3,000 cycles of 60-byte
+       frames on both ports at line rate, each a NetFlow update of its own
+       record outside that range, so every access misses and every miss
+       writes back. No frame may be dropped for overload, the hit and miss
+       counters and the DRAM reads and writes must match one dirty eviction
+       per miss, and after a flush every record in DRAM must equal the
+       model. Outstanding DRAM reads and writes and the read lifetime are
+       measured at the DRAM port, and the peaks must stay within 64 each.
+     - room-check-throughput, no-overload target with dirty victims.
+   * - ``NoOverloadDirtyCacheExport``
+     - As ``NoOverloadDirtyCache``, with an export of 64 records and a
+       cache flush issued 256 cycles into the traffic.
+     - room-check-throughput, room-rule-starves-commands.
+   * - ``BacklogRuleWrites``, ``BacklogRuleLatency``
+     - A wildcard add and an exact add fetched on consecutive beats, each one
+       cycle after a frame's last beat on both ports, behind at least 13 and
+       41 queued descriptors. The frame before the fetch is classified
+       without them and the frames after with them. ``BacklogRuleLatency``
+       also checks each completion against its bound.
+     - Sections 7.7 and 13.1, backlog-barrier-latency.
+   * - ``BurstFetchLatency``, ``AddBehindFence``, ``InsertFailLatency``
+     - Sixteen adds and then sixteen deletes fetched in one burst, a fence
+       and an add in one doorbell under line-rate record traffic, and the
+       adds of ``ExactInsertFail``, each completion checked against its
+       bound by the shared latency check of the testbench.
+     - Section 7.7, burst-fetch-latency, failed-search-latency.
+   * - ``StashChurnBounds``
+     - ``StashChurn`` with its checks, an opening in which the stash is
+       shown full, every command after the table fill checked against its
+       bound, and the stash occupancy bounded from the completions.
+     - Rule update target, section 6.4.
 
 The long runs are enabled by ``NFM_LONG=1`` and carry the pytest marker
 ``long``. They are listed below.
@@ -450,6 +483,8 @@ The long runs are enabled by ``NFM_LONG=1`` and carry the pytest marker
    * - ``test_nfm_slow_host_long``
      - ``SlowHostExports`` over 20,000 cycles, with 4,096 timeout records
        and an export-and-reset of 1,024 records.
+   * - ``test_nfm_stash_churn_bounds_long``
+     - ``StashChurnBounds`` at 34,816 rules over 20,000 cycles.
 
 ``HotSetMixed`` sends 60-byte frames at line rate on both ports. A tenth of
 them belong to sixteen flows whose records share cache set 7, and every other
@@ -500,8 +535,8 @@ assignment carries no line point, but each conditional operator in it counts
 as two branches. An arm counts as covered when any unit or top-level build
 reaches it, so a figure says nothing about which level of test did.
 
-The figures measured by ``make coverage`` in the ``make ci`` run of this
-release are listed below, after the exclusions.
+The figures measured by ``make coverage`` on the test data of the final RTL
+of this release are listed below, after the exclusions.
 
 .. list-table::
    :header-rows: 1
@@ -511,32 +546,32 @@ release are listed below, after the exclusions.
      - Lines
      - Branches
    * - ``nfm_rx``
-     - 224 of 224 (100.0 %)
-     - 109 of 109 (100.0 %)
+     - 273 of 273 (100.0 %)
+     - 133 of 133 (100.0 %)
    * - ``nfm_parse``
-     - 354 of 354 (100.0 %)
+     - 358 of 358 (100.0 %)
      - 134 of 134 (100.0 %)
    * - ``nfm_pbuf``
      - 344 of 344 (100.0 %)
      - 168 of 168 (100.0 %)
    * - ``nfm_exact``, ``nfm_wild``
-     - 288 of 288 (100.0 %)
-     - 87 of 87 (100.0 %)
+     - 298 of 298 (100.0 %)
+     - 91 of 91 (100.0 %)
    * - ``nfm_cmd``
-     - 941 of 941 (100.0 %)
-     - 420 of 420 (100.0 %)
+     - 1,078 of 1,078 (100.0 %)
+     - 461 of 461 (100.0 %)
    * - ``nfm_rcache``
-     - 594 of 594 (100.0 %)
-     - 289 of 292 (99.0 %)
+     - 692 of 693 (99.9 %)
+     - 316 of 317 (99.7 %)
    * - ``nfm_exec``
-     - 224 of 224 (100.0 %)
-     - 82 of 82 (100.0 %)
+     - 223 of 223 (100.0 %)
+     - 78 of 78 (100.0 %)
    * - ``nfm_export``
      - 45 of 45 (100.0 %)
      - 28 of 28 (100.0 %)
    * - ``nfm_out``
-     - 469 of 469 (100.0 %)
-     - 199 of 200 (99.5 %)
+     - 478 of 478 (100.0 %)
+     - 200 of 201 (99.5 %)
    * - ``nfm_csr``
      - 271 of 271 (100.0 %)
      - 110 of 111 (99.1 %)
@@ -544,10 +579,10 @@ release are listed below, after the exclusions.
      - 29 of 29 (100.0 %)
      - 10 of 10 (100.0 %)
    * - Block
-     - 3,783 of 3,783 (100.0 %)
-     - 1,636 of 1,641 (99.7 %)
+     - 4,089 of 4,090 (100.0 %)
+     - 1,729 of 1,732 (99.8 %)
 
-The five arms that no test reaches are listed below with the test that
+The three arms that no test reaches are listed below with the test that
 would reach them.
 
 .. list-table::
@@ -559,13 +594,9 @@ would reach them.
    * - ``nfm_out_writer.sv:307``
      - A beat of an assembly register that neither ends an entry nor emits
        a write.
-   * - ``nfm_rcache_tag.sv:404``
-     - A flush step that finds lines still to flush but none ready.
-   * - ``nfm_rcache_tag.sv:408``, ``:420``
-     - A miss to park when no park entry is free. The record arbiter stops
-       taking operations once five or fewer entries are free, so this needs
-       more operations past the arbiter than that reserve, and no test
-       reaches it.
+   * - ``nfm_rcache_tag.sv:408``
+     - A flush step that finds lines still to flush but none ready, because
+       every candidate line is held by a tracker or an operation in flight.
    * - ``nfm_csr_settings.sv:186``
      - A commit marker inserted in the cycle in which the exact table
        reports the commit done (unit test of ``nfm_csr``).
@@ -649,15 +680,14 @@ listed below.
 =========
 
 ``nfm_top`` is built with all its units and every bound checker. The tests of
-section 2 pass in ``make test`` except ``RuleRace1`` to ``RuleRace3``,
-``WildcardWritesLineRate``, ``WritesBehindBacklog``, ``ContestedAdds`` and
-``HostWriteStall``, which fail on the design and are listed in
-``dv/known_failures.txt`` with their reasons. The 20,000-cycle runs pass in
-``make targets`` except ``FullSetFlows``, whose drops are reported, not
-asserted, and ``StashChurn`` and ``SlowHostExports``, which fail on the design.
-The checkers ignore their evaluation at time zero, which sees the random
-initial state before any reset. The measured figures of ``make targets`` are
-listed below.
+section 2 pass in ``make test`` except ``ContestedAdds``,
+``InsertFailLatency``, ``BurstFetchLatency`` and ``BacklogRuleLatency``, which
+fail on the design and are listed in ``dv/known_failures.txt`` with their
+reasons. The 20,000-cycle runs pass in ``make targets`` except
+``FullSetFlows``, whose drops are reported, not asserted. The checkers ignore
+their evaluation at time zero, which sees the random initial state before any
+reset. The figures of ``make targets`` measured on the final RTL of this
+release are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -667,9 +697,9 @@ listed below.
      - Measured
      - Target
    * - ``NoOverloadAllMiss``, 20,000 cycles
-     - 10,350 frames, no overload drop, 11,282 DRAM reads. The export
-       issued at cycle 6,666 completed at cycle 14,535, paced while packet
-       updates backed up, and the flush at cycle 26,820.
+     - 10,350 frames, no overload drop, 11,278 DRAM reads. The export
+       issued at cycle 6,666 completed at cycle 16,095, and the flush at
+       cycle 39,334.
      - No overload drop, both commands complete.
    * - ``NoOverloadSweep``, 20,000 cycles
      - 10,350 frames, no overload drop.
@@ -678,17 +708,11 @@ listed below.
      - 10,350 frames on 16 records, no overload drop.
      - No overload drop.
    * - ``RuleUpdateRate``, 20,000 cycles
-     - 34,783 rules (84.9 %), one update per 16.0 cycles, 609 adds, no
-       insertion failure, no overload drop. Completion latency from fetch
-       of 76 cycles at most and 35.7 on average, no delete above 64.
-     - Under 1 % failures, 64 cycles plus 64 per displacement.
-   * - ``RuleUpdateRate``, seeds 20261222 and 20261223
-     - 34,801 and 34,809 rules, one update per 16.0 cycles, 618 and 622
-       adds, no insertion failure, no overload drop. Adds by reported moves
-       279, 305, 34 (0, 1, 2) and 288, 295, 38, 1 (0 to 3), two of each
-       seed placed in the stash. Latency from fetch of 98 and 117 cycles at
-       most. Worst margin to the own bound 7 and 5 cycles. Seed 20261223 was
-       run with the final command engine and an earlier record path.
+     - Seeds 20261221 and 20261223: 34,783 and 34,809 rules, one update per
+       16.0 cycles, 609 and 622 adds, no insertion failure, no overload drop,
+       at most 4 and 5 stash entries in use. Latency from fetch at most 45
+       and 44 cycles, worst margin 19 and 20, none late. Seed 20261222 had not
+       finished on the final RTL.
      - Under 1 % failures, 64 cycles plus 64 per move.
    * - ``WholeDelivery64``, 20,000 cycles
      - 10,350 frames, every entry checked, no overload drop.
@@ -697,36 +721,45 @@ listed below.
      - 9,768 frames, every entry checked, no overload drop.
      - No overload drop.
    * - ``FullSetFlows``, 20,000 cycles
-     - 10,350 frames on 16 records of one set, 1,818 aggregated, 8,532
+     - 10,350 frames on 16 records of one set, 3,561 aggregated, 6,789
        overload drops, every record consistent, fence and flush complete.
      - No stop of the record path. The rate is not a target.
    * - ``HotSetMixed``, 20,000 cycles
      - 10,350 frames in 19,993 cycles, 1,034 of them on 16 records of set 7.
-       534 overload drops, all at a full descriptor queue, 64 of them
-       hot-set frames and 470 (5.05 % of 9,316) frames of records outside
-       the hot set. Every record consistent with the model.
-     - No overload drop is the target of the all-miss load only. The drops
-       outside the hot set are a known weakness.
+       No overload drop. Every record consistent with the model.
+     - No overload drop.
    * - ``StashChurn``, 20,000 cycles
-     - 34,662 rules (84.6 %). Three opening adds took stash entries and five
-       searched a path, so the stash was full. 1,250 updates at one per 16.0
-       cycles, 548 adds, no insertion failure, no overload drop. 185 stash
-       placements, all into entries freed by deletes, 218 adds searched a
-       path (moves 1 for 191, 2 for 27), and no move out of the stash was
-       seen. Latency at most 152 cycles. 20 adds placed in stash entries 0
-       and 1 with no move came later than 64 cycles, worst margin -51. The
-       same figures on a second run. Fails.
+     - 34,624 rules (84.5 %). The eight opening adds took stash entries.
+       1,250 updates at one per 16.0 cycles, 529 adds, no insertion failure,
+       no overload drop. 398 stash placements and 263 keys moved out of the
+       stash, no path search. Latency at most 44 cycles, worst margin 20, 0
+       late. Stash entries known held 1 to 6 in the first 2,000 cycles and 0
+       to 4 after.
      - Under 1 % failures, 64 cycles plus 64 per move.
    * - ``SlowHostExports``, 20,000 cycles
-     - 10,350 frames, 369 overload drops (184 and 185 at full descriptor
-       queues). Heads held until cycle 10,008. 4,096 timeout exports by
-       cycle 45,717, 2,302 of them after a record of higher index,
-       ``EXPORT_RETRY`` 4,677. The export-and-reset completed with ring full
-       and 421 of 1,024 sent, and the second export sent 1,024. Fails.
+     - 10,350 frames, no overload drop. Heads held until cycle 10,008. 4,096
+       timeout exports by cycle 46,413, 2,372 of them after a record of
+       higher index, ``EXPORT_RETRY`` 4,735. The export-and-reset completed
+       with ring full and 407 of 1,024 sent, and the second export sent
+       1,024.
      - No overload drop.
+   * - ``RuleCommandsBehindExport``, 65,536 records
+     - Add and delete 33 cycles after fetch. The export wrote 4,096 entries,
+       169,251 cycles after the doorbell.
+     - 64 cycles.
 
-The command tests of section 2 measured the figures listed below, on the
-command engine with the revised order and the move count.
+The record-load tests of ``make test`` start from a cache whose 8,192 lines
+are valid and dirty and run 3,000 cycles of all-miss traffic. Without
+commands (``NoOverloadDirtyCache``) 1,552 frames pass with no overload drop,
+with 0.517 DRAM reads per cycle, outstanding reads at a peak of 61 and a mean
+of 60.0, read lifetimes of 115 to 116 cycles and outstanding writes at a
+peak of 37, all at the DRAM port. With an export of 64 records and a flush
+beside it (``NoOverloadDirtyCacheExport``) there is no overload drop either,
+with outstanding reads at a peak of 63.
+
+The command tests of section 2 measured the figures listed below in the
+previous release, and they were not measured again in this one. The known
+failures and the README give the figures of this release where they differ.
 
 .. list-table::
    :header-rows: 1

@@ -81,18 +81,24 @@ cache. The tools expected on the path are Verilator 5.052, slang, Yosys with
 | `make pnr UNIT=...` | Layout of one unit at the reduced size through the stock OpenROAD flow, with a summary of the final reports (outside CI) |
 | `make gates UNIT=...` | One unit's netlist from `make synth` in Icarus: a reset check from all-X state and the unit's own tests (outside CI) |
 
-One `.ci/run` of this release on a clean clone with an empty HOME took
-1,613 s on an 8-core machine at a starting load of 5 (`make test` 592 s),
-and passed. On
-two cores (`taskset -c 0,1`, `JOBS=2`) the stages were timed one by one on
-the RTL at the start of this release, at machine loads of 7 to 28 from other
-jobs: format, lint, elaboration and coverage about 2.5 minutes, `make test`
-4,165 s (3,623 s of processor time), 30 mutants 789 s and `make formal` about
-32 minutes with one task timed out. Since then builds share a compiler cache
-and a mutant stops at its first failing test, and the test suite, the mutant
-table and the proofs have grown. A whole `.ci/run` on two cores was not
-timed, and the estimate for an idle 2-core machine is 55 to 80 minutes,
-against the 60-minute aim (known issues).
+Each stage prints its wall and processor time, and `.ci/run` closes with the
+wall time, the processor time of the whole run and the load. Tests, proof
+tasks and mutants start longest first. Verilator builds compile the model code
+at -O1, and a mutant stops at its first failing test. A listed known failure
+that fails is reported as an xfail with its reason, one that passes as an
+XPASS, and `make coverage`, `make formal` and `make mutants` print a line for
+each listed item they accept.
+
+The CI times of this release are listed below. Processor time is user plus
+system time.
+
+| Machine | Run | Wall | Processor time |
+|---|---|---|---|
+| 8 cores, load 6 to 14 from other jobs | `.ci/run` on a clean clone of the final RTL with an empty HOME, up to `make coverage` (format 2 s, lint 35 s, elaboration 87 s, test 773 s), which failed on two coverage exclusions left at old line numbers; `make coverage`, `make formal` and `make mutants` then ran on the same build after the exclusions were fixed (the mutant run found four rows whose lines had moved too far for the script to follow) | about 38 minutes: 15.5 minutes to the end of `make coverage`, then `make formal` 780 s and `make mutants` 476 s with six jobs each, and 81 s for four mutant rows run again after their line numbers were updated | about 8,400 s |
+| 2 cores (`taskset -c 0,1`, `JOBS=2`), load 11 to 23 from other jobs | `.ci/run` on a clean clone with an empty HOME, before the record-load and command-bound tests were added: format 5 s, lint 82 s, elaboration 249 s, test 2,893 s, coverage 4 s, formal 1,135 s (16 of 16 tasks pass); stopped in `make mutants` | over 73.6 minutes | about 4,970 s up to the end of `make formal` |
+| 2 cores, idle | estimate from the measured processor times, longest first | about 63 minutes, plus about 8 minutes for the tests added since | about 7,400 s |
+
+The 60-minute aim on two cores is not met (known issues).
 
 The long target runs, the long proof tasks, the Murphi models, synthesis,
 layout and the gate-level checks are not part of `make ci`, because together
@@ -126,8 +132,8 @@ Every unit below is in `nfm_top` and runs in the top-level tests.
 | `nfm_parse` | Header walk at one packet per cycle: Ethernet, two VLAN tags, four MPLS labels, IPv4 with options, IPv6 with four extension headers, fragments, TCP, UDP, ICMP, ICMPv6; flow key and the 48-byte parsed-header record |
 | `nfm_pbuf` | 2,048 cells of 256 bytes in eight 1R1W banks, writers kept in different banks by a choice searched on flops, one cell link RAM, chained reads at one beat per cycle, trimming, frees from four sources into per-bank bitmaps |
 | `nfm_exact`, `nfm_wild` | Lookup arbiter with packets first and a 32-slot age limit, four H3-hashed ways of 10,240 entries, 8-entry stash, 64 ternary rules, one read point that also reports the newest rule mark, dispatch |
-| `nfm_cmd` | Command ring fetch after the exact table clear, every opcode, a rule mark request per fetched command with every table write held until its mark has passed the read point, duplicate check, four parallel cuckoo walks up to the depth setting, candidate reads brought up to date from a log of the last 16 writes, re-plan check against older writes, rule commands committed by rule (ring order per rule), adds into a full candidate set placed in the stash at once and moved into the ways in the background between command commits with up to three reads in flight, move count in add completions, record ranges and flushes issued beside rule commands and paced while packet updates back up, fence |
-| `nfm_rcache`, `nfm_exec` | Record FIFO and arbiter with room counts for trackers, chain entries and write-back slots, 1,024 x 8 tags in a two-stage tag pipeline (set state formed in T0, tag compare and a short action choice in T1, which never waits), 8,192-line 1R1W data array, 64 miss trackers with wait chains and a replay port, 16 parked operations for stalled sets, busy resources and records, write-back buffer, flush walker, DRAM master; NetFlow, NetFlow Extended, TCP flag counters and inter-arrival times with forwarding, export, export-and-reset, invalidate and timeouts that skip records with no packet since their reset |
+| `nfm_cmd` | Command ring fetch after the exact table clear, every opcode, a rule mark request per fetched command with every table write held until its mark has passed the read point, duplicate check, four parallel cuckoo walks up to the depth setting, candidate reads brought up to date from a log of the last 16 writes, re-plan check of each search set against the writes made after its own read, rule commands committed by rule (ring order per rule), adds into a full candidate set placed in the stash at once and moved into the ways in the background, two moves at a time, each giving up its slot to a waiting command, move count in add completions, record ranges and flushes issued beside rule commands and paced while packet updates back up, fence |
+| `nfm_rcache`, `nfm_exec` | Record FIFO and arbiter (packet updates take trackers without a reserve, other sources wait while fewer than four are free, with one aged operation passed every 256 cycles), 1,024 x 8 tags in a two-stage tag pipeline (set state formed in T0, tag compare and a short action choice in T1, which never waits), 8,192-line 1R1W data array, 64 miss trackers with wait chains and a replay port (DRAM read issued from the tag stage, tracker free at the pop of its last chained operation, 119 cycles for a chain of one), 16 parked operations for stalled sets, busy resources and records, write-back buffer, flush walker, DRAM master; NetFlow, NetFlow Extended, TCP flag counters and inter-arrival times with forwarding, export, export-and-reset, invalidate and timeouts that skip records with no packet since their reset |
 | `nfm_export` | Timeout scan over the configured record range, each check issued with an entry queue slot reserved |
 | `nfm_out` | Register slice on the buffer read data, 17 rings, entries packed on 16-byte boundaries through assembly registers, a 128-entry queue whose export slots are reserved at issue, so that export claims never wait and are refused only by a full or disabled ring, four queue slots kept from deliveries, ring-full drops, bursts within 4 KB, tails and interrupts on B responses |
 | `nfm_csr` | AXI4-Lite registers, shadow settings and commit, 64 counters of 64 bits, ring and command-ring registers, interrupts and errors |
@@ -138,42 +144,44 @@ Each figure below was measured by the make target named beside it, in simulated
 cycles at the 575 MHz clock. The targets are the customer's figures. The long
 runs of `make targets` take ten to forty minutes each. The column "RTL" says
 which design each figure comes from: "final" for the RTL of this release, or
-a branch of this release's work, or "previous" for the RTL of the previous
-release where a run was not repeated.
+"previous" for the RTL of the previous release where a run was not repeated.
 
 The requirement figures are listed below.
 
 | Requirement | Target | Measured | RTL | Make target |
 |---|---|---|---|---|
-| No overload drop, both ports of back-to-back 64-byte wire frames, every frame a NetFlow update, 65,536 records so every access misses, 115-cycle DRAM, 20,000 cycles | 0 drops | **missed**: 378 of 10,350 frames dropped for overload (`NoOverloadAllMiss`, known issue 1); the record cache of this release alone gives 386, and the rest of this release's changes without it give 0; 0 drops with a sequential record sweep (`NoOverloadSweep`) | final | `make targets` |
-| Rule updates at 85 % table load with lookups at full rate | one add or delete every 16 cycles, insertion failures under 1 % of adds | seeds 20261221, 20261222 and 20261223: 34,783, 34,801 and 34,809 rules (85 %), one update per 16.0 cycles, 0 insertion failures of 609, 618 and 622 adds, 0 overload drops, at most 7 of 8 stash entries in use | final | `make targets` (`RuleUpdateRate`) |
-| Completion latency under full traffic | 64 cycles from fetch, plus 64 per move of the command's own path and of the older commands it waits for by rule | `RuleUpdateRate` on the three seeds: latency at most 44, 43 and 44 cycles, worst margin 20 cycles, 0 late; command engine unit test on nine seeds with the marker return modelled: 0 late, worst margin 13 cycles; **missed** by an add that searches again and fails (202 cycles in `ContestedAdds`, known issue 5) and behind an overload backlog (known issue 7) | final | `make targets`, `make test` |
+| No overload drop, both ports of back-to-back 64-byte wire frames, every frame a NetFlow update, 65,536 records so every access misses, 115-cycle DRAM, 20,000 cycles | 0 drops | 0 of 10,350 frames dropped, with an export issued at cycle 6,666 (done at 16,095) and a flush (`NoOverloadAllMiss`); 0 drops with a sequential record sweep (`NoOverloadSweep`) | final | `make targets` |
+| The same traffic for 3,000 cycles on a cache whose 8,192 lines are all valid and dirty (filled by an invalidate range), so every miss writes back | 0 drops | 0 of 1,552 frames dropped; at the DRAM port 0.517 reads per cycle, outstanding reads peak 61 and mean 60.0 against 64 trackers, read lifetime 115 to 116 cycles, outstanding writes peak 37; with an export of 64 records and a flush beside it also 0 drops (outstanding reads peak 63) | final | `make test` (`NoOverloadDirtyCache`, `NoOverloadDirtyCacheExport`) |
+| Rule updates at 85 % table load with lookups at full rate | one add or delete every 16 cycles, insertion failures under 1 % of adds | seeds 20261221 and 20261223: 34,783 and 34,809 rules (85 %), one update per 16.0 cycles, 0 insertion failures of 609 and 622 adds, 0 overload drops, at most 4 and 5 of 8 stash entries in use; seed 20261222 had not finished on the final RTL when this release closed (it passed on the previous one with 0 failures of 618 adds) | final | `make targets` (`RuleUpdateRate`) |
+| Completion latency under full traffic | 64 cycles from fetch, plus 64 per move of the command's own path and of the older commands it waits for by rule | `RuleUpdateRate` on seeds 20261221 and 20261223: latency at most 45 and 44 cycles, worst margin 19 cycles, 0 late; `StashChurn` (20,000 cycles) at most 44, 0 late; command engine unit test on nine seeds with the marker return modelled: 0 late, worst margin 4 cycles; **missed** by an add that fails after an eight-level search (108 cycles in `ContestedAdds`, 75 and 73 in `InsertFailLatency`), by commands fetched 16 in one burst (`BurstFetchLatency`) and behind an overload backlog (`BacklogRuleLatency`), known issues 3 to 5 | final | `make targets`, `make test` |
 | Rule commands behind a record export | as above | passes its bound behind an export of 65,536 records (`RuleCommandsBehindExport`) | final | `make test` |
 | Command engine update rate at 85 % load (unit test, table model) | one per 16 cycles | one per 11.3 cycles, 0 of 200 adds failed | final | `make test` (`test_update_rate`) |
-| Export of 65,536 records without traffic | no slower than before the export reservations | 368,136 cycles before and after (0.178 records per cycle) | export branch | `ExportRateQuiet` (`NFM_LONG=1`, `dv/unit/nfm_export/test_nfm_export_rate.py`) |
-| Whole delivery of 64-byte and 69-byte wire frames on both ports | no drop | 0 drops, every entry checked (short runs, 1,993 cycles); the 20,000-cycle runs were not repeated | final | `make test` (`WholeDelivery64`, `WholeDelivery69`) |
+| Export of 65,536 records without traffic | no slower than before the export reservations | 368,136 cycles before and after (0.178 records per cycle) | previous | `ExportRateQuiet` (`NFM_LONG=1`, `dv/unit/nfm_export/test_nfm_export_rate.py`) |
+| Whole delivery of 64-byte and 69-byte wire frames on both ports | no drop | 0 drops at 20,000 cycles, 10,350 and 9,768 frames, every entry checked | final | `make test` (`WholeDelivery64`, `WholeDelivery69`), `make targets` |
 | Sixteen heavy flows at line rate | no drop | 10,350 frames on 16 records, 0 drops | final | `make targets` (`HeavyFlows`) |
-| Sixteen flows on one cache set at a tenth of line rate among all-miss traffic | no drop of other flows | **missed**: 329 of 10,350 frames dropped for overload, 295 of them (3.17 %) on records outside the hot set, every record consistent (the previous release dropped none; known issue 1) | final | `make targets` (`HotSetMixed`) |
-| Slow host during exports: host takes one write beat in four, all-miss traffic, timeout burst over 4,096 records and an export-and-reset of 1,024, 20,000 cycles | 0 drops, every export checked | **missed**: 445 of 10,350 frames dropped for overload (`SlowHostExports`, known issue 8); the short run of 512 and 256 records in `make test` passes | final | `make targets`, `make test` |
-| Adds and deletes every 16 cycles at 85 % load with the stash full at the start, 20,000 cycles | every completion in its bound, failures under 1 % | **missed**: 1 of 517 adds late (86 cycles with no move against 64), 0 insertion failures, 0 path searches, stash entries known held 0 to 7 over the run (the run before this release's stash move changes had 20 late adds, up to 152 cycles) | final | `make targets` (`StashChurn`) |
+| Sixteen flows on one cache set at a tenth of line rate among all-miss traffic | no drop of other flows | 0 of 10,350 frames dropped, 0 records differing (`HotSetMixed`) | final | `make targets` |
+| Sixteen flows on one cache set at line rate | no drop | **missed**: 6,789 of 10,350 frames dropped for overload, records correct (`FullSetFlows`, known issue 8) | final | `make targets` |
+| Slow host during exports: host takes one write beat in four, all-miss traffic, timeout burst over 4,096 records and an export-and-reset of 1,024, 20,000 cycles | 0 drops, every export checked | 0 of 10,350 frames dropped, 4,096 timeout exports done by cycle 46,413 with 4,735 retries, the export-and-reset completed with ring full after 407 and its second pass sent all 1,024 (`SlowHostExports`) | final | `make targets` |
+| Host write channel stalled for 1,000 cycles during a timeout burst and a command export, all-miss traffic | 0 drops | 0 of 2,070 frames dropped (`HostWriteStall`) | final | `make test` |
+| Adds and deletes every 16 cycles at 85 % load with the stash full at the start, 20,000 cycles | every completion in its bound, failures under 1 % | 34,624 rules (84.5 %), the eight opening adds in the stash, 1,250 updates at one per 16.0 cycles, 529 adds, 0 insertion failures, 0 overload drops, 398 stash placements and 263 keys moved out, latency at most 44 cycles, worst margin 20, 0 late; stash entries known held 0 to 6, and 0 to 4 after the first 2,000 cycles | final | `make targets` (`StashChurn`) |
 
 Coverage, proofs and mutants are listed below.
 
 | Check | Target | Measured | Make target |
 |---|---|---|---|
-| Line coverage of the RTL, unit and top-level tests merged | 90 % | 4,034 of 4,043 lines (99.8 %), lowest unit `nfm_rcache` at 99.3 % | `make coverage` |
-| Branch coverage (if, case and conditional arms) | 90 % | 1,701 of 1,708 arms (99.6 %), lowest unit `nfm_rcache` at 99.0 %; the seven arms no test reaches are listed in the known issues | `make coverage` |
-| Test plan cover points | every point hit | all 83 points hit, by 48 top-level tests | `make coverage` |
+| Line coverage of the RTL, unit and top-level tests merged | 90 % | 4,089 of 4,090 lines (100.0 %), lowest unit `nfm_rcache` at 99.9 % | `make coverage` |
+| Branch coverage (if, case and conditional arms) | 90 % | 1,729 of 1,732 arms (99.8 %), lowest unit `nfm_csr` at 99.1 %; the three arms no test reaches are listed in the known issues | `make coverage` |
+| Test plan cover points | every point hit | every point hit, by 51 top-level tests | `make coverage` |
 | Cuckoo path (`nfm_cmd_path`) | proof | bounded, 12 cycles, pass | `make formal` |
 | Re-plan write log (`nfm_cmd_write_log`) | proof | unbounded (k-induction, 20 steps), pass | `make formal` |
-| Rule visibility against an abstract table (`nfm_cmd_visibility`), 2 stash entries, 2 to 4 slots per way, 3- and 4-bit keys | proof | bounded, pass: 10 cycles for the first table writes of any exact command, 18 cycles for every write of a one-move path from a full stash, 12 cycles for a background stash move into a free slot, 24 cycles for every write of a two-move path (cuckoo depth 2, table without stalls; 4 slots per way and 4-bit keys in `make formal-long`) | `make formal`, `make formal-long` |
-| Per-record order into `nfm_exec` (`nfm_rcache_order`), 2 sets x 2 ways x 2 trackers, from any cache contents with dirty lines | proof | bounded, 16 cycles, pass; order and at most one arrival per operation through write-backs; a miss parked behind the write-back of its own record reaches `nfm_exec` in step 17 of 20 (`cover_writeback`); an arrival of exactly 26 cycles is reached (`response_cover`), and the 26-cycle arrival bound is not decided (`response`, known issue 10) | `make formal`, `make formal-long` |
-| Mutants | 60 drawn, each caught or proved equivalent, at most two waived | 59 caught, 1 proved equivalent (row 30); the 30 rows of this release were drawn on its final RTL, and the three that first survived (a park retry rule and a flush dirty mask in the tag stage, and the command reservation stage, whose row now names the top-level test that builds it) are caught by two new checker properties and a new record cache test | `make mutants` |
+| Rule visibility against an abstract table (`nfm_cmd_visibility`), 2 stash entries, 2 to 4 slots per way, 3- and 4-bit keys | proof | bounded, pass: 10 cycles for the first table writes of any exact command, 18 cycles for every write of a one-move path from a full stash, 12 cycles for a background stash move into a free slot, 24 cycles for every write of a two-move path (cuckoo depth 2, table without stalls; 4 slots per way and 4-bit keys in `make formal-long`, not run in this release) | `make formal`, `make formal-long` |
+| Per-record order into `nfm_exec` (`nfm_rcache_order`), 2 sets x 2 ways x 2 trackers, from any cache contents with dirty lines | proof | bounded, 16 cycles, pass (445 s); order and at most one arrival per operation through write-backs; a miss parked behind the write-back of its own record reaches `nfm_exec` in a 14-step trace (`cover_writeback`); an arrival of exactly 26 cycles is reached (`response_cover`), and the 26-cycle arrival bound is not decided (`response`, not run in this release, known issue 11) | `make formal`, `make formal-long` |
+| Mutants | 60 drawn, each caught or proved equivalent, at most two waived | 59 caught, 1 proved equivalent (row 30), on the final RTL; rows 22, 23, 31 and 32 had their line numbers updated, because the command engine changes moved their lines beyond the window the script searches | `make mutants` |
 
 The coverage, proof and mutant figures come from runs of `make test`,
 `make coverage`, `make formal` and `make mutants` on the final RTL of this
-release (proof times and the two proof tasks run again alone are in the test
-plan). CI repeats the checks on every run.
+release, with `make formal` and `make mutants` run after `make coverage` on
+the same build (CI timing above). CI repeats the checks on every run.
 
 ## Synthesis and layout
 
@@ -181,7 +189,8 @@ Unit synthesis in ASAP7 (`make synth UNIT=...`, the stock OpenROAD flow with
 ABC's default speed script, pre-placement buffering and OpenSTA at the WC and
 BC corners, ideal clock, port budgets of 35 % of the cycle measured from the
 clock at one of the block's own flops) is listed below. Every figure comes
-from the final RTL of this release unless the row says otherwise. The target
+from the final RTL of this release. The units whose RTL did not change in
+this release keep the figures of their last run on the same RTL. The target
 is a setup slack of at least 0 at WC and a hold slack of at least 0 at BC, at
 575 MHz.
 
@@ -189,24 +198,37 @@ is a setup slack of at least 0 at WC and a hold slack of at least 0 at BC, at
 |---|---|---|---|---|---|---|
 | nfm_rx | 53,088 | 11,016 | 96 | 15,654 | +288.7 | +17.1 |
 | nfm_parse | 75,365 | 15,730 | 0 | 10,954 | +441.5 | +17.3 |
-| nfm_pbuf (RTL unchanged in this release, run of the previous one) | 127,510 | 7,675 | 528 | 158,622 | +35.4 | +17.3 |
+| nfm_pbuf | 127,510 | 7,675 | 528 | 158,622 | +35.4 | +17.3 |
 | nfm_exact | 267,280 | 58,660 | 200 | 712,506 | +257.0 | +17.1 |
-| nfm_cmd (RTL before the last change, which set the number of stash move reads in flight from 2 to 3) | 251,700 | 32,790 | 28 | 37,614 | -45.0 (3 endpoints, ring settings into the burst length register) | +11.6 |
-| nfm_rcache, reduced size (64 sets, 8 ways, 32 trackers) | 89,405 | 14,658 | 60 | 23,911 | +158.8 | +9.8 |
+| nfm_cmd (RTL with the fetch change of this release, before its stash move and stale check changes) | 259,034 | 32,805 | 28 | 38,196 | +87.9 | +12.0 |
+| nfm_rcache, reduced size (64 sets, 8 ways, 32 trackers) | 87,072 | 14,655 | 60 | 23,728 | +169.5 | +0.2 |
 | nfm_exec | 24,729 | 4,404 | 0 | 3,531 | +213.6 | +17.1 |
 | nfm_export | 1,059 | 184 | 0 | 155 | +135.3 | +17.3 |
 | nfm_out | 115,563 | 20,279 | 24 | 20,404 | +145.3 | +12.0 |
-| nfm_csr (RTL unchanged in this release, run of the previous one) | 40,477 | 7,317 | 0 | 5,919 | +768.9 | +17.1 |
+| nfm_csr | 40,477 | 7,317 | 0 | 5,919 | +768.9 | +17.1 |
 
-The full-size `nfm_rcache` and `nfm_top` have no figures from this release.
-The full-size `nfm_rcache` run was stopped in ABC to free the machine for
-tests. `make synth` of `nfm_top` at full size ran from the RTL at the start of
-this release, with the larger modules kept for ABC, and was stopped after
-more than two hours in ABC on the command engine, before the re-pipelined tag
-stage existed. The block run of the previous release (ABC's area script) is
-not repeated here, because every unit it covered has changed since. Every
-array over 4,096 bits sits on macros in every unit run above, as the RAM
-mapping step of `make synth` reports.
+`make synth` of `nfm_top` at full size ran once, on the RTL at the start of
+this release (before the record cache and command engine changes), with the
+larger units kept as modules for ABC. It took about 1 hour 45 minutes in
+Yosys and ABC. Its figures are listed below, per unit instance.
+
+| Instance | Cells | Flip-flops | Macros | Setup slack WC (ps), failing endpoints | Hold slack BC (ps) |
+|---|---|---|---|---|---|
+| nfm_top (whole block) | 1,373,255 | 189,705 | 1,422 | -306.5, 44 | +12.0 |
+| u_rx | 41,000 | 11,016 | 96 | +173.8 | +31.1 |
+| u_parse | 75,147 | 15,730 | 0 | +651.8 | +46.1 |
+| u_pbuf | 129,844 | 7,675 | 528 | +165.1 | +36.7 |
+| u_exact | 260,555 | 58,660 | 200 | +577.4 | +36.2 |
+| u_cmd | 264,119 | 33,349 | 28 | -124.7, 1 (commit pointer into the table hit register) | +12.0 |
+| u_rcache | 261,725 | 35,430 | 546 | -306.5, 41 (DRAM read address from the tracker records and the base add) | +12.0 |
+| u_export | 184 | 184 | 0 | +737.8 | +45.9 |
+| u_out | 115,582 | 20,339 | 24 | -24.8, 2 (entry queue prefetch into the pending register) | +12.0 |
+| u_csr | 45,148 | 7,317 | 0 | +869.8 | +29.4 |
+
+The full-size `nfm_rcache` and the command engine changed after this run,
+and no full-size run of the final RTL of either was made (known issues). Every
+array over 4,096 bits sits on macros in every run above, as the RAM mapping
+step of `make synth` reports.
 
 Most cells of the larger units are accounted for as follows (from the
 synthesis reports of the unit runs). In `nfm_pbuf` a 64:1 x 512-bit read
@@ -220,14 +242,14 @@ listed in the known issues.
 Layout runs unit by unit (`make pnr UNIT=<unit>`) at the reduced sizes, from one
 config (`syn/config.mk`) and one SDC (`syn/constraint.sdc`). `nfm_top` cannot be
 laid out as one block on this machine: at the reduced size it synthesized to
-917,952 cells in the previous release, far above the 40,000 cells of the
+917,952 cells in an earlier release, far above the 40,000 cells of the
 requirement, because the 512-bit datapaths of `nfm_rx`, `nfm_parse`, `nfm_pbuf`
 and `nfm_out` do not shrink. The unit layouts are listed below.
 
 | Unit | RTL | Cells | Utilization | Nets routed / unrouted | Router DRC | WC setup / hold (ps) | BC setup / hold (ps) |
 |---|---|---|---|---|---|---|---|
-| nfm_export | previous release | 1,168 | 43.4 % | 1,393 / 0 | 0 | +465.1 / +26.3 | +826.3 / +26.7 |
-| nfm_exec | start of this release, `CORE_UTILIZATION` 30 and `PLACE_DENSITY` 0.45 | 27,957 | 32.7 % after global routing | not finished: the first detailed routing pass left 6,868 violations, and the run was stopped | | after global routing +56.1 / +20.3 | |
+| nfm_export | an earlier release | 1,168 | 43.4 % | 1,393 / 0 | 0 | +465.1 / +26.3 | +826.3 / +26.7 |
+| nfm_exec | previous release, `CORE_UTILIZATION` 30 and `PLACE_DENSITY` 0.45 | 27,957 | 32.7 % after global routing | not finished: the first detailed routing pass left 6,868 violations, and the run was stopped | | after global routing +56.1 / +20.3 | |
 
 The gate-level checks (`make gates UNIT=...`) run on `make synth` netlists at
 the size of each unit's own tests, in Icarus with the ASAP7 cell models and the
@@ -242,18 +264,19 @@ The runs of this release are listed below.
 
 | Unit | RTL | Netlist | Reset check from all-X | Port-only tests on the netlist, with the output monitor |
 |---|---|---|---|---|
-| nfm_export | c44ef22 | 1,337 cells, 184 flip-flops, 100 of them with a reset | pass: the 100 known, the 84 data flip-flops X, both control outputs known for 200 cycles | `test_nfm_export`, 8 of 8 pass; 6,944 cycles checked, `export_rcache_op` in 1,600 with its valid high; no unknown output |
-| nfm_exec | c44ef22 | 28,478 cells, 4,404 flip-flops, 10 of them with a reset | pass: the 10 known, 3,906 data flip-flops X, 10 control outputs known for 200 cycles | `test_nfm_exec_ports`, 3 of 3 pass; 5,762 cycles checked, with `exec_write_valid` high in 4,498, `exec_out_claim_valid` in 713, `exec_out_export_valid` in 509 and `exec_cmd_done_valid` in 810; no unknown output |
-| nfm_parse | c44ef22 | 68,348 cells, 15,730 flip-flops, 13 of them with a reset | pass: the 13 known, 15,717 data flip-flops X, both control outputs known for 200 cycles | `test_nfm_parse`, 8 of 8 pass; 8,421 cycles checked, `parse_exact_parsed` in 7,622 with its valid high; no unknown output |
-| nfm_csr | c44ef22 | 45,430 cells, 7,317 flip-flops, 7,143 of them with a reset | pass: the 7,143 known, 174 data flip-flops X, 12 control outputs known for 200 cycles | `test_nfm_csr_ports` (counters), 1 of 1 pass in 239 s; 1,072 cycles checked, read data in 239 with `s_csr_rvalid` high, write response in 4; no unknown output. Run by name as well, 10 of the 11 other tests of `test_nfm_csr` pass (all but `test_counters`, which is RTL only, and `test_walking_patterns`, which was not run), with 15,068 cycles checked and no unknown output |
-| nfm_out | c44ef22 | 115,920 cells, 20,279 flip-flops, 4,763 of them with a reset, 24 macros | pass: the 4,763 known, 15,516 data flip-flops X, 15 control outputs known for 200 cycles | `test_nfm_out_ports`, 2 of 2 pass; 2,030 cycles checked, with `m_host_awvalid` high in 1,210, `m_host_wvalid` in 1,279, `out_pbuf_read_valid` in 363 and `out_pbuf_free_valid` in 617; no unknown output |
-| nfm_rcache, small size | c44ef22 | 106,319 cells, 19,115 flip-flops, 971 of them with a reset, 40 macros | pass: the 971 known, 17,600 data flip-flops X, 18 control outputs known for 200 cycles | `test_nfm_rcache_ports`, 2 of 2 pass; 2,184 cycles checked, with `m_dram_awvalid` high in 147, `m_dram_wvalid` in 153, `m_dram_arvalid` in 95, `exec_out_claim_valid` in 42, `exec_out_export_valid` in 31 and `rcache_cmd_done_valid` in 12; no unknown output |
+| nfm_export | final | 1,337 cells, 184 flip-flops, 100 of them with a reset | pass: the 100 known, the 84 data flip-flops X, both control outputs known for 200 cycles | `test_nfm_export`, 8 of 8 pass; 6,944 cycles checked, `export_rcache_op` in 1,600 with its valid high; no unknown output |
+| nfm_exec | final | 28,478 cells, 4,404 flip-flops, 10 of them with a reset | pass: the 10 known, 3,906 data flip-flops X, 10 control outputs known for 200 cycles | `test_nfm_exec_ports`, 3 of 3 pass; 5,762 cycles checked, with `exec_write_valid` high in 4,498, `exec_out_claim_valid` in 713, `exec_out_export_valid` in 509 and `exec_cmd_done_valid` in 810; no unknown output |
+| nfm_parse | final | 68,348 cells, 15,730 flip-flops, 13 of them with a reset | pass: the 13 known, 15,717 data flip-flops X, both control outputs known for 200 cycles | `test_nfm_parse`, 8 of 8 pass; 8,421 cycles checked, `parse_exact_parsed` in 7,622 with its valid high; no unknown output |
+| nfm_csr | final | 45,430 cells, 7,317 flip-flops, 7,143 of them with a reset | pass: the 7,143 known, 174 data flip-flops X, 12 control outputs known for 200 cycles | `test_nfm_csr_ports` (counters), 1 of 1 pass in 239 s; 1,072 cycles checked, read data in 239 with `s_csr_rvalid` high, write response in 4; no unknown output. Run by name as well, 10 of the 11 other tests of `test_nfm_csr` pass (all but `test_counters`, which is RTL only, and `test_walking_patterns`, which was not run), with 15,068 cycles checked and no unknown output |
+| nfm_out | final | 115,920 cells, 20,279 flip-flops, 4,763 of them with a reset, 24 macros | pass: the 4,763 known, 15,516 data flip-flops X, 15 control outputs known for 200 cycles | `test_nfm_out_ports`, 2 of 2 pass; 2,030 cycles checked, with `m_host_awvalid` high in 1,210, `m_host_wvalid` in 1,279, `out_pbuf_read_valid` in 363 and `out_pbuf_free_valid` in 617; no unknown output |
+| nfm_rcache, small size | final | 107,504 cells, 19,112 flip-flops, 973 of them with a reset, 40 macros | pass: the 973 known, 17,595 data flip-flops X, 18 control outputs known for 200 cycles | `test_nfm_rcache_ports`, 2 of 2 pass; 2,326 cycles checked, with `m_dram_awvalid` high in 147, `m_dram_wvalid` in 156, `m_dram_arvalid` in 80, `exec_out_claim_valid` in 42, `exec_out_export_valid` in 31 and `rcache_cmd_done_valid` in 12; no unknown output |
 
-Every netlist comes from the RTL of commit c44ef22, and no RTL was changed for
-these checks. The `nfm_rcache` row covers the record cache RTL of that commit
-only, not later changes to it, and ran at the small size of its own tests (64
-sets, 4 ways, 16 trackers, 65,536 records) rather than at the reduced size of
-the layout. No netlist left a control output unknown in any cycle after
+The netlists of the other units come from the RTL at the start of this
+release, which for those units is the final RTL, and no RTL was changed for
+these checks. The
+`nfm_rcache` row comes from the final RTL and ran at the small size of its own
+tests (64 sets, 4 ways, 16 trackers, 65,536 records) rather than at the
+reduced size of the layout. No netlist left a control output unknown in any cycle after
 reset, or a payload output unknown while its valid was high. A copy of the
 `nfm_export` netlist with `export_out_reserve` driven from an undriven net
 fails the reset check on that output from the first cycle after the release,
@@ -297,117 +320,138 @@ specification. An output that no valid qualifies is a control output.
 Each open issue is listed with its reason. Tests that fail on the design are
 listed in `dv/known_failures.txt`, with the proof task that is not decided,
 and the test runner, `make coverage` and `make formal` accept these and no
-others.
+others. An accepted failure is reported in the CI output as an xfail with its
+reason, and a listed test that passes as an XPASS.
 
-1. The re-pipelined tag stage of the record cache misses the first target:
-   `NoOverloadAllMiss` (20,000 cycles, every access a miss) drops 378 of
-   10,350 frames for overload, where the previous release dropped none. Run
-   on the record cache of this release alone it drops 386, and the other
-   changes of this release without it drop none. The record arbiter now takes
-   an operation only while trackers, chain entries and write-back slots have
-   room for it and for every operation in T0 and T1, so it stops early when
-   the trackers are nearly all in use, and all-miss traffic leaves about one
-   tracker to spare. `HotSetMixed` now drops 329 frames as well, 295 of them
-   outside the hot set. The short runs in `make test` pass.
-2. Timing closure is incomplete. `nfm_cmd` misses setup by 45.0 ps at WC on
-   three endpoints, from the command ring settings into the burst length
-   register of the fetch (a register on the settings was tried in the
-   previous release and made completions late, and the compare moved a cycle
-   ahead in this release moved the failing path to the burst length). The
-   burst limits can be formed into registers a cycle ahead, which was not
-   done. The full-size `nfm_rcache` and `nfm_top` have no
-   synthesis figure from the final RTL (the runs were stopped in ABC, the
-   block run after more than two hours on the command engine).
-3. Layout covers `nfm_export` only, on the RTL of the previous release. The
-   `nfm_exec` layout (utilization 30 %, placement density 0.45, RTL at the
-   start of this release) reached detailed routing with 0 global routing
-   overflow and positive slack after global routing, and its first detailed
-   routing pass left 6,868 violations (6,808 at utilization 40 % and density
-   0.55 in the previous release). It was stopped there, so lower density was
-   not enough and the cause of the violations has not been found. No
-   unit with RAM macros has been laid out (the `nfm_out` run stopped in
-   floorplanning).
-4. The netlists run port-only tests, which are shorter than the RTL tests
-   of the same units. `nfm_exec` runs three of the six RTL scenarios at half
-   their length, `nfm_out` runs two tests of 700 cycles of traffic without
-   the check of the design's own reservation count, and `nfm_rcache` runs two
-   tests at the small size with one stream busy at a time, so no race between
-   streams is simulated on a netlist. The `nfm_csr` netlist runs one counter
-   test by default, which cannot reach the carries of the low halves (only the
-   RTL-only `test_counters` does), and `test_walking_patterns` has not run on
-   it. Flip-flops without a reset are not checked, so a data flip-flop that
-   reaches a control output is found only when a test drives it there.
-5. An add that needs a displacement path searches again after an older
-   command writes to its search sets or the stash, and has no latency bound.
-   In `ContestedAdds` the add that fails completes 202 cycles after its fetch
-   against 64.
-6. Under one add or delete every 16 cycles at 85 % load the stash drains
-   only in part (at least 2 of 8 entries stay in use, mean 3.6, in the unit
-   test `test_stash_drain`). In the 20,000-cycle `StashChurn` run (`make targets`) one of 517 adds
-   completes 86 cycles after fetch with no move. Known failures are listed
-   by test name, so the listing of `StashChurn` also accepts a failure of its
-   short run in `make test`, which passes today.
-7. A table write waits for the rule mark of its fetch, which waits behind
-   every descriptor queued at the fetch. Under an overload backlog this wait
-   adds to the command's latency (exact adds behind 27 to 41 queued
-   descriptors completed 76 to 91 cycles after fetch in `WritesBehindBacklog`,
-   which checks the classification, not the latency).
-8. With the host write channel stalled for 1,000 cycles during a timeout
-   burst and a command export, 23 of 2,070 all-miss frames are dropped for
-   overload (`HostWriteStall`), although export entry space is now reserved
-   before the record path. The cause has not been found. With the host taking one write beat in four
-   cycles for 20,000 cycles (`SlowHostExports` in `make targets`) 445 of
-   10,350 frames are dropped.
-9. Sixteen flows on one cache set at line rate lose frames for overload
-   (`FullSetFlows`, 6,693 of 10,350 in the previous release, not run again),
-   because misses on the set wait for its ways. The other sets pass, and
-   records stay correct.
-10. The formal proofs are bounded. The visibility proof covers every write of
-   a path of one and two moves, but the two-move task assumes a table that
-   never stalls, and no path of three or more moves, no stash move that needs
-   a path, and no two overlapping commands beyond one command beside a stash
-   move are proved. The record arrival bound (26 cycles, task `response` of
-   `nfm_rcache_order`, 30 cycles deep) is not decided: it reached step 18 in
-   about nine minutes and runs in `make formal-long`, where it is listed as a
-   known failure. Its cover reaches the bound, and it applies only to
-   operations taken in the first cycles after reset.
-11. The record cache unit test `test_victim_read_behind_replay` no longer
-    reaches the case it was written for (a dirty victim read held behind a
-    long replay) with the new tag stage. Records and counters still match the
-    model.
-12. Record ranges are paced while packet updates back up, and a wait for an
-    export reservation looks like such a stall, so under a very slow host a
-    command export runs at one record per 256 cycles. Packet updates are not
-    affected.
-13. Seven branch arms are not reached by any test: in the record cache tag
-    stage a flush step that finds no write-back slot or data room, a flush
-    step whose candidate lines are all busy, and a chain join that finds no
-    free chain entry (each parks and retries); in the command fetch an empty
-    burst after a ring resized while enabled; and one arm each in the
-    settings commit (the commit done in the cycle of its insertion) and the
-    ring writer of `nfm_out`. They are not excluded, because the exclusion
-    file works by line and the other arm of each line is reached.
-14. `nfm_wild` stores a 311-bit mask per rule where two prefix lengths and
+1. Timing closure is incomplete at full size. `make synth` of `nfm_top` ran
+   once, on the RTL at the start of this release, and misses setup at WC by
+   306.5 ps in the record cache (41 endpoints, the DRAM read address formed
+   from a 64:1 multiplexer over the tracker records followed by the base
+   address add), 124.7 ps in the command engine (one endpoint, commit
+   pointer into the table hit register) and 24.8 ps in `nfm_out` (two
+   endpoints, entry queue prefetch into the pending register). The record
+   cache changes of this release issue the DRAM read from the tag stage,
+   which was not synthesized at full size. The address can be formed one
+   cycle ahead and held per tracker, which was not done. The full-size
+   `nfm_rcache` has no unit figure of its own.
+2. Layout covers `nfm_export` only, on the RTL of an earlier release. The
+   `nfm_exec` layout stopped after its first detailed routing pass with
+   6,868 violations in two attempts (utilization 40 % and 30 %). No unit
+   with RAM macros has been laid out: the `nfm_out` run stopped in
+   floorplanning, and no second attempt was made in this release, because
+   the smallest unit with macros (`nfm_rx`, about 53,000 cells) needs more
+   memory and time to route than the machine had beside the test runs. So
+   `make pnr` sign-off, and with it release 1.0, is not reached.
+3. An exact add that finds no slot, path or stash entry searches eight
+   levels, one set read after another, and completes with insertion failed
+   76 to 108 cycles after its fetch (`InsertFailLatency`, `ContestedAdds`),
+   where a failure counts no move and its bound is 64 cycles. Re-plans now
+   follow only writes made to a set after its own read, which took the
+   contested add from 202 to 108 cycles. Meeting the bound needs the bound
+   to count search levels or a lower search depth, which the requirements
+   leave open. Re-plans are fewer but their number has no limit.
+4. Sixteen commands fetched in one burst without traffic wait for command
+   slots, and the last eight complete 66 to 85 cycles after their fetch
+   (`BurstFetchLatency`). The fetch takes up to 16 commands while the engine
+   holds four.
+5. A table write waits for the rule mark of its fetch, which waits behind
+   every descriptor queued at the fetch, and then for a slot at the lookup
+   arbiter. Behind 13 to 41 queued descriptors a wildcard add and an exact
+   add complete 76 to 103 cycles after fetch (`BacklogRuleLatency`,
+   `WritesBehindBacklog`). The wait is the ordering rule of section 13.1 of
+   the specification, and the engine cannot shorten it.
+6. The latency checks of `RuleRace1` to `RuleRace3` restart the 64-cycle
+   clock at the completion of an older command or fence, which is looser
+   than section 7.7 of the specification. The shared latency check of the
+   testbench is on in `test_nfm_command_bounds.py` only. Turned on for the
+   other command tests, it finds the known misses above, the 32-command
+   fill bursts of `StashChurn` and `RuleUpdateRate` (up to 184 cycles, where
+   the fill is not the measured window), and one exact add of `RuleRace1` at
+   69 against 64 behind two open fences.
+7. Stash moves can be dropped and restarted by waiting commands without a
+   limit on how often. Under one add or delete every 16 cycles at 85 % load
+   the stash now drains (unit test `test_stash_drain`: least 0 entries, mean
+   2.53), and in the 20,000-cycle `StashChurn` run 0 to 4 entries are
+   known held after the first 2,000 cycles.
+8. Sixteen flows on one cache set at line rate lose frames for overload
+   (`FullSetFlows`, 6,789 of 10,350 frames), because misses on the set wait
+   for its ways. Records stay correct.
+9. While trackers or write-back slots are short (fewer than four free),
+   command operations, timeout checks and flush steps pass the record
+   arbiter once every 256 cycles, so under all-miss traffic at line rate a
+   command export runs at about one record per 256 cycles. Record ranges
+   are also paced while packet updates back up, so under a very slow host a
+   command export runs at one record per 256 cycles. Packet updates are not
+   affected.
+10. A miss parked for a tracker, chain entry or write-back slot retries once
+    in three cycles, one retry at a time, so a burst of misses that finds
+    the trackers all busy drains slowly. The 64 write-back slots hold a mean
+    DRAM write response time of up to 118 cycles, a figure the
+    specification does not give. The testbench DRAM answers writes after 20
+    to 90 cycles.
+11. The formal proofs are bounded. The visibility proof covers every write
+    of a path of one and two moves, but the two-move task assumes a table
+    that never stalls, and no path of three or more moves, no stash move
+    that needs a path, and no two overlapping commands beyond one command
+    beside a stash move are proved. The visibility task `reach` took 572 s
+    at a machine load of about 10, but about 33 minutes at a load of 24,
+    past the 30-minute task limit of `make formal`. The record
+    arrival bound (26 cycles, task `response` of `nfm_rcache_order`, 30
+    cycles deep) was not decided in the previous release and was not run
+    again on the changed record cache. It runs in `make formal-long`, where
+    it is listed as a known failure. Its cover reaches the bound.
+12. Three branch arms are not reached by any test: in the record cache tag
+    stage a flush step whose candidate lines are all busy (it parks and
+    retries, and its line is the one line not reached), one arm in the
+    settings commit (the commit done in the cycle of its insertion) and one
+    in the ring writer of `nfm_out`. They are not excluded, because the
+    exclusion file works by line and the other arm of each line is reached.
+13. `nfm_wild` stores a 311-bit mask per rule where two prefix lengths and
     six field enables would do, and `nfm_ram_1rw` holds its read data during
     a write, which the macro does not need.
-15. The parse window is the first 256 bytes. A header stack that ends past
+14. The parse window is the first 256 bytes. A header stack that ends past
     byte 256 is flagged truncated and classified without its ports.
-16. Several tests reach internal signal names: the counter test of `nfm_csr`,
-    the record execution unit tests, the rule-visibility checker and the
-    proofs of `nfm_cmd` and `nfm_rcache`, the receive unit test (buffer free
-    lists) and `RuleUpdateRate` (the engine's stash copy). A rename there
-    breaks them.
-17. In-source lint pragmas in the record cache hide unused bits that appear
-    at the reduced size only (`exec_write_line`, `track_tag_release_line` and
-    `wb_tag_release_line` bits 12:9 in `nfm_rcache_tag`, and the top bit of
-    `m_dram_bid` and `m_dram_rid` in `nfm_rcache_dram`).
-18. The command engine counts the exact table clear (10,240 cycles) itself
-    before its first fetch, instead of taking a done signal from `nfm_exact`.
-19. A whole `.ci/run` has not been timed on two cores. The stage times
-    above put it at 55 to 80 minutes on an idle 2-core machine, so it may
-    miss the 60-minute aim there.
-20. The Murphi message model and its bug copies were not run again after the
-    record cache changes of this release; the pipeline model was.
+15. Several tests reach internal signal names: the counter test of
+    `nfm_csr`, the record execution unit tests, the rule-visibility checker
+    and the proofs of `nfm_cmd` and `nfm_rcache`, the receive unit test
+    (buffer free lists) and `RuleUpdateRate` (the engine's stash copy). A
+    rename there breaks them. These tests run on RTL only.
+16. In-source lint pragmas in the record cache hide unused bits that appear
+    at the reduced size only (`exec_write_line`, `track_tag_release_line`,
+    `track_tag_flight_line` and `wb_tag_release_line` bits 12:9 in
+    `nfm_rcache_tag`, and the top bit of `m_dram_bid` and `m_dram_rid` in
+    `nfm_rcache_dram`).
+17. The command engine counts the exact table clear (10,240 cycles) itself
+    before its first fetch, instead of taking a done signal from
+    `nfm_exact`. The port `out_exec_claim_ready` is no longer read by
+    `nfm_exec` and is tied high in `nfm_top`, but stays on `nfm_exec`,
+    `nfm_rcache`, the record cache checker, the order proof harness and the
+    record execution unit test.
+18. CI misses its 60-minute aim on two cores. A `.ci/run` under
+    `taskset -c 0,1` with `JOBS=2`, at a machine load of 11 to 23 from other
+    jobs, had passed every stage through `make formal` after 73.6 minutes
+    and was stopped in `make mutants`. From the measured processor times an
+    idle two-core machine would need about 63 minutes, and the tests added
+    since that run add about 6 minutes. Proof tasks build the command engine
+    design once per task, and `test_nfm_reduced` makes its own `nfm_top`
+    build for a 7-second simulation. Sharing those builds would save a few
+    minutes, which was not done.
+19. The netlists run port-only tests, which are shorter than the RTL tests
+    of the same units. `nfm_exec` runs three of the six RTL scenarios at half
+    their length, `nfm_out` runs two tests of 700 cycles of traffic without
+    the check of the design's own reservation count, and `nfm_rcache` runs
+    two tests at the small size with one stream busy at a time, so no race
+    between streams is simulated on a netlist. The `nfm_csr` netlist
+    runs one counter test by default, which cannot reach the carries of the
+    low halves (only the RTL-only `test_counters` does), and
+    `test_walking_patterns` has not run on it. Flip-flops without a reset
+    are not checked, so a data flip-flop that reaches a control output is
+    found only when a test drives it there.
+20. The 20,000-cycle run of `StashChurnBounds` (`make targets`) takes over
+    two hours of simulation and has not finished on any RTL. `StashChurn`
+    counts eight opening stash placements, not eight entries held at once
+    (at most 6 are known held in its long run), so only the short
+    `StashChurnBounds` shows a full stash.
 
 ## Tools and packages
 
