@@ -94,7 +94,7 @@ system time.
 
 | Machine | Run | Wall | Processor time |
 |---|---|---|---|
-| 8 cores, load 6 to 14 from other jobs | `.ci/run` on a clean clone of the final RTL with an empty HOME, up to `make coverage` (format 2 s, lint 35 s, elaboration 87 s, test 773 s), which failed on two coverage exclusions left at old line numbers; `make coverage`, `make formal` and `make mutants` then ran on the same build after the exclusions were fixed (the mutant run found four rows whose lines had moved too far for the script to follow) | about 38 minutes: 15.5 minutes to the end of `make coverage`, then `make formal` 780 s and `make mutants` 476 s with six jobs each, and 81 s for four mutant rows run again after their line numbers were updated | about 8,400 s |
+| 8 cores, load 2 to 10 from other jobs | whole `.ci/run` on a clean clone of the final RTL with an empty HOME: format, lint 30 s, elaboration 71 s, test 826 s (124 passed, 4 xfailed), coverage, formal 679 s (16 of 16), mutants 551 s (59 killed, 1 proved equivalent); passed | 2,193 s | about 9,640 s |
 | 2 cores (`taskset -c 0,1`, `JOBS=2`), load 11 to 23 from other jobs | `.ci/run` on a clean clone with an empty HOME, before the record-load and command-bound tests were added: format 5 s, lint 82 s, elaboration 249 s, test 2,893 s, coverage 4 s, formal 1,135 s (16 of 16 tasks pass); stopped in `make mutants` | over 73.6 minutes | about 4,970 s up to the end of `make formal` |
 | 2 cores, idle | estimate from the measured processor times, longest first | about 63 minutes, plus about 8 minutes for the tests added since | about 7,400 s |
 
