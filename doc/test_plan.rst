@@ -456,6 +456,84 @@ below with the design-review findings and requirements they cover.
        shown full, every command after the table fill checked against its
        bound, and the stash occupancy bounded from the completions.
      - Rule update target, section 6.4.
+   * - ``DeleteWithFillHeld``
+     - A record rule hit from both ports, whose record's only fill is held
+       for 1,500 cycles. A delete and a fence in one doorbell complete
+       while the fill is still out, and the frames sent after them go to the
+       default action. The export after the fill must equal the prior DRAM
+       image folded with exactly the frames from before the delete.
+     - Section 13.3, corner case of a rule deleted with a miss outstanding.
+   * - ``ExportResetOnHeldChain``
+     - Updates wait on a held fill, and a fence completes before the fill
+       returns. An export-and-reset fetched behind it, more than 65 cycles
+       before the fill returns, races more frames of the flow. Its image
+       must hold every update ahead of the fence and a prefix of the racing
+       ones, and the rest must land on the reset record.
+     - Sections 13.4 and 13.7, corner case of an export-and-reset racing an
+       update waiting in a tracker chain.
+   * - ``FlushWithFillHeld``
+     - A flush fetched while fenced updates wait on a held fill.
+       ``STATUS.flush_busy`` is set while it waits, the write-back's B
+       response comes before the completion, and DRAM then holds the record
+       with every update.
+     - Sections 7.5 and 13.6.
+   * - ``KeyMasksAndDefaultAction``
+     - Under ``KEY_CTRL`` 3 the same IP packet with two VLAN IDs on both
+       ports hits one exact rule, delivered as parsed headers with the
+       unmasked VLAN, and rules whose key sets a masked field never match,
+       in the exact table or the wildcard rules. Under ``KEY_CTRL`` 0 only
+       the rules naming the port and VLAN match. ``DEFAULT_ACTION`` kinds 5
+       and 7 drop.
+     - Sections 5.3, 5.4, 6.1 and 6.2.
+   * - ``MaxFrameAtFirstBeat``
+     - 12,000-byte frames in transfer from before a ``COMMIT`` write of a
+       new ``MAX_FRAME`` until after the commit has completed, raising the
+       limit from 1,518 to 14,000 and lowering it back. Each is checked
+       against the old value, and the next frame against the new one.
+     - Sections 4.2 and 11.4.
+   * - ``CompletionRingFull``
+     - 320 commands behind a 4 KB completion ring whose ``HEAD`` software
+       holds. After 255 completions ``TAIL`` and ``COMMANDS`` stay at 255
+       for 3,000 cycles, and every command completes once after the head
+       moves. With the ring disabled, 40 more commands write nothing and
+       ``TAIL`` equals ``HEAD`` until it is enabled again.
+     - Sections 7.7, 8.5 and 13.8, completions never dropped.
+   * - ``DramFillsOutOfOrder``
+     - Invalidates make every line of 64 cache sets dirty. Record traffic
+       of all four instructions on both ports then misses in those sets and
+       evicts dirty lines, while DRAM
+       answers each read after 20 to 400 cycles, out of issue order, with
+       ready gaps of 30 % on AR, AW and W and write responses of 20 to 300
+       cycles. At least 50 reads must overtake an older one, and after a
+       flush every touched record in DRAM must equal the model.
+     - Section 10, responses in any order, DRAM backpressure.
+   * - ``MissDuringWriteBack``
+     - Twelve flows whose records share cache set 77, sent round robin with
+       write responses of 200 to 500 cycles, so that at least 20 frames
+       meet their own record's write-back in flight. DRAM must see one
+       transaction per record at a time, and after a flush the records in
+       DRAM and their exports must equal the model.
+     - Sections 10 and 13.12.
+   * - ``CommandFieldsAndIpv4Prefix``
+     - Every opcode with random flags, reserved bytes, unused fields and
+       unlisted action bits, with the outcomes and deliveries of clean
+       commands. IPv4 wildcard adds with a prefix of 33, 96 or 128 complete
+       with bad argument and write no rule.
+     - Sections 6.1, 6.5, 7.2 and 7.3.
+   * - ``ResetClearsState``
+     - Rules, settings, ring traffic, interrupts and a host write error,
+       then ``rst_n`` alone. Every register of section 11 reads its reset
+       value, all counters are 0 and ``irq`` is low. Once the exact table
+       clear has ended, the frames of the old exact and wildcard rules take
+       the reset default action and a 2,000-byte frame is oversize.
+     - Sections 2.2 and 2.3, what ``rst_n`` resets.
+   * - ``RingInterruptsAndDisable``
+     - Deliveries to five rings set their ``IRQ_STATUS`` bits, and
+       ``irq[16:0]`` equals ``IRQ_STATUS`` and ``IRQ_ENABLE``. A W1C write
+       clears its bits only. A disabled delivery ring takes no write, keeps
+       its tail, raises no interrupt and counts its frames in
+       ``RING_FULL``, and takes entries again when enabled.
+     - Sections 3.6, 8.5 and 11.8.
 
 The long runs are enabled by ``NFM_LONG=1`` and carry the pytest marker
 ``long``. They are listed below.
@@ -652,6 +730,10 @@ each of its values. The points are listed below.
        deletes of other keys were open with it.
    * - ``error.{host_read,host_write,dram_read,dram_write}``
      - An error response on each AXI read and write path.
+   * - ``held_fill.chain``
+     - A fence completed while updates waited on a held DRAM fill.
+   * - ``completion_ring.{full,disabled}``
+     - Commands waited behind a full and a disabled completion ring.
 
 
 4 Running

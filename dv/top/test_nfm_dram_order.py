@@ -19,7 +19,9 @@ from nfm_stimulus import Flow, m, record_action  # noqa: E402
 from nfm_tb import NfmBaseTest, report  # noqa: E402
 
 SEED = 20261225
-DIRTY_RECORDS = 8192
+DIRTY_SETS = 64
+CACHE_SETS = 1024
+CACHE_WAYS = 8
 COLD_FLOWS = 240
 HOT_FLOWS = 8
 TRAFFIC_FRAMES = 300
@@ -85,7 +87,7 @@ def ready_gaps(rng, chance):
 
 @pyuvm.test()
 class DramFillsOutOfOrder(NfmBaseTest):
-    """A cache filled with dirty lines, then record traffic of all four instructions on both
+    """A cache with 64 sets full of dirty lines, then record traffic of all four instructions on both
     ports while DRAM answers reads out of order, in 20 to 400 cycles, with ready gaps on AR,
     AW and W and write responses of 20 to 300 cycles. Cold flows miss and evict, hot flows
     chain on their fills. After a flush every touched record in DRAM equals the model."""
@@ -96,15 +98,16 @@ class DramFillsOutOfOrder(NfmBaseTest):
         await env.configure(size_log2=20)
         await env.commands.configure(size_log2=10)
 
-        # Every cache line valid and dirty, with no DRAM access
-        await env.commands.run(m.record_command(m.OP_RECORD_INVALIDATE, 0, 0, DIRTY_RECORDS), timeout=60000)
+        # Every line of the first 64 sets valid and dirty, with no DRAM access
+        for way in range(CACHE_WAYS):
+            await env.commands.run(m.record_command(m.OP_RECORD_INVALIDATE, 0, CACHE_SETS * way, DIRTY_SETS))
 
-        # Cold flows on records outside the dirty range, hot flows inside it
+        # Cold flows on other records of those sets, hot flows on records of their own
         cold = [Flow(number % 2, 2000 + number, kind=number % 3) for number in range(COLD_FLOWS)]
         hot = [Flow(number % 2, 3000 + number, kind=0) for number in range(HOT_FLOWS)]
         rules = {}
         for number, flow in enumerate(cold):
-            record = DIRTY_RECORDS + (number * 40503) % (65536 - DIRTY_RECORDS)
+            record = number % DIRTY_SETS + CACHE_SETS * (CACHE_WAYS + number // DIRTY_SETS)
             rules[flow] = record_action(record, EXPORT_RING, INSTRUCTIONS[number % 4])
         for number, flow in enumerate(hot):
             rules[flow] = record_action(64 * number + 5, EXPORT_RING, INSTRUCTIONS[number % 4])
