@@ -534,6 +534,19 @@ below with the design-review findings and requirements they cover.
        its tail, raises no interrupt and counts its frames in
        ``RING_FULL``, and takes entries again when enabled.
      - Sections 3.6, 8.5 and 11.8.
+   * - ``UnknownCodesAndReinit``
+     - Records in DRAM with codes 5 to 245, a counted packet and old times.
+       An export of them sends nothing and completes with info 0, and a
+       timeout scan with both timeouts at 1,000 ns exports none of them.
+       Updates then re-initialize them, and records whose channel or
+       instruction differs from the rule's, and the exports equal the model.
+     - Sections 9.2 and 9.3.
+   * - ``CuckooDepthClamp``
+     - With the stash full, adds whose only displacement path has 1, 2, 8
+       and 9 moves. At a ``CUCKOO_DEPTH`` of 0 the one-move add is placed
+       and the two-move add fails, and at 15 the eight-move add is placed
+       and the nine-move add fails.
+     - Section 6.4, the depth clamp in use.
 
 The long runs are enabled by ``NFM_LONG=1`` and carry the pytest marker
 ``long``. They are listed below.
