@@ -477,6 +477,18 @@ below with the design-review findings and requirements they cover.
        response comes before the completion, and DRAM then holds the record
        with every update.
      - Sections 7.5 and 13.6.
+   * - ``InvalidateOnHeldChain``
+     - An invalidate fetched behind fenced updates on a held fill, more
+       than 65 cycles before the fill returns. The record must export
+       nothing afterwards, and after two more pairs of frames and a flush
+       the export and DRAM must hold those updates on a zero record only.
+     - Sections 9.3 and 13.4.
+   * - ``TimeoutCheckOnHeldChain``
+     - A record whose DRAM image is long inactive gets fenced updates on a
+       held fill. Timeout checks every 8 cycles from before the fill
+       returns must find it active, so there is no timeout export, and the
+       record must then equal the prior image with every update.
+     - Sections 9.4 and 13.4.
    * - ``KeyMasksAndDefaultAction``
      - Under ``KEY_CTRL`` 3 the same IP packet with two VLAN IDs on both
        ports hits one exact rule, delivered as parsed headers with the
@@ -842,6 +854,12 @@ release are listed below.
      - Add and delete 33 cycles after fetch. The export wrote 4,096 entries,
        169,251 cycles after the doorbell.
      - 64 cycles.
+
+The tests of section 2 from ``DeleteWithFillHeld`` to ``CuckooDepthClamp``
+were added in this release after an audit of the specification against the
+tests. They pass on the final RTL when run alone on the shared build without
+line coverage, at 6 to 46 processor seconds each and 272 s in all, on two
+cores. They have not yet run in ``make test``.
 
 The record-load tests of ``make test`` start from a cache whose 8,192 lines
 are valid and dirty and run 3,000 cycles of all-miss traffic. Without

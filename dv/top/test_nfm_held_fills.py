@@ -303,6 +303,88 @@ class FlushWithFillHeld(HeldFillTest):
                      f"write response {responses[:1]}, completion written {flush.written}"])
 
 # =============================================================================
+# 4. Invalidate behind updates in a held chain
+# =============================================================================
+
+
+@pyuvm.test()
+class InvalidateOnHeldChain(HeldFillTest):
+    """An invalidate arrives behind fenced updates that wait for a held fill. The fill data
+    that returns afterwards must not bring the old image back, so the record is empty after
+    the invalidate and holds only the updates that follow it."""
+
+    record = 4500
+
+    async def body(self):
+        env = self.env
+        await self.set_up()
+        await self.updates_on_held_fill()
+        invalidate = await env.commands.submit(m.record_command(m.OP_RECORD_INVALIDATE, 0, self.record, 1))
+        await env.wait_until(lambda: invalidate.address in env.host.read_if.fetch_cycle, 2000,
+                             "fetch of the invalidate", step=1)
+        fetch = env.host.read_if.fetch_cycle[invalidate.address]
+        returned = await self.fill_returned()
+        env.check(returned > fetch + 65,
+                  f"fill returned at {returned}, fetch at {fetch}: the invalidate did not meet the chain")
+        await env.commands.wait(invalidate)
+        await env.fence()
+        export = await env.export_records(self.record, 1)
+        env.check(export.completion["time"] == 0, f"export of the invalidated record sent {export.completion['time']}")
+
+        after = await both_ports(env, self.flow, 2, first_flag=5)
+        await last_beats(env, after)
+        await env.drain()
+        await env.fence()
+        await env.export_records(self.record, 1)
+        expected = m.fold_records(updates_of(after), bytes(64))
+        env.check(env.model.records.get(self.record) == expected,
+                  f"record {self.record}: model image is not the {len(after)} updates after the invalidate")
+        await env.commands.run(m.simple_command(m.OP_CACHE_FLUSH, 0), timeout=20000)
+        env.check(env.dram.read_record(self.record) == expected,
+                  f"record {self.record}: DRAM after the flush differs from the updates after the invalidate")
+        await env.finish()
+        report(env, [f"invalidate on a held chain: fetch {fetch}, fill returned {returned}"])
+
+# =============================================================================
+# 5. Timeout check behind updates in a held chain
+# =============================================================================
+
+
+@pyuvm.test()
+class TimeoutCheckOnHeldChain(HeldFillTest):
+    """The record in DRAM is long inactive, but fenced updates wait for its held fill. Timeout
+    checks issued after the fence are ordered behind them and must find the record active,
+    so nothing is exported and nothing is lost."""
+
+    record = 4600
+
+    async def body(self):
+        env = self.env
+        await self.set_up()
+        ahead = await self.updates_on_held_fill()
+        timeout = 20_000
+        await env.commit({m.REG_SCAN_FIRST: self.record, m.REG_SCAN_COUNT: 1, m.REG_SCAN_INTERVAL: 8,
+                          m.REG_INACTIVE_TIMEOUT_LO: timeout, m.REG_SCAN_CTRL: 1})
+        env.check(self.log.reading(self.record), "fill returned before the timeout scan started")
+        returned = await self.fill_returned()
+        await ClockCycles(env.dut.clk, 400)
+        await env.commit({m.REG_SCAN_CTRL: 0})
+        await env.rings.poll()
+        exports = [data for ring, data in env.scoreboard.received_exports
+                   if m.le(data, 4, 4) == self.record]
+        env.check(not exports, f"record {self.record}: {len(exports)} timeout exports of an active record")
+        env.check(env.ptp_value - max(frame.timestamp for frame in ahead) < timeout,
+                  "the last update is older than the timeout, so the check proves nothing")
+
+        await env.fence()
+        await env.export_records(self.record, 1)
+        expected = m.fold_records(updates_of(ahead), self.prior)
+        env.check(env.model.records.get(self.record) == expected,
+                  f"record {self.record}: model image is not the prior image and the {len(ahead)} updates")
+        await env.finish()
+        report(env, [f"timeout check on a held chain: fill returned {returned}, no timeout export"])
+
+# =============================================================================
 # pytest entry
 # =============================================================================
 
