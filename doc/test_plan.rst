@@ -858,7 +858,7 @@ release are listed below.
 The tests of section 2 from ``DeleteWithFillHeld`` to ``CuckooDepthClamp``
 were added in this release after an audit of the specification against the
 tests. They pass on the final RTL when run alone on the shared build without
-line coverage, at 6 to 46 processor seconds each and 272 s in all, on two
+line coverage, at 5 to 22 processor seconds each and 200 s for the 15 tests, on two
 cores. They have not yet run in ``make test``.
 
 The record-load tests of ``make test`` start from a cache whose 8,192 lines
