@@ -855,11 +855,11 @@ release are listed below.
        169,251 cycles after the doorbell.
      - 64 cycles.
 
-The tests of section 2 from ``DeleteWithFillHeld`` to ``CuckooDepthClamp``
-were added in this release after an audit of the specification against the
-tests. They pass on the final RTL when run alone on the shared build without
-line coverage, at 5 to 22 processor seconds each and 200 s for the 15 tests, on two
-cores. They have not yet run in ``make test``.
+The 15 tests of section 2 from ``DeleteWithFillHeld`` to
+``CuckooDepthClamp`` were added in this release after an audit of the
+specification against the tests. They pass on the final RTL when run on the
+shared build without line coverage on two cores, at 5 to 22 processor seconds
+each and 200 s in all. They have not yet run in ``make test``.
 
 The record-load tests of ``make test`` start from a cache whose 8,192 lines
 are valid and dirty and run 3,000 cycles of all-miss traffic. Without
