@@ -18,7 +18,7 @@ from nfm_tb import NfmBaseTest, report  # noqa: E402
 
 SEED = 20261226
 DEFAULT_RING = 9
-# Action word bits that section 6.1 does not list
+# Action word bits outside every field
 UNLISTED_ACTION_BITS = 0xFFF0_0000_FCC0_0008
 
 

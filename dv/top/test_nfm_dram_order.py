@@ -10,7 +10,7 @@ from pathlib import Path
 import cocotb
 import pytest
 import pyuvm
-from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.triggers import RisingEdge
 from cocotbext.axi.constants import AxiResp
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))

@@ -6,7 +6,6 @@ import os
 import sys
 from pathlib import Path
 
-import cocotb
 import pytest
 import pyuvm
 from cocotb.triggers import ClockCycles
@@ -229,7 +228,8 @@ class ExportResetOnHeldChain(HeldFillTest):
                              "fetch of the export-and-reset", step=1)
         fetch = env.host.read_if.fetch_cycle[command.address]
         returned = await self.fill_returned()
-        # The operation reaches the record path within 65 cycles of its fetch (section 7.7)
+        # A record operation reaches the record path within 65 cycles of its fetch, so a
+        # later fill return shows that it waited behind the chain
         env.check(returned > fetch + 65,
                   f"fill returned at {returned}, fetch at {fetch}: the export-and-reset did not meet the chain")
         await env.commands.wait(command)

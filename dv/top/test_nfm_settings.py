@@ -9,7 +9,6 @@ from pathlib import Path
 import cocotb
 import pytest
 import pyuvm
-from cocotb.triggers import ClockCycles
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
