@@ -970,8 +970,8 @@ The environment of the proof is listed below.
      - Free in every cycle.
    * - DRAM
      - Takes every address and data beat at once. Each read and each write
-       is answered two or three cycles after its address was taken, with an
-       OKAY response and zero data.
+       is answered two or three cycles after its address was taken (one to
+       three in the arrival tasks), with an OKAY response and zero data.
    * - Export credit
      - Always refused.
    * - Time and timeouts
@@ -991,17 +991,46 @@ The ``cover_writeback`` task (20 cycles, engine ``btormc``) reaches a miss
 that parks behind the write-back of its own record and then reaches
 ``nfm_exec`` in step 17.
 
-An arrival bound is checked by two tasks of their own. The ``response`` task
-constrains DRAM to answer every read and write within its latency and asserts
-that every marked operation reaches ``nfm_exec`` at most 26 cycles after it
-passed the arbiter, to a depth of 30 cycles. The ``response_cover`` task
-reaches an arrival that takes exactly 26 cycles. Arrival times of 16 to 26
-cycles are all reachable within the depth, so the worst case grows with the
-depth, and the bound covers only operations taken in the first cycles after
-reset. The ``response`` task is not decided. It reached step 18 in about nine
-minutes, so it runs in ``make formal-long`` and is listed as a known failure.
-The same properties are concurrent SVA in the record cache checker, live
-while DRAM has answered promptly since reset.
+An arrival bound is checked by two tasks of their own, in which DRAM answers
+every read and write one to three cycles after its address was taken. One
+cycle is the shortest that AXI allows. The ``response`` task asserts that the
+first marked operation reaches ``nfm_exec`` at most 26 cycles after it passed
+the arbiter, to a depth of 30 cycles. Only an operation taken by step 3 can
+fail within that depth, so the harness marks no later one. The task leaves
+out the order properties, which the ``bmc`` task proves, because with them
+``abc bmc3`` took over a minute for step 14 alone. The ``response_cover``
+task reaches an arrival that takes exactly 26 cycles.
+
+The ``response`` task fails at step 28, and no bound holds for this harness.
+Neither the interface specification nor the microarchitecture bounds the
+time from the arbiter to ``nfm_exec``, and two waits of the record cache last
+as long as other traffic keeps them going:
+
+- A tracker whose fill has returned waits in the ready FIFO until the chain
+  being replayed ends. Operations on the record of that chain join it as
+  fast as it replays while ``nfm_exec`` holds operations behind timeout
+  checks and export-and-resets of the same line.
+- A miss parked because every way of its set is held between tag check and
+  data write retries once in three cycles. It parks again while hits on the
+  other records of its set, which pass it, keep the ways held.
+
+The counterexample shows the first wait. A timeout check of record 2 is
+taken in step 2 and three of record 4 in steps 3 to 5, all in set 0. The
+first check of each record misses, and the other checks of record 4 join its
+chain. The fill of record 4 returns in step 7 and that of record 2 in step 8.
+Each timeout check holds the next operation of its line in E0 for two cycles,
+so the chain of record 4 replays slowly, and updates of record 4 join it
+until step 25. The chain ends in step 27, so the check of record 2 leaves the
+ready FIFO only in step 28 and has not reached ``nfm_exec`` 26 cycles after
+the arbiter took it. A run of the same harness with a bound of
+40 cycles, 44 cycles deep, failed as well. The harness offers timeout checks
+and command operations on any record in any cycle, more freely than
+``nfm_export`` and ``nfm_cmd`` do, so the proof does not show that the full
+design meets these waits at its own rates. The task stays in ``make
+formal-long`` and is listed as a known failure. The record cache checker
+still asserts a 26-cycle bound while DRAM has answered within three cycles
+since reset, and ``test_prompt_dram_response`` checks it with packet updates
+alone, at a quarter of the cycle rate.
 
 6.2 Rule Visibility
 -------------------

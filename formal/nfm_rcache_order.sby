@@ -12,8 +12,14 @@
 # reached at step 17 of 20.
 # response: bounded model check, 30 cycles deep, that an operation taken by
 # the arbiter reaches nfm_exec within RESPONSE_BOUND (26) cycles while DRAM
-# answers within its latency. It checks the operations taken in the first
-# cycles after reset only, and it runs far past the task limit.
+# answers every request 1 to 3 cycles after its address. Only an operation
+# taken by step 3 can fail within the depth, so the harness marks no later
+# one. Order and single arrival are left to the bmc task, because with them
+# abc bmc3 took over a minute for step 14 alone. The task fails at step 28,
+# and no bound can hold: a fill that has returned waits for the replay port
+# while operations join the chain ahead of it as fast as it replays, and a
+# miss parked for a way retries once in three cycles and parks again while
+# hits on the other records of its set hold both ways.
 # response_cover: an operation that takes exactly RESPONSE_BOUND cycles.
 
 [tasks]
@@ -37,7 +43,7 @@ response_cover: depth 31
 
 [engines]
 bmc: abc bmc3
-response: btor btormc
+response: abc bmc3
 cover: smtbmc yices
 cover_writeback: btor btormc
 response_cover: btor btormc
@@ -46,8 +52,8 @@ response_cover: btor btormc
 bmc: read_slang -F rtl/nfm_rcache.f nfm_rcache_order_harness.sv --top nfm_rcache_order_harness
 cover: read_slang -F rtl/nfm_rcache.f nfm_rcache_order_harness.sv --top nfm_rcache_order_harness
 cover_writeback: read_slang -D NFM_COVER_WRITEBACK -F rtl/nfm_rcache.f nfm_rcache_order_harness.sv --top nfm_rcache_order_harness
-response: read_slang -D NFM_RESPONSE -F rtl/nfm_rcache.f nfm_rcache_order_harness.sv --top nfm_rcache_order_harness
-response_cover: read_slang -D NFM_COVER_RESPONSE -F rtl/nfm_rcache.f nfm_rcache_order_harness.sv --top nfm_rcache_order_harness
+response: read_slang -D NFM_RESPONSE -F rtl/nfm_rcache.f nfm_rcache_order_harness.sv --top nfm_rcache_order_harness -G DRAM_FIRST=1 -G DRAM_LAST=3 -G ACCEPT_LAST=3
+response_cover: read_slang -D NFM_COVER_RESPONSE -F rtl/nfm_rcache.f nfm_rcache_order_harness.sv --top nfm_rcache_order_harness -G DRAM_FIRST=1 -G DRAM_LAST=3 -G ACCEPT_LAST=3
 prep -top nfm_rcache_order_harness
 flatten
 connect -port $driver$u_rcache.u_tag.valid_q[0] \ALOAD 1'1

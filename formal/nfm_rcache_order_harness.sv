@@ -11,13 +11,17 @@ module nfm_rcache_order_harness
   import nfm_pkg::*;
   import nfm_rcache_pkg::*;
 #(
-    localparam int unsigned SET_COUNT     = 2,
-    localparam int unsigned WAY_COUNT     = 2,
-    localparam int unsigned TRACKER_COUNT = 2,
-    localparam int unsigned RECORD_LIMIT  = 8,
-    localparam int unsigned RECORD_USED   = 6,
-    localparam int unsigned LIMIT_W       = $clog2(RECORD_LIMIT),
-    localparam int unsigned PICK_W        = $clog2(TRACKER_COUNT)
+    parameter  int unsigned DRAM_FIRST     = 2,
+    parameter  int unsigned DRAM_LAST      = 3,
+    parameter  int unsigned RESPONSE_BOUND = 26,
+    parameter  int unsigned ACCEPT_LAST    = 15,
+    localparam int unsigned SET_COUNT      = 2,
+    localparam int unsigned WAY_COUNT      = 2,
+    localparam int unsigned TRACKER_COUNT  = 2,
+    localparam int unsigned RECORD_LIMIT   = 8,
+    localparam int unsigned RECORD_USED    = 6,
+    localparam int unsigned LIMIT_W        = $clog2(RECORD_LIMIT),
+    localparam int unsigned PICK_W         = $clog2(TRACKER_COUNT)
 ) (
     input logic clk,
 
@@ -45,8 +49,6 @@ module nfm_rcache_order_harness
     input logic [LIMIT_W-1:0] symbol_record
 );
 
-  localparam int unsigned READ_LATENCY = 2;
-  localparam int unsigned WRITE_LATENCY = 2;
   localparam int unsigned AGE_BITS = 3;
 
   // ===========================================================================
@@ -254,22 +256,24 @@ module nfm_rcache_order_harness
   assign read_id       = PICK_W'(m_dram_arid);
   assign write_slot    = PICK_W'(m_dram_awid - WRITE_ID_BASE);
 
-  // Answers only what was asked, and never later than the latency
+  // Answers only what was asked, DRAM_FIRST to DRAM_LAST cycles after the
+  // address was taken
   always_comb begin
     if (rst_n) begin
       if (read_respond) begin
-        assume (read_pending_q[read_pick] && read_age_q[read_pick] != '0);
+        assume (read_pending_q[read_pick] && read_age_q[read_pick] >= AGE_BITS'(DRAM_FIRST - 1));
       end
       if (write_respond) begin
-        assume (write_pending_q[write_pick] && write_age_q[write_pick] != '0);
+        assume (write_pending_q[write_pick]
+                && write_age_q[write_pick] >= AGE_BITS'(DRAM_FIRST - 1));
       end
       for (int t = 0; t < TRACKER_COUNT; t++) begin
-        if (read_pending_q[t] && read_age_q[t] >= AGE_BITS'(READ_LATENCY)) begin
+        if (read_pending_q[t] && read_age_q[t] >= AGE_BITS'(DRAM_LAST - 1)) begin
           assume (read_respond && read_pick == PICK_W'(t));
         end
       end
       for (int s = 0; s < TRACKER_COUNT; s++) begin
-        if (write_pending_q[s] && write_age_q[s] >= AGE_BITS'(WRITE_LATENCY)) begin
+        if (write_pending_q[s] && write_age_q[s] >= AGE_BITS'(DRAM_LAST - 1)) begin
           assume (write_respond && write_pick == PICK_W'(s));
         end
       end
@@ -373,10 +377,28 @@ module nfm_rcache_order_harness
     end
   end
 
+  // Cycle count from reset, equal to the solver step
+  logic [3:0] cycle_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cycle_q <= 4'd1;
+    end else if (cycle_q != '1) begin
+      cycle_q <= cycle_q + 1'b1;
+    end
+  end
+
+  // Within its depth the arrival bound can fail only for a first marked
+  // operation taken by step ACCEPT_LAST, so the arrival tasks mark no later one
+  always_comb begin
+    if (rst_n && accept_mark[0]) begin
+      assume (cycle_q <= 4'(ACCEPT_LAST));
+    end
+  end
+
   // Cycles since the first marked operation passed the arbiter, while it has
   // not reached nfm_exec
-  localparam int unsigned RESPONSE_BOUND = 26;
-  localparam int unsigned WAIT_W = 5;
+  localparam int unsigned WAIT_W = 6;
 
   logic             first_waiting;
   logic [WAIT_W-1:0] first_age_q;
@@ -399,6 +421,7 @@ module nfm_rcache_order_harness
 
   always_comb begin
     if (rst_n) begin
+`ifndef NFM_RESPONSE
       // Nothing reaches nfm_exec that was not accepted, and nothing twice
       if (arrive_mark[0]) begin
         a_first_once : assert (accepted_q[0] && !arrived_q[0]);
@@ -411,6 +434,7 @@ module nfm_rcache_order_harness
       if (arrive_mark[1]) begin
         a_order : assert (arrived_q[0]);
       end
+`endif
 
 `ifdef NFM_RESPONSE
       // With DRAM answering within its latency, an operation reaches

@@ -174,8 +174,8 @@ Coverage, proofs and mutants are listed below.
 | Test plan cover points | every point hit | every point hit, by 51 top-level tests | `make coverage` |
 | Cuckoo path (`nfm_cmd_path`) | proof | bounded, 12 cycles, pass | `make formal` |
 | Re-plan write log (`nfm_cmd_write_log`) | proof | unbounded (k-induction, 20 steps), pass | `make formal` |
-| Rule visibility against an abstract table (`nfm_cmd_visibility`), 2 stash entries, 2 to 4 slots per way, 3- and 4-bit keys | proof | bounded, pass: 10 cycles for the first table writes of any exact command, 18 cycles for every write of a one-move path from a full stash, 12 cycles for a background stash move into a free slot, 24 cycles for every write of a two-move path (cuckoo depth 2, table without stalls; 4 slots per way and 4-bit keys in `make formal-long`, not run in this release) | `make formal`, `make formal-long` |
-| Per-record order into `nfm_exec` (`nfm_rcache_order`), 2 sets x 2 ways x 2 trackers, from any cache contents with dirty lines | proof | bounded, 16 cycles, pass (445 s); order and at most one arrival per operation through write-backs; a miss parked behind the write-back of its own record reaches `nfm_exec` in a 14-step trace (`cover_writeback`); an arrival of exactly 26 cycles is reached (`response_cover`), and the 26-cycle arrival bound is not decided (`response`, not run in this release, known issue 11) | `make formal`, `make formal-long` |
+| Rule visibility against an abstract table (`nfm_cmd_visibility`), 2 stash entries, 2 to 4 slots per way, 3- and 4-bit keys | proof | bounded, pass: 10 cycles for the first table writes of any exact command, 18 cycles for every write of a one-move path from a full stash, 12 cycles for a background stash move into a free slot, 24 cycles for every write of a two-move path (cuckoo depth 2, table without stalls; 4 slots per way and 4-bit keys in `make formal-long`, pass in 647 s of processor time) | `make formal`, `make formal-long` |
+| Per-record order into `nfm_exec` (`nfm_rcache_order`), 2 sets x 2 ways x 2 trackers, from any cache contents with dirty lines | proof | bounded, 16 cycles, pass (445 s); order and at most one arrival per operation through write-backs; a miss parked behind the write-back of its own record reaches `nfm_exec` in a 14-step trace (`cover_writeback`); an arrival of exactly 26 cycles is reached (`response_cover`); the 26-cycle arrival bound **fails** at step 28 of 30 (`response`, 17 s, known issue 11), and no bound holds at this size while other traffic goes on | `make formal`, `make formal-long` |
 | Mutants | 60 drawn, each caught or proved equivalent, at most two waived | 59 caught, 1 proved equivalent (row 30), on the final RTL; rows 22, 23, 31 and 32 had their line numbers updated, because the command engine changes moved their lines beyond the window the script searches | `make mutants` |
 
 The coverage, proof and mutant figures come from runs of `make test`,
@@ -397,9 +397,26 @@ reason, and a listed test that passes as an XPASS.
     at a machine load of about 10, but about 33 minutes at a load of 24,
     past the 30-minute task limit of `make formal`. The record
     arrival bound (26 cycles, task `response` of `nfm_rcache_order`, 30
-    cycles deep) was not decided in the previous release and was not run
-    again on the changed record cache. It runs in `make formal-long`, where
-    it is listed as a known failure. Its cover reaches the bound.
+    cycles deep, DRAM answering 1 to 3 cycles after each address) fails at
+    step 28, and neither the specification nor the microarchitecture gives
+    a bound for that harness. A tracker whose fill has returned waits while
+    operations join the chain being replayed as fast as it replays, and a
+    miss parked for a way is held off while hits on the other records of
+    its set keep every way in flight. A run with a 40-cycle bound, 44
+    cycles deep, also failed. In the counterexample, a timeout check of
+    record 2 is taken in step 2 and three of record 4 in steps 3 to 5 (all
+    in set 0), and the first check of each record misses. The fill of
+    record 4 returns first, its timeout checks slow its replay, and updates
+    of record 4 join its chain until step 25. The check of record 2 should
+    reach `nfm_exec` by step 28, but its fill, back in step 8, waits in the
+    ready FIFO until step 28. The harness offers timeout checks and command
+    operations more freely than `nfm_export` and `nfm_cmd` do, so the proof
+    does not show that the full design meets these waits at its own rates.
+    The task runs in `make formal-long` and is listed as a known failure,
+    and its cover reaches the bound. The record cache checker still asserts
+    a 26-cycle bound for a DRAM that answers within three cycles, and
+    `test_prompt_dram_response` checks it with packet updates alone, at a
+    quarter of the cycle rate, so that test does not show a bound either.
 12. Three branch arms are not reached by any test: in the record cache tag
     stage a flush step whose candidate lines are all busy (it parks and
     retries, and its line is the one line not reached), one arm in the
