@@ -898,6 +898,11 @@ listed below.
        none twice.
      - Bounded, 16 cycles, from any cache contents with dirty lines.
      - 2 sets, 2 ways, 2 trackers, 6 records.
+   * - ``nfm_rcache_order`` response, response_cover
+     - An operation reaches ``nfm_exec`` at most 26 cycles after the
+       arbiter while DRAM answers within three cycles (fails).
+     - Bounded, 30 cycles, operations taken by step 3.
+     - As bmc.
    * - ``nfm_cmd_visibility`` bmc, reach
      - A rule stays visible with its action through every table write until
        its delete, and no rule is held twice after the last write of a
@@ -989,7 +994,7 @@ through write-backs within the depth.
 
 The ``cover_writeback`` task (20 cycles, engine ``btormc``) reaches a miss
 that parks behind the write-back of its own record and then reaches
-``nfm_exec`` in step 17.
+``nfm_exec`` in step 13.
 
 An arrival bound is checked by two tasks of their own, in which DRAM answers
 every read and write one to three cycles after its address was taken. One
@@ -1007,9 +1012,10 @@ time from the arbiter to ``nfm_exec``, and two waits of the record cache last
 as long as other traffic keeps them going:
 
 - A tracker whose fill has returned waits in the ready FIFO until the chain
-  being replayed ends. Operations on the record of that chain join it as
-  fast as it replays while ``nfm_exec`` holds operations behind timeout
-  checks and export-and-resets of the same line.
+  being replayed ends. Operations on the record of that chain can join it
+  as fast as it replays, at one per cycle, or more slowly while ``nfm_exec``
+  holds operations behind timeout checks and export-and-resets of the same
+  line.
 - A miss parked because every way of its set is held between tag check and
   data write retries once in three cycles. It parks again while hits on the
   other records of its set, which pass it, keep the ways held.
@@ -1022,15 +1028,20 @@ Each timeout check holds the next operation of its line in E0 for two cycles,
 so the chain of record 4 replays slowly, and updates of record 4 join it
 until step 25. The chain ends in step 27, so the check of record 2 leaves the
 ready FIFO only in step 28 and has not reached ``nfm_exec`` 26 cycles after
-the arbiter took it. A run of the same harness with a bound of
-40 cycles, 44 cycles deep, failed as well. The harness offers timeout checks
-and command operations on any record in any cycle, more freely than
-``nfm_export`` and ``nfm_cmd`` do, so the proof does not show that the full
-design meets these waits at its own rates. The task stays in ``make
-formal-long`` and is listed as a known failure. The record cache checker
-still asserts a 26-cycle bound while DRAM has answered within three cycles
-since reset, and ``test_prompt_dram_response`` checks it with packet updates
-alone, at a quarter of the cycle rate.
+the arbiter took it. Runs of the same task with bounds of 40 and 56 cycles,
+44 and 60 cycles deep, failed at steps 42 and 58, with updates of one record
+joining its chain in every cycle. A run with DRAM answering after exactly one cycle, without
+timeout checks and flushes, and with operations on the records of one set
+only, showed the second wait. Its marked operation, an export that missed,
+retried seven times between steps 14 and 41 and found no free way each time.
+The harness offers an operation in every cycle, above the packet rate of the
+requirements, and timeout checks and command operations on any record, more
+freely than ``nfm_export`` and ``nfm_cmd`` do. The proof therefore does not
+show that the full design meets these waits at its own rates. The task stays
+in ``make formal-long`` and is listed as a known failure. The record cache
+checker still asserts a 26-cycle bound while DRAM has answered within three
+cycles since reset, and ``test_prompt_dram_response`` checks it with packet
+updates alone, at a quarter of the cycle rate.
 
 6.2 Rule Visibility
 -------------------
@@ -1229,8 +1240,10 @@ of that run, which was then 600 s, and passed when run again alone with the
 SymbiYosys command of ``formal/run.sh``. The wall limit of ``make formal`` is
 now 30 minutes, and a task is placed in ``make formal-long`` by its processor
 time. The processor time is the one SymbiYosys reports. The ``path_wide`` row
-comes from a run on the command engine before the rule marks, and the
-``response`` row from a run of the record cache task alone.
+and the five rows of ``nfm_rcache_order`` come from later runs of each task
+alone with the SymbiYosys command of ``formal/run.sh``, two at a time, on the
+final RTL at a load of 13 to 25, after the arrival tasks of the record order
+harness were changed.
 
 .. list-table::
    :header-rows: 1
@@ -1291,11 +1304,11 @@ comes from a run on the command engine before the rule marks, and the
      - PASS, 6 covers
      - 153 s
      - 370 s
-   * - ``nfm_cmd_visibility`` path_wide (``make formal-long``, engine before the rule marks)
+   * - ``nfm_cmd_visibility`` path_wide (``make formal-long``)
      - 24 cycles
      - PASS
-     - 950 s
-     - 1,536 s
+     - 647 s
+     - 788 s
    * - ``nfm_cmd_write_log`` prove
      - k-induction, 20 steps
      - PASS
@@ -1309,28 +1322,28 @@ comes from a run on the command engine before the rule marks, and the
    * - ``nfm_rcache_order`` bmc
      - 16 cycles
      - PASS
-     - 19 s
-     - 45 s
+     - 291 s
+     - 372 s
    * - ``nfm_rcache_order`` cover
      - 16 cycles
      - PASS, 6 covers
-     - 34 s
-     - 77 s
+     - 36 s
+     - 40 s
    * - ``nfm_rcache_order`` cover_writeback
      - 20 cycles
-     - PASS, reached in step 17
-     - 24 s
-     - 71 s
+     - PASS, reached in step 13
+     - 9 s
+     - 17 s
    * - ``nfm_rcache_order`` response_cover
      - 31 cycles
-     - PASS, bound of 26 cycles reached
-     - 72 s
-     - 196 s
+     - PASS, bound of 26 cycles reached in step 28
+     - 37 s
+     - 40 s
    * - ``nfm_rcache_order`` response (``make formal-long``)
      - 30 cycles
-     - not decided, step 18 after about nine minutes (known failure)
-     -
-     -
+     - FAIL at step 28 (known failure)
+     - 17 s
+     - 20 s
 
 The earlier version of the visibility proof was run on the merged engine
 before the rework. Its 9-cycle ``bmc`` task passed in 136 s but holds no

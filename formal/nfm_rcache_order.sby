@@ -9,7 +9,7 @@
 # cover: write-backs, a miss parked behind one, replays and a flush within 16
 # cycles.
 # cover_writeback: the parked miss reaching nfm_exec after its write-back,
-# reached at step 17 of 20.
+# reached at step 13 of 20.
 # response: bounded model check, 30 cycles deep, that an operation taken by
 # the arbiter reaches nfm_exec within RESPONSE_BOUND (26) cycles while DRAM
 # answers every request 1 to 3 cycles after its address. Only an operation

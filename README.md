@@ -402,16 +402,18 @@ reason, and a listed test that passes as an XPASS.
     a bound for that harness. A tracker whose fill has returned waits while
     operations join the chain being replayed as fast as it replays, and a
     miss parked for a way is held off while hits on the other records of
-    its set keep every way in flight. A run with a 40-cycle bound, 44
-    cycles deep, also failed. In the counterexample, a timeout check of
+    its set keep every way in flight. Runs with bounds of 40 and 56 cycles
+    (44 and 60 cycles deep) failed as well, at steps 42 and 58. In the counterexample, a timeout check of
     record 2 is taken in step 2 and three of record 4 in steps 3 to 5 (all
     in set 0), and the first check of each record misses. The fill of
     record 4 returns first, its timeout checks slow its replay, and updates
     of record 4 join its chain until step 25. The check of record 2 should
     reach `nfm_exec` by step 28, but its fill, back in step 8, waits in the
-    ready FIFO until step 28. The harness offers timeout checks and command
-    operations more freely than `nfm_export` and `nfm_cmd` do, so the proof
-    does not show that the full design meets these waits at its own rates.
+    ready FIFO until step 28. The harness offers an operation in every
+    cycle, above the packet rate of the requirements, and timeout checks and
+    command operations on any record, more freely than `nfm_export` and
+    `nfm_cmd` do, so the proof does not show that the full design meets
+    these waits at its own rates.
     The task runs in `make formal-long` and is listed as a known failure,
     and its cover reaches the bound. The record cache checker still asserts
     a 26-cycle bound for a DRAM that answers within three cycles, and
