@@ -400,7 +400,7 @@ module nfm_rcache_order_harness
   // not reached nfm_exec
   localparam int unsigned WAIT_W = 6;
 
-  logic             first_waiting;
+  logic              first_waiting;
   logic [WAIT_W-1:0] first_age_q;
 
   assign first_waiting = accepted_q[0] && !arrived_q[0];
