@@ -1191,7 +1191,9 @@ Stalls between the writes of a one-move path are covered by ``move``, and
 stalls between the writes of a longer path are not proved. The
 ``path_wide`` task repeats the ``path`` task with 4 slots per way and 4-bit
 keys, so the four walks can meet different rules outside the candidate
-set.
+set. It has no cover task of its own. The covers of ``path_cover``, run once
+at the size of ``path_wide`` outside the task list, were all reached, the last
+write of a two-move path in step 23.
 
 The engine moves stash rules into the ways in the background, with an
 internal command of kind ``KIND_STASH_MOVE``. Its slot write holds the rule
