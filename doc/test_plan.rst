@@ -1241,11 +1241,13 @@ release, on a shared machine at a load of 11 to 16 on 8 threads. Two tasks
 of that run, which was then 600 s, and passed when run again alone with the
 SymbiYosys command of ``formal/run.sh``. The wall limit of ``make formal`` is
 now 30 minutes, and a task is placed in ``make formal-long`` by its processor
-time. The processor time is the one SymbiYosys reports. The ``path_wide`` row
-and the five rows of ``nfm_rcache_order`` come from later runs of each task
-alone with the SymbiYosys command of ``formal/run.sh``, two at a time, on the
-final RTL at a load of 13 to 25, after the arrival tasks of the record order
-harness were changed.
+time. The processor time is the one SymbiYosys reports. The rows of the
+two long tasks come from ``make formal-long JOBS=2`` on the final RTL at a
+load of 13 to 25, and the other four rows of ``nfm_rcache_order`` from runs
+of each task alone with the SymbiYosys command of ``formal/run.sh`` on the
+same machine, after the arrival tasks of the record order harness were
+changed. An earlier run of ``path_wide`` alone took 647 s of processor time
+and 788 s of wall time, and one of ``response`` 17 s and 20 s.
 
 .. list-table::
    :header-rows: 1
@@ -1309,8 +1311,8 @@ harness were changed.
    * - ``nfm_cmd_visibility`` path_wide (``make formal-long``)
      - 24 cycles
      - PASS
-     - 647 s
-     - 788 s
+     - 742 s
+     - 818 s
    * - ``nfm_cmd_write_log`` prove
      - k-induction, 20 steps
      - PASS
@@ -1344,8 +1346,8 @@ harness were changed.
    * - ``nfm_rcache_order`` response (``make formal-long``)
      - 30 cycles
      - FAIL at step 28 (known failure)
-     - 17 s
-     - 20 s
+     - 23 s
+     - 40 s
 
 The earlier version of the visibility proof was run on the merged engine
 before the rework. Its 9-cycle ``bmc`` task passed in 136 s but holds no

@@ -174,8 +174,8 @@ Coverage, proofs and mutants are listed below.
 | Test plan cover points | every point hit | every point hit, by 51 top-level tests | `make coverage` |
 | Cuckoo path (`nfm_cmd_path`) | proof | bounded, 12 cycles, pass | `make formal` |
 | Re-plan write log (`nfm_cmd_write_log`) | proof | unbounded (k-induction, 20 steps), pass | `make formal` |
-| Rule visibility against an abstract table (`nfm_cmd_visibility`), 2 stash entries, 2 to 4 slots per way, 3- and 4-bit keys | proof | bounded, pass: 10 cycles for the first table writes of any exact command, 18 cycles for every write of a one-move path from a full stash, 12 cycles for a background stash move into a free slot, 24 cycles for every write of a two-move path (cuckoo depth 2, table without stalls; 4 slots per way and 4-bit keys in `make formal-long`, pass in 647 s of processor time) | `make formal`, `make formal-long` |
-| Per-record order into `nfm_exec` (`nfm_rcache_order`), 2 sets x 2 ways x 2 trackers, from any cache contents with dirty lines | proof | bounded, 16 cycles, pass (445 s); order and at most one arrival per operation through write-backs; a miss parked behind the write-back of its own record reaches `nfm_exec` in a 14-step trace (`cover_writeback`); an arrival of exactly 26 cycles is reached (`response_cover`); the 26-cycle arrival bound **fails** at step 28 of 30 (`response`, 17 s, known issue 11), and no bound holds at this size while other traffic goes on | `make formal`, `make formal-long` |
+| Rule visibility against an abstract table (`nfm_cmd_visibility`), 2 stash entries, 2 to 4 slots per way, 3- and 4-bit keys | proof | bounded, pass: 10 cycles for the first table writes of any exact command, 18 cycles for every write of a one-move path from a full stash, 12 cycles for a background stash move into a free slot, 24 cycles for every write of a two-move path (cuckoo depth 2, table without stalls; 4 slots per way and 4-bit keys in `make formal-long`, pass in 647 s and 742 s of processor time in two runs) | `make formal`, `make formal-long` |
+| Per-record order into `nfm_exec` (`nfm_rcache_order`), 2 sets x 2 ways x 2 trackers, from any cache contents with dirty lines | proof | bounded, 16 cycles, pass (445 s); order and at most one arrival per operation through write-backs; a miss parked behind the write-back of its own record reaches `nfm_exec` in a 14-step trace (`cover_writeback`); an arrival of exactly 26 cycles is reached (`response_cover`); the 26-cycle arrival bound **fails** at step 28 of 30 (`response`, 17 s and 23 s of processor time in two runs, known issue 11), and no bound holds at this size while other traffic goes on | `make formal`, `make formal-long` |
 | Mutants | 60 drawn, each caught or proved equivalent, at most two waived | 59 caught, 1 proved equivalent (row 30), on the final RTL; rows 22, 23, 31 and 32 had their line numbers updated, because the command engine changes moved their lines beyond the window the script searches | `make mutants` |
 
 The coverage, proof and mutant figures come from runs of `make test`,
