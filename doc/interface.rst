@@ -909,9 +909,9 @@ The mask is built from the command (section 7.3). The address masks have their
 upper *prefix* bits set, counted from bit 127 of the 128-bit address number,
 with a prefix of 0 to 128. A rule whose key has ``l3_type`` 1 (IPv4) gives
 its prefixes as 0 to 32, and *n* is counted as 96 + *n*, which also compares
-the mapped-form bits. A larger IPv4 prefix is a bad argument. The other
-fields are masked as a whole by the field enables listed below. A field is compared when its bit is set and
-ignored when it is clear.
+the mapped-form bits. The prefix limits are checked as listed in section 7.3.
+The other fields are masked as a whole by the field enables listed below. A
+field is compared when its bit is set and ignored when it is clear.
 
 .. list-table::
    :header-rows: 1
@@ -1101,8 +1101,8 @@ The rule commands behave as follows.
 A rule command completes with bad argument, and changes nothing, when its
 action kind is invalid (add and modify), its key has an l3 type above 2
 (commands that use the key), its index is above 63 (wildcard) or a prefix is
-above 128 (wildcard add). The completion info is 0 except for a successful
-exact add.
+above 128, or above 32 when the l3 type is 1 (wildcard add). The completion
+info is 0 except for a successful exact add.
 
 7.4 Record Commands
 -------------------

@@ -452,6 +452,12 @@ reason, and a listed test that passes as an XPASS.
     counts eight opening stash placements, not eight entries held at once
     (at most 6 are known held in its long run), so only the short
     `StashChurnBounds` shows a full stash.
+21. Completion entries do not go ahead of receive and export entries that are
+    already queued for the host. With the host write channels stalled, a
+    completion made behind waiting deliveries and exports is written after
+    two to eight of their bursts (up to 56 beats) once the writes resume,
+    where section 8.4 of the interface specification puts it after at most
+    the burst already presented (`CompletionAheadOfBursts`).
 
 ## Tools and packages
 
