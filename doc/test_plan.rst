@@ -559,6 +559,57 @@ below with the design-review findings and requirements they cover.
        and the two-move add fails, and at 15 the eight-move add is placed
        and the nine-move add fails.
      - Section 6.4, the depth clamp in use.
+   * - ``ReceiveReadyOverloadAndReset``
+     - Both ports at line rate while the host write channels stall for 1,500
+       cycles, so that frames are dropped for overload, then ``rst_n`` with
+       both ports in mid-frame and traffic running on. Both ``tready``
+       outputs are sampled in every cycle. They must be high throughout
+       operation, low in reset and raised together within 300 cycles of the
+       release. Every entry must equal a frame sent, and ``RX_FRAMES``,
+       ``ERR_RESET_CUT`` and the fate identity must agree with the frames
+       seen.
+     - Section 3.2, no flow control toward the wire.
+   * - ``ReceiveReadyThroughPorAlone``
+     - ``por_n`` alone for 6 and 20 cycles with both ports in mid-frame.
+       ``tready`` must stay high in every cycle.
+     - Sections 2.2 and 3.2 for ``por_n`` alone.
+   * - ``HeadWriteOnTailUpdate``
+     - A 4 KB ring holds 30 entries of eight units that software has read
+       and not released. The B response of one more entry is held, then
+       released together with a ``HEAD`` write that frees the 30, at 21
+       measured distances of -10 to 10 cycles between the B handshake and
+       the register write. ``HEAD`` must read back the value written,
+       ``TAIL`` must pass the entry and set its interrupt, and 29 further
+       entries, which fit only under the new head, must all be delivered.
+     - Section 13.13, a ``HEAD`` write and a tail update in one cycle.
+   * - ``RingEnableTiming``
+     - 60-byte frames at line rate on both ports to one ring, which software
+       disables and enables again 600 cycles later. Entry headers are taken
+       from the host writes, so an entry lost to the disable still counts as
+       delivered. Each port must switch from delivered to dropped and back
+       once. A frame whose last beat comes in or after the cycle of the
+       enable's first ``BVALID`` must be delivered, and one from the
+       disable's first ``BVALID`` on must be dropped unless it lies in the
+       switch back. An export to a disabled ring completes with ring full
+       and info 0, and sends every record once the ring is enabled.
+     - Sections 9.6, 11.6 and 13.13, ``CTRL.enable`` timing.
+   * - ``CompletionAheadOfBursts``
+     - Six rounds in which the host write channels stall while 0 to 20
+       frames to two rings and exports of up to 24 records wait, and a
+       wildcard add is fetched and completes behind them. When the channels
+       open, the completion burst must be the first or the second burst
+       taken on AW.
+     - Section 8.4, completion priority between bursts.
+   * - ``CommitWritesWhilePending``
+     - An export of 600 records fills the entry queue behind stalled host
+       writes, and 30 frames on each port then hold a commit. While it is
+       pending, two shadow writes are each followed by a ``COMMIT`` write,
+       and one more shadow write is made. The ``COMMIT`` writes must respond
+       within 16 cycles, and ``COMMITS`` and the in-force copy must not change
+       while the first commit is held. Afterwards ``COMMITS`` must have risen
+       by exactly two and the in-force copy must hold every shadow write,
+       the last one included.
+     - Section 11.4, ``COMMIT`` writes during a pending commit.
 
 The long runs are enabled by ``NFM_LONG=1`` and carry the pytest marker
 ``long``. They are listed below.
@@ -860,6 +911,21 @@ The 15 tests of section 2 from ``DeleteWithFillHeld`` to
 specification against the tests. They pass on the final RTL when run on the
 shared build without line coverage on two cores, at 5 to 22 processor seconds
 each and 200 s in all. They have not yet run in ``make test``.
+
+The six tests of section 2 from ``ReceiveReadyOverloadAndReset`` to
+``CommitWritesWhilePending`` were added after a second audit, for the rules of
+sections 3.2, 8.4, 11.4 and 13.13 of the specification that no test checked.
+They were run on the shared build without line coverage on two cores, at 6 to
+17 processor seconds each and 80 s in all, and have not yet run in
+``make test``. Five pass. ``CompletionAheadOfBursts`` fails and is listed in
+``dv/known_failures.txt``. Its completion burst came at positions 4, 2, 8, 2,
+2 and 3 after the release in the six rounds, behind up to 56 beats of receive
+entries, where the rule allows position 0 or 1. In ``RingEnableTiming`` each
+port delivered 344 and dropped 156 of its 500 frames, and one entry written
+before the disable was never read because the tail followed ``HEAD``. In
+``CommitWritesWhilePending`` the first commit was held for 690 cycles, both
+``COMMIT`` writes responded in 4 cycles, and one further commit followed the
+held one.
 
 The record-load tests of ``make test`` start from a cache whose 8,192 lines
 are valid and dirty and run 3,000 cycles of all-miss traffic. Without

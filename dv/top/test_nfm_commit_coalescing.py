@@ -130,11 +130,13 @@ class CommitWritesWhilePending(NfmBaseTest):
         # Release, then exactly one further commit with every shadow write
         for channel in channels:
             channel.pause = False
+        released = env.cycle
         limit = env.cycle + 20000
         while await env.csr.counter(m.CNT_COMMITS) < before + 2 or (await env.csr.read(m.REG_STATUS)) & 2:
             if env.cycle > limit:
                 raise CheckFailure("the commits never completed after the release")
             await ClockCycles(env.dut.clk, 32)
+        completed = env.cycle
         env.model.commit()
         env.model.commit()
         await export.finish()
@@ -157,7 +159,8 @@ class CommitWritesWhilePending(NfmBaseTest):
         env.check(seen == [("delivered", RULE_RING), ("delivered", NEW_RING), ("delivered", NEW_RING)],
                   f"frames after the commits: {seen}")
         counters = await env.finish()
-        report(env, [f"commit coalescing: first commit held {env.cycle - first_commit} cycles, COMMIT responses "
+        report(env, [f"commit coalescing: first commit held {released - first_commit} cycles until the release, both "
+                     f"commits done {completed - released} cycles after it, COMMIT responses "
                      f"{responses} cycles, COMMITS {before} to {counters[m.CNT_COMMITS]}, in force {in_force}"])
 
 # =============================================================================

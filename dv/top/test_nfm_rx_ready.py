@@ -229,8 +229,8 @@ class ReceiveReadyOverloadAndReset(NfmBaseTest):
                      f"tvalid), tready low in {sum(watch.low_in_operation)} of them, high in "
                      f"{sum(watch.high_in_reset)} of {watch.reset_cycles} reset cycles, initialization "
                      f"{watch.init_lengths} cycles. Before the reset {first[1]} overload drops and "
-                     f"{first[2]} deliveries in {first[0]} cycles, after it {counters[m.CNT_DELIVERED + DELIVERY_RING]} "
-                     f"deliveries and reset cuts {log.cut}"])
+                     f"{first[2]} deliveries in {first[0]} cycles, after it "
+                     f"{counters[m.CNT_DELIVERED + DELIVERY_RING]} deliveries and reset cuts {log.cut}"])
 
 # =============================================================================
 # 2. tready across por_n alone
