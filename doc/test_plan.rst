@@ -593,6 +593,13 @@ below with the design-review findings and requirements they cover.
        switch back. An export to a disabled ring completes with ring full
        and info 0, and sends every record once the ring is enabled.
      - Sections 9.6, 11.6 and 13.13, ``CTRL.enable`` timing.
+   * - ``CommandRingDisable``
+     - Five commands run, then ``CMD_CTRL.enable`` is cleared. ``CMD_HEAD``
+       must return to 0, and three commands written from the base with a
+       doorbell while the ring is disabled must not be read for 1,000
+       cycles. Once the ring is enabled they must be read from the base and
+       complete once each.
+     - Sections 7.1 and 11.6, the command ring disabled and enabled again.
    * - ``CompletionAheadOfBursts``
      - Six rounds in which the host write channels stall while 0 to 20
        frames to two rings and exports of up to 24 records wait, and a
@@ -912,12 +919,12 @@ specification against the tests. They pass on the final RTL when run on the
 shared build without line coverage on two cores, at 5 to 22 processor seconds
 each and 200 s in all. They have not yet run in ``make test``.
 
-The six tests of section 2 from ``ReceiveReadyOverloadAndReset`` to
+The seven tests of section 2 from ``ReceiveReadyOverloadAndReset`` to
 ``CommitWritesWhilePending`` were added after a second audit, for the rules of
-sections 3.2, 8.4, 11.4 and 13.13 of the specification that no test checked.
-They were run on the shared build without line coverage on two cores, at 6 to
-17 processor seconds each and 80 s in all, and have not yet run in
-``make test``. Five pass. ``CompletionAheadOfBursts`` fails and is listed in
+sections 3.2, 8.4, 11.4, 11.6 and 13.13 of the specification that no test
+checked. They were run on the shared build without line coverage on two cores,
+at 6 to 17 processor seconds each and 93 s in all, and have not yet run in
+``make test``. Six pass. ``CompletionAheadOfBursts`` fails and is listed in
 ``dv/known_failures.txt``. Its completion burst came at positions 4, 2, 8, 2,
 2 and 3 after the release in the six rounds, behind up to 56 beats of receive
 entries, where the rule allows position 0 or 1. In ``RingEnableTiming`` each

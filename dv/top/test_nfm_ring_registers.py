@@ -341,6 +341,81 @@ class RingEnableTiming(NfmBaseTest):
                      f"never read before the enable"])
 
 # =============================================================================
+# 3. CMD_CTRL.enable and the command ring head
+# =============================================================================
+
+
+class ReadLog:
+    """Host AR handshakes with their cycles and addresses."""
+
+    def __init__(self, env):
+        self.env = env
+        self.reads = []
+        self.task = cocotb.start_soon(self.run())
+
+    async def run(self):
+        dut = self.env.dut
+        while True:
+            await RisingEdge(dut.clk)
+            if int(dut.m_host_arvalid.value) and int(dut.m_host_arready.value):
+                self.reads.append((self.env.cycle, int(dut.m_host_araddr.value)))
+
+
+def wildcard_adds(first, count):
+    return [m.wild_command(m.OP_WILD_ADD, 0, first + number, key=Flow(0, 4900 + first + number, kind=1).key(),
+                           action=delivery_action(m.ACT_DROP, 0), src_prefix=32, dst_prefix=32, enables=0x0F)
+            for number in range(count)]
+
+
+@pyuvm.test()
+class CommandRingDisable(NfmBaseTest):
+    """Five commands run, then software clears CMD_CTRL.enable. CMD_HEAD must return to 0, and
+    three commands written from the base with a doorbell while the ring is disabled must not be
+    fetched for 1,000 cycles. Once the ring is enabled they must be fetched from the base and
+    complete once each."""
+
+    async def body(self):
+        env = self.env
+        await env.configure(rings=[m.COMPLETION_RING])
+        reads = ReadLog(env)
+        commands = env.commands
+        for data in wildcard_adds(0, 5):
+            await commands.run(data)
+        head = await env.csr.read(m.REG_CMD_HEAD)
+        env.check(head == 5, f"CMD_HEAD {head} after five commands")
+
+        # Disabled: the head returns to 0 and a doorbell fetches nothing
+        await env.csr.write(m.REG_CMD_CTRL, 0)
+        await ClockCycles(env.dut.clk, 32)
+        head = await env.csr.read(m.REG_CMD_HEAD)
+        env.check(head == 0, f"CMD_HEAD {head} with the command ring disabled")
+        commands.producer = commands.known_head = 0
+        waiting = [await commands.submit(data, doorbell=False) for data in wildcard_adds(5, 3)]
+        await env.csr.write(m.REG_CMD_TAIL, commands.producer)
+        quiet_from = len(reads.reads)
+        await ClockCycles(env.dut.clk, 1000)
+        fetched = reads.reads[quiet_from:]
+        head = await env.csr.read(m.REG_CMD_HEAD)
+        env.check(not fetched and head == 0 and all(command.completion is None for command in waiting),
+                  f"disabled command ring: reads {fetched}, CMD_HEAD {head}")
+
+        # Enabled again: fetched from the base
+        await env.csr.write(m.REG_CMD_CTRL, 1)
+        for command in waiting:
+            await commands.wait(command)
+        fetched = sorted({address for _, address in reads.reads[quiet_from:]})
+        env.check(fetched == [tb.CMD_BASE], f"command reads after the enable at {[hex(a) for a in fetched]}")
+        env.check([command.address for command in waiting] == [tb.CMD_BASE + 64 * number for number in range(3)]
+                  and all(command.address in env.host.read_if.fetch_cycle for command in waiting),
+                  "the three commands were not fetched from the base")
+        counters = await env.finish()
+        env.check(counters[m.CNT_COMMANDS] == 8, f"COMMANDS {counters[m.CNT_COMMANDS]} for eight commands")
+        head = await env.csr.read(m.REG_CMD_HEAD)
+        report(env, [f"command ring disable: CMD_HEAD 0 while disabled, no read in 1,000 cycles, then "
+                     f"read from {[hex(a) for a in fetched]}, CMD_HEAD {head}"])
+
+
+# =============================================================================
 # pytest entry
 # =============================================================================
 
