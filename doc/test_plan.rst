@@ -582,6 +582,16 @@ below with the design-review findings and requirements they cover.
        ``TAIL`` must pass the entry and set its interrupt, and 29 further
        entries, which fit only under the new head, must all be delivered.
      - Section 13.13, a ``HEAD`` write and a tail update in one cycle.
+   * - ``HeadWriteOnSpaceCheck``
+     - A 4 KB ring holds 31 entries of eight units that software has read and
+       not released, so one more fits only after a ``HEAD`` write that frees
+       them. A frame on port 1 that needs the freed space starts 100 to 0
+       cycles before that write is offered, in steps of four cycles and then
+       cycle by cycle around the step where its outcome changes. Each must be
+       delivered whole or counted in ``RING_FULL``, the early ones dropped and
+       the late ones delivered, and no entry may be overwritten or written
+       twice.
+     - Section 13.13, a ``HEAD`` write and a space check in one cycle.
    * - ``RingEnableTiming``
      - 60-byte frames at line rate on both ports to one ring, which software
        disables and enables again 600 cycles later. Entry headers are taken

@@ -198,6 +198,111 @@ class HeadWriteOnTailUpdate(NfmBaseTest):
         report(env, [f"HEAD write on a tail update: {len(measured)} races, register write minus B handshake "
                      f"{sorted(measured)} cycles, DELIVERED[{HEAD_RING}] {counters[m.CNT_DELIVERED + HEAD_RING]}"])
 
+@pyuvm.test()
+class HeadWriteOnSpaceCheck(NfmBaseTest):
+    """A 4 KB ring holds 31 read and unreleased entries of eight units, so one more does not
+    fit until software frees them. A frame on port 1 that needs the freed space arrives at
+    distances around a HEAD write that frees them, first in steps of four cycles and then cycle
+    by cycle around the point where its outcome changes. Each such frame must be delivered
+    whole or counted as ring full, both being allowed near the write, and no entry may be
+    overwritten or written twice."""
+
+    async def body(self):
+        env = self.env
+        whole = delivery_action(m.ACT_WHOLE, HEAD_RING).word()
+        await env.configure(rings=[m.COMPLETION_RING], commit={m.REG_DEFAULT_ACTION_LO: whole})
+        env.rings.stop()
+        await env.rings.configure(HEAD_RING, 12, enable=True, drain=False)
+        head_register = m.ring_register(HEAD_RING, m.RING_HEAD)
+        filler = Flow(0, 4150, kind=0)
+        racer = Flow(1, 4151, kind=0)
+        model_ring = env.model.rings[HEAD_RING]
+        expected = env.scoreboard.expected[(HEAD_RING, 0)]
+        racers = {}
+        entries = {}
+
+        def take_racer(frame):
+            if frame.port != 1:
+                return False
+            racers[frame.timestamp] = frame
+            return True
+
+        def racer_entry(ring, data, header):
+            if ring != HEAD_RING or header["flags"] & 1 != 1:
+                return False
+            frame = racers.get(header["time"])
+            env.check(frame is not None and data[16:] == frame.data and header["flags"] >> 1 == m.MATCH_DEFAULT,
+                      f"ring {HEAD_RING}: port 1 entry at time {header['time']} matches no racing frame")
+            entries[header["time"]] = data
+            return True
+
+        env.frame_hook = take_racer
+        env.scoreboard.delivery_hook = racer_entry
+
+        async def read_all(what):
+            limit = env.cycle + 4000
+            while True:
+                await ClockCycles(env.dut.clk, 16)
+                await env.rings.poll([HEAD_RING])
+                if not expected:
+                    return
+                if env.cycle > limit:
+                    raise CheckFailure(f"{len(expected)} entries of ring {HEAD_RING} never arrived {what}")
+
+        async def fill(count, what):
+            await env.rx[0].send_paced([filler.sent(100) for _ in range(count)], env, rate=0.5)
+            await env.rx[0].idle()
+            await read_all(what)
+
+        async def race(distance):
+            """The racing frame starts `distance` cycles after the HEAD write is offered."""
+            head = env.rings.read_unit[HEAD_RING]
+            frame = racer.sent(100)
+            await RisingEdge(env.dut.clk)
+            if distance < 0:
+                env.rx[1].send(frame)
+                await ClockCycles(env.dut.clk, -distance)
+                await env.csr.write(head_register, head)
+            else:
+                writer = cocotb.start_soon(env.csr.write(head_register, head))
+                if distance:
+                    await ClockCycles(env.dut.clk, distance)
+                env.rx[1].send(frame)
+                await writer
+            model_ring.head = head
+            await env.rx[1].idle()
+            await ClockCycles(env.dut.clk, 200)
+            await env.rings.poll([HEAD_RING])
+            delivered = frame.timestamp in entries
+            model = env.model
+            model.counters[m.CNT_RX_FRAMES + 1] += 1
+            model.counters[m.CNT_DEFAULT_HIT] += 1
+            model.counters[(m.CNT_DELIVERED if delivered else m.CNT_RING_FULL) + HEAD_RING] += 1
+            if delivered:
+                model_ring.accept(ENTRY_UNITS)
+            await fill(FILL_ENTRIES + 1 - delivered, f"after the race at {distance}")
+            return delivered
+
+        await fill(FILL_ENTRIES + 1, "in the first fill")
+        outcomes = {}
+        for distance in range(-100, 1, 4):
+            outcomes[distance] = await race(distance)
+        flips = [distance for distance in outcomes if distance + 4 in outcomes
+                 and outcomes[distance] != outcomes[distance + 4]]
+        env.check(not outcomes[-100] and outcomes[0] and len(flips) == 1,
+                  f"racing frames delivered by distance: {outcomes}")
+        for distance in range((flips or [0])[0] - 3, (flips or [0])[0] + 4):
+            if distance not in outcomes:
+                outcomes[distance] = await race(distance)
+        counters = await env.finish()
+        delivered = sum(outcomes.values())
+        env.check(counters[m.CNT_RING_FULL + HEAD_RING] == len(outcomes) - delivered,
+                  f"RING_FULL[{HEAD_RING}] {counters[m.CNT_RING_FULL + HEAD_RING]} for "
+                  f"{len(outcomes) - delivered} racing frames not delivered")
+        line = " ".join(f"{distance}:{'D' if outcomes[distance] else 'F'}" for distance in sorted(outcomes))
+        report(env, [f"HEAD write on a space check: {len(outcomes)} racing frames, {delivered} delivered, "
+                     f"by distance {line}"])
+
 # =============================================================================
 # 2. CTRL.enable from the cycle after BVALID
 # =============================================================================
