@@ -929,17 +929,19 @@ specification against the tests. They pass on the final RTL when run on the
 shared build without line coverage on two cores, at 5 to 22 processor seconds
 each and 200 s in all. They have not yet run in ``make test``.
 
-The seven tests of section 2 from ``ReceiveReadyOverloadAndReset`` to
+The eight tests of section 2 from ``ReceiveReadyOverloadAndReset`` to
 ``CommitWritesWhilePending`` were added after a second audit, for the rules of
 sections 3.2, 8.4, 11.4, 11.6 and 13.13 of the specification that no test
 checked. They were run on the shared build without line coverage on two cores,
-at 6 to 17 processor seconds each and 93 s in all, and have not yet run in
-``make test``. Six pass. ``CompletionAheadOfBursts`` fails and is listed in
+at 7 to 27 processor seconds each and 139 s in all, and have not yet run in
+``make test``. Seven pass. ``CompletionAheadOfBursts`` fails and is listed in
 ``dv/known_failures.txt``. Its completion burst came at positions 4, 2, 8, 2,
 2 and 3 after the release in the six rounds, behind up to 56 beats of receive
 entries, where the rule allows position 0 or 1. In ``RingEnableTiming`` each
 port delivered 344 and dropped 156 of its 500 frames, and one entry written
 before the disable was never read because the tail followed ``HEAD``. In
+``HeadWriteOnSpaceCheck`` the racing frame was dropped up to 20 cycles before
+the ``HEAD`` write was offered and delivered from 19 cycles before it. In
 ``CommitWritesWhilePending`` the first commit was held for 690 cycles, both
 ``COMMIT`` writes responded in 4 cycles, and one further commit followed the
 held one.
