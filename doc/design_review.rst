@@ -51,7 +51,8 @@ The findings are listed below.
        free a way queue behind it. The record path stops.
      - A miss with no free tracker, no free way or no write-back space waits
        at the tag stage. Fills, replays and write-backs do not pass that
-       stage and keep draining.
+       stage and keep draining. The wait at the tag stage was later replaced
+       by the park beside it (hot-set-blocking, room-check-throughput).
      - Record path tests with 14 records of one set and with all 64 trackers busy, and top level ``FullSetFlows`` (``make test``).
    * - stale-cuckoo-path
      - critical
@@ -128,7 +129,7 @@ The findings are listed below.
      - A fence completes once earlier commands are done and its marker has
        passed the record arbiter. Deliveries are written in bursts of at most
        16 beats, and completions go between bursts.
-     - Delivery tests of completions under full load and between jumbo bursts, command engine ``test_completion_latency`` on nine fixed seeds (85, 3, 17, 29, 41, 53, 67, 79, 97) with each bound 64 + 64 x moves (``make test``), and top level ``RuleUpdateRate`` on seeds 20261220, 20261222 and 20261223 (``make targets``).
+     - Delivery tests of completions under full load and between jumbo bursts, command engine ``test_completion_latency`` on nine fixed seeds (85, 3, 17, 29, 41, 53, 67, 79, 97) with each bound 64 + 64 x moves (``make test``), and top level ``RuleUpdateRate`` on seeds 20261221, 20261222 and 20261223 (``make targets``).
    * - tracker-slack
      - major
      - The all-miss and rule-update targets run together. Trackers are 63.7
@@ -328,6 +329,10 @@ listed in section 4.
        and gives way before its first write. Under a steady command stream
        the moves then rarely run, the stash stays full and adds search for
        paths, so an add that finds no path still takes more than 64 cycles.
+       Moves were later run two at a time in the gaps between command
+       commits, each giving up its slot to a waiting command
+       (microarchitecture section 9.1), and the stash now drains under that
+       stream.
      - Top level ``RuleUpdateRate`` on seeds 20261222 and 20261223 (``make targets``), command engine ``test_completion_latency`` (``make test``).
    * - replan-latency
      - major
@@ -421,7 +426,7 @@ listed in section 4.
      - None. The wait is the ordering rule of the interface specification
        (section 13.1), and the engine cannot shorten it. A lookup path that
        takes two descriptors per cycle would.
-     - Top level ``BacklogRuleLatency``, ``WritesBehindBacklog`` (``make test``).
+     - Top level ``BacklogRuleLatency`` (``make test``, known failure) and ``WritesBehindBacklog`` (``make test``).
    * - pbuf-link-flops
      - minor
      - The eight per-bank cell link arrays (256 x 11 bits each) sat below
@@ -454,16 +459,18 @@ The fixes changed the plan in the ways listed below.
      - At least 16 record updates between dispatch and the record arbiter.
    * - Exports
      - Per-ring export credits, claimed by ``nfm_exec`` once the channel is
-       known, with retry on the next scan pass. A claim waits for entry queue
-       space, and four queue slots are kept for exports.
+       known, with retry on the next scan pass. Every export operation
+       reserves an entry queue slot before the record arbiter, so a claim
+       never waits, and four queue slots are kept from deliveries.
    * - Lookup arbiter
      - Packets first, table operations in idle cycles or after 32 cycles of
        waiting.
    * - Exact table
      - 4 x 10,240 slots instead of 4 x 8,192, with the index (h x 5) >> 3.
    * - Cuckoo search
-     - Re-plan when anything read has been written by an older command, and
-       rejection of slots already on the path.
+     - Candidate reads brought up to date from a log of the last 16 table
+       writes, a re-plan when a set read by a path search has been written
+       since its read, and rejection of slots already on the path.
    * - Parser
      - A 256-byte window (one buffer cell) instead of 128 bytes, with the
        truncation limit stated.

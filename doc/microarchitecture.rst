@@ -197,10 +197,10 @@ receiver must take the transfer. The streams are listed below.
    * - ``rcache_cmd_done``
      - ``nfm_rcache``, ``nfm_cmd``
      - Valid only: record queue entry, exported, ring full.
-   * - ``rcache_cmd_fence``
+   * - ``rcache_cmd_fence_passed``
      - ``nfm_rcache``, ``nfm_cmd``
      - Pulse: a fence marker passed the record arbiter.
-   * - ``cmd_rcache_flush``, ``rcache_cmd_flush_done``
+   * - ``cmd_rcache_flush_request``, ``rcache_cmd_flush_done``
      - ``nfm_cmd``, ``nfm_rcache``
      - Flush request and its completion.
    * - ``export_out_reserve``, ``out_export_reserve_ready``
@@ -209,7 +209,7 @@ receiver must take the transfer. The streams are listed below.
    * - ``cmd_out_reserve``, ``out_cmd_reserve_ready``
      - ``nfm_out_reserve`` (command issue), ``nfm_out``
      - As above, for export and export-and-reset operations of commands.
-   * - ``exec_out_claim``, ``out_exec_grant``
+   * - ``exec_out_claim``, ``out_exec_claim_grant``
      - ``nfm_exec``, ``nfm_out``
      - Claim with a channel. The grant comes back in the same cycle.
        ``out_exec_claim_ready`` of ``nfm_rcache`` is tied high.
@@ -641,7 +641,7 @@ path or stash move that carries the rule along, which the replay follows.
 
 A fence sends its marker into the lookup stream once all earlier table writes
 have been issued and the marker of its own fetch has passed (section 9.4). It completes when all earlier commands have completed and
-``rcache_cmd_fence`` reports that the marker has passed the record arbiter.
+``rcache_cmd_fence_passed`` reports that the marker has passed the record arbiter.
 Younger commands are fetched meanwhile but not started. A flush is handed to
 ``nfm_rcache`` by the record issue block and completes on
 ``rcache_cmd_flush_done``.
@@ -739,10 +739,10 @@ the tag is index bits 19:10. The stage plan is listed below.
      - 64 x 20-bit compare, 1,024:1 select.
    * - T1
      - Tag compare, hit or miss, victim choice, then one action: hit, chain
-       join, miss with tracker allocation, flush line or park.
+       join, miss with tracker allocation and DRAM read, flush line or park.
      - 8-way compare, pseudo-LRU.
    * - T2
-     - Data read of the hit line or the dirty victim. DRAM read for a miss.
+     - Data read of the hit line or the dirty victim.
      - RAM setup.
    * - T3
      - Line data. Held here while the replay port owns ``nfm_exec``.
@@ -1141,7 +1141,7 @@ every run of misses, and those waits also set off the range pacing.
 The ring enables from ``nfm_csr`` are registered at the input of ``nfm_out``
 so that the fit decision, and the allocation pointer behind it, start from
 flops. A ``CTRL`` write therefore reaches the decisions one cycle after the
-register takes it, which the interface specification states in section 13.12.
+register takes it, which the interface specification states in section 13.13.
 
 Frame beats from ``nfm_pbuf`` pass a two-entry register slice before the
 packer. The ready toward ``nfm_pbuf`` is the slice's own room and the packer
@@ -1206,9 +1206,10 @@ A commit write during a pending commit is remembered and issued after it.
 Arrays above 4,096 bits are RAM macros, and smaller ones are flops. The packet
 buffer and the record cache data use 1R1W memories, because their reads and
 writes meet on one bank at full rate whatever the traffic. In ASAP7 they are
-tiled from the 1R1W register-file macro. The rule table ways are single port,
+tiled from the 1R1W register-file macros. The rule table ways are single port,
 because each lookup-stream item either reads all ways or writes one. The RAMs
-and their tiling intent are listed below.
+and their tiling, as the RAM mapping step of ``make synth`` chooses it at full
+size, are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -1248,20 +1249,20 @@ and their tiling intent are listed below.
      - ``nfm_rx``
      - 2 x 4 x 32 x 512
      - 1R1W
-     - fakeregfile_128x64, 1 deep x 8 wide per beat RAM
-     - 64
+     - fakeregfile_32x46, 1 deep x 12 wide per beat RAM
+     - 96
    * - Cache tags
      - ``nfm_rcache``
-     - 1,024 x 80
+     - 1,024 x 87
      - 1R1W
      - fakeregfile_128x64, 8 deep x 2 wide
      - 16
    * - Write-back buffer
      - ``nfm_rcache``
-     - 64 x 532
+     - 64 x 512
      - 1R1W
-     - fakeregfile_128x64, 1 deep x 9 wide
-     - 9
+     - fakeregfile_64x64, 1 deep x 8 wide
+     - 8
    * - Chain buffer
      - ``nfm_rcache``
      - 128 x 119
@@ -1272,14 +1273,20 @@ and their tiling intent are listed below.
      - ``nfm_rcache``
      - 64 x 512
      - 1R1W
-     - fakeregfile_128x64, 1 deep x 8 wide
+     - fakeregfile_64x64, 1 deep x 8 wide
      - 8
    * - Command FIFO
      - ``nfm_cmd``
-     - 32 x 512
+     - 32 x 521
      - 1R1W
-     - fakeregfile_128x64, 1 deep x 8 wide
-     - 8
+     - fakeregfile_32x46, 1 deep x 12 wide
+     - 12
+   * - Wildcard rule copy
+     - ``nfm_cmd``
+     - 64 x 622
+     - 1RW
+     - fakeregfile_64x64, 1 deep x 10 wide
+     - 10
    * - Walk nodes
      - ``nfm_cmd``
      - 128 x 355
@@ -1288,10 +1295,10 @@ and their tiling intent are listed below.
      - 6
    * - Entry queue
      - ``nfm_out``
-     - 32 x 660
+     - 128 x 660
      - 1R1W
-     - fakeregfile_32x46, 1 deep x 15 wide
-     - 15
+     - fakeregfile_128x64, 1 deep x 11 wide
+     - 11
    * - Host write data
      - ``nfm_out``
      - 32 x 577
@@ -1299,13 +1306,16 @@ and their tiling intent are listed below.
      - fakeregfile_32x46, 1 deep x 13 wide
      - 13
 
-The cache tag RAM holds the eight 10-bit tags of a set. The valid, dirty and
-pseudo-LRU bits of the sets (23 bits per set) are flops, because they must be
-clear after reset. The chain buffer word is an ``rcache_op_t``. Its 7-bit
+The cache tag RAM holds the eight 10-bit tags and the seven pseudo-LRU bits of
+a set. The valid and dirty bits of the sets (16 bits per set) are flops,
+because they must be clear after reset. The chain buffer word is an ``rcache_op_t``. Its 7-bit
 links are flops, because a join writes the link of the old tail in the cycle
 in which it writes its own word. The fill data RAM holds one line per tracker.
-The write-back buffer word is a line and its 20-bit record index. The
-descriptor queues keep one 512-bit RAM per window beat, and their metadata
+The write-back buffer word is a line, and the record index and cache line of
+each slot are flops. The command FIFO word is a command with its rule mark
+sequence and read error bit. The wildcard rule copy holds the value and mask
+of each rule for a wildcard modify, because the table result carries no
+wildcard rules. The descriptor queues keep one 512-bit RAM per window beat, and their metadata
 (below 4,096 bits) in flops. The stash, the wildcard rules, the record FIFO,
 the last-cell flags and free bitmaps of the packet buffer, the parked misses
 and the ring state are flops. Two arrays above 4,096 bits are flops as well.

@@ -25,18 +25,19 @@ A message that its receiver does not expect stops the run with an error. This co
 
 The sizes of the message model are listed below.
 
-=============================  =========
-Item                           Size
-=============================  =========
-Records (one set)              3
-Ways                           2
-Miss trackers                  2
-Chain buffer entries, shared   2
-Write-back buffer entries      1
-Tag stage                      1
-Export ring free entries       1
-Flushes in progress            1
-=============================  =========
+===============================  =========
+Item                             Size
+===============================  =========
+Records (one set)                3
+Ways                             2
+Miss trackers                    2
+Chain buffer entries, shared     2
+Operations per record in flight  4
+Write-back buffer entries        1
+Tag stage                        1
+Export ring free entries         1
+Flushes in progress              1
+===============================  =========
 
 1.2 Pipeline model
 ------------------
@@ -54,20 +55,19 @@ A record operation never waits in the tag stage. A miss that finds no eligible w
 
 The model runs at two sizes, listed below. Size B is the one written in the file. Size A is a copy made by ``model/run.sh`` that trades a way for a record, so that misses of several records park in a full set.
 
-=============================  =========  =========
-Item                           Size B     Size A
-=============================  =========  =========
-Records (one set)              2          3
-Ways                           2          1
-Miss trackers                  1          1
-Chain buffer entries, shared   2          2
-Park entries                   2          2
-Operations per record in
-flight                         2          2
-Write-back buffer entries      1          1
-Stages                         T, X,      T, X,
-                               E1, E2     E1, E2
-=============================  =========  =========
+===============================  =========  =========
+Item                             Size B     Size A
+===============================  =========  =========
+Records (one set)                2          3
+Ways                             2          1
+Miss trackers                    1          1
+Chain buffer entries, shared     2          2
+Park entries                     2          2
+Operations per record in flight  2          2
+Write-back buffer entries        1          1
+Stages                           T, X,      T, X,
+                                 E1, E2     E1, E2
+===============================  =========  =========
 
 2 Properties
 ============
@@ -97,7 +97,7 @@ The properties and their checks are listed below.
    * - Unexpected message
      - A message that its receiver does not expect stops the message model (section 1.1).
 
-Cover properties make sure that the runs reach the collisions of interest. Both models reach a full chain buffer and a flush waiting for a noted tracker. The message model also reaches a miss waiting for a B response, a miss waiting in a full set, an invalidate allocating without a fetch, an export meeting a full ring and a flush waiting for its own write-back. The pipeline model also reaches a miss parked in a full set, a miss parked behind its write-back, an operation parked behind one of its own record, a retry that allocates, a retry that parks again, and a flush step meeting a dirty line. At size B it also reaches an operation held in X by the replay port behind an operation on its own line. A cover that is never reached fails the run.
+Cover properties make sure that the runs reach the collisions of interest. Both models reach a full chain buffer and a flush waiting for a noted tracker. The message model also reaches a miss waiting for a B response, a miss waiting in a full set, an invalidate allocating without a fetch, an export meeting a full ring and a flush waiting for its own write-back. The pipeline model also reaches a miss parked in a full set, a miss parked behind its write-back, an operation parked behind one of its own record, a retry that allocates, a retry that parks again, and a flush step meeting a dirty line. At size B it also reaches an operation held in X by the replay port behind an operation on its own line, a hit parked while X is held and a miss parked for want of a tracker. A cover that is never reached fails the run.
 
 3 Results
 =========
@@ -253,7 +253,7 @@ The models leave out the following, to stay within the time limit or because the
 - the fence, which appears only through the flush point at the arbiter,
 - AXI IDs, bursts, error responses and reset,
 - export and timeout check as kinds of their own. They take the path of an export-and-reset whose claim is refused or granted, so the message model issues export-and-reset only,
-- the wait of an export credit claim for entry queue space (microarchitecture section 11). Every nfm_exec stage holds during the wait and the write stage stays empty, so no operation passes another and the forwarding distances do not change. The nfm_exec unit tests cover it with random waits,
+- the entry queue reservation that exports and timeout checks take before the record arbiter (microarchitecture section 13.1). The credit claim in nfm_exec never waits, so the reservation changes no timing inside the record path,
 - a third chain buffer entry (cut from three to two to stay within the limit on a loaded machine).
 
 The pipeline model also leaves out the following:
