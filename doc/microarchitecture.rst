@@ -75,7 +75,7 @@ Shared types, formats and the register map live in the package ``nfm_pkg``.
 RAMs are used only through ``nfm_ram_1rw`` and ``nfm_ram_1r1w`` (one-cycle read
 latency, and a 1R1W read of the word written in the same cycle returns the old
 word). The reset synchronizer is ``nfm_reset_sync``. Assertions sit in bound
-checker modules, one per unit.
+checker modules, one or more per unit.
 
 
 2 Rate Budget
@@ -1308,18 +1308,18 @@ size, are listed below.
 
 The cache tag RAM holds the eight 10-bit tags and the seven pseudo-LRU bits of
 a set. The valid and dirty bits of the sets (16 bits per set) are flops,
-because they must be clear after reset. The chain buffer word is an ``rcache_op_t``. Its 7-bit
-links are flops, because a join writes the link of the old tail in the cycle
-in which it writes its own word. The fill data RAM holds one line per tracker.
-The write-back buffer word is a line, and the record index and cache line of
-each slot are flops. The command FIFO word is a command with its rule mark
-sequence and read error bit. The wildcard rule copy holds the value and mask
-of each rule for a wildcard modify, because the table result carries no
-wildcard rules. The descriptor queues keep one 512-bit RAM per window beat, and their metadata
-(below 4,096 bits) in flops. The stash, the wildcard rules, the record FIFO,
-the last-cell flags and free bitmaps of the packet buffer, the parked misses
-and the ring state are flops. Two arrays above 4,096 bits are flops as well.
-The 64 wildcard rules (64 x 622 bits) are all compared in
-every cycle, so no RAM can hold them. The ring assembly registers of
-``nfm_out`` (17 x 512 bits) are read and written for one ring per cycle, and
+because they must be clear after reset. The chain buffer word is an
+``rcache_op_t``. Its 7-bit links are flops, because a join writes the link of
+the old tail in the cycle in which it writes its own word. The fill data RAM
+holds one line per tracker. The write-back buffer word is a line, and the
+record index and cache line of each slot are flops. The command FIFO word is a
+command with its rule mark sequence and read error bit. The wildcard rule copy
+holds the value and mask of each rule for a wildcard modify, because the table
+result carries no wildcard rules. The descriptor queues keep one 512-bit RAM
+per window beat, and their metadata (below 4,096 bits) in flops. The stash, the
+wildcard rules, the record FIFO, the last-cell flags and free bitmaps of the
+packet buffer, the parked misses and the ring state are flops. Two arrays above
+4,096 bits are flops as well. The 64 wildcard rules (64 x 622 bits) are all
+compared in every cycle, so no RAM can hold them. The ring assembly registers
+of ``nfm_out`` (17 x 512 bits) are read and written for one ring per cycle, and
 moving them to a RAM needs the ring of the next entry a cycle ahead.
