@@ -331,9 +331,9 @@ listed in section 4.
        paths, so an add that finds no path still takes more than 64 cycles.
        Moves were later run two at a time in the gaps between command
        commits, each giving up its slot to a waiting command
-       (microarchitecture section 9.1), and the stash now drains under that
-       stream.
-     - Top level ``RuleUpdateRate`` on seeds 20261222 and 20261223 (``make targets``), command engine ``test_completion_latency`` (``make test``).
+       (microarchitecture section 9.1), and the stash now drains under one
+       add or delete every 16 cycles at 85 % load.
+     - Top level ``RuleUpdateRate`` on seeds 20261222 and 20261223 (``make targets``), command engine ``test_completion_latency`` and ``test_stash_drain`` (``make test``).
    * - replan-latency
      - major
      - An add that started its reads before a delete of another key wrote
@@ -459,9 +459,10 @@ The fixes changed the plan in the ways listed below.
      - At least 16 record updates between dispatch and the record arbiter.
    * - Exports
      - Per-ring export credits, claimed by ``nfm_exec`` once the channel is
-       known, with retry on the next scan pass. Every export operation
-       reserves an entry queue slot before the record arbiter, so a claim
-       never waits, and four queue slots are kept from deliveries.
+       known, with retry on the next scan pass. Every export, export-and-reset
+       and timeout check reserves an entry queue slot before the record
+       arbiter, so a claim never waits, and four queue slots are kept from
+       deliveries.
    * - Lookup arbiter
      - Packets first, table operations in idle cycles or after 32 cycles of
        waiting.
