@@ -253,7 +253,7 @@ The models leave out the following, to stay within the time limit or because the
 - the fence, which appears only through the flush point at the arbiter,
 - AXI IDs, bursts, error responses and reset,
 - export and timeout check as kinds of their own. They take the path of an export-and-reset whose claim is refused or granted, so the message model issues export-and-reset only,
-- the entry queue reservation that exports and timeout checks take before the record arbiter (microarchitecture section 13.1). The credit claim in nfm_exec never waits, so the reservation changes no timing inside the record path,
+- the entry queue reservation that exports, export-and-resets and timeout checks take before the record arbiter (microarchitecture section 13.1). The credit claim in nfm_exec never waits, so the reservation changes no timing inside the record path,
 - a third chain buffer entry (cut from three to two to stay within the limit on a loaded machine).
 
 The pipeline model also leaves out the following:
