@@ -25,11 +25,15 @@ export NFM_BUILD_DIR := $(BUILD)
 SHELL := /bin/bash
 TIMED  = TIMEFORMAT="$@: %0R s wall, %0U s user, %0S s sys"; time
 
-.PHONY: all ci lint format format-fix elab test coverage targets formal formal-long mutants model synth pnr gates clean
+.PHONY: all ci lint format format-fix elab test coverage coverage-report targets formal formal-long mutants model synth pnr gates clean
 
 all: ci
 
-ci: format lint elab test coverage formal mutants
+# Format, lint and elaboration are single-threaded, so they run beside the
+# tests. The later stages run one after another.
+ci:
+	@$(MAKE) --no-print-directory -j 4 --output-sync=target format lint elab test
+	@$(MAKE) --no-print-directory coverage-report formal mutants
 
 # -----------------------------------------------------------------------------
 # Lint: Verilator -Wall and slang on every shipped build, at full size and
@@ -76,6 +80,9 @@ test:
 # -----------------------------------------------------------------------------
 
 coverage: test
+	@$(MAKE) --no-print-directory coverage-report
+
+coverage-report:
 	@$(TIMED) $(PYTHON) tools/coverage.py $(BUILD)
 
 # -----------------------------------------------------------------------------
