@@ -11,40 +11,49 @@ import pytest
 
 sys.path.insert(0, str(Path(__file__).resolve().parent / "common"))
 
-# Tests of over 40 s of processor time in make test on two cores, longest
-# first, so that none is left to run alone at the end. The first test of a
-# build includes the build. The Python-only tests go last.
+# Tests of over 20 s of processor time in make test, longest first, so that
+# none is left to run alone at the end. The first test of a build includes
+# the build. test_nfm_resets goes first and builds the shared top-level
+# model while the other workers run unit tests, because a top-level test that
+# starts during that build waits for it with its core idle. The Python-only
+# tests go last.
 LONG_FIRST = [
-    "test_nfm_cmd.py::test_nfm_cmd",
     "test_nfm_resets.py::test_nfm_resets",
-    "test_nfm_reduced.py::test_nfm_reduced",
+    "test_nfm_cmd.py::test_nfm_cmd",
     "test_nfm_rcache.py::test_nfm_rcache",
-    "test_nfm_record_load.py::test_nfm_record_load[NoOverloadDirtyCache]",
-    "test_nfm_record_load.py::test_nfm_record_load[NoOverloadDirtyCacheExport]",
-    "test_nfm_command_bounds.py::test_nfm_command_bounds[StashChurnBounds]",
-    "test_nfm_out.py::test_nfm_out",
+    "test_nfm_reduced.py::test_nfm_reduced",
     "test_nfm_exact.py::test_nfm_exact_small",
-    "test_nfm_stress.py::test_nfm_stress_short[HostWriteStall]",
+    "test_nfm_record_load.py::test_nfm_record_load[NoOverloadDirtyCache]",
     "test_nfm_rx.py::test_nfm_rx",
+    "test_nfm_record_load.py::test_nfm_record_load[NoOverloadDirtyCacheExport]",
     "test_nfm_exact.py::test_nfm_exact",
-    "test_nfm_rcache.py::test_nfm_rcache_small",
-    "test_nfm_cmd.py::test_nfm_cmd_small",
-    "test_nfm_targets.py::test_nfm_targets_short[NoOverloadSweep]",
-    "test_nfm_targets.py::test_nfm_targets_short[HotSetMixed]",
+    "test_nfm_stress.py::test_nfm_stress_short[HostWriteStall]",
+    "test_nfm_out.py::test_nfm_out",
     "test_nfm_commands.py::test_nfm_commands[RuleCommandsBehindExport]",
+    "test_nfm_cmd.py::test_nfm_cmd_small",
+    "test_nfm_rcache.py::test_nfm_rcache_small",
     "test_nfm_stress.py::test_nfm_stress_short[SlowHostExports]",
-    "test_nfm_targets.py::test_nfm_targets_short[RuleUpdateRate]",
     "test_nfm_targets.py::test_nfm_targets_short[NoOverloadAllMiss]",
-    "test_nfm_parse.py::test_nfm_parse",
+    "test_nfm_targets.py::test_nfm_targets_short[NoOverloadSweep]",
+    "test_nfm_timeouts.py::test_nfm_timeouts",
+    "test_nfm_command_bounds.py::test_nfm_command_bounds[StashChurnBounds]",
+    "test_nfm_targets.py::test_nfm_targets_short[RuleUpdateRate]",
     "test_nfm_stress.py::test_nfm_stress_short[StashChurn]",
     "test_nfm_rule_race.py::test_nfm_rule_race[RuleRace3]",
     "test_nfm_rule_race.py::test_nfm_rule_race[RuleRace2]",
     "test_nfm_rule_race.py::test_nfm_rule_race[RuleRace1]",
-    "test_nfm_timeouts.py::test_nfm_timeouts",
-    "test_nfm_targets.py::test_nfm_targets_short[FullSetFlows]",
+    "test_nfm_targets.py::test_nfm_targets_short[HotSetMixed]",
+    "test_nfm_parse.py::test_nfm_parse",
+    "test_nfm_commands.py::test_nfm_commands[DisplacementBothPorts]",
     "test_nfm_pbuf.py::test_nfm_pbuf",
+    "test_nfm_pbuf.py::test_nfm_pbuf_small",
+    "test_nfm_rule_race.py::test_nfm_rule_race[AddBehindFourRecordCommands]",
     "test_nfm_exec.py::test_nfm_exec",
+    "test_nfm_rule_race.py::test_nfm_rule_race[AddBehindThreeRecordCommands]",
     "test_nfm_targets.py::test_nfm_targets_short[HeavyFlows]",
+    "test_nfm_targets.py::test_nfm_targets_short[FullSetFlows]",
+    "test_nfm_top.py::test_nfm_top[BothPortsAllDeliveries]",
+    "test_nfm_rule_race.py::test_nfm_rule_race[DeleteFenceExportReset]",
 ]
 PYTHON_ONLY = ("dv/model/", "test_nfm_tb_parts.py", "test_header_matches_package")
 
