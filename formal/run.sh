@@ -61,10 +61,11 @@ while read -r name task _; do
   fi
 done < "$long_list"
 
-# The longest tasks start first, so that none is left to run alone at the end
+# Every task in order of its measured processor time, longest first, so that
+# none is left to run alone at the end
 first_tasks=(
-  "nfm_cmd_visibility reach"
   "nfm_rcache_order bmc"
+  "nfm_cmd_visibility reach"
   "nfm_cmd_visibility path"
   "nfm_cmd_visibility move"
   "nfm_cmd_visibility bmc"
@@ -72,6 +73,13 @@ first_tasks=(
   "nfm_cmd_visibility path_cover"
   "nfm_cmd_path cover"
   "nfm_cmd_visibility cover"
+  "nfm_cmd_visibility stash_cover"
+  "nfm_rcache_order response_cover"
+  "nfm_cmd_path bmc"
+  "nfm_rcache_order cover"
+  "nfm_cmd_write_log prove"
+  "nfm_cmd_write_log cover"
+  "nfm_rcache_order cover_writeback"
 )
 ordered=()
 for entry in "${first_tasks[@]}"; do
