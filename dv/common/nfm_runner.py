@@ -107,7 +107,7 @@ def take_known_passes():
 
 
 def run(toplevel, test_module, sources, test_dir, parameters=None, seed=DEFAULT_SEED,
-        testcase=None, extra_env=None, build_name=None):
+        testcase=None, extra_env=None, build_name=None, model_make_flags=MODEL_MAKE_FLAGS):
     """Build the model once per build name and run every test of the module."""
     build_root = Path(os.environ.get("NFM_BUILD_DIR", REPO / "build"))
     build_dir = build_root / "sim" / (build_name or toplevel)
@@ -147,7 +147,7 @@ def run(toplevel, test_module, sources, test_dir, parameters=None, seed=DEFAULT_
     with open(build_dir.parent / f"{build_dir.name}.lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
         make_flags = os.environ.get("MAKEFLAGS")
-        os.environ["MAKEFLAGS"] = f"{make_flags or ''} {MODEL_MAKE_FLAGS}".strip()
+        os.environ["MAKEFLAGS"] = f"{make_flags or ''} {model_make_flags}".strip()
         try:
             runner.build(
                 sources=sources,

@@ -123,6 +123,9 @@ if "COCOTB_TEST_MODULES" not in os.environ:
         for checker in sorted((nfm_runner.RTL / "check").glob("*_checker.sv")):
             if checker.name.replace("_checker", "") in names:
                 files.append(str(checker))
+        # Model code at -O0, because the run is a few seconds and the compile
+        # at -O1 costs about 20 s of processor time more than it saves
         nfm_runner.run(toplevel="nfm_top", test_module="test_nfm_reduced", sources=files,
                        test_dir=Path(__file__).resolve().parent, build_name="nfm_top_reduced",
-                       parameters=reduced_sizes(), extra_env=environment)
+                       parameters=reduced_sizes(), extra_env=environment,
+                       model_make_flags="OPT_FAST=-O0")
