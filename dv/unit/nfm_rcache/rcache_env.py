@@ -4,18 +4,44 @@
 
 import os
 import random
+import sys
 from collections import deque
+from pathlib import Path
 
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, Timer
 
 from rcache_model import RECORD_BYTES, ROP_FENCE, RecordModel
 
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+from bench_signals import Writer, reader  # noqa: E402
+
 PERIOD_NS = 2
 DRAM_LATENCY = 115
 OP_WIDTH = 117
 EXPORT_WIDTH = 608
 WRITE_ID_BASE = 64
+
+# Ports driven and sampled every cycle
+DRIVEN = ("ptp_time", "csr_exec_inactive_timeout", "csr_exec_active_timeout",
+          "exact_rcache_op_valid", "exact_rcache_op", "cmd_rcache_op_valid", "cmd_rcache_op",
+          "export_rcache_op_valid", "export_rcache_op", "cmd_rcache_flush_request",
+          "out_exec_claim_grant", "m_dram_arready", "m_dram_awready", "m_dram_wready",
+          "m_dram_rvalid", "m_dram_rid", "m_dram_rdata", "m_dram_rresp", "m_dram_rlast",
+          "m_dram_bvalid", "m_dram_bid", "m_dram_bresp", "out_exec_claim_ready",
+          "csr_rcache_dram_base")
+SAMPLED = ("exec_out_claim_valid", "exec_out_claim_channel", "exact_rcache_op_ready",
+           "fifo_count", "arb_fifo_ready", "fifo_arb_valid", "cmd_rcache_op_ready",
+           "export_rcache_op_ready", "rcache_cmd_fence_passed", "rcache_cmd_flush_done",
+           "exec_out_export_valid", "exec_out_export", "rcache_cmd_done_valid",
+           "rcache_cmd_done_slot", "rcache_cmd_done_exported", "rcache_cmd_done_ring_full",
+           "rcache_csr_counter_inc", "rcache_csr_dram_read_error",
+           "rcache_csr_dram_write_error", "track_tag_valid", "m_dram_arvalid", "m_dram_arid",
+           "m_dram_araddr", "m_dram_rready", "m_dram_awvalid", "m_dram_awid", "m_dram_awaddr",
+           "m_dram_wvalid", "m_dram_wstrb", "m_dram_wlast", "m_dram_wdata", "m_dram_bready",
+           "out_exec_claim_grant", "m_dram_arready", "m_dram_awready", "m_dram_wready")
+BURST_FIELDS = ("len", "size", "burst", "cache", "prot", "lock")
+BURST_EXPECTED = (0, 6, 1, 3, 0, 0)
 
 # Sizes of the build under test, as "sets,ways,trackers,records"
 SIZES = os.environ.get("NFM_RCACHE_SIZES", "1024,8,64,1048576")
@@ -144,7 +170,13 @@ class Env:
         self.grant_pending = False
         self.watch_trackers = False
         self.tracker_born = {}
+        self.tracker_busy = 0
         self.tracker_life_max = 0
+        self.drive = {name: Writer(getattr(dut, name)) for name in DRIVEN}
+        self.read = {name: reader(getattr(dut, name)) for name in SAMPLED}
+        self.burst_fields = {channel: [reader(getattr(dut, f"m_dram_{channel}{name}"))
+                                       for name in BURST_FIELDS] for channel in ("ar", "aw")}
+        self.packet_word = self.command_word = self.check_word = 0
 
     # -------------------------------------------------------------------------
     # Start and reset
@@ -159,21 +191,21 @@ class Env:
         await Timer(1, unit="ns")
         clock = Clock(self.dut.clk, PERIOD_NS, unit="ns")
         clock.start()
-        d = self.dut
-        d.csr_rcache_dram_base.value = self.base
+        drive = self.drive
+        drive["csr_rcache_dram_base"].set(self.base)
         for name in ("exact_rcache_op_valid", "cmd_rcache_op_valid", "export_rcache_op_valid",
                      "cmd_rcache_flush_request", "out_exec_claim_grant", "m_dram_arready",
                      "m_dram_awready", "m_dram_wready", "m_dram_rvalid", "m_dram_bvalid"):
-            getattr(d, name).value = 0
+            drive[name].set(0)
         for name in ("exact_rcache_op", "cmd_rcache_op", "export_rcache_op", "m_dram_rid",
                      "m_dram_rdata", "m_dram_rresp", "m_dram_bid", "m_dram_bresp"):
-            getattr(d, name).value = 0
-        d.m_dram_rlast.value = 1
+            drive[name].set(0)
+        drive["m_dram_rlast"].set(1)
         # The credit port never holds a claim back in these tests
-        d.out_exec_claim_ready.value = 1
-        d.csr_exec_inactive_timeout.value = 0
-        d.csr_exec_active_timeout.value = 0
-        d.ptp_time.value = self.ptp
+        drive["out_exec_claim_ready"].set(1)
+        drive["csr_exec_inactive_timeout"].set(0)
+        drive["csr_exec_active_timeout"].set(0)
+        drive["ptp_time"].set(self.ptp)
         await self.reset(4)
 
     async def reset(self, cycles):
@@ -184,8 +216,8 @@ class Env:
         self.dram.clear()
         for _ in range(cycles):
             await FallingEdge(self.dut.clk)
-            self.dut.m_dram_rvalid.value = 0
-            self.dut.m_dram_bvalid.value = 0
+            self.drive["m_dram_rvalid"].set(0)
+            self.drive["m_dram_bvalid"].set(0)
             self.count_cycle()
         # Cached state is lost; DRAM keeps its records
         self.model.records = {}
@@ -216,56 +248,60 @@ class Env:
     # -------------------------------------------------------------------------
 
     async def step(self):
-        d = self.dut
-        await FallingEdge(d.clk)
+        await FallingEdge(self.dut.clk)
         self.count_cycle()
-        d.ptp_time.value = self.ptp
-        d.csr_exec_inactive_timeout.value = self.inactive
-        d.csr_exec_active_timeout.value = self.active
+        drive = self.drive
+        read = self.read
+        drive["ptp_time"].set(self.ptp)
+        drive["csr_exec_inactive_timeout"].set(self.inactive)
+        drive["csr_exec_active_timeout"].set(self.active)
 
         # Streams toward the record path
         if self.packet_offer is None and self.packets:
             self.packet_offer = self.packets.popleft()
-        d.exact_rcache_op_valid.value = int(self.packet_offer is not None)
+            self.packet_word = pack_op(self.packet_offer)
+        drive["exact_rcache_op_valid"].set(int(self.packet_offer is not None))
         if self.packet_offer is not None:
-            d.exact_rcache_op.value = pack_op(self.packet_offer)
+            drive["exact_rcache_op"].set(self.packet_word)
         if self.command_offer is None and self.commands:
             self.command_offer = self.commands.popleft()
-        d.cmd_rcache_op_valid.value = int(self.command_offer is not None)
+            self.command_word = pack_op(self.command_offer)
+        drive["cmd_rcache_op_valid"].set(int(self.command_offer is not None))
         if self.command_offer is not None:
-            d.cmd_rcache_op.value = pack_op(self.command_offer)
+            drive["cmd_rcache_op"].set(self.command_word)
         if self.check_offer is None and self.checks:
             self.check_offer = self.checks.popleft()
-        d.export_rcache_op_valid.value = int(self.check_offer is not None)
+            self.check_word = pack_op(self.check_offer)
+        drive["export_rcache_op_valid"].set(int(self.check_offer is not None))
         if self.check_offer is not None:
-            d.export_rcache_op.value = pack_op(self.check_offer)
-        d.cmd_rcache_flush_request.value = int(self.flush_request)
+            drive["export_rcache_op"].set(self.check_word)
+        drive["cmd_rcache_flush_request"].set(int(self.flush_request))
         self.flush_request = False
 
         # Credit port answers in the cycle of the claim
         grant = 0
-        if int(d.exec_out_claim_valid.value):
-            channel = int(d.exec_out_claim_channel.value)
+        if read["exec_out_claim_valid"]():
+            channel = read["exec_out_claim_channel"]()
             grant = int(channel not in self.refuse)
             self.expected_claims += grant
-        d.out_exec_claim_grant.value = grant
+        drive["out_exec_claim_grant"].set(grant)
 
         # DRAM slave
         dram = self.dram
         rng = self.rng
-        d.m_dram_arready.value = int(rng.random() < dram.ar_ready_rate)
-        d.m_dram_awready.value = int(rng.random() < dram.aw_ready_rate)
-        d.m_dram_wready.value = int(rng.random() < dram.w_ready_rate)
+        drive["m_dram_arready"].set(int(rng.random() < dram.ar_ready_rate))
+        drive["m_dram_awready"].set(int(rng.random() < dram.aw_ready_rate))
+        drive["m_dram_wready"].set(int(rng.random() < dram.w_ready_rate))
         if dram.r_head is None and dram.reads and dram.reads[0][0] <= self.cycle:
             dram.r_head = dram.reads.pop(0)
         if dram.r_head is not None:
             _, ident, index = dram.r_head
-            d.m_dram_rvalid.value = 1
-            d.m_dram_rid.value = ident
-            d.m_dram_rdata.value = int.from_bytes(dram.read(index), "little")
-            d.m_dram_rresp.value = 2 if index in dram.read_error else 0
+            drive["m_dram_rvalid"].set(1)
+            drive["m_dram_rid"].set(ident)
+            drive["m_dram_rdata"].set(int.from_bytes(dram.read(index), "little"))
+            drive["m_dram_rresp"].set(2 if index in dram.read_error else 0)
         else:
-            d.m_dram_rvalid.value = 0
+            drive["m_dram_rvalid"].set(0)
         if dram.b_head is None and dram.writes:
             ready = [w for w in dram.writes if w[0] <= self.cycle]
             if ready:
@@ -273,135 +309,138 @@ class Env:
                 dram.writes.remove(dram.b_head)
         if dram.b_head is not None:
             _, ident, index, _ = dram.b_head
-            d.m_dram_bvalid.value = 1
-            d.m_dram_bid.value = ident
-            d.m_dram_bresp.value = 2 if index in dram.write_error else 0
+            drive["m_dram_bvalid"].set(1)
+            drive["m_dram_bid"].set(ident)
+            drive["m_dram_bresp"].set(2 if index in dram.write_error else 0)
         else:
-            d.m_dram_bvalid.value = 0
+            drive["m_dram_bvalid"].set(0)
 
         await ReadOnly()
         self.sample()
 
     def sample(self):
-        d = self.dut
         dram = self.dram
+        read = self.read
 
         # Arbiter order, the order of each record
         if self.packet_offer is not None:
-            if int(d.exact_rcache_op_ready.value):
+            if read["exact_rcache_op_ready"]():
                 self.fifo.append(self.packet_offer)
                 self.packet_offer = None
             else:
                 self.backpressure += 1
-        count = int(d.fifo_count.value)
+        count = read["fifo_count"]()
         self.fifo_max = max(self.fifo_max, count)
-        if int(d.arb_fifo_ready.value) and int(d.fifo_arb_valid.value):
+        if read["arb_fifo_ready"]() and read["fifo_arb_valid"]():
             op = self.fifo.popleft()
             if op["kind"] == ROP_FENCE:
                 self.fences_expected += 1
             else:
                 self.apply(op)
-        if self.command_offer is not None and int(d.cmd_rcache_op_ready.value):
+        if self.command_offer is not None and read["cmd_rcache_op_ready"]():
             self.apply(self.command_offer)
             self.command_offer = None
-        if self.check_offer is not None and int(d.export_rcache_op_ready.value):
+        if self.check_offer is not None and read["export_rcache_op_ready"]():
             self.apply(self.check_offer)
             self.check_offer = None
-        if int(d.rcache_cmd_fence_passed.value):
+        if read["rcache_cmd_fence_passed"]():
             self.fences += 1
-        if int(d.rcache_cmd_flush_done.value):
+        if read["rcache_cmd_flush_done"]():
             self.flush_done += 1
 
         # Exports and completions
+        export_valid = read["exec_out_export_valid"]()
         if self.grant_pending:
-            if not int(d.exec_out_export_valid.value):
+            if not export_valid:
                 raise CheckFailure("granted claim without an export entry")
-        if int(d.exec_out_export_valid.value):
+        if export_valid:
             if not self.grant_pending:
                 raise CheckFailure("export entry without a granted claim")
-            entry = unpack_export(int(d.exec_out_export.value))
+            entry = unpack_export(read["exec_out_export"]())
             # Time moves only while the record path is idle, so now is the driven value
             if entry["timestamp"] != self.ptp:
                 raise CheckFailure(f"export time {entry['timestamp']}, PTP time {self.ptp}")
             self.exports.setdefault(entry["record_index"], []).append(entry)
             self.export_count += 1
-        self.grant_pending = bool(int(d.exec_out_claim_valid.value)
-                                  and int(d.out_exec_claim_grant.value))
-        if int(d.rcache_cmd_done_valid.value):
-            slot = int(d.rcache_cmd_done_slot.value)
+        self.grant_pending = bool(read["exec_out_claim_valid"]()
+                                  and read["out_exec_claim_grant"]())
+        if read["rcache_cmd_done_valid"]():
+            slot = read["rcache_cmd_done_slot"]()
             count, sent, full = self.done.get(slot, (0, 0, 0))
-            self.done[slot] = (count + 1, sent + int(d.rcache_cmd_done_exported.value),
-                               full + int(d.rcache_cmd_done_ring_full.value))
+            self.done[slot] = (count + 1, sent + read["rcache_cmd_done_exported"](),
+                               full + read["rcache_cmd_done_ring_full"]())
 
         # Counters and errors
-        inc = int(d.rcache_csr_counter_inc.value)
+        inc = read["rcache_csr_counter_inc"]()
         if inc:
             for bit in (CNT_EXPORTS, CNT_EXPORT_RETRY, CNT_DRAM_ERROR, CNT_CACHE_HIT,
                         CNT_CACHE_MISS, CNT_WRITEBACKS):
                 if inc >> bit & 1:
                     self.counters[bit] = self.counters.get(bit, 0) + 1
-        self.read_errors += int(d.rcache_csr_dram_read_error.value)
-        self.write_errors += int(d.rcache_csr_dram_write_error.value)
+        self.read_errors += read["rcache_csr_dram_read_error"]()
+        self.write_errors += read["rcache_csr_dram_write_error"]()
 
-        # Tracker lifetime, from allocation to the cycle it is free again
+        # Tracker lifetime, from allocation to the cycle it is free again.
+        # Only the trackers that changed since the last sample are visited.
         if self.watch_trackers:
-            valid = int(d.track_tag_valid.value)
-            for tracker in range(TRACKERS):
-                busy = valid >> tracker & 1
-                if busy and tracker not in self.tracker_born:
+            valid = read["track_tag_valid"]()
+            changed = valid ^ self.tracker_busy
+            while changed:
+                low = changed & -changed
+                changed ^= low
+                tracker = low.bit_length() - 1
+                if valid & low:
                     self.tracker_born[tracker] = self.cycle
-                elif not busy and tracker in self.tracker_born:
+                else:
                     life = self.cycle - self.tracker_born.pop(tracker)
                     self.tracker_life_max = max(self.tracker_life_max, life)
+            self.tracker_busy = valid
 
         # DRAM channels
-        if int(d.m_dram_arvalid.value) and int(d.m_dram_arready.value):
+        if read["m_dram_arvalid"]() and read["m_dram_arready"]():
             self.check_burst("ar")
-            ident = int(d.m_dram_arid.value)
+            ident = read["m_dram_arid"]()
             if ident >= TRACKERS:
                 raise CheckFailure(f"read ID {ident} is not a tracker")
-            index = dram.index(int(d.m_dram_araddr.value))
+            index = dram.index(read["m_dram_araddr"]())
             dram.claim(index, "read")
             dram.reads.append((self.cycle + dram.read_latency, ident, index))
             dram.reads_issued += 1
             reads = sum(1 for v in dram.outstanding.values() if v == "read")
             dram.max_outstanding_reads = max(dram.max_outstanding_reads, reads)
-        if dram.r_head is not None and int(d.m_dram_rready.value):
+        if dram.r_head is not None and read["m_dram_rready"]():
             del dram.outstanding[dram.r_head[2]]
             dram.r_head = None
-        if int(d.m_dram_awvalid.value) and int(d.m_dram_awready.value):
+        if read["m_dram_awvalid"]() and read["m_dram_awready"]():
             self.check_burst("aw")
-            ident = int(d.m_dram_awid.value)
+            ident = read["m_dram_awid"]()
             if not WRITE_ID_BASE <= ident < WRITE_ID_BASE + TRACKERS:
                 raise CheckFailure(f"write ID {ident} out of range")
-            index = dram.index(int(d.m_dram_awaddr.value))
+            index = dram.index(read["m_dram_awaddr"]())
             dram.claim(index, "write")
             dram.aw.append((ident, index))
             dram.writes_issued += 1
             dram.written.append(index)
-        if int(d.m_dram_wvalid.value) and int(d.m_dram_wready.value):
-            if int(d.m_dram_wstrb.value) != (1 << 64) - 1 or not int(d.m_dram_wlast.value):
+        if read["m_dram_wvalid"]() and read["m_dram_wready"]():
+            if read["m_dram_wstrb"]() != (1 << 64) - 1 or not read["m_dram_wlast"]():
                 raise CheckFailure("write beat without full strobes and last")
-            dram.w.append(int(d.m_dram_wdata.value).to_bytes(RECORD_BYTES, "little"))
+            dram.w.append(read["m_dram_wdata"]().to_bytes(RECORD_BYTES, "little"))
         # A write counts as done when its response is given
         while dram.aw and dram.w:
             ident, index = dram.aw.popleft()
             low, high = dram.b_latency
             dram.writes.append((self.cycle + self.rng.randint(low, high), ident, index,
                                 dram.w.popleft()))
-        if dram.b_head is not None and int(d.m_dram_bready.value):
+        if dram.b_head is not None and read["m_dram_bready"]():
             _, _, index, data = dram.b_head
             dram.memory[index] = data
             del dram.outstanding[index]
             dram.b_head = None
 
     def check_burst(self, channel):
-        d = self.dut
-        fields = {name: int(getattr(d, f"m_dram_{channel}{name}").value)
-                  for name in ("len", "size", "burst", "cache", "prot", "lock")}
-        expected = {"len": 0, "size": 6, "burst": 1, "cache": 3, "prot": 0, "lock": 0}
-        if fields != expected:
-            raise CheckFailure(f"{channel} fields {fields}")
+        values = tuple(field() for field in self.burst_fields[channel])
+        if values != BURST_EXPECTED:
+            raise CheckFailure(f"{channel} fields {dict(zip(BURST_FIELDS, values))}")
 
     def apply(self, op):
         self.accepted += 1
