@@ -17,6 +17,20 @@ class Packed:
         self.fields = fields
         self.width = sum(self._field_width(kind) for _, kind in fields)
 
+        # Field positions, worked out once: name, kind, width, mask, shift, element
+        # and element width
+        self.layout = []
+        shift = self.width
+        for name, kind in fields:
+            width = self._field_width(kind)
+            shift -= width
+            element, element_width = None, 0
+            if isinstance(kind, tuple):
+                element = kind[0]
+                element_width = self._field_width(element)
+            self.layout.append((name, kind, width, (1 << width) - 1, shift, element,
+                                element_width))
+
     @staticmethod
     def _field_width(kind):
         if isinstance(kind, tuple):
@@ -28,12 +42,10 @@ class Packed:
 
     def pack(self, values):
         word = 0
-        for name, kind in self.fields:
-            width = self._field_width(kind)
+        for name, kind, width, mask, _, element, element_width in self.layout:
             value = values.get(name, 0)
-            if isinstance(kind, tuple):
-                element, count = kind
-                element_width = self._field_width(element)
+            if element is not None:
+                count = kind[1]
                 packed = 0
                 for i in range(count):
                     item = value[i] if value else 0
@@ -43,22 +55,18 @@ class Packed:
                 value = packed
             elif isinstance(kind, Packed) and isinstance(value, dict):
                 value = kind.pack(value)
-            word = (word << width) | (value & ((1 << width) - 1))
+            word = (word << width) | (value & mask)
         return word
 
     def unpack(self, word):
         values = {}
-        shift = self.width
-        for name, kind in self.fields:
-            width = self._field_width(kind)
-            shift -= width
-            value = (word >> shift) & ((1 << width) - 1)
-            if isinstance(kind, tuple):
-                element, count = kind
-                element_width = self._field_width(element)
+        for name, kind, _, mask, shift, element, element_width in self.layout:
+            value = (word >> shift) & mask
+            if element is not None:
+                element_mask = (1 << element_width) - 1
                 items = []
-                for i in range(count):
-                    item = (value >> (i * element_width)) & ((1 << element_width) - 1)
+                for i in range(kind[1]):
+                    item = (value >> (i * element_width)) & element_mask
                     items.append(element.unpack(item) if isinstance(element, Packed) else item)
                 value = items
             elif isinstance(kind, Packed):

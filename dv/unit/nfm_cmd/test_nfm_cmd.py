@@ -13,6 +13,9 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, RisingEdge
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+
+from bench_signals import Writer, reader  # noqa: E402
 
 from nfm_cmd_models import (  # noqa: E402
     action_fields,
@@ -26,6 +29,24 @@ from nfm_cmd_models import (  # noqa: E402
 CLOCK_NS = 2
 HOST_ID_CMD_READ = 17
 MEMORY_BYTES = 1 << 20
+
+# Entry fields of the table model
+ENTRY_VALID_LSB = EXACT_ENTRY.width - 1
+ENTRY_KEY_LSB = ACTION.width
+ENTRY_KEY_MASK = (1 << (ENTRY_VALID_LSB - ENTRY_KEY_LSB)) - 1
+
+# Ports of the per-cycle models
+DRIVEN = ("cmd_exact_op_ready", "exact_cmd_result_valid", "exact_cmd_result",
+          "cmd_rcache_op_ready", "rcache_cmd_done_valid", "rcache_cmd_done_slot",
+          "rcache_cmd_done_exported", "rcache_cmd_done_ring_full", "rcache_cmd_flush_done",
+          "rcache_cmd_fence_passed", "exact_cmd_mark_sequence", "cmd_out_completion_ready")
+SAMPLED = ("cmd_exact_op_valid", "cmd_exact_op_ready", "cmd_exact_op", "cmd_rcache_op_valid",
+           "cmd_rcache_op_ready", "cmd_rcache_op", "cmd_rcache_flush_request",
+           "cmd_rx_mark_request", "cmd_rx_mark_sequence", "cmd_out_completion_valid",
+           "cmd_out_completion", "cmd_out_completion_ready", "cmd_csr_read_error",
+           "cmd_csr_counter_inc", "m_host_arvalid", "m_host_arready", "m_host_araddr",
+           "m_host_arlen", "m_host_arid", "m_host_arsize", "m_host_arburst", "m_host_rvalid",
+           "m_host_rready")
 
 
 def value_of(signal):
@@ -63,9 +84,11 @@ class ExactModel:
         self.pending = []
         self.move_from = None
 
-    def _entry_key(self, word):
-        fields = EXACT_ENTRY.unpack(word)
-        return fields["key"] if fields["valid"] else None
+    @staticmethod
+    def _entry_key(word):
+        if (word >> ENTRY_VALID_LSB) & 1:
+            return (word >> ENTRY_KEY_LSB) & ENTRY_KEY_MASK
+        return None
 
     def _result(self, op):
         key = EXACT_ENTRY.unpack(op["entry"])["key"]
@@ -77,7 +100,7 @@ class ExactModel:
         for i, word in enumerate(self.stash):
             if self._entry_key(word) == key:
                 stash_hit, stash_hit_index = 1, i
-            if not EXACT_ENTRY.unpack(word)["valid"]:
+            if not (word >> ENTRY_VALID_LSB) & 1:
                 stash_free |= 1 << i
         return TABLE_RESULT.pack({"fence": 0, "cmd_slot": op["cmd_slot"], "index": index,
                                   "way_entry": entries, "stash_hit": stash_hit,
@@ -158,31 +181,32 @@ class ExactModel:
             else:
                 self.env.fail(f"unknown table operation {op['kind']}")
 
-    async def run(self):
-        dut = self.env.dut
-        dut.cmd_exact_op_ready.value = 0
-        dut.exact_cmd_result_valid.value = 0
-        dut.exact_cmd_result.value = 0
-        while True:
-            await RisingEdge(dut.clk)
-            if not self.env.in_reset:
-                if value_of(dut.cmd_exact_op_valid) and value_of(dut.cmd_exact_op_ready):
-                    self.accept(TABLE_OP.unpack(value_of(dut.cmd_exact_op)))
-            if self.env.in_reset:
-                dut.cmd_exact_op_ready.value = 0
-                dut.exact_cmd_result_valid.value = 0
-                continue
-            dut.cmd_exact_op_ready.value = int(self.rng.random() < self.ready_chance)
-            due = [item for item in self.pending if item[0] <= self.env.cycle]
-            if due:
-                item = self.rng.choice(due)
-                self.pending.remove(item)
-                dut.exact_cmd_result.value = item[1]
-                dut.exact_cmd_result_valid.value = 1
-                if item[1] >> (TABLE_RESULT.width - 1):
-                    self.env.fence_results += 1
-            else:
-                dut.exact_cmd_result_valid.value = 0
+    def start(self):
+        drive = self.env.drive
+        drive["cmd_exact_op_ready"].set(0)
+        drive["exact_cmd_result_valid"].set(0)
+        drive["exact_cmd_result"].set(0)
+
+    def cycle(self):
+        env = self.env
+        read, drive = env.read, env.drive
+        if env.in_reset:
+            drive["cmd_exact_op_ready"].set(0)
+            drive["exact_cmd_result_valid"].set(0)
+            return
+        if read["cmd_exact_op_valid"]() and read["cmd_exact_op_ready"]():
+            self.accept(TABLE_OP.unpack(read["cmd_exact_op"]()))
+        drive["cmd_exact_op_ready"].set(int(self.rng.random() < self.ready_chance))
+        due = [item for item in self.pending if item[0] <= env.cycle] if self.pending else None
+        if due:
+            item = self.rng.choice(due)
+            self.pending.remove(item)
+            drive["exact_cmd_result"].set(item[1])
+            drive["exact_cmd_result_valid"].set(1)
+            if item[1] >> (TABLE_RESULT.width - 1):
+                env.fence_results += 1
+        else:
+            drive["exact_cmd_result_valid"].set(0)
 
 
 class RcacheModel:
@@ -208,55 +232,53 @@ class RcacheModel:
     def schedule_fence(self, cycle):
         self.fence_at.append(cycle)
 
-    async def run(self):
-        dut = self.env.dut
-        dut.cmd_rcache_op_ready.value = 0
-        dut.rcache_cmd_done_valid.value = 0
-        dut.rcache_cmd_done_slot.value = 0
-        dut.rcache_cmd_done_exported.value = 0
-        dut.rcache_cmd_done_ring_full.value = 0
-        dut.rcache_cmd_flush_done.value = 0
-        dut.rcache_cmd_fence_passed.value = 0
-        while True:
-            await RisingEdge(dut.clk)
-            cycle = self.env.cycle
-            if not self.env.in_reset:
-                if value_of(dut.cmd_rcache_op_valid) and value_of(dut.cmd_rcache_op_ready):
-                    op = RECORD_OP.unpack(value_of(dut.cmd_rcache_op))
-                    exported, ring_full = self.env.expect_record_op(op)
-                    self.reports.append((cycle + self.rng.randint(*self.delay), op["cmd_slot"],
-                                         exported, ring_full))
-                if value_of(dut.cmd_rcache_flush_request):
-                    self.env.flush_request_seen()
-                    self.flush_at.append(cycle + self.rng.randint(1, 100))
-            if self.env.in_reset:
-                dut.cmd_rcache_op_ready.value = 0
-                dut.rcache_cmd_done_valid.value = 0
-                dut.rcache_cmd_flush_done.value = 0
-                dut.rcache_cmd_fence_passed.value = 0
-                continue
-            ready = self.rng.random() < self.ready_chance
-            dut.cmd_rcache_op_ready.value = int(ready and not (self.busy and self.busy(cycle)))
-            due = [item for item in self.reports if item[0] <= cycle]
-            if due:
-                item = self.rng.choice(due)
-                self.reports.remove(item)
-                dut.rcache_cmd_done_slot.value = item[1]
-                dut.rcache_cmd_done_exported.value = item[2]
-                dut.rcache_cmd_done_ring_full.value = item[3]
-                dut.rcache_cmd_done_valid.value = 1
-            else:
-                dut.rcache_cmd_done_valid.value = 0
-            flush = any(at <= cycle for at in self.flush_at)
-            self.flush_at = [at for at in self.flush_at if at > cycle] if flush else self.flush_at
-            dut.rcache_cmd_flush_done.value = int(flush)
-            if flush:
-                self.env.flush_done_sent()
-            fence = any(at <= cycle for at in self.fence_at)
-            self.fence_at = [at for at in self.fence_at if at > cycle] if fence else self.fence_at
-            dut.rcache_cmd_fence_passed.value = int(fence)
-            if fence:
-                self.env.fence_passed_sent()
+    def start(self):
+        drive = self.env.drive
+        for name in ("cmd_rcache_op_ready", "rcache_cmd_done_valid", "rcache_cmd_done_slot",
+                     "rcache_cmd_done_exported", "rcache_cmd_done_ring_full",
+                     "rcache_cmd_flush_done", "rcache_cmd_fence_passed"):
+            drive[name].set(0)
+
+    def cycle(self):
+        env = self.env
+        read, drive = env.read, env.drive
+        cycle = env.cycle
+        if env.in_reset:
+            drive["cmd_rcache_op_ready"].set(0)
+            drive["rcache_cmd_done_valid"].set(0)
+            drive["rcache_cmd_flush_done"].set(0)
+            drive["rcache_cmd_fence_passed"].set(0)
+            return
+        if read["cmd_rcache_op_valid"]() and read["cmd_rcache_op_ready"]():
+            op = RECORD_OP.unpack(read["cmd_rcache_op"]())
+            exported, ring_full = env.expect_record_op(op)
+            self.reports.append((cycle + self.rng.randint(*self.delay), op["cmd_slot"],
+                                 exported, ring_full))
+        if read["cmd_rcache_flush_request"]():
+            env.flush_request_seen()
+            self.flush_at.append(cycle + self.rng.randint(1, 100))
+        ready = self.rng.random() < self.ready_chance
+        drive["cmd_rcache_op_ready"].set(int(ready and not (self.busy and self.busy(cycle))))
+        due = [item for item in self.reports if item[0] <= cycle] if self.reports else None
+        if due:
+            item = self.rng.choice(due)
+            self.reports.remove(item)
+            drive["rcache_cmd_done_slot"].set(item[1])
+            drive["rcache_cmd_done_exported"].set(item[2])
+            drive["rcache_cmd_done_ring_full"].set(item[3])
+            drive["rcache_cmd_done_valid"].set(1)
+        else:
+            drive["rcache_cmd_done_valid"].set(0)
+        flush = bool(self.flush_at) and any(at <= cycle for at in self.flush_at)
+        self.flush_at = [at for at in self.flush_at if at > cycle] if flush else self.flush_at
+        drive["rcache_cmd_flush_done"].set(int(flush))
+        if flush:
+            env.flush_done_sent()
+        fence = bool(self.fence_at) and any(at <= cycle for at in self.fence_at)
+        self.fence_at = [at for at in self.fence_at if at > cycle] if fence else self.fence_at
+        drive["rcache_cmd_fence_passed"].set(int(fence))
+        if fence:
+            env.fence_passed_sent()
 
 class MarkModel:
     """Stream side of the rule-change barrier: each mark request returns after a random delay.
@@ -283,37 +305,37 @@ class MarkModel:
         self.visible = -1
         self.peak = 0
 
-    async def run(self):
-        dut = self.env.dut
-        dut.exact_cmd_mark_sequence.value = 0
-        while True:
-            await RisingEdge(dut.clk)
-            env = self.env
-            if env.in_reset:
-                self.reset()
-                dut.exact_cmd_mark_sequence.value = 0
-                continue
-            # The value driven in the cycle that just ended is what the design sampled
-            self.visible = self.driven_cover
-            cycle = env.cycle
-            if value_of(dut.cmd_rx_mark_request):
-                sequence = value_of(dut.cmd_rx_mark_sequence)
-                self.issued += 1
-                if sequence != self.issued % 256:
-                    env.fail(f"mark request {self.issued} carries sequence {sequence}")
-                fetches = env.fetch_cycles
-                if len(fetches) < self.issued or fetches[self.issued - 1] not in (cycle, cycle - 1):
-                    env.fail(f"mark request {self.issued} not in the cycle of its fetch or the next")
-                if self.issued - self.returned > self.LIMIT:
-                    env.fail(f"{self.issued - self.returned} mark requests outstanding")
-                self.peak = max(self.peak, self.issued - self.returned)
-                self.last_due = max(self.last_due, cycle + self.rng.randint(*self.delay))
-                self.pending.append((self.last_due, self.issued, cycle))
-            while self.pending and self.pending[0][0] <= cycle:
-                _, number, issued_at = self.pending.popleft()
-                self.returned = number
-                self.driven_cover = issued_at
-            dut.exact_cmd_mark_sequence.value = self.returned % 256
+    def start(self):
+        self.env.drive["exact_cmd_mark_sequence"].set(0)
+
+    def cycle(self):
+        env = self.env
+        read, drive = env.read, env.drive
+        if env.in_reset:
+            self.reset()
+            drive["exact_cmd_mark_sequence"].set(0)
+            return
+        # The value driven in the cycle that just ended is what the design sampled
+        self.visible = self.driven_cover
+        cycle = env.cycle
+        if read["cmd_rx_mark_request"]():
+            sequence = read["cmd_rx_mark_sequence"]()
+            self.issued += 1
+            if sequence != self.issued % 256:
+                env.fail(f"mark request {self.issued} carries sequence {sequence}")
+            fetches = env.fetch_cycles
+            if len(fetches) < self.issued or fetches[self.issued - 1] not in (cycle, cycle - 1):
+                env.fail(f"mark request {self.issued} not in the cycle of its fetch or the next")
+            if self.issued - self.returned > self.LIMIT:
+                env.fail(f"{self.issued - self.returned} mark requests outstanding")
+            self.peak = max(self.peak, self.issued - self.returned)
+            self.last_due = max(self.last_due, cycle + self.rng.randint(*self.delay))
+            self.pending.append((self.last_due, self.issued, cycle))
+        while self.pending and self.pending[0][0] <= cycle:
+            _, number, issued_at = self.pending.popleft()
+            self.returned = number
+            self.driven_cover = issued_at
+        drive["exact_cmd_mark_sequence"].set(self.returned % 256)
 
 
 class ErrorHost:
@@ -375,6 +397,9 @@ class Env:
         self.dut = dut
         self.depth = depth
         self.rng = random.Random(seed)
+        self.drive = {name: Writer(getattr(dut, name)) for name in DRIVEN}
+        self.read = {name: reader(getattr(dut, name)) for name in SAMPLED}
+        self.read["commit_stale"] = reader(dut.u_engine.commit_stale)
         self.hash = FakeHash(seed, list(index_choices))
         self.ring_base = ring_base
         self.size_log2 = size_log2
@@ -627,63 +652,75 @@ class Env:
             if count:
                 self.dut.csr_cmd_ring.value = self.ring_word(self.tail)
 
-    async def completions(self):
-        dut = self.dut
-        dut.cmd_out_completion_ready.value = 0
-        while True:
-            await RisingEdge(dut.clk)
-            self.cycle += 1
-            if not self.in_reset:
-                if value_of(dut.cmd_out_completion_valid):
-                    tag = COMPLETION.unpack(value_of(dut.cmd_out_completion))["tag"]
-                    index = self.by_tag.get(tag)
-                    if index is not None and index not in self.completion_cycles:
-                        self.completion_cycles[index] = self.cycle
-                        if self.is_fence(index):
-                            self.fence_completing(index)
-                if value_of(dut.cmd_out_completion_valid) and value_of(dut.cmd_out_completion_ready):
-                    self.completion(value_of(dut.cmd_out_completion))
-                self.read_error_pulses += value_of(dut.cmd_csr_read_error)
-                # Coverage only: how often a plan went stale and was made again
-                self.replans += value_of(dut.u_engine.commit_stale)
-                counters = value_of(dut.cmd_csr_counter_inc)
-                self.commands_pulses += (counters >> CNT_COMMANDS) & 1
-                self.insert_fail_pulses += (counters >> CNT_INSERT_FAIL) & 1
-                if counters & ~((1 << CNT_COMMANDS) | (1 << CNT_INSERT_FAIL)):
-                    self.fail("counter pulse outside COMMANDS and INSERT_FAIL")
-            ready = 0 if self.in_reset else int(self.rng.random() < self.completion_ready_chance)
-            dut.cmd_out_completion_ready.value = ready
+    def completions(self):
+        read = self.read
+        self.cycle += 1
+        if not self.in_reset:
+            valid = read["cmd_out_completion_valid"]()
+            if valid:
+                tag = COMPLETION.unpack(read["cmd_out_completion"]())["tag"]
+                index = self.by_tag.get(tag)
+                if index is not None and index not in self.completion_cycles:
+                    self.completion_cycles[index] = self.cycle
+                    if self.is_fence(index):
+                        self.fence_completing(index)
+            if valid and read["cmd_out_completion_ready"]():
+                self.completion(read["cmd_out_completion"]())
+            self.read_error_pulses += read["cmd_csr_read_error"]()
+            # Coverage only: how often a plan went stale and was made again
+            self.replans += read["commit_stale"]()
+            counters = read["cmd_csr_counter_inc"]()
+            self.commands_pulses += (counters >> CNT_COMMANDS) & 1
+            self.insert_fail_pulses += (counters >> CNT_INSERT_FAIL) & 1
+            if counters & ~((1 << CNT_COMMANDS) | (1 << CNT_INSERT_FAIL)):
+                self.fail("counter pulse outside COMMANDS and INSERT_FAIL")
+        ready = 0 if self.in_reset else int(self.rng.random() < self.completion_ready_chance)
+        self.drive["cmd_out_completion_ready"].set(ready)
 
-    async def ar_monitor(self):
-        dut = self.dut
-        was_in_reset = self.in_reset
+    def ar_monitor(self):
+        read = self.read
+        arvalid = read["m_host_arvalid"]()
+        # The edge on which the reset is applied still shows the values
+        # from before it, whichever model runs first
+        if self.in_reset:
+            if self.ar_was_in_reset and arvalid:
+                self.fail("arvalid in reset")
+            self.ar_was_in_reset = True
+            return
+        self.ar_was_in_reset = False
+        if arvalid and self.cycle - self.released_at < WAY_DEPTH:
+            self.fail(f"command read {self.cycle - self.released_at} cycles after reset, "
+                      f"before the table clear of {WAY_DEPTH} cycles has ended")
+        if read["m_host_rvalid"]() and read["m_host_rready"]():
+            self.fetch_cycles.append(self.cycle)
+        if arvalid and read["m_host_arready"]():
+            address = read["m_host_araddr"]()
+            beats = read["m_host_arlen"]() + 1
+            if read["m_host_arid"]() != HOST_ID_CMD_READ:
+                self.fail("wrong read ID")
+            if read["m_host_arsize"]() != 6 or read["m_host_arburst"]() != 1:
+                self.fail("read burst is not INCR of 64-byte beats")
+            if beats > 16 or (address % 4096) + 64 * beats > 4096:
+                self.fail(f"read burst of {beats} beats at {address:#x} breaks a limit")
+            end = self.ring_base + 64 * (1 << self.size_log2)
+            if address < self.ring_base or address + 64 * beats > end or address % 64:
+                self.fail(f"read burst at {address:#x} outside the ring")
+
+    async def models(self):
+        """Neighbour models and monitors, in this order on every rising edge."""
+        self.exact.start()
+        self.rcache.start()
+        self.drive["cmd_out_completion_ready"].set(0)
+        self.ar_was_in_reset = self.in_reset
+        self.marks.start()
+        edge = RisingEdge(self.dut.clk)
         while True:
-            await RisingEdge(dut.clk)
-            # The edge on which the reset is applied still shows the values
-            # from before it, whichever coroutine runs first
-            if self.in_reset:
-                if was_in_reset and value_of(dut.m_host_arvalid):
-                    self.fail("arvalid in reset")
-                was_in_reset = True
-                continue
-            was_in_reset = False
-            if value_of(dut.m_host_arvalid) and self.cycle - self.released_at < WAY_DEPTH:
-                self.fail(f"command read {self.cycle - self.released_at} cycles after reset, "
-                          f"before the table clear of {WAY_DEPTH} cycles has ended")
-            if value_of(dut.m_host_rvalid) and value_of(dut.m_host_rready):
-                self.fetch_cycles.append(self.cycle)
-            if value_of(dut.m_host_arvalid) and value_of(dut.m_host_arready):
-                address = value_of(dut.m_host_araddr)
-                beats = value_of(dut.m_host_arlen) + 1
-                if value_of(dut.m_host_arid) != HOST_ID_CMD_READ:
-                    self.fail("wrong read ID")
-                if value_of(dut.m_host_arsize) != 6 or value_of(dut.m_host_arburst) != 1:
-                    self.fail("read burst is not INCR of 64-byte beats")
-                if beats > 16 or (address % 4096) + 64 * beats > 4096:
-                    self.fail(f"read burst of {beats} beats at {address:#x} breaks a limit")
-                end = self.ring_base + 64 * (1 << self.size_log2)
-                if address < self.ring_base or address + 64 * beats > end or address % 64:
-                    self.fail(f"read burst at {address:#x} outside the ring")
+            await edge
+            self.exact.cycle()
+            self.rcache.cycle()
+            self.completions()
+            self.ar_monitor()
+            self.marks.cycle()
 
     async def start(self, error_host=False):
         from cocotbext.axi import AxiBus, AxiRamRead
@@ -703,11 +740,7 @@ class Env:
                 # Address and data stalls on the host read channels
                 self.memory.ar_channel.set_pause_generator(self.pauses(self.host_pause))
                 self.memory.r_channel.set_pause_generator(self.pauses(self.host_pause))
-        cocotb.start_soon(self.exact.run())
-        cocotb.start_soon(self.rcache.run())
-        cocotb.start_soon(self.completions())
-        cocotb.start_soon(self.ar_monitor())
-        cocotb.start_soon(self.marks.run())
+        cocotb.start_soon(self.models())
         await ClockCycles(dut.clk, 5)
         await self.release_reset()
         # Tests start once the table clear has ended, as software does
