@@ -13,7 +13,11 @@ from cocotb.handle import LogicObject, _GPISetAction, _schedule_write
 
 def reader(handle):
     """Function that returns the value of a port as an unsigned int."""
-    get = handle._handle.get_signal_val_binstr
+    raw = getattr(handle, "_handle", None)
+    if raw is None:
+        # A stand-in object of a port view, with a value of its own
+        return lambda: int(handle.value)
+    get = raw.get_signal_val_binstr
     return lambda: int(get(), 2)
 
 
@@ -46,6 +50,34 @@ class Writer:
             value = format(value, f"0{self.width}b")
         _schedule_write(self.handle, self.setter, _GPISetAction.DEPOSIT, value)
 
-    def forget(self):
-        """Write the next value even if it is unchanged."""
-        self.last = None
+
+def lookup(dut, name):
+    """Handle of a port, or of an inner signal by its dotted path."""
+    handle = dut
+    for part in name.split("."):
+        handle = getattr(handle, part)
+    return handle
+
+
+class Readers(dict):
+    """Readers by port name, each made on its first use, as the handle would be."""
+
+    def __init__(self, dut):
+        super().__init__()
+        self.dut = dut
+
+    def __missing__(self, name):
+        function = self[name] = reader(lookup(self.dut, name))
+        return function
+
+
+class Writers(dict):
+    """Writers by port name, each made on its first use."""
+
+    def __init__(self, dut):
+        super().__init__()
+        self.dut = dut
+
+    def __missing__(self, name):
+        writer = self[name] = Writer(lookup(self.dut, name))
+        return writer

@@ -15,7 +15,7 @@ from cocotb.triggers import ClockCycles, RisingEdge
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
-from bench_signals import Writer, reader  # noqa: E402
+from bench_signals import Readers, Writers  # noqa: E402
 
 from nfm_cmd_models import (  # noqa: E402
     action_fields,
@@ -34,19 +34,6 @@ MEMORY_BYTES = 1 << 20
 ENTRY_VALID_LSB = EXACT_ENTRY.width - 1
 ENTRY_KEY_LSB = ACTION.width
 ENTRY_KEY_MASK = (1 << (ENTRY_VALID_LSB - ENTRY_KEY_LSB)) - 1
-
-# Ports of the per-cycle models
-DRIVEN = ("cmd_exact_op_ready", "exact_cmd_result_valid", "exact_cmd_result",
-          "cmd_rcache_op_ready", "rcache_cmd_done_valid", "rcache_cmd_done_slot",
-          "rcache_cmd_done_exported", "rcache_cmd_done_ring_full", "rcache_cmd_flush_done",
-          "rcache_cmd_fence_passed", "exact_cmd_mark_sequence", "cmd_out_completion_ready")
-SAMPLED = ("cmd_exact_op_valid", "cmd_exact_op_ready", "cmd_exact_op", "cmd_rcache_op_valid",
-           "cmd_rcache_op_ready", "cmd_rcache_op", "cmd_rcache_flush_request",
-           "cmd_rx_mark_request", "cmd_rx_mark_sequence", "cmd_out_completion_valid",
-           "cmd_out_completion", "cmd_out_completion_ready", "cmd_csr_read_error",
-           "cmd_csr_counter_inc", "m_host_arvalid", "m_host_arready", "m_host_araddr",
-           "m_host_arlen", "m_host_arid", "m_host_arsize", "m_host_arburst", "m_host_rvalid",
-           "m_host_rready")
 
 
 def value_of(signal):
@@ -397,9 +384,8 @@ class Env:
         self.dut = dut
         self.depth = depth
         self.rng = random.Random(seed)
-        self.drive = {name: Writer(getattr(dut, name)) for name in DRIVEN}
-        self.read = {name: reader(getattr(dut, name)) for name in SAMPLED}
-        self.read["commit_stale"] = reader(dut.u_engine.commit_stale)
+        self.drive = Writers(dut)
+        self.read = Readers(dut)
         self.hash = FakeHash(seed, list(index_choices))
         self.ring_base = ring_base
         self.size_log2 = size_log2
@@ -668,7 +654,7 @@ class Env:
                 self.completion(read["cmd_out_completion"]())
             self.read_error_pulses += read["cmd_csr_read_error"]()
             # Coverage only: how often a plan went stale and was made again
-            self.replans += read["commit_stale"]()
+            self.replans += read["u_engine.commit_stale"]()
             counters = read["cmd_csr_counter_inc"]()
             self.commands_pulses += (counters >> CNT_COMMANDS) & 1
             self.insert_fail_pulses += (counters >> CNT_INSERT_FAIL) & 1

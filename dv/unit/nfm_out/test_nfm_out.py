@@ -15,6 +15,8 @@ from cocotbext.axi import AxiRamWrite, AxiWriteBus
 from cocotbext.axi.memory import Memory
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+from bench_signals import Readers, Writers  # noqa: E402
 from nfm_out_model import (  # noqa: E402
     ACT_HEADER, ACT_TRIM, ACT_WHOLE, BEAT_BYTES, CHANNELS, CNT_DELIVERED, CNT_HOST_ERROR,
     CNT_RING_FULL, COMPLETION_RING, EXPORT_UNITS, RINGS, UNIT_BYTES, RingModel, completion_entry,
@@ -33,6 +35,8 @@ PORTS_OPEN_CYCLES = 4
 MEMORY_BYTES = 1 << 23
 RING_REGION = 0x40000
 RING_ORIGIN = 0x100000
+RESERVE_READY = tuple(f"out_{issuer}_reserve_ready" for issuer in ISSUERS)
+RESERVE = tuple(f"{issuer}_out_reserve" for issuer in ISSUERS)
 
 
 class ErrorRam(AxiRamWrite):
@@ -56,6 +60,8 @@ class ReorderHost:
 
     def __init__(self, dut, rng, backpressure, latency):
         self.dut = dut
+        self.port_read = Readers(dut)
+        self.port_write = Writers(dut)
         self.rng = rng
         self.backpressure = backpressure
         self.latency = latency
@@ -74,13 +80,13 @@ class ReorderHost:
         self.memory.write(address, data)
 
     def observe(self, cycle):
-        dut = self.dut
-        if int(dut.m_host_awvalid.value) and int(dut.m_host_awready.value):
-            self.bursts.append((int(dut.m_host_awid.value), int(dut.m_host_awaddr.value),
-                                int(dut.m_host_awlen.value) + 1))
-        if int(dut.m_host_wvalid.value) and int(dut.m_host_wready.value):
-            self.beats.append((int(dut.m_host_wdata.value), int(dut.m_host_wstrb.value),
-                               int(dut.m_host_wlast.value)))
+        read = self.port_read
+        if read["m_host_awvalid"]() and read["m_host_awready"]():
+            self.bursts.append((read["m_host_awid"](), read["m_host_awaddr"](),
+                                read["m_host_awlen"]() + 1))
+        if read["m_host_wvalid"]() and read["m_host_wready"]():
+            self.beats.append((read["m_host_wdata"](), read["m_host_wstrb"](),
+                               read["m_host_wlast"]()))
         while self.bursts and len(self.beats) >= self.bursts[0][2]:
             awid, address, count = self.bursts.pop(0)
             for beat in range(count):
@@ -93,14 +99,14 @@ class ReorderHost:
             due = max(cycle + self.rng.randint(1, self.latency), self.last_due.get(awid, 0) + 1)
             self.last_due[awid] = due
             self.responses.append((due, awid))
-        if self.presented is not None and int(dut.m_host_bready.value):
+        if self.presented is not None and read["m_host_bready"]():
             self.responses.remove(self.presented)
             self.presented = None
 
-    def drive(self, cycle):
-        dut = self.dut
-        dut.m_host_awready.value = int(self.rng.random() >= self.backpressure)
-        dut.m_host_wready.value = int(self.rng.random() >= self.backpressure)
+    def drive_cycle(self, cycle):
+        drive = self.port_write
+        drive["m_host_awready"].set(int(self.rng.random() >= self.backpressure))
+        drive["m_host_wready"].set(int(self.rng.random() >= self.backpressure))
         if self.presented is None:
             heads = {}
             for response in self.responses:
@@ -110,9 +116,9 @@ class ReorderHost:
                 self.presented = self.rng.choice(ready)
                 if self.presented != self.responses[0]:
                     self.reordered += 1
-        dut.m_host_bvalid.value = int(self.presented is not None)
-        dut.m_host_bid.value = self.presented[1] if self.presented else 0
-        dut.m_host_bresp.value = 0
+        drive["m_host_bvalid"].set(int(self.presented is not None))
+        drive["m_host_bid"].set(self.presented[1] if self.presented else 0)
+        drive["m_host_bresp"].set(0)
 
 
 class Env:
@@ -121,6 +127,8 @@ class Env:
     def __init__(self, dut, seed, ring_sizes, backpressure=0.0, b_delay=0.0, frame_gap=0.0,
                  reorder_latency=0):
         self.dut = dut
+        self.read = Readers(dut)
+        self.drive = Writers(dut)
         self.rng = random.Random(seed)
         self.ring_sizes = ring_sizes
         self.backpressure = backpressure
@@ -198,6 +206,7 @@ class Env:
         self.completion_stalls = 0
         self.bursts = 0
         self.tails = [0] * RINGS
+        self.tails_seen = None
         self.size_override = {}
 
     # -------------------------------------------------------------------------
@@ -211,7 +220,7 @@ class Env:
             field = pack([(ring.base, 64), (size_log2, 5), (ring.head, 32), (int(ring.enable), 1)])
             ring.drive_enable(self.cycle)
             value |= field << (RING_CONFIG_W * ring.index)
-        self.dut.csr_ring_config.value = value
+        self.drive["csr_ring_config"].set(value)
 
     def enable_rings(self, rings):
         for index in rings:
@@ -253,34 +262,35 @@ class Env:
                                  "info": self.rng.getrandbits(64)})
 
     def drive_delivery(self):
-        dut = self.dut
+        drive = self.drive
         if not self.delivery_valid and self.deliveries and self.rng.random() >= self.frame_gap:
             delivery = self.deliveries[0]
-            dut.exact_out_delivery.value = pack([
+            drive["exact_out_delivery"].set(pack([
                 (delivery["kind"], 3), (delivery["channel"], 4), (delivery["trim"], 14),
                 (delivery["handle"], 11), (delivery["frame_len"], 14), (delivery["rx_port"], 1),
-                (delivery["timestamp"], 64), (delivery["match"], 2), (delivery["phdr"], 384)])
+                (delivery["timestamp"], 64), (delivery["match"], 2), (delivery["phdr"], 384)]))
             self.delivery_valid = True
-        dut.exact_out_delivery_valid.value = int(self.delivery_valid)
+        drive["exact_out_delivery_valid"].set(int(self.delivery_valid))
 
     def drive_completion(self):
-        dut = self.dut
+        drive = self.drive
         if not self.completion_valid and self.completions:
             completion = self.completions[0]
-            dut.cmd_out_completion.value = pack([(completion["tag"], 32), (completion["status"], 8),
-                                                 (completion["info"], 64)])
+            drive["cmd_out_completion"].set(pack([(completion["tag"], 32),
+                                                  (completion["status"], 8),
+                                                  (completion["info"], 64)]))
             self.completion_valid = True
-        dut.cmd_out_completion_valid.value = int(self.completion_valid)
+        drive["cmd_out_completion_valid"].set(int(self.completion_valid))
 
     def drive_reservations(self):
         """The export issuers take reservations while nfm_out offers them, and each reserved
         operation reaches the claim stage after a random trip through the record path."""
-        dut = self.dut
+        drive = self.drive
         ready = self.reserve_ready()
-        for issuer in ISSUERS:
+        for issuer, port in zip(ISSUERS, RESERVE):
             take = 0
             if issuer not in self.issuers:
-                getattr(dut, f"{issuer}_out_reserve").value = 0
+                drive[port].set(0)
                 continue
             if self.reserve_rate and self.rng.random() < self.reserve_rate:
                 if ready:
@@ -295,13 +305,13 @@ class Env:
                     self.reserve_waits += 1
                     if self.room() >= RESERVE_ISSUERS + 3:
                         self.waits_with_room += 1
-            getattr(dut, f"{issuer}_out_reserve").value = take
+            drive[port].set(take)
 
     def reserve_ready(self):
         """Values read here are those of the cycle that just ended, so the registered ready
         of the coming cycle is taken from its input, and checked against the port later."""
-        dut = self.dut
-        ready = int(dut.port_enable_q.value) and int(dut.open_next.value) >= RESERVE_ISSUERS
+        read = self.read
+        ready = read["port_enable_q"]() and read["open_next"]() >= RESERVE_ISSUERS
         self.ready_predicted = ready
         return ready
 
@@ -313,10 +323,10 @@ class Env:
         return ENTRY_DEPTH - queued - self.reserved
 
     def drive_claim_and_export(self):
-        dut = self.dut
+        drive = self.drive
         # One reserved operation a cycle reaches the claim stage. One that needs no export,
         # or whose claim is refused, returns its reservation in the next cycle.
-        dut.exec_out_reserve_return.value = int(self.return_next)
+        drive["exec_out_reserve_return"].set(int(self.return_next))
         if self.return_next:
             self.reserved -= 1
             self.returns += 1
@@ -330,18 +340,18 @@ class Env:
                 self.claim_channel = op["channel"]
             else:
                 self.return_next = True
-        dut.exec_out_claim_valid.value = int(self.claim_channel is not None)
-        dut.exec_out_claim_channel.value = self.claim_channel or 0
+        drive["exec_out_claim_valid"].set(int(self.claim_channel is not None))
+        drive["exec_out_claim_channel"].set(self.claim_channel or 0)
         self.export_now = None
         due = [export for export in self.exports if export["due"] <= self.cycle]
         if due:
             self.export_now = due[0]
             self.exports.remove(due[0])
             export = self.export_now
-            dut.exec_out_export.value = pack([(export["record"], 20), (export["channel"], 4),
-                                              (export["reason"], 8), (export["timestamp"], 64),
-                                              (export["image"], 512)])
-        dut.exec_out_export_valid.value = int(self.export_now is not None)
+            drive["exec_out_export"].set(pack([(export["record"], 20), (export["channel"], 4),
+                                               (export["reason"], 8), (export["timestamp"], 64),
+                                               (export["image"], 512)]))
+        drive["exec_out_export_valid"].set(int(self.export_now is not None))
         if self.export_now is not None:
             self.reserved -= 1
 
@@ -350,19 +360,19 @@ class Env:
     # -------------------------------------------------------------------------
 
     def drive_pbuf(self):
-        dut = self.dut
+        drive = self.drive
         # Long stalls now and then, so that the read and free queues fill
         stalled = self.backpressure and self.cycle % 300 < 40
-        dut.out_pbuf_read_ready.value = int(not stalled and self.rng.random() >= self.backpressure)
-        dut.out_pbuf_free_ready.value = int(not stalled and self.rng.random() >= self.backpressure)
+        drive["out_pbuf_read_ready"].set(int(not stalled and self.rng.random() >= self.backpressure))
+        drive["out_pbuf_free_ready"].set(int(not stalled and self.rng.random() >= self.backpressure))
         if not self.data_valid and self.read_beats and self.read_beats[0][0] <= self.cycle:
             if self.rng.random() >= self.backpressure:
                 _, data, keep, last = self.read_beats[0]
-                dut.pbuf_out_data_data.value = data
-                dut.pbuf_out_data_keep.value = keep
-                dut.pbuf_out_data_last.value = last
+                drive["pbuf_out_data_data"].set(data)
+                drive["pbuf_out_data_keep"].set(keep)
+                drive["pbuf_out_data_last"].set(last)
                 self.data_valid = True
-        dut.pbuf_out_data_valid.value = int(self.data_valid)
+        drive["pbuf_out_data_valid"].set(int(self.data_valid))
 
     def queue_read(self, handle, count):
         frame = self.frames.get(handle)
@@ -433,15 +443,15 @@ class Env:
     # -------------------------------------------------------------------------
 
     def observe(self):
-        dut = self.dut
+        read = self.read
         cycle = self.cycle - 1
         if self.host is not None:
             self.host.observe(cycle)
 
         # Registered reservation ready, as predicted when the cycle was driven
         if self.ready_predicted is not None:
-            for issuer in ISSUERS:
-                seen = int(getattr(dut, f"out_{issuer}_reserve_ready").value)
+            for name, issuer in zip(RESERVE_READY, ISSUERS):
+                seen = read[name]()
                 assert seen == self.ready_predicted, f"{issuer} reservation ready {seen}"
 
         # Delivery port accepted last cycle is decided in this one
@@ -451,52 +461,56 @@ class Env:
             self.decide(decided, cycle)
 
         # Claims see the space a delivery of the same cycle leaves
-        claim_valid = int(dut.exec_out_claim_valid.value)
+        claim_valid = read["exec_out_claim_valid"]()
         if claim_valid:
-            self.check_claim(int(dut.exec_out_claim_channel.value),
-                             int(dut.out_exec_claim_grant.value), cycle)
+            self.check_claim(read["exec_out_claim_channel"](),
+                             read["out_exec_claim_grant"](), cycle)
         else:
-            assert int(dut.out_exec_claim_grant.value) == 0, "grant without claim"
+            assert read["out_exec_claim_grant"]() == 0, "grant without claim"
 
         # Completions
-        if self.completion_valid and not int(dut.cmd_out_completion_ready.value):
-            ring = self.rings[COMPLETION_RING]
-            if ring.enabled(cycle) and ring.free_units(cycle) < 1:
-                self.completion_stalls += 1
-        if self.completion_valid and int(dut.cmd_out_completion_ready.value):
-            ring = self.rings[COMPLETION_RING]
-            assert ring.enabled(cycle) and ring.free_units(cycle) >= 1, "completion accepted into a full ring"
-            ring.reserve += 1
-            completion = self.completions.pop(0)
-            ring.place(completion_entry(completion))
-            self.completion_sent.append(cycle)
-            self.completion_valid = False
+        if self.completion_valid:
+            completion_ready = read["cmd_out_completion_ready"]()
+            if not completion_ready:
+                ring = self.rings[COMPLETION_RING]
+                if ring.enabled(cycle) and ring.free_units(cycle) < 1:
+                    self.completion_stalls += 1
+            else:
+                ring = self.rings[COMPLETION_RING]
+                assert ring.enabled(cycle) and ring.free_units(cycle) >= 1, \
+                    "completion accepted into a full ring"
+                ring.reserve += 1
+                completion = self.completions.pop(0)
+                ring.place(completion_entry(completion))
+                self.completion_sent.append(cycle)
+                self.completion_valid = False
 
         # Exports arriving last cycle take their place in this one
-        if int(dut.exec_out_export_valid.value):
-            assert int(dut.exact_out_delivery_ready.value) == 0, "delivery accepted beside an export"
+        delivery_ready = read["exact_out_delivery_ready"]()
+        if read["exec_out_export_valid"]():
+            assert delivery_ready == 0, "delivery accepted beside an export"
             export = self.last_export
             ring = self.rings[export["channel"]]
             ring.credits -= 1
             ring.place(export_entry(export))
 
         # Delivery port
-        if self.delivery_valid and int(dut.exact_out_delivery_ready.value):
+        if self.delivery_valid and delivery_ready:
             self.decision = self.deliveries.pop(0)
             self.delivery_valid = False
             self.accepted += 1
 
         # Packet buffer ports
-        if int(dut.out_pbuf_read_valid.value) and int(dut.out_pbuf_read_ready.value):
-            handle = int(dut.out_pbuf_read_handle.value)
-            self.queue_read(handle, int(dut.out_pbuf_read_byte_count.value))
-        if self.data_valid and int(dut.pbuf_out_data_ready.value):
+        if read["out_pbuf_read_valid"]() and read["out_pbuf_read_ready"]():
+            handle = read["out_pbuf_read_handle"]()
+            self.queue_read(handle, read["out_pbuf_read_byte_count"]())
+        if self.data_valid and read["pbuf_out_data_ready"]():
             _, _, _, last = self.read_beats.pop(0)
             self.data_valid = False
             if last:
                 self.release_handle(self.read_queue.pop(0))
-        if int(dut.out_pbuf_free_valid.value) and int(dut.out_pbuf_free_ready.value):
-            handle = int(dut.out_pbuf_free_handle.value)
+        if read["out_pbuf_free_valid"]() and read["out_pbuf_free_ready"]():
+            handle = read["out_pbuf_free_handle"]()
             assert handle in self.frames, f"free of unknown handle {handle}"
             owner = self.owner[handle]
             assert owner not in self.handle_fate, f"handle {handle} used twice"
@@ -504,23 +518,26 @@ class Env:
             self.release_handle(handle)
 
         # Host bus rules
-        if int(dut.m_host_awvalid.value) and int(dut.m_host_awready.value):
-            self.check_burst(int(dut.m_host_awid.value), int(dut.m_host_awaddr.value),
-                             int(dut.m_host_awlen.value), int(dut.m_host_awsize.value),
-                             int(dut.m_host_awburst.value))
-        if int(dut.m_host_wvalid.value) and int(dut.m_host_wready.value):
+        if read["m_host_awvalid"]() and read["m_host_awready"]():
+            self.check_burst(read["m_host_awid"](), read["m_host_awaddr"](),
+                             read["m_host_awlen"](), read["m_host_awsize"](),
+                             read["m_host_awburst"]())
+        if read["m_host_wvalid"]() and read["m_host_wready"]():
             self.write_beats += 1
-        if int(dut.m_host_bvalid.value) and int(dut.m_host_bready.value) and int(dut.m_host_bresp.value):
+        if read["m_host_bvalid"]() and read["m_host_bready"]() and read["m_host_bresp"]():
             self.b_errors += 1
 
         # Counters, tails and interrupts
-        increments = int(dut.out_csr_counter_inc.value)
+        increments = read["out_csr_counter_inc"]()
         while increments:
             low = increments & -increments
             self.counters[low.bit_length() - 1] += 1
             increments ^= low
-        tails = int(dut.out_csr_ring_tail.value)
-        irq = int(dut.out_csr_ring_irq.value)
+        tails = read["out_csr_ring_tail"]()
+        irq = read["out_csr_ring_irq"]()
+        # With no interrupt and the tails of the last cycle, no ring has moved
+        if not irq and tails == self.tails_seen:
+            return
         for ring in self.rings:
             tail = (tails >> (32 * ring.index)) & 0xFFFFFFFF
             moved = tail != self.tails[ring.index]
@@ -535,6 +552,7 @@ class Env:
             if moved:
                 self.tails[ring.index] = tail
                 self.tail_moved(ring, tail)
+        self.tails_seen = tails
 
     def decide(self, delivery, cycle):
         ring = self.rings[delivery["channel"]]
@@ -598,7 +616,7 @@ class Env:
 
     def drive_cycle(self):
         if self.host is not None:
-            self.host.drive(self.cycle)
+            self.host.drive_cycle(self.cycle)
         self.drive_heads()
         self.drive_delivery()
         self.drive_completion()
@@ -689,21 +707,22 @@ class Env:
 async def start(dut, seed, ring_sizes=None, backpressure=0.0, b_delay=0.0, frame_gap=0.0,
                 reorder_latency=0, env_class=None):
     cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
+    dut.rst_n.value = 0
+    env_class = env_class or Env
+    env = env_class(dut, seed, ring_sizes or [14] * RINGS, backpressure, b_delay, frame_gap,
+                    reorder_latency)
+    # Every write of these ports goes through the writers of the environment
     for name in ("exact_out_delivery_valid", "exec_out_claim_valid", "exec_out_export_valid",
                  "export_out_reserve", "cmd_out_reserve", "exec_out_reserve_return",
                  "cmd_out_completion_valid", "pbuf_out_data_valid", "out_pbuf_read_ready",
                  "out_pbuf_free_ready", "exact_out_delivery", "exec_out_claim_channel",
                  "exec_out_export", "cmd_out_completion", "pbuf_out_data_data", "pbuf_out_data_keep",
                  "pbuf_out_data_last", "csr_ring_config"):
-        getattr(dut, name).value = 0
-    dut.rst_n.value = 0
-    env_class = env_class or Env
-    env = env_class(dut, seed, ring_sizes or [14] * RINGS, backpressure, b_delay, frame_gap,
-                    reorder_latency)
+        env.drive[name].set(0)
     if reorder_latency:
-        dut.m_host_awready.value = 0
-        dut.m_host_wready.value = 0
-        dut.m_host_bvalid.value = 0
+        env.host.port_write["m_host_awready"].set(0)
+        env.host.port_write["m_host_wready"].set(0)
+        env.host.port_write["m_host_bvalid"].set(0)
     env.fates_expected = {}
     env.last_export = None
     env.drive_config()
@@ -908,7 +927,7 @@ async def test_reserve_pool_and_reset(dut):
     dut.rst_n.value = 0
     for name in ("export_out_reserve", "cmd_out_reserve", "exec_out_reserve_return",
                  "exec_out_claim_valid", "exec_out_export_valid"):
-        getattr(dut, name).value = 0
+        env.drive[name].set(0)
     for _ in range(3):
         await RisingEdge(dut.clk)
         check_idle_in_reset(dut)
@@ -1095,7 +1114,7 @@ async def test_reset_mid_traffic(dut):
     for name in ("exact_out_delivery_valid", "exec_out_claim_valid", "exec_out_export_valid",
                  "export_out_reserve", "cmd_out_reserve", "exec_out_reserve_return",
                  "cmd_out_completion_valid", "pbuf_out_data_valid"):
-        getattr(dut, name).value = 0
+        env.drive[name].set(0)
     for _ in range(4):
         await RisingEdge(dut.clk)
         check_idle_in_reset(dut)

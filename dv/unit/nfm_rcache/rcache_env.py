@@ -14,7 +14,7 @@ from cocotb.triggers import FallingEdge, ReadOnly, Timer
 from rcache_model import RECORD_BYTES, ROP_FENCE, RecordModel
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
-from bench_signals import Writer, reader  # noqa: E402
+from bench_signals import Readers, Writers  # noqa: E402
 
 PERIOD_NS = 2
 DRAM_LATENCY = 115
@@ -22,25 +22,9 @@ OP_WIDTH = 117
 EXPORT_WIDTH = 608
 WRITE_ID_BASE = 64
 
-# Ports driven and sampled every cycle
-DRIVEN = ("ptp_time", "csr_exec_inactive_timeout", "csr_exec_active_timeout",
-          "exact_rcache_op_valid", "exact_rcache_op", "cmd_rcache_op_valid", "cmd_rcache_op",
-          "export_rcache_op_valid", "export_rcache_op", "cmd_rcache_flush_request",
-          "out_exec_claim_grant", "m_dram_arready", "m_dram_awready", "m_dram_wready",
-          "m_dram_rvalid", "m_dram_rid", "m_dram_rdata", "m_dram_rresp", "m_dram_rlast",
-          "m_dram_bvalid", "m_dram_bid", "m_dram_bresp", "out_exec_claim_ready",
-          "csr_rcache_dram_base")
-SAMPLED = ("exec_out_claim_valid", "exec_out_claim_channel", "exact_rcache_op_ready",
-           "fifo_count", "arb_fifo_ready", "fifo_arb_valid", "cmd_rcache_op_ready",
-           "export_rcache_op_ready", "rcache_cmd_fence_passed", "rcache_cmd_flush_done",
-           "exec_out_export_valid", "exec_out_export", "rcache_cmd_done_valid",
-           "rcache_cmd_done_slot", "rcache_cmd_done_exported", "rcache_cmd_done_ring_full",
-           "rcache_csr_counter_inc", "rcache_csr_dram_read_error",
-           "rcache_csr_dram_write_error", "track_tag_valid", "m_dram_arvalid", "m_dram_arid",
-           "m_dram_araddr", "m_dram_rready", "m_dram_awvalid", "m_dram_awid", "m_dram_awaddr",
-           "m_dram_wvalid", "m_dram_wstrb", "m_dram_wlast", "m_dram_wdata", "m_dram_bready",
-           "out_exec_claim_grant", "m_dram_arready", "m_dram_awready", "m_dram_wready")
 BURST_FIELDS = ("len", "size", "burst", "cache", "prot", "lock")
+BURST_PORTS = {channel: [f"m_dram_{channel}{name}" for name in BURST_FIELDS]
+               for channel in ("ar", "aw")}
 BURST_EXPECTED = (0, 6, 1, 3, 0, 0)
 
 # Sizes of the build under test, as "sets,ways,trackers,records"
@@ -172,10 +156,8 @@ class Env:
         self.tracker_born = {}
         self.tracker_busy = 0
         self.tracker_life_max = 0
-        self.drive = {name: Writer(getattr(dut, name)) for name in DRIVEN}
-        self.read = {name: reader(getattr(dut, name)) for name in SAMPLED}
-        self.burst_fields = {channel: [reader(getattr(dut, f"m_dram_{channel}{name}"))
-                                       for name in BURST_FIELDS] for channel in ("ar", "aw")}
+        self.drive = Writers(dut)
+        self.read = Readers(dut)
         self.packet_word = self.command_word = self.check_word = 0
 
     # -------------------------------------------------------------------------
@@ -438,7 +420,8 @@ class Env:
             dram.b_head = None
 
     def check_burst(self, channel):
-        values = tuple(field() for field in self.burst_fields[channel])
+        read = self.read
+        values = tuple(read[name]() for name in BURST_PORTS[channel])
         if values != BURST_EXPECTED:
             raise CheckFailure(f"{channel} fields {dict(zip(BURST_FIELDS, values))}")
 
