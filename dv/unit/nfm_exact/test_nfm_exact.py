@@ -14,6 +14,8 @@ from cocotb.triggers import FallingEdge, ReadOnly, Timer
 
 REPO = Path(__file__).resolve().parents[3]
 sys.path.insert(0, str(REPO / "tools"))
+sys.path.insert(0, str(REPO / "dv" / "unit"))
+from bench_signals import Readers, Writers  # noqa: E402
 from gen_hash_table import matrices  # noqa: E402
 
 # =============================================================================
@@ -195,6 +197,9 @@ class Bench:
 
     def __init__(self, dut, seed):
         self.dut = dut
+        self.port_read = Readers(dut)
+        self.port_write = Writers(dut)
+        self.item_width = len(dut.item_s3_q)
         self.rng = random.Random(seed)
         self.model = TableModel()
         self.packets = deque()
@@ -396,8 +401,8 @@ class Bench:
     # Cycle loop
     # -------------------------------------------------------------------------
 
-    def drive(self):
-        dut = self.dut
+    def drive_cycle(self):
+        drive = self.port_write
         if self.sequence and self.packet_presented is None and self.op_presented is None:
             # One item at a time, so packets and ops alternate in adjacent slots
             target, item = self.sequence.popleft()
@@ -408,25 +413,25 @@ class Bench:
                 item = {**self.packet(0, marker=1), "rule_mark": 1, "mark_sequence": item[1]}
             elif isinstance(item, tuple):
                 self.default_word = item[1]
-                dut.csr_exact_default_action.value = item[1]
+                drive["csr_exact_default_action"].set(item[1])
                 item = self.packet(0, marker=1)
             self.packet_presented = item
-            dut.parse_exact_parsed.value = pack(PARSED_FIELDS, item)
-        dut.parse_exact_valid.value = int(self.packet_presented is not None)
+            drive["parse_exact_parsed"].set(pack(PARSED_FIELDS, item))
+        drive["parse_exact_valid"].set(int(self.packet_presented is not None))
         if self.op_presented is None and self.ops and self.rng.random() < self.op_rate:
             self.op_presented = self.ops.popleft()
             self.op_since = self.cycle
             self.op_slots = 0
-            dut.cmd_exact_op.value = pack(OP_FIELDS, self.op_presented)
-        dut.cmd_exact_op_valid.value = int(self.op_presented is not None)
-        dut.exact_rcache_op_ready.value = int(self.rng.random() < self.ready_rate["rcache"])
-        dut.exact_out_delivery_ready.value = int(self.rng.random() < self.ready_rate["out"])
-        dut.exact_pbuf_free_ready.value = int(self.rng.random() < self.ready_rate["free"])
+            drive["cmd_exact_op"].set(pack(OP_FIELDS, self.op_presented))
+        drive["cmd_exact_op_valid"].set(int(self.op_presented is not None))
+        drive["exact_rcache_op_ready"].set(int(self.rng.random() < self.ready_rate["rcache"]))
+        drive["exact_out_delivery_ready"].set(int(self.rng.random() < self.ready_rate["out"]))
+        drive["exact_pbuf_free_ready"].set(int(self.rng.random() < self.ready_rate["free"]))
 
     def sample(self):
-        dut = self.dut
-        packet_ready = int(dut.parse_exact_ready.value)
-        op_ready = int(dut.cmd_exact_op_ready.value)
+        read = self.port_read
+        packet_ready = read["parse_exact_ready"]()
+        op_ready = read["cmd_exact_op_ready"]()
         packet_taken = self.packet_presented is not None and packet_ready
         op_taken = self.op_presented is not None and op_ready
         assert not (packet_taken and op_taken), f"cycle {self.cycle}: two items in one slot"
@@ -445,17 +450,17 @@ class Bench:
         elif self.op_presented is not None and packet_ready:
             # A slot in which the lookup stream moved without this op
             self.op_slots += 1
-        if int(dut.exact_rcache_op_valid.value) and int(dut.exact_rcache_op_ready.value):
-            self.check_rcache(int(dut.exact_rcache_op.value))
-        if int(dut.exact_out_delivery_valid.value) and int(dut.exact_out_delivery_ready.value):
-            self.check_out(int(dut.exact_out_delivery.value))
-        if int(dut.exact_pbuf_free_valid.value) and int(dut.exact_pbuf_free_ready.value):
-            self.check_free(int(dut.exact_pbuf_free_handle.value))
-        if int(dut.exact_cmd_result_valid.value):
-            self.check_result(int(dut.exact_cmd_result.value))
-        if int(dut.exact_csr_commit_done.value):
+        if read["exact_rcache_op_valid"]() and read["exact_rcache_op_ready"]():
+            self.check_rcache(read["exact_rcache_op"]())
+        if read["exact_out_delivery_valid"]() and read["exact_out_delivery_ready"]():
+            self.check_out(read["exact_out_delivery"]())
+        if read["exact_pbuf_free_valid"]() and read["exact_pbuf_free_ready"]():
+            self.check_free(read["exact_pbuf_free_handle"]())
+        if read["exact_cmd_result_valid"]():
+            self.check_result(read["exact_cmd_result"]())
+        if read["exact_csr_commit_done"]():
             self.commits += 1
-        counts = int(dut.exact_csr_count.value)
+        counts = read["exact_csr_count"]()
         if counts:
             for index in COUNTED:
                 if (counts >> index) & 1:
@@ -467,11 +472,11 @@ class Bench:
 
         The read point is watched inside the pipeline: a packet in stage 3 that
         advances has been looked up by the next edge."""
-        dut = self.dut
-        advance = int(dut.stage_advance.value)
+        read = self.port_read
+        advance = read["stage_advance"]()
         for _, _, _, stalls in self.marks_taken[self.marks_covered:]:
             stalls.append(1 - advance)
-        sequence = int(dut.exact_cmd_mark_sequence.value)
+        sequence = read["exact_cmd_mark_sequence"]()
         if sequence != self.mark_sequence:
             newest = None
             for index in range(self.marks_covered, len(self.marks_taken)):
@@ -491,14 +496,13 @@ class Bench:
             self.mark_sequence = sequence
             if self.on_mark:
                 self.on_mark(sequence)
-        value = dut.item_s3_q.value
-        if advance and int(dut.item_valid_s3_q.value) \
-                and int(value) >> (len(value) - 3) == ITEM_PACKET:
+        if advance and read["item_valid_s3_q"]() \
+                and read["item_s3_q"]() >> (self.item_width - 3) == ITEM_PACKET:
             self.read_point_packets += 1
 
     async def step(self):
         await FallingEdge(self.dut.clk)
-        self.drive()
+        self.drive_cycle()
         await ReadOnly()
         self.sample()
         self.cycle += 1
@@ -865,7 +869,7 @@ async def reset_mid_stream(dut):
     for key in keys:
         bench.send_packet(key)
     release = bench.cycle
-    bench.drive()
+    bench.drive_cycle()
     await ReadOnly()
     bench.sample()
     bench.cycle += 1
