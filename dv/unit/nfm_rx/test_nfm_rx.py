@@ -12,6 +12,9 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly
 
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+from bench_signals import Readers, Writers  # noqa: E402
+
 BEAT_BYTES = 64
 WINDOW_BYTES = 256
 MIN_FRAME = 60
@@ -52,6 +55,10 @@ MARK_ITEM_BOUND = 2 * (2 * (FIFO_FRAMES + 1) + 2) + MARK_DELAY + 1
 MARK_CYCLE_BOUND = MARK_ITEM_BOUND + MARK_DELAY + 4
 
 LINE_BYTES_PER_CYCLE = 100e9 / 8 / 575e6
+
+# MAC stream ports of each port, in the order they are driven
+MAC_PORTS = [tuple(f"mac{port}_rx_{name}" for name in ("tdata", "tkeep", "tlast", "tuser", "tvalid"))
+             for port in range(PORTS)]
 
 
 def ptp_at(cycle):
@@ -163,6 +170,8 @@ class MacPort:
 class Bench:
     def __init__(self, dut, seed, parse_ready_share=1.0, data_ready_share=1.0):
         self.dut = dut
+        self.read = Readers(dut)
+        self.drive = Writers(dut)
         self.random = random.Random(seed)
         self.cycle = 0
         self.macs = [MacPort(self, port) for port in range(PORTS)]
@@ -224,25 +233,25 @@ class Bench:
         raise AssertionError("tready not raised within the initialization bound")
 
     def idle_inputs(self):
-        dut = self.dut
+        drive = self.drive
         for port in range(PORTS):
-            getattr(dut, f"mac{port}_rx_tvalid").value = 0
-            getattr(dut, f"mac{port}_rx_tdata").value = 0
-            getattr(dut, f"mac{port}_rx_tkeep").value = 0
-            getattr(dut, f"mac{port}_rx_tlast").value = 0
-            getattr(dut, f"mac{port}_rx_tuser").value = 0
-        dut.ptp_time.value = 0
-        dut.csr_rx_max_frame.value = MAX_FRAME_RESET
-        dut.csr_rx_commit_request.value = 0
-        dut.cmd_rx_mark_request.value = 0
-        dut.cmd_rx_mark_sequence.value = 0
-        dut.rx_parse_ready.value = 0
-        dut.exact_pbuf_free_valid.value = 0
-        dut.exact_pbuf_free_handle.value = 0
-        dut.out_pbuf_read_valid.value = 0
-        dut.out_pbuf_read_handle.value = 0
-        dut.out_pbuf_read_byte_count.value = 0
-        dut.pbuf_out_data_ready.value = 0
+            drive[f"mac{port}_rx_tvalid"].set(0)
+            drive[f"mac{port}_rx_tdata"].set(0)
+            drive[f"mac{port}_rx_tkeep"].set(0)
+            drive[f"mac{port}_rx_tlast"].set(0)
+            drive[f"mac{port}_rx_tuser"].set(0)
+        drive["ptp_time"].set(0)
+        drive["csr_rx_max_frame"].set(MAX_FRAME_RESET)
+        drive["csr_rx_commit_request"].set(0)
+        drive["cmd_rx_mark_request"].set(0)
+        drive["cmd_rx_mark_sequence"].set(0)
+        drive["rx_parse_ready"].set(0)
+        drive["exact_pbuf_free_valid"].set(0)
+        drive["exact_pbuf_free_handle"].set(0)
+        drive["out_pbuf_read_valid"].set(0)
+        drive["out_pbuf_read_handle"].set(0)
+        drive["out_pbuf_read_byte_count"].set(0)
+        drive["pbuf_out_data_ready"].set(0)
 
     def frame_done(self, port, frame):
         frame.fate = model_fate(frame)
@@ -256,7 +265,7 @@ class Bench:
             self.mark_planned.add(frame.last_cycle + frame.mark_delay)
 
     def collect_counts(self):
-        value = int(self.dut.rx_csr_counter_inc.value)
+        value = self.read["rx_csr_counter_inc"]()
         index = 0
         while value:
             if value & 1:
@@ -327,29 +336,27 @@ class Bench:
 
     async def step(self):
         dut = self.dut
+        read, drive = self.read, self.drive
         await FallingEdge(dut.clk)
         self.cycle += 1
         self.collect_counts()
-        if int(dut.rx_csr_commit_inserted.value):
+        if read["rx_csr_commit_inserted"]():
             self.inserted_pulses += 1
             if self.pending_max is not None:
                 self.max_frame = self.pending_max
                 self.pending_max = None
 
-        dut.ptp_time.value = ptp_at(self.cycle)
-        ready = int(dut.rx_mac0_tready.value), int(dut.rx_mac1_tready.value)
+        drive["ptp_time"].set(ptp_at(self.cycle))
+        ready = read["rx_mac0_tready"](), read["rx_mac1_tready"]()
         valids = []
-        for port, mac in enumerate(self.macs):
-            data, keep, last, user, valid = mac.drive(self.cycle)
-            getattr(dut, f"mac{port}_rx_tdata").value = data
-            getattr(dut, f"mac{port}_rx_tkeep").value = keep
-            getattr(dut, f"mac{port}_rx_tlast").value = last
-            getattr(dut, f"mac{port}_rx_tuser").value = user
-            getattr(dut, f"mac{port}_rx_tvalid").value = valid
-            valids.append(valid)
+        for names, mac in zip(MAC_PORTS, self.macs):
+            values = mac.drive(self.cycle)
+            for name, value in zip(names, values):
+                drive[name].set(value)
+            valids.append(values[4])
 
-        dut.csr_rx_max_frame.value = self.csr_max_frame
-        dut.csr_rx_commit_request.value = int(self.commit_request)
+        drive["csr_rx_max_frame"].set(self.csr_max_frame)
+        drive["csr_rx_commit_request"].set(int(self.commit_request))
         self.commit_request = False
 
         # A request may be tied to a last beat presented in this cycle
@@ -361,23 +368,23 @@ class Bench:
         request = self.mark_request or self.cycle in self.mark_planned
         self.mark_planned.discard(self.cycle)
         self.mark_request = False
-        dut.cmd_rx_mark_request.value = int(request)
-        dut.cmd_rx_mark_sequence.value = (len(self.mark_requests) + int(request)) & 0xFF
+        drive["cmd_rx_mark_request"].set(int(request))
+        drive["cmd_rx_mark_sequence"].set((len(self.mark_requests) + int(request)) & 0xFF)
 
         parse_ready = self.random.random() < self.parse_ready_share
-        dut.rx_parse_ready.value = int(parse_ready)
+        drive["rx_parse_ready"].set(int(parse_ready))
 
         if not self.read_valid and self.reads:
             self.read_valid = True
         if self.read_valid:
             handle, count, _ = self.reads[0]
-            dut.out_pbuf_read_valid.value = 1
-            dut.out_pbuf_read_handle.value = handle
-            dut.out_pbuf_read_byte_count.value = count
+            drive["out_pbuf_read_valid"].set(1)
+            drive["out_pbuf_read_handle"].set(handle)
+            drive["out_pbuf_read_byte_count"].set(count)
         else:
-            dut.out_pbuf_read_valid.value = 0
+            drive["out_pbuf_read_valid"].set(0)
         data_ready = self.random.random() < self.data_ready_share
-        dut.pbuf_out_data_ready.value = int(data_ready)
+        drive["pbuf_out_data_ready"].set(int(data_ready))
 
         await ReadOnly()
 
@@ -386,9 +393,9 @@ class Bench:
                 mac.accepted(self.cycle)
         if request:
             self.mark_requests.append((self.cycle, list(self.frames_taken), self.items_out))
-        if parse_ready and int(dut.rx_parse_valid.value):
-            self.check_desc(int(dut.rx_parse_desc.value))
-        if self.read_valid and int(dut.out_pbuf_read_ready.value):
+        if parse_ready and read["rx_parse_valid"]():
+            self.check_desc(read["rx_parse_desc"]())
+        if self.read_valid and read["out_pbuf_read_ready"]():
             _, count, data = self.reads.popleft()
             chunks = (count + BEAT_BYTES - 1) // BEAT_BYTES
             for index in range(chunks):
@@ -396,12 +403,12 @@ class Bench:
                 self.expected_beats.append((int.from_bytes(chunk, "little"), full_keep(len(chunk)),
                                             index == chunks - 1))
             self.read_valid = False
-        if data_ready and int(dut.pbuf_out_data_valid.value):
+        if data_ready and read["pbuf_out_data_valid"]():
             assert self.expected_beats, "unexpected buffer beat"
             data, keep, last = self.expected_beats.popleft()
-            assert int(dut.pbuf_out_data_keep.value) == keep
-            assert int(dut.pbuf_out_data_last.value) == int(last)
-            assert int(dut.pbuf_out_data_data.value) == data, f"cycle {self.cycle}: frame data"
+            assert read["pbuf_out_data_keep"]() == keep
+            assert read["pbuf_out_data_last"]() == int(last)
+            assert read["pbuf_out_data_data"]() == data, f"cycle {self.cycle}: frame data"
 
     async def run(self, limit):
         start = self.cycle
