@@ -39,6 +39,36 @@ ENTRY_KEY_MASK = (1 << (ENTRY_VALID_LSB - ENTRY_KEY_LSB)) - 1
 def value_of(signal):
     return int(signal.value)
 
+
+def entry_key(word):
+    """Key of a valid table entry, None for an empty one."""
+    if (word >> ENTRY_VALID_LSB) & 1:
+        return (word >> ENTRY_KEY_LSB) & ENTRY_KEY_MASK
+    return None
+
+
+class SlotTable(dict):
+    """Way slots by (way, index), with the slots that hold each key kept beside them."""
+
+    def __init__(self):
+        super().__init__()
+        self.holders = {}
+
+    def __setitem__(self, slot, word):
+        old_key = entry_key(self.get(slot, 0))
+        if old_key is not None:
+            slots = self.holders[old_key]
+            del slots[slot]
+            if not slots:
+                del self.holders[old_key]
+        super().__setitem__(slot, word)
+        new_key = entry_key(word)
+        if new_key is not None:
+            self.holders.setdefault(new_key, {})[slot] = None
+
+    def slots_of(self, key):
+        return self.holders.get(key, {})
+
 # =============================================================================
 # Testbench models of the neighbours
 # =============================================================================
@@ -50,7 +80,7 @@ class ExactModel:
     def __init__(self, env):
         self.env = env
         self.rng = env.rng
-        self.ways = {}
+        self.ways = SlotTable()
         self.stash = [0] * STASH
         self.wild = [0] * 64
         self.pending = []
@@ -65,17 +95,13 @@ class ExactModel:
         self.delay = (1, 40)
 
     def reset(self):
-        self.ways = {}
+        self.ways = SlotTable()
         self.stash = [0] * STASH
         self.wild = [0] * 64
         self.pending = []
         self.move_from = None
 
-    @staticmethod
-    def _entry_key(word):
-        if (word >> ENTRY_VALID_LSB) & 1:
-            return (word >> ENTRY_KEY_LSB) & ENTRY_KEY_MASK
-        return None
+    _entry_key = staticmethod(entry_key)
 
     def _result(self, op):
         key = EXACT_ENTRY.unpack(op["entry"])["key"]
@@ -101,8 +127,7 @@ class ExactModel:
             self.env.fail(f"copy to a new slot not followed by a write of its old place {self.move_from}")
         self.move_from = None
         if new_key is not None:
-            copies = [slot for slot, other in self.ways.items()
-                      if slot != where and self._entry_key(other) == new_key]
+            copies = [slot for slot in self.ways.slots_of(new_key) if slot != where]
             stashed = [i for i, other in enumerate(self.stash) if self._entry_key(other) == new_key]
             if len(copies) + len(stashed) > 1:
                 self.env.fail(f"key written at {where} already in {copies} and stash {stashed}")
@@ -115,7 +140,7 @@ class ExactModel:
                 self.stash_moves += 1
         self.ways[where] = word
         if old_key is not None and new_key is not None and old_key != new_key:
-            visible = any(self._entry_key(other) == old_key for other in self.ways.values())
+            visible = bool(self.ways.slots_of(old_key))
             if not visible:
                 self.env.fail(f"rule overwritten at {where} is in no other slot")
 
@@ -124,8 +149,8 @@ class ExactModel:
         key = self._entry_key(word)
         if key is None:
             return
-        for slot, other in self.ways.items():
-            if slot != where and self._entry_key(other) == key:
+        for slot in self.ways.slots_of(key):
+            if slot != where:
                 self.env.fail(f"duplicate key written at {where}, already at {slot}")
         for i, other in enumerate(self.stash):
             if ("stash", i) != where and self._entry_key(other) == key:
