@@ -114,8 +114,9 @@ add once a displacement has happened.
 2 Tests
 =======
 
-The tests run on fixed seeds, with assertions on and random initial state, in
-one Verilator build shared by all test modules. The tests in CI are listed
+The tests run on fixed seeds, with assertions on and random initial state.
+The top-level test modules share one Verilator build of ``nfm_top``
+(``nfm_top_verify``), and each unit test module builds its own unit. The tests in CI are listed
 below with the design-review findings and requirements they cover.
 
 .. list-table::
@@ -1055,8 +1056,8 @@ failures and the README give the figures of this release where they differ.
 ===============
 
 The SymbiYosys tasks of ``formal/`` run through ``formal/run.sh`` in two
-groups. ``make formal`` runs the short group in CI, with a limit of 600 s a
-task. ``make formal-long`` runs the tasks named in ``formal/long_tasks.txt``,
+groups. ``make formal`` runs the short group in CI, with a limit of 1,800 s of
+wall time a task. ``make formal-long`` runs the tasks named in ``formal/long_tasks.txt``,
 one proof and task a line, outside CI, with a limit of 4 hours a task. Both
 targets run their tasks side by side, ``FORMAL_JOBS`` at a time, which is the
 ``JOBS`` of make and by default the core count. A task goes on the long list when its
@@ -1091,10 +1092,12 @@ listed below.
        re-plan check, and a write the read had already seen is not (cover).
      - Unbounded, k-induction of 20 steps.
      - Write log of 16 entries.
-   * - ``nfm_rcache_order`` bmc, cover
+   * - ``nfm_rcache_order`` bmc, cover, cover_writeback
      - Operations of one record reach ``nfm_exec`` in arbiter order, and
-       none twice.
-     - Bounded, 16 cycles, from any cache contents with dirty lines.
+       none twice. A miss parked behind the write-back of its own record
+       reaches ``nfm_exec`` (cover_writeback).
+     - Bounded, 16 cycles (cover_writeback 20), from any cache contents
+       with dirty lines.
      - 2 sets, 2 ways, 2 trackers, 6 records.
    * - ``nfm_rcache_order`` response, response_cover
      - An operation reaches ``nfm_exec`` at most 26 cycles after the
