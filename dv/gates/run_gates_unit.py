@@ -29,7 +29,8 @@ import nfm_runner  # noqa: E402
 # nfm_csr have a port-only test module beside the RTL-only one. nfm_top runs at
 # the layout size of syn/config.mk. nfm_rcache runs at the small size of its
 # own test module, because the full cache does not fit a four-state
-# simulation here.
+# simulation here. The settings under "env" select the longer runs of a
+# port-only module that only a netlist run takes.
 RUNS = {
     "nfm_top": {
         "size": "reduced",
@@ -38,12 +39,14 @@ RUNS = {
     },
     "nfm_exec": {
         "test_module": "test_nfm_exec_ports",
+        "env": {"NFM_PORTS_FULL": "1"},
     },
     "nfm_csr": {
         "test_module": "test_nfm_csr_ports",
     },
     "nfm_out": {
         "test_module": "test_nfm_out_ports",
+        "env": {"NFM_PORTS_FULL": "1"},
     },
     "nfm_rcache": {
         "sizes": "SMALL_SIZES",
@@ -141,6 +144,7 @@ def run_check(unit, check, netlist, build_dir, models):
         if os.environ.get("NFM_GATES_CASES"):
             cases = os.environ["NFM_GATES_CASES"].split(",")
             declared = cases
+        extra_env.update(run.get("env", {}))
         if "size_variable" in run:
             sizes = parameters(unit)
             extra_env[run["size_variable"]] = ",".join(str(sizes[name]) for name in run["size_order"])

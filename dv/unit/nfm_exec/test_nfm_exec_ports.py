@@ -36,21 +36,49 @@ class PortExecEnv(ExecEnv):
         return self.cycle - WRITE_STAGES - 1
 
 
+# A netlist run sets NFM_PORTS_FULL=1 and runs the operation counts of the RTL
+# tests. The RTL run takes half of them.
+FULL = os.environ.get("NFM_PORTS_FULL") == "1"
+
+
+def operations(count):
+    return count if FULL else count // 2
+
+
 @cocotb.test()
 async def test_ports_back_to_back_held(dut):
-    await run_random(dut, SEED + 11, 1500, 0.95, 0.0, env_class=PortExecEnv)
+    await run_random(dut, SEED + 11, operations(3000), 0.95, 0.0, env_class=PortExecEnv)
 
 
 @cocotb.test()
 async def test_ports_replay_and_held_mixed(dut):
     """Chains on the replay port among held operations, with a low credit ready."""
-    await run_random(dut, SEED + 12, 1500, 0.6, 0.3, wait_rate=0.1, env_class=PortExecEnv)
+    await run_random(dut, SEED + 12, operations(3000), 0.6, 0.3, wait_rate=0.1,
+                     env_class=PortExecEnv)
 
 
 @cocotb.test()
 async def test_ports_timeouts_near_threshold(dut):
     """Timeouts of a few cycles, so that a wrong now changes the decision."""
-    await run_random(dut, SEED + 13, 1500, 0.8, 0.1, wait_rate=0.2, inactive=60, active=240,
+    await run_random(dut, SEED + 13, operations(3000), 0.8, 0.1, wait_rate=0.2, inactive=60,
+                     active=240, env_class=PortExecEnv)
+
+
+@cocotb.test()
+async def test_ports_replay_and_held(dut):
+    """Chains among held operations with the credit ready high."""
+    await run_random(dut, SEED + 14, operations(3000), 0.6, 0.3, env_class=PortExecEnv)
+
+
+@cocotb.test()
+async def test_ports_sparse_traffic(dut):
+    await run_random(dut, SEED + 15, operations(1500), 0.3, 0.05, env_class=PortExecEnv)
+
+
+@cocotb.test()
+async def test_ports_claims_ignore_ready_held(dut):
+    """A low credit ready under back-to-back held operations."""
+    await run_random(dut, SEED + 16, operations(3000), 0.95, 0.0, wait_rate=0.2,
                      env_class=PortExecEnv)
 
 

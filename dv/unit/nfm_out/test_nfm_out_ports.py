@@ -16,7 +16,9 @@ sys.path.insert(0, str(HERE))
 from nfm_out_model import ACT_HEADER, CHANNELS, CNT_RING_FULL, COMPLETION_RING  # noqa: E402
 from test_nfm_out import Env, offer_random, start  # noqa: E402
 
-CYCLES = 700
+# Traffic cycles of each test. A netlist run sets NFM_PORTS_FULL=1 and runs the
+# length of the RTL tests.
+CYCLES = 2500 if os.environ.get("NFM_PORTS_FULL") == "1" else 700
 
 
 class PortEnv(Env):
