@@ -1395,9 +1395,12 @@ names are gone, so those tests run on the RTL only. Each unit that has such
 tests also has a port-only test module, which runs in ``make test`` on the
 RTL in Verilator and in ``make gates`` on the netlist. ``NFM_GATES_MODULE``
 names another port-only module of the unit for ``make gates``, and
-``NFM_GATES_CASES`` a comma-separated list of its tests. The port-only modules
-reuse the environment and reference model of the RTL tests, with the
-internal reads replaced as listed below.
+``NFM_GATES_CASES`` a comma-separated list of its tests. A unit's entry in
+``dv/gates/run_gates_unit.py`` can set ``NFM_PORTS_FULL=1`` for the netlist
+run, and its port-only module then runs the length of the RTL tests, while
+``make test`` keeps the shorter run. The port-only modules reuse the
+environment and reference model of the RTL tests, with the internal reads
+replaced as listed below.
 
 .. list-table::
    :header-rows: 1
@@ -1413,13 +1416,16 @@ internal reads replaced as listed below.
      - ``test_nfm_parse``, all 8 tests.
      - None.
    * - ``nfm_exec``
-     - ``test_nfm_exec_ports``, 3 tests of 1,500 operations.
+     - ``test_nfm_exec_ports``, 6 tests with the operation counts and rates
+       of the 6 RTL tests (3,000 operations, 1,500 for sparse traffic) and
+       seeds of their own. ``make test`` runs half of each count.
      - All 6 tests of ``test_nfm_exec`` read the E0 stage signals. The port
        tests take *now* of an operation from its line write, five cycles
        after the cycle whose ``ptp_time`` it uses (E1 to E4 move every
        cycle), and count a hold in E0 as an offered operation not taken.
    * - ``nfm_csr``
      - ``test_nfm_csr_ports``, one counter test of about 1,050 cycles.
+       ``test_walking_patterns`` is run by name.
      - ``test_counters`` preloads the counter flops to reach the carries of
        the low halves, which the ports cannot reach in a short test. The
        port test checks the summed increments of all five sources, reads
@@ -1427,9 +1433,14 @@ internal reads replaced as listed below.
        tests of ``test_nfm_csr`` read ports only. They are not run on the
        netlist by default, which Icarus simulates at 5 to 20 cycles per
        second on a loaded machine, and can be run by name.
-       ``test_walking_patterns`` is the longest of them.
+       ``test_walking_patterns`` is the longest of them. The counters are
+       read only and cleared by reset (Nectarine-FMU Interface Specification, section 11.7), so a
+       carry of a low half needs 2^32 increments of one counter, at least
+       858,993,460 cycles with all five sources, and no port-only test
+       reaches it.
    * - ``nfm_out``
-     - ``test_nfm_out_ports``, 2 tests of 700 cycles of traffic each.
+     - ``test_nfm_out_ports``, 2 tests of 2,500 cycles of traffic each, the
+       length of the RTL tests. ``make test`` runs 700 cycles.
      - All 17 tests of ``test_nfm_out`` read the reservation count registers
        (``open_q``, ``slots_q``, ``open_next``, ``port_enable_q``). The port
        tests drive each cycle just after the clock edge and read the
@@ -1437,10 +1448,21 @@ internal reads replaced as listed below.
        predicted, and the final check that the design holds no reservation
        is left out.
    * - ``nfm_rcache``
-     - ``test_nfm_rcache_ports``, 2 tests at the small size (64 sets, 4
+     - ``test_nfm_rcache_ports``, 3 tests at the small size (64 sets, 4
        ways, 16 trackers, 65,536 records): updates, record commands and
-       flushes, and timeout passes.
+       flushes, timeout passes, and the three streams at once.
      - Every test of ``test_nfm_rcache`` reads the record arbiter, and some
        the tag stage. The port test applies a packet update to the model
        when its port takes it, with one stream busy at a time and a flush
        between the phases, so that the port order is the arbiter order.
+       ``test_ports_streams_race`` offers packet updates, record commands
+       and timeout checks together on the records of one set and two hot
+       records, with one channel refusing credit. The arbiter order is not
+       seen, so each record's operations are searched for an order that
+       keeps each stream's own order, puts commands and checks in the
+       order of their handshakes and every packet update after the
+       commands and checks taken before its own handshake, and gives the
+       record's exports in turn and its DRAM image after the flush. One
+       such order per record must also give the completions per slot and
+       the refused checks counted. A packet update is never held to pass
+       the arbiter before a later command (Nectarine-FMU Interface Specification, section 13.9).

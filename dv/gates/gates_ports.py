@@ -90,6 +90,17 @@ NFM_RCACHE = {
     **axi_master("m_dram", ["aw", "w", "ar"]),
 }
 
+# -----------------------------------------------------------------------------
+# Ingress
+# -----------------------------------------------------------------------------
+
+NFM_RX = {
+    "rx_parse_desc": "rx_parse_valid",
+    "rx_pbuf_write": "rx_pbuf_write_valid",
+    "rx_pbuf_link":  "rx_pbuf_link_valid",
+    "rx_pbuf_free":  "rx_pbuf_free_valid",
+}
+
 QUALIFIED = {
     "nfm_exec":   NFM_EXEC,
     "nfm_export": NFM_EXPORT,
@@ -97,6 +108,7 @@ QUALIFIED = {
     "nfm_csr":    NFM_CSR,
     "nfm_out":    NFM_OUT,
     "nfm_rcache": NFM_RCACHE,
+    "nfm_rx":     NFM_RX,
 }
 
 
