@@ -265,11 +265,11 @@ The runs of this release are listed below.
 | Unit | RTL | Netlist | Reset check from all-X | Port-only tests on the netlist, with the output monitor |
 |---|---|---|---|---|
 | nfm_export | final | 1,337 cells, 184 flip-flops, 100 of them with a reset | pass: the 100 known, the 84 data flip-flops X, both control outputs known for 200 cycles | `test_nfm_export`, 8 of 8 pass; 6,944 cycles checked, `export_rcache_op` in 1,600 with its valid high; no unknown output |
-| nfm_exec | final | 28,478 cells, 4,404 flip-flops, 10 of them with a reset | pass: the 10 known, 3,906 data flip-flops X, 10 control outputs known for 200 cycles | `test_nfm_exec_ports`, 3 of 3 pass; 5,762 cycles checked, with `exec_write_valid` high in 4,498, `exec_out_claim_valid` in 713, `exec_out_export_valid` in 509 and `exec_cmd_done_valid` in 810; no unknown output |
+| nfm_exec | final | 28,478 cells, 4,404 flip-flops, 10 of them with a reset | pass: the 10 known, 3,906 data flip-flops X, 10 control outputs known for 200 cycles | `test_nfm_exec_ports` with `NFM_PORTS_FULL=1`, 6 of 6 pass at the operation counts of the 6 RTL tests (16,504 line writes checked against the model); 22,625 cycles checked, with `exec_write_valid` high in 16,498, `exec_out_claim_valid` in 2,487, `exec_out_export_valid` in 1,775 and `exec_cmd_done_valid` in 2,881; no unknown output; 514 processor seconds for both checks, 119 for synthesis |
 | nfm_parse | final | 68,348 cells, 15,730 flip-flops, 13 of them with a reset | pass: the 13 known, 15,717 data flip-flops X, both control outputs known for 200 cycles | `test_nfm_parse`, 8 of 8 pass; 8,421 cycles checked, `parse_exact_parsed` in 7,622 with its valid high; no unknown output |
 | nfm_csr | final | 45,430 cells, 7,317 flip-flops, 7,143 of them with a reset | pass: the 7,143 known, 174 data flip-flops X, 12 control outputs known for 200 cycles | `test_nfm_csr_ports` (counters), 1 of 1 pass in 239 s; 1,072 cycles checked, read data in 239 with `s_csr_rvalid` high, write response in 4; no unknown output. Run by name as well, 10 of the 11 other tests of `test_nfm_csr` pass (all but `test_counters`, which is RTL only, and `test_walking_patterns`), with 15,068 cycles checked and no unknown output. `test_walking_patterns` ran by name on a second netlist of the final RTL with the same cell and flip-flop counts, after its reset check passed with the same counts: 1 of 1 pass; 31,614 cycles checked, read data in 3,577 with `s_csr_rvalid` high, write response in 3,432; no unknown output; 2,150 processor seconds with the reset check |
 | nfm_out | final | 115,920 cells, 20,279 flip-flops, 4,763 of them with a reset, 24 macros | pass: the 4,763 known, 15,516 data flip-flops X, 15 control outputs known for 200 cycles | `test_nfm_out_ports`, 2 of 2 pass; 2,030 cycles checked, with `m_host_awvalid` high in 1,210, `m_host_wvalid` in 1,279, `out_pbuf_read_valid` in 363 and `out_pbuf_free_valid` in 617; no unknown output |
-| nfm_rcache, small size | final | 107,504 cells, 19,112 flip-flops, 973 of them with a reset, 40 macros | pass: the 973 known, 17,595 data flip-flops X, 18 control outputs known for 200 cycles | `test_nfm_rcache_ports`, 2 of 2 pass; 2,326 cycles checked, with `m_dram_awvalid` high in 147, `m_dram_wvalid` in 156, `m_dram_arvalid` in 80, `exec_out_claim_valid` in 42, `exec_out_export_valid` in 31 and `rcache_cmd_done_valid` in 12; no unknown output |
+| nfm_rcache, small size | final | 107,504 cells, 19,112 flip-flops, 973 of them with a reset, 40 macros | pass: the 973 known, 17,595 data flip-flops X, 18 control outputs known for 200 cycles | `test_nfm_rcache_ports`, 3 of 3 pass; 5,562 cycles checked, with `m_dram_awvalid` high in 278, `m_dram_wvalid` in 296, `m_dram_arvalid` in 191, `exec_out_claim_valid` in 127, `exec_out_export_valid` in 97 and `rcache_cmd_done_valid` in 85; no unknown output. Of these, `test_ports_streams_race` (three streams at once) checked 3,236 cycles, with 600 packet updates, 73 record commands and 60 timeout checks taken, 66 exports and 92 write-backs, in 246 s wall; the whole run took 794 processor seconds with synthesis |
 
 The netlists of the other units come from the RTL at the start of this
 release, which for those units is the final RTL, and no RTL was changed for
