@@ -30,7 +30,8 @@ import nfm_runner  # noqa: E402
 # the layout size of syn/config.mk. nfm_rcache runs at the small size of its
 # own test module, because the full cache does not fit a four-state
 # simulation here. The settings under "env" select the longer runs of a
-# port-only module that only a netlist run takes.
+# port-only module that only a netlist run takes. The unit tests of nfm_rx
+# drive it through nfm_pbuf, so it has a reset check only.
 RUNS = {
     "nfm_top": {
         "size": "reduced",
@@ -47,6 +48,9 @@ RUNS = {
     "nfm_out": {
         "test_module": "test_nfm_out_ports",
         "env": {"NFM_PORTS_FULL": "1"},
+    },
+    "nfm_rx": {
+        "test_module": None,
     },
     "nfm_rcache": {
         "sizes": "SMALL_SIZES",
@@ -131,6 +135,8 @@ def run_check(unit, check, netlist, build_dir, models):
     else:
         unit_dir, unit_module = test_source(unit)
         unit_module = os.environ.get("NFM_GATES_MODULE", unit_module)
+        if unit_module is None:
+            sys.exit(f"run_gates_unit.py: {unit} has no port-only test module")
         unit_file = unit_dir / f"{unit_module}.py"
         if not unit_file.exists():
             sys.exit(f"run_gates_unit.py: {unit} has no port-only test module {unit_file}")

@@ -268,15 +268,19 @@ The runs of this release are listed below.
 | nfm_exec | final | 28,478 cells, 4,404 flip-flops, 10 of them with a reset | pass: the 10 known, 3,906 data flip-flops X, 10 control outputs known for 200 cycles | `test_nfm_exec_ports` with `NFM_PORTS_FULL=1`, 6 of 6 pass at the operation counts of the 6 RTL tests (16,504 line writes checked against the model); 22,625 cycles checked, with `exec_write_valid` high in 16,498, `exec_out_claim_valid` in 2,487, `exec_out_export_valid` in 1,775 and `exec_cmd_done_valid` in 2,881; no unknown output; 514 processor seconds for both checks, 119 for synthesis |
 | nfm_parse | final | 68,348 cells, 15,730 flip-flops, 13 of them with a reset | pass: the 13 known, 15,717 data flip-flops X, both control outputs known for 200 cycles | `test_nfm_parse`, 8 of 8 pass; 8,421 cycles checked, `parse_exact_parsed` in 7,622 with its valid high; no unknown output |
 | nfm_csr | final | 45,430 cells, 7,317 flip-flops, 7,143 of them with a reset | pass: the 7,143 known, 174 data flip-flops X, 12 control outputs known for 200 cycles | `test_nfm_csr_ports` (counters), 1 of 1 pass in 239 s; 1,072 cycles checked, read data in 239 with `s_csr_rvalid` high, write response in 4; no unknown output. Run by name as well, 10 of the 11 other tests of `test_nfm_csr` pass (all but `test_counters`, which is RTL only, and `test_walking_patterns`), with 15,068 cycles checked and no unknown output. `test_walking_patterns` ran by name on a second netlist of the final RTL with the same cell and flip-flop counts, after its reset check passed with the same counts: 1 of 1 pass; 31,614 cycles checked, read data in 3,577 with `s_csr_rvalid` high, write response in 3,432; no unknown output; 2,150 processor seconds with the reset check |
-| nfm_out | final | 115,920 cells, 20,279 flip-flops, 4,763 of them with a reset, 24 macros | pass: the 4,763 known, 15,516 data flip-flops X, 15 control outputs known for 200 cycles | `test_nfm_out_ports`, 2 of 2 pass; 2,030 cycles checked, with `m_host_awvalid` high in 1,210, `m_host_wvalid` in 1,279, `out_pbuf_read_valid` in 363 and `out_pbuf_free_valid` in 617; no unknown output |
+| nfm_out | final | 115,920 cells, 20,279 flip-flops, 4,763 of them with a reset, 24 macros | pass: the 4,763 known, 15,516 data flip-flops X, 15 control outputs known for 200 cycles | `test_nfm_out_ports` with `NFM_PORTS_FULL=1`, 2 of 2 pass at 2,500 cycles of traffic each, the length of the matching RTL tests; 5,616 cycles checked, with `m_host_awvalid` high in 3,438, `m_host_wvalid` in 3,682, `out_pbuf_read_valid` in 926 and `out_pbuf_free_valid` in 2,070; no unknown output; 858 processor seconds for both checks, 580 for synthesis |
 | nfm_rcache, small size | final | 107,504 cells, 19,112 flip-flops, 973 of them with a reset, 40 macros | pass: the 973 known, 17,595 data flip-flops X, 18 control outputs known for 200 cycles | `test_nfm_rcache_ports`, 3 of 3 pass; 5,562 cycles checked, with `m_dram_awvalid` high in 278, `m_dram_wvalid` in 296, `m_dram_arvalid` in 191, `exec_out_claim_valid` in 127, `exec_out_export_valid` in 97 and `rcache_cmd_done_valid` in 85; no unknown output. Of these, `test_ports_streams_race` (three streams at once) checked 3,236 cycles, with 600 packet updates, 73 record commands and 60 timeout checks taken, 66 exports and 92 write-backs, in 246 s wall; the whole run took 794 processor seconds with synthesis |
+| nfm_rx | final | 50,626 cells, 11,016 flip-flops, 202 of them with a reset, 96 macros | pass: the 202 known, 10,814 data flip-flops X, 11 control outputs known for 200 cycles; 25 processor seconds, 171 for synthesis | none: no port-only test (known issue 19) |
 
-The netlists of the other units come from the RTL at the start of this
-release, which for those units is the final RTL, and no RTL was changed for
-these checks. The
-`nfm_rcache` row comes from the final RTL and ran at the small size of its own
-tests (64 sets, 4 ways, 16 trackers, 65,536 records) rather than at the
-reduced size of the layout. No netlist left a control output unknown in any cycle after
+The netlists of `nfm_export` and `nfm_parse` come from the RTL at the start
+of this release, which for those units is the final RTL, and no RTL was
+changed for these checks. The `nfm_exec`, `nfm_out`, `nfm_rcache` and
+`nfm_rx` rows and the walking patterns of `nfm_csr` come from netlists
+synthesized again from the final RTL with ABC's area script, each with the
+cell and flip-flop counts of its row. The `nfm_rcache` netlist is at the small
+size of its own tests (64 sets, 4 ways, 16 trackers, 65,536 records) rather
+than at the reduced size of the layout. Processor times are user plus system
+time of `make gates` steps run one at a time on a shared machine. No netlist left a control output unknown in any cycle after
 reset, or a payload output unknown while its valid was high. A copy of the
 `nfm_export` netlist with `export_out_reserve` driven from an undriven net
 fails the reset check on that output from the first cycle after the release,
@@ -313,6 +317,11 @@ specification. An output that no valid qualifies is a control output.
 | nfm_rcache | payload of `m_dram_awvalid` | `m_dram_awid`, `m_dram_awaddr`, `m_dram_awlen`, `m_dram_awsize`, `m_dram_awburst`, `m_dram_awlock`, `m_dram_awcache`, `m_dram_awprot` |
 | nfm_rcache | payload of `m_dram_wvalid` | `m_dram_wdata`, `m_dram_wstrb`, `m_dram_wlast` |
 | nfm_rcache | payload of `m_dram_arvalid` | `m_dram_arid`, `m_dram_araddr`, `m_dram_arlen`, `m_dram_arsize`, `m_dram_arburst`, `m_dram_arlock`, `m_dram_arcache`, `m_dram_arprot` |
+| nfm_rx | control | `rx_mac0_tready`, `rx_mac1_tready`, `rx_csr_commit_inserted`, `rx_parse_valid`, `rx_csr_counter_inc`, `rx_csr_ready`, `rx_pbuf_cell_request`, `rx_pbuf_cell_open`, `rx_pbuf_write_valid`, `rx_pbuf_link_valid`, `rx_pbuf_free_valid` |
+| nfm_rx | payload of `rx_parse_valid` | `rx_parse_desc` |
+| nfm_rx | payload of `rx_pbuf_write_valid`, by port | `rx_pbuf_write` |
+| nfm_rx | payload of `rx_pbuf_link_valid`, by port | `rx_pbuf_link` |
+| nfm_rx | payload of `rx_pbuf_free_valid`, by port | `rx_pbuf_free` |
 
 
 ## Known issues
@@ -436,17 +445,29 @@ reason, and a listed test that passes as an XPASS.
     design once per task, and `test_nfm_reduced` makes its own `nfm_top`
     build for a 7-second simulation. Sharing those builds would save a few
     minutes, which was not done.
-19. The netlists run port-only tests, which are shorter than the RTL tests
-    of the same units. `nfm_exec` runs three of the six RTL scenarios at half
-    their length, `nfm_out` runs two tests of 700 cycles of traffic without
-    the check of the design's own reservation count, and `nfm_rcache` runs
-    two tests at the small size with one stream busy at a time, so no race
-    between streams is simulated on a netlist. The `nfm_csr` netlist
-    runs one counter test by default, which cannot reach the carries of the
-    low halves (only the RTL-only `test_counters` does), and
-    `test_walking_patterns` has not run on it. Flip-flops without a reset
-    are not checked, so a data flip-flop that reaches a control output is
-    found only when a test drives it there.
+19. The netlists run port-only tests, which check less than the RTL tests
+    of the same units. `nfm_exec` runs six port scenarios at the operation
+    counts and rates of the six RTL tests, with E0 holds seen only as
+    operations not taken. `nfm_out` runs two tests at the 2,500 cycles of
+    traffic of the matching RTL tests, without the check of the design's own
+    reservation count, and the other 15 RTL tests do not run on a netlist.
+    `nfm_rcache` runs at the small size only. Its stream race test cannot
+    see the arbiter order, so it accepts any order per record that the port
+    handshakes allow and that gives the record's exports and final image.
+    It leaves the order of a packet update and a later command or check
+    open as far back as the update's own handshake, and it compares the
+    completions per slot and the refused checks in total rather than per
+    operation. The `nfm_csr` counters are read only and cleared by reset,
+    so a carry of a low half needs 2^32 increments of one counter, at
+    least 858,993,460 cycles with all five sources. No port-only test
+    reaches one, on the RTL or on a netlist, and only the RTL-only
+    `test_counters` does, by preloading the counter flops. `nfm_rx` has a
+    reset check on its netlist but no port-only test, because its unit
+    tests drive it together with `nfm_pbuf` and the specification does not
+    define the `rx_pbuf_*` cell handshake well enough for a model at the
+    ports, so `make gates UNIT=nfm_rx` fails at its tests step. Flip-flops
+    without a reset are not checked, so a data flip-flop that reaches a
+    control output is found only when a test drives it there.
 20. The 20,000-cycle run of `StashChurnBounds` (`make targets`) takes over
     two hours of simulation and has not finished on any RTL. `StashChurn`
     counts eight opening stash placements, not eight entries held at once
