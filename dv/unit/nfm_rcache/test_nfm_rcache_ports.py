@@ -18,6 +18,7 @@ from rcache_env import (  # noqa: E402
 from rcache_model import (  # noqa: E402
     INSTR_INTERARRIVAL,
     INSTR_NETFLOW,
+    INSTR_TCP_FLAGS,
     REASON_EXPORT,
     REASON_EXPORT_RESET,
     REASON_INACTIVE,
@@ -345,7 +346,7 @@ async def test_ports_streams_race(dut):
     env.refuse = {3}
     records = one_set(9, 7) + [rng.randrange(RECORDS) for _ in range(2)]
     hot = records[-2:]
-    rules = {index: (rng.choice((INSTR_NETFLOW, INSTR_NETFLOW, INSTR_INTERARRIVAL, 2)),
+    rules = {index: (rng.choice((INSTR_NETFLOW, INSTR_NETFLOW, INSTR_INTERARRIVAL, INSTR_TCP_FLAGS)),
                      rng.randrange(16)) for index in records}
     # A refused record exports nothing, so nothing fixes the place of its
     # commands among its updates. The refused ones are kept off the hot pair
