@@ -346,8 +346,8 @@ async def test_ports_streams_race(dut):
     env.refuse = {3}
     records = one_set(9, 7) + [rng.randrange(RECORDS) for _ in range(2)]
     hot = records[-2:]
-    rules = {index: (rng.choice((INSTR_NETFLOW, INSTR_NETFLOW, INSTR_INTERARRIVAL, INSTR_TCP_FLAGS)),
-                     rng.randrange(16)) for index in records}
+    instructions = (INSTR_NETFLOW, INSTR_NETFLOW, INSTR_INTERARRIVAL, INSTR_TCP_FLAGS)
+    rules = {index: (rng.choice(instructions), rng.randrange(16)) for index in records}
     # A refused record exports nothing, so nothing fixes the place of its
     # commands among its updates. The refused ones are kept off the hot pair
     # to bound the search.
@@ -392,9 +392,9 @@ async def test_ports_streams_race(dut):
         raise CheckFailure(f"weak race: {close} close pairs, reasons {reasons}, "
                            f"ring full {full}, retries {env.counters}")
     dut._log.info(f"{env.cycle} cycles, taken {taken}, {close} packet and command or check "
-                  f"pairs on one record taken within 32 cycles, {env.export_count} exports with reasons "
-                  f"{sorted(reasons)}, {env.dram.writes_issued} write-backs, completions "
-                  f"{env.done}, counters {env.counters}")
+                  f"pairs on one record taken within 32 cycles, {env.export_count} exports "
+                  f"with reasons {sorted(reasons)}, {env.dram.writes_issued} write-backs, "
+                  f"completions {env.done}, counters {env.counters}")
 
 
 # =============================================================================
