@@ -272,16 +272,18 @@ The runs of this release are listed below.
 | nfm_rcache, small size | final | 107,504 cells, 19,112 flip-flops, 973 of them with a reset, 40 macros | pass: the 973 known, 17,595 data flip-flops X, 18 control outputs known for 200 cycles | `test_nfm_rcache_ports`, 3 of 3 pass; 5,562 cycles checked, with `m_dram_awvalid` high in 278, `m_dram_wvalid` in 296, `m_dram_arvalid` in 191, `exec_out_claim_valid` in 127, `exec_out_export_valid` in 97 and `rcache_cmd_done_valid` in 85; no unknown output. Of these, `test_ports_streams_race` (three streams at once) checked 3,236 cycles, with 600 packet updates, 73 record commands and 60 timeout checks taken, 66 exports and 92 write-backs, in 246 s wall; the whole run took 794 processor seconds with synthesis |
 | nfm_rx | final | 50,626 cells, 11,016 flip-flops, 202 of them with a reset, 96 macros | pass: the 202 known, 10,814 data flip-flops X, 11 control outputs known for 200 cycles; 25 processor seconds, 171 for synthesis | none: no port-only test (known issue 19) |
 
-The netlists of `nfm_export` and `nfm_parse` come from the RTL at the start
-of this release, which for those units is the final RTL, and no RTL was
-changed for these checks. The `nfm_exec`, `nfm_out`, `nfm_rcache` and
-`nfm_rx` rows and the walking patterns of `nfm_csr` come from netlists
-synthesized again from the final RTL with ABC's area script, each with the
-cell and flip-flop counts of its row. The `nfm_rcache` netlist is at the small
-size of its own tests (64 sets, 4 ways, 16 trackers, 65,536 records) rather
-than at the reduced size of the layout. Processor times are user plus system
-time of `make gates` steps run one at a time on a shared machine. No netlist left a control output unknown in any cycle after
-reset, or a payload output unknown while its valid was high. A copy of the
+The netlists of `nfm_export` and `nfm_parse`, and that of the first
+`nfm_csr` runs, come from the RTL at the start of this release, which for
+those units is the final RTL, and no RTL was changed for these checks. The
+`nfm_exec`, `nfm_out`, `nfm_rcache` and `nfm_rx` rows and the walking
+patterns of `nfm_csr` come from netlists synthesized again from the final RTL
+with ABC's area script, each with the cell and flip-flop counts of its row.
+The `nfm_rcache` netlist is at the small size of its own tests (64 sets, 4
+ways, 16 trackers, 65,536 records) rather than at the reduced size of the
+layout. Processor times are user plus system time of `make gates` steps run
+one at a time on a shared machine. No netlist left a control output unknown
+in any cycle after reset, or a payload output unknown while its valid was
+high. A copy of the
 `nfm_export` netlist with `export_out_reserve` driven from an undriven net
 fails the reset check on that output from the first cycle after the release,
 which shows that the check can fail.
