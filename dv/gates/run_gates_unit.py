@@ -29,7 +29,9 @@ import nfm_runner  # noqa: E402
 # nfm_csr have a port-only test module beside the RTL-only one. nfm_top runs at
 # the layout size of syn/config.mk. nfm_rcache runs at the small size of its
 # own test module, because the full cache does not fit a four-state
-# simulation here.
+# simulation here. The settings under "env" select the longer runs of a
+# port-only module that only a netlist run takes. The unit tests of nfm_rx
+# drive it through nfm_pbuf, so it has a reset check only.
 RUNS = {
     "nfm_top": {
         "size": "reduced",
@@ -38,12 +40,17 @@ RUNS = {
     },
     "nfm_exec": {
         "test_module": "test_nfm_exec_ports",
+        "env": {"NFM_PORTS_FULL": "1"},
     },
     "nfm_csr": {
         "test_module": "test_nfm_csr_ports",
     },
     "nfm_out": {
         "test_module": "test_nfm_out_ports",
+        "env": {"NFM_PORTS_FULL": "1"},
+    },
+    "nfm_rx": {
+        "test_module": None,
     },
     "nfm_rcache": {
         "sizes": "SMALL_SIZES",
@@ -128,6 +135,8 @@ def run_check(unit, check, netlist, build_dir, models):
     else:
         unit_dir, unit_module = test_source(unit)
         unit_module = os.environ.get("NFM_GATES_MODULE", unit_module)
+        if unit_module is None:
+            sys.exit(f"run_gates_unit.py: {unit} has no port-only test module")
         unit_file = unit_dir / f"{unit_module}.py"
         if not unit_file.exists():
             sys.exit(f"run_gates_unit.py: {unit} has no port-only test module {unit_file}")
@@ -141,6 +150,7 @@ def run_check(unit, check, netlist, build_dir, models):
         if os.environ.get("NFM_GATES_CASES"):
             cases = os.environ["NFM_GATES_CASES"].split(",")
             declared = cases
+        extra_env.update(run.get("env", {}))
         if "size_variable" in run:
             sizes = parameters(unit)
             extra_env[run["size_variable"]] = ",".join(str(sizes[name]) for name in run["size_order"])
