@@ -14,6 +14,7 @@ from pathlib import Path
 import cocotb
 import pyuvm
 from cocotb.clock import Clock
+from cocotb.handle import Immediate
 from cocotb.triggers import ClockCycles, Event, RisingEdge, Timer
 from cocotbext.axi import (AxiBus, AxiLiteBus, AxiLiteMaster, AxiStreamBus, AxiStreamFrame,
                            AxiStreamSource)
@@ -1443,7 +1444,9 @@ class NfmEnv(uvm_env):
         dut.rst_n.value = 0
         dut.por_n.value = 0
         await Timer(1, "ns")
-        cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
+        # An immediate write lets each clock edge settle in one model evaluation. A deposited
+        # edge is applied after a first evaluation that finds nothing changed.
+        cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns", set_action=Immediate).start())
         dut.ptp_time.value = self.ptp_of(0)
         for port in range(m.PORTS):
             for name in ("tvalid", "tlast", "tuser"):
