@@ -13,7 +13,6 @@ from pathlib import Path
 
 import cocotb
 import pyuvm
-from cocotb.clock import Clock
 from cocotb.handle import Immediate
 from cocotb.triggers import ClockCycles, Event, RisingEdge, Timer
 from cocotbext.axi import (AxiBus, AxiLiteBus, AxiLiteMaster, AxiStreamBus, AxiStreamFrame,
@@ -1313,6 +1312,19 @@ class NfmEnv(uvm_env):
     def jump_time(self, nanoseconds):
         self.ptp_offset += nanoseconds
 
+    def _raise_clock(self):
+        # The rising edge is written at once, so the edge settles in one model evaluation, and
+        # the fall rides with the testbench writes in the next one. The design has no falling-edge
+        # logic, so a separate evaluation at the falling edge would change nothing.
+        self.dut.clk.set(Immediate(1))
+        self.dut.clk.value = 0
+
+    async def _clock(self):
+        period = Timer(CLOCK_NS, "ns")
+        while True:
+            await period
+            self._raise_clock()
+
     async def _tick(self):
         dut = self.dut
         watched = {"tready0": dut.rx_mac0_tready, "tready1": dut.rx_mac1_tready,
@@ -1444,9 +1456,8 @@ class NfmEnv(uvm_env):
         dut.rst_n.value = 0
         dut.por_n.value = 0
         await Timer(1, "ns")
-        # An immediate write lets each clock edge settle in one model evaluation. A deposited
-        # edge is applied after a first evaluation that finds nothing changed.
-        cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns", set_action=Immediate).start())
+        self._raise_clock()
+        cocotb.start_soon(self._clock())
         dut.ptp_time.value = self.ptp_of(0)
         for port in range(m.PORTS):
             for name in ("tvalid", "tlast", "tuser"):
