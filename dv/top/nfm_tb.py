@@ -31,6 +31,7 @@ import nfm_model as m  # noqa: E402
 # =============================================================================
 
 CLOCK_NS = 2
+CLOCK_HIGH = Immediate(1)
 PTP_NS_PER_CYCLE = 1.739
 INIT_BOUND = 300
 EXACT_CLEAR_CYCLES = 10240
@@ -182,6 +183,25 @@ class CsrAgent(uvm_component):
 # =============================================================================
 
 
+FULL_STROBES = (1 << 64) - 1
+
+
+def strobe_runs(strobes):
+    """Runs of set strobe lanes in one beat, as (first lane, lane after the run)."""
+    if strobes == FULL_STROBES:
+        return [(0, 64)]
+    runs = []
+    start = None
+    for lane in range(65):
+        on = lane < 64 and (strobes >> lane) & 1
+        if on and start is None:
+            start = lane
+        elif not on and start is not None:
+            runs.append((start, lane))
+            start = None
+    return runs
+
+
 class DelayedWrite(AxiRamWrite):
     """Write slave with per-beat hooks, random B latency, error injection and checks."""
 
@@ -234,18 +254,12 @@ class DelayedWrite(AxiRamWrite):
                 strobes = int(w.wstrb)
                 self._check(int(w.wlast) == (beat == length), "wlast")
                 if self.single_beat:
-                    self._check(strobes == (1 << 64) - 1, "partial DRAM strobes")
+                    self._check(strobes == FULL_STROBES, "partial DRAM strobes")
                 beat_address = address + 64 * beat
-                start = None
-                for lane in range(65):
-                    on = lane < 64 and (strobes >> lane) & 1
-                    if on and start is None:
-                        start = lane
-                    elif not on and start is not None:
-                        self.memory.write(beat_address + start, data[start:lane])
-                        if self.on_write:
-                            self.on_write(awid, beat_address + start, data[start:lane])
-                        start = None
+                for start, end in strobe_runs(strobes):
+                    self.memory.write(beat_address + start, data[start:end])
+                    if self.on_write:
+                        self.on_write(awid, beat_address + start, data[start:end])
                 if self.error and self.error(awid, beat_address):
                     failed = True
             resp = AxiResp.SLVERR if failed else AxiResp.OKAY
@@ -408,20 +422,25 @@ class HostMemory(uvm_component):
         queued ahead of the handshake, so their own cycles cannot be used."""
         dut = cocotb.top
         completion_base = tb_ring_base(m.COMPLETION_RING)
+        edge = RisingEdge(dut.clk)
+        rvalid, rready = dut.m_host_rvalid, dut.m_host_rready
+        awvalid, awready, awaddr, awlen = dut.m_host_awvalid, dut.m_host_awready, dut.m_host_awaddr, dut.m_host_awlen
+        wvalid, wready, wstrb = dut.m_host_wvalid, dut.m_host_wready, dut.m_host_wstrb
+        reader = self.read_if
+        env = self.env
         while True:
-            await RisingEdge(dut.clk)
-            cycle = self.env.cycle
-            if self.env.in_reset:
+            await edge
+            cycle = env.cycle
+            if env.in_reset:
                 self.bursts.clear()
                 self.beats.clear()
                 continue
-            reader = self.read_if
-            if reader.queued and int(dut.m_host_rvalid.value) and int(dut.m_host_rready.value):
+            if reader.queued and int(rvalid.value) and int(rready.value):
                 reader.fetch_cycle[reader.queued.popleft()] = cycle
-            if int(dut.m_host_awvalid.value) and int(dut.m_host_awready.value):
-                self.bursts.append([int(dut.m_host_awaddr.value), int(dut.m_host_awlen.value) + 1])
-            if int(dut.m_host_wvalid.value) and int(dut.m_host_wready.value):
-                self.beats.append((cycle, int(dut.m_host_wstrb.value)))
+            if int(awvalid.value) and int(awready.value):
+                self.bursts.append([int(awaddr.value), int(awlen.value) + 1])
+            if int(wvalid.value) and int(wready.value):
+                self.beats.append((cycle, int(wstrb.value)))
             # Data may run ahead of its address
             while self.bursts and self.beats:
                 beat_cycle, strobes = self.beats.popleft()
@@ -562,32 +581,37 @@ class DramOccupancy:
 
     async def _watch(self):
         env, dut = self.env, self.env.dut
+        edge = RisingEdge(dut.clk)
+        rvalid, rready, rid = dut.m_dram_rvalid, dut.m_dram_rready, dut.m_dram_rid
+        bvalid, bready, bid = dut.m_dram_bvalid, dut.m_dram_bready, dut.m_dram_bid
+        arvalid, arready, arid = dut.m_dram_arvalid, dut.m_dram_arready, dut.m_dram_arid
+        awvalid, awready, awid = dut.m_dram_awvalid, dut.m_dram_awready, dut.m_dram_awid
         while True:
-            await RisingEdge(dut.clk)
+            await edge
             if env.in_reset:
                 self.reads.clear()
                 self.writes.clear()
                 continue
             cycle = env.cycle
-            if int(dut.m_dram_rvalid.value) and int(dut.m_dram_rready.value):
-                issued = self.reads.pop(int(dut.m_dram_rid.value), None)
+            if int(rvalid.value) and int(rready.value):
+                issued = self.reads.pop(int(rid.value), None)
                 if issued is None:
-                    env.fail(f"DRAM R beat with ID {int(dut.m_dram_rid.value)} and no read open")
+                    env.fail(f"DRAM R beat with ID {int(rid.value)} and no read open")
                 elif issued[1]:
                     self.lifetimes.append(cycle - issued[0])
-            if int(dut.m_dram_bvalid.value) and int(dut.m_dram_bready.value):
-                if self.writes.pop(int(dut.m_dram_bid.value), None) is None:
-                    env.fail(f"DRAM B response with ID {int(dut.m_dram_bid.value)} and no write open")
-            if int(dut.m_dram_arvalid.value) and int(dut.m_dram_arready.value):
-                ident = int(dut.m_dram_arid.value)
+            if int(bvalid.value) and int(bready.value):
+                if self.writes.pop(int(bid.value), None) is None:
+                    env.fail(f"DRAM B response with ID {int(bid.value)} and no write open")
+            if int(arvalid.value) and int(arready.value):
+                ident = int(arid.value)
                 env.check(ident < self.trackers and ident not in self.reads,
                           f"DRAM read ID {ident} is no free tracker of {self.trackers}")
                 self.reads[ident] = (cycle, self.measuring)
                 self.total_reads += 1
                 self.window_reads += self.measuring
                 self.last_event = cycle
-            if int(dut.m_dram_awvalid.value) and int(dut.m_dram_awready.value):
-                ident = int(dut.m_dram_awid.value)
+            if int(awvalid.value) and int(awready.value):
+                ident = int(awid.value)
                 env.check(64 <= ident < 64 + self.trackers and ident not in self.writes,
                           f"DRAM write ID {ident} is no free write-back slot of {self.trackers}")
                 self.writes[ident] = cycle
@@ -1316,8 +1340,9 @@ class NfmEnv(uvm_env):
         # The rising edge is written at once, so the edge settles in one model evaluation, and
         # the fall rides with the testbench writes in the next one. The design has no falling-edge
         # logic, so a separate evaluation at the falling edge would change nothing.
-        self.dut.clk.set(Immediate(1))
-        self.dut.clk.value = 0
+        clock = self.dut.clk
+        clock.set(CLOCK_HIGH)
+        clock.value = 0
 
     async def _clock(self):
         period = Timer(CLOCK_NS, "ns")
@@ -1337,16 +1362,21 @@ class NfmEnv(uvm_env):
         handshakes = {name: (getattr(dut, f"s_csr_{name}valid"), getattr(dut, f"s_csr_{name}ready"))
                       for name in ("aw", "w", "ar")}
         handshakes.update({f"rx{port}": (valids[port], readies[port]) for port in range(m.PORTS)})
+        edge = RisingEdge(dut.clk)
+        ptp_time = dut.ptp_time
         while True:
-            await RisingEdge(dut.clk)
+            await edge
             for port in range(m.PORTS):
                 if int(valids[port].value) and int(readies[port].value):
                     self._beat(port, int(lasts[port].value))
-            if not self.in_reset:
+            # A handshake's first transfer comes with or after its first valid
+            if not self.in_reset and len(self.first_transfer) < len(handshakes):
                 for name, (valid, ready) in handshakes.items():
-                    if name not in self.first_valid and int(valid.value):
+                    if name in self.first_transfer or not int(valid.value):
+                        continue
+                    if name not in self.first_valid:
                         self.first_valid[name] = self.cycle
-                    if name not in self.first_transfer and int(valid.value) and int(ready.value):
+                    if int(ready.value):
                         self.first_transfer[name] = self.cycle
             if self.por_alone:
                 # por_n alone resets no port, so the quiet check does not apply
@@ -1368,7 +1398,7 @@ class NfmEnv(uvm_env):
                         self.first_ready[name] = self.cycle
             self.cycle += 1
             self.ptp_value = self.ptp_of(self.cycle)
-            dut.ptp_time.value = self.ptp_value
+            ptp_time.value = self.ptp_value
             if self.cycle > self.cycle_limit:
                 raise CheckFailure(f"watchdog: {self.cycle} cycles without finishing")
 

@@ -875,12 +875,14 @@ class EdgeLog:
         dut = self.dut
         ports = [(dut.mac0_rx_tvalid, dut.rx_mac0_tready, dut.mac0_rx_tlast),
                  (dut.mac1_rx_tvalid, dut.rx_mac1_tready, dut.mac1_rx_tlast)]
+        rvalid, rready = dut.m_host_rvalid, dut.m_host_rready
+        edge = RisingEdge(dut.clk)
         while True:
-            await RisingEdge(dut.clk)
+            await edge
             for port, (valid, ready, last) in enumerate(ports):
                 if int(valid.value) and int(ready.value) and int(last.value):
                     self.lasts[port].append(self.cycle)
-            if int(dut.m_host_rvalid.value) and int(dut.m_host_rready.value):
+            if int(rvalid.value) and int(rready.value):
                 self.fetches.append(self.cycle)
             self.cycle += 1
 
