@@ -32,8 +32,16 @@ class Flow:
         self.sport = 1024 + (number * 7) % 60000
         self.dport = 80 + number % 1000
         self._key = None
+        self._frames = {}
 
     def frame(self, length=60, flags=0x10):
+        """Frames are built once per length and flags, because scapy takes a millisecond a frame."""
+        key = (length, flags)
+        if key not in self._frames:
+            self._frames[key] = self._build(length, flags)
+        return self._frames[key]
+
+    def _build(self, length, flags):
         if self.kind == 0:
             return frames.ipv4_tcp(src=self.ipv4_source, dst=self.ipv4_destination, sport=self.sport,
                                    dport=self.dport, flags=flags, length=length, vlans=self.vlans)
