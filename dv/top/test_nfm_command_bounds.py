@@ -14,12 +14,11 @@ from cocotb.triggers import ClockCycles
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
-import nfm_tb as tb  # noqa: E402
 import test_nfm_corners as corners  # noqa: E402
 import test_nfm_stress as stress  # noqa: E402
 from nfm_stimulus import Flow, m, record_action, spread_record  # noqa: E402
 from nfm_tb import CheckFailure, NfmBaseTest, report  # noqa: E402
-from test_nfm_rule_race import BACKLOG_MINIMUM, STAMP_SLACK, EdgeLog  # noqa: E402
+from test_nfm_rule_race import BACKLOG_MINIMUM, STAMP_SLACK, BacklogScenario  # noqa: E402
 
 LONG = os.environ.get("NFM_LONG") == "1"
 AFTER_FRAMES = 12
@@ -76,74 +75,24 @@ class BacklogRuleWrites(NfmBaseTest):
     async def body(self):
         env = self.env
         old = m.Action(kind=m.ACT_TRIM, channel=OLD_CHANNEL, trim_len=4)
-        await env.configure(commit={m.REG_KEY_CTRL: 1, m.REG_DEFAULT_ACTION_LO: old.word()})
-        env.rings.interval = 16
-        await env.wait_exact_clear()
-        edges = EdgeLog(env.dut)
-        frames, deliveries = [], {}
-
-        def capture(frame):
-            frames.append(frame)
-            return True
-
-        def delivery(ring, data, header):
-            key = (header["flags"] & 1, header["time"])
-            env.check(key not in deliveries, f"two deliveries of the frame of port {key[0]} stamped {key[1]}")
-            deliveries[key] = (ring, data)
-            return True
-
-        env.frame_hook = capture
-        env.scoreboard.delivery_hook = delivery
+        scenario = BacklogScenario(env)
+        await scenario.open(old)
         rounds = []
         for number, (burst, held) in enumerate(self.rounds):
             setup = BacklogRound(number, burst, held)
             env.rings.watched.update([OLD_CHANNEL] + [action.channel for action in setup.new.values()])
-
-            # Both command beats wait on R until the burst has built a backlog
-            env.host.read_if.r_channel.pause = True
-            fetched = len(edges.fetches)
-            setup.commands["wild"] = await env.commands.submit(setup.data("wild"), doorbell=False)
-            setup.commands["exact"] = await env.commands.submit(setup.data("exact"))
-            await env.wait_until(lambda: len(env.host.read_if.queued) >= 2, 2000, "both command beats", step=1)
-            setup.first_sequence = [env.rx[port].sequence for port in range(m.PORTS)]
-            for port in range(m.PORTS):
-                for index in range(burst):
-                    flow = setup.burst_flow(port, index)
-                    env.rx[port].send(tb.SentFrame(port, flow.frame(60), tag=flow))
-            await env.wait_until(lambda: all(len(edges.lasts[port]) > setup.first_sequence[port]
-                                             for port in range(m.PORTS)), 200, "the burst", step=1)
-            await ClockCycles(env.dut.clk, held)
-            env.host.read_if.r_channel.pause = False
-            for command in setup.commands.values():
-                await env.commands.wait(command, 4000)
-            for agent in env.rx:
-                await agent.idle()
-            if len(edges.fetches) != fetched + 2:
-                raise CheckFailure(f"round {number}: {len(edges.fetches) - fetched} command beats taken")
-            setup.fetches = {"wild": edges.fetches[-2], "exact": edges.fetches[-1]}
-
-            # Frames of both flows that start once both completions have been read
-            after = []
-            for port in range(m.PORTS):
-                paced = [tb.SentFrame(port, setup.burst_flow(port, index).frame(60), tag=setup.burst_flow(port, index))
-                         for index in range(AFTER_FRAMES)]
-                after.append(cocotb.start_soon(env.rx[port].send_paced(paced, env)))
-            for sender in after:
-                await sender
+            commands, fetches, setup.first_sequence = await scenario.round(
+                number, [setup.data("wild"), setup.data("exact")], burst, held, AFTER_FRAMES,
+                setup.burst_flow)
+            setup.commands = dict(zip(("wild", "exact"), commands))
+            setup.fetches = dict(zip(("wild", "exact"), fetches))
             rounds.append(setup)
             await ClockCycles(env.dut.clk, 200)
 
-        for agent in env.rx:
-            await agent.idle()
-        await ClockCycles(env.dut.clk, 600)
-        await env.rings.poll()
-        lines = [self.resolve(setup, frames, deliveries, edges, old) for setup in rounds]
-        for (port, stamp), (ring, _) in deliveries.items():
-            env.fail(f"delivery on ring {ring} of port {port} stamped {stamp} matches no frame")
-        env.frame_hook = None
-        env.scoreboard.delivery_hook = None
-        edges.task.cancel()
-        await env.finish()
+        await scenario.settle()
+        lines = [self.resolve(setup, scenario.frames, scenario.deliveries, scenario.edges, old)
+                 for setup in rounds]
+        await scenario.close()
         report(env, [f"{type(self).__name__}: wildcard and exact add behind a backlog:"] + lines)
 
     def resolve(self, setup, frames, deliveries, edges, old):

@@ -887,6 +887,96 @@ class EdgeLog:
             self.cycle += 1
 
 
+class BacklogScenario:
+    """Rule writes held on R while both ports burst one-beat frames, so that the descriptor
+    queues hold a backlog at the fetch. Every frame and delivery is kept for the test to
+    resolve, so the scoreboard's own checks are off until close."""
+
+    def __init__(self, env):
+        self.env = env
+        self.frames = []
+        self.deliveries = {}
+        self.edges = None
+
+    async def open(self, old):
+        env = self.env
+        await env.configure(commit={m.REG_KEY_CTRL: 1, m.REG_DEFAULT_ACTION_LO: old.word()})
+        env.rings.interval = 16
+        await env.wait_exact_clear()
+        self.edges = EdgeLog(env.dut)
+        env.frame_hook = self.capture
+        env.scoreboard.delivery_hook = self.delivery
+
+    def capture(self, frame):
+        self.frames.append(frame)
+        return True
+
+    def delivery(self, ring, data, header):
+        key = (header["flags"] & 1, header["time"])
+        self.env.check(key not in self.deliveries,
+                       f"two deliveries of the frame of port {key[0]} stamped {key[1]}")
+        self.deliveries[key] = (ring, data)
+        return True
+
+    async def round(self, number, commands, burst, held, after, flow_at):
+        """One doorbell of commands fetched behind a burst of `burst` frames per port, then
+        `after` paced frames per port. flow_at(port, index) gives each frame's flow. Returns
+        the commands, their fetch cycles and the first sequence number of the burst per port."""
+        env, edges = self.env, self.edges
+
+        # The command beats wait on R until the burst has built a backlog
+        env.host.read_if.r_channel.pause = True
+        fetched = len(edges.fetches)
+        submitted = []
+        for index, data in enumerate(commands):
+            submitted.append(await env.commands.submit(data, doorbell=index == len(commands) - 1))
+        await env.wait_until(lambda: len(env.host.read_if.queued) >= len(commands), 2000,
+                             "the command beats", step=1)
+        first_sequence = [env.rx[port].sequence for port in range(m.PORTS)]
+        for port in range(m.PORTS):
+            for index in range(burst):
+                flow = flow_at(port, index)
+                env.rx[port].send(tb.SentFrame(port, flow.frame(60), tag=flow))
+        await env.wait_until(lambda: all(len(edges.lasts[port]) > first_sequence[port]
+                                         for port in range(m.PORTS)), 200, "the burst", step=1)
+        await ClockCycles(env.dut.clk, held)
+        env.host.read_if.r_channel.pause = False
+        for command in submitted:
+            await env.commands.wait(command, 4000)
+        for agent in env.rx:
+            await agent.idle()
+        if len(edges.fetches) != fetched + len(commands):
+            raise CheckFailure(f"round {number}: {len(edges.fetches) - fetched} command beats taken")
+        fetches = edges.fetches[-len(commands):]
+
+        # Frames that start once the completions have been read
+        senders = []
+        for port in range(m.PORTS):
+            paced = [tb.SentFrame(port, flow_at(port, index).frame(60), tag=flow_at(port, index))
+                     for index in range(after)]
+            senders.append(cocotb.start_soon(env.rx[port].send_paced(paced, env)))
+        for sender in senders:
+            await sender
+        return submitted, fetches, first_sequence
+
+    async def settle(self):
+        env = self.env
+        for agent in env.rx:
+            await agent.idle()
+        await ClockCycles(env.dut.clk, 600)
+        await env.rings.poll()
+
+    async def close(self):
+        """Unmatched deliveries fail, then the scoreboard takes over for the final checks."""
+        env = self.env
+        for (port, stamp), (ring, _) in self.deliveries.items():
+            env.fail(f"delivery on ring {ring} of port {port} stamped {stamp} matches no frame")
+        env.frame_hook = None
+        env.scoreboard.delivery_hook = None
+        self.edges.task.cancel()
+        await env.finish()
+
+
 @pyuvm.test()
 class WritesBehindBacklog(NfmBaseTest):
     """A wildcard add, and in other rounds an exact add, is fetched while both ports burst
@@ -898,24 +988,8 @@ class WritesBehindBacklog(NfmBaseTest):
     async def body(self):
         env = self.env
         old = m.Action(kind=m.ACT_TRIM, channel=1, trim_len=4)
-        await env.configure(commit={m.REG_KEY_CTRL: 1, m.REG_DEFAULT_ACTION_LO: old.word()})
-        env.rings.interval = 16
-        await env.wait_exact_clear()
-        edges = EdgeLog(env.dut)
-        frames, deliveries = [], {}
-
-        def capture(frame):
-            frames.append(frame)
-            return True
-
-        def delivery(ring, data, header):
-            key = (header["flags"] & 1, header["time"])
-            env.check(key not in deliveries, f"two deliveries of the frame of port {key[0]} stamped {key[1]}")
-            deliveries[key] = (ring, data)
-            return True
-
-        env.frame_hook = capture
-        env.scoreboard.delivery_hook = delivery
+        scenario = BacklogScenario(env)
+        await scenario.open(old)
         rounds = []
         for number, (kind, burst, held) in enumerate(BACKLOG_ROUNDS):
             flow = Flow(0, 7000 + number, kind=1)
@@ -925,49 +999,17 @@ class WritesBehindBacklog(NfmBaseTest):
                 data = m.wild_command(m.OP_WILD_ADD, 0, 10 + number, flow.key(), new, 32, 32, 0x0F)
             else:
                 data = m.exact_command(m.OP_EXACT_ADD, 0, flow.key(), new)
-
-            # The command beat waits on R until the burst has built a backlog
-            env.host.read_if.r_channel.pause = True
-            fetched = len(edges.fetches)
-            command = await env.commands.submit(data)
-            await env.wait_until(lambda: env.host.read_if.queued, 2000, "the command read", step=1)
-            first_sequence = [env.rx[port].sequence for port in range(m.PORTS)]
-            for port in range(m.PORTS):
-                for _ in range(burst):
-                    env.rx[port].send(tb.SentFrame(port, flow.frame(60), tag=flow))
-            await env.wait_until(lambda: all(len(edges.lasts[port]) > first_sequence[port]
-                                             for port in range(m.PORTS)), 200, "the burst", step=1)
-            await ClockCycles(env.dut.clk, held)
-            env.host.read_if.r_channel.pause = False
-            await env.commands.wait(command, 4000)
-            for agent in env.rx:
-                await agent.idle()
-            if len(edges.fetches) != fetched + 1:
-                raise CheckFailure(f"round {number}: {len(edges.fetches) - fetched} command beats taken")
-
-            # Frames that start once the completion has been read
-            after = [env.rx[port].send_paced([tb.SentFrame(port, flow.frame(60), tag=flow)
-                                              for _ in range(AFTER_FRAMES)], env)
-                     for port in range(m.PORTS)]
-            senders = [cocotb.start_soon(sender) for sender in after]
-            for sender in senders:
-                await sender
-            rounds.append((kind, flow, new, command, edges.fetches[-1], first_sequence))
+            commands, fetches, first_sequence = await scenario.round(
+                number, [data], burst, held, AFTER_FRAMES, lambda port, index: flow)
+            rounds.append((kind, flow, new, commands[0], fetches[0], first_sequence))
             await ClockCycles(env.dut.clk, 200)
 
-        for agent in env.rx:
-            await agent.idle()
-        await ClockCycles(env.dut.clk, 600)
-        await env.rings.poll()
+        await scenario.settle()
         lines = []
         for number, round_data in enumerate(rounds):
-            lines.append(self.resolve(number, round_data, frames, deliveries, edges, old))
-        for (port, stamp), (ring, _) in deliveries.items():
-            env.fail(f"delivery on ring {ring} of port {port} stamped {stamp} matches no frame")
-        env.frame_hook = None
-        env.scoreboard.delivery_hook = None
-        edges.task.cancel()
-        await env.finish()
+            lines.append(self.resolve(number, round_data, scenario.frames, scenario.deliveries,
+                                      scenario.edges, old))
+        await scenario.close()
         report(env, ["table writes behind a backlog:"] + lines)
 
     def resolve(self, number, round_data, frames, deliveries, edges, old):
