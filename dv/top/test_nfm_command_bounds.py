@@ -90,14 +90,13 @@ class BacklogRuleWrites(NfmBaseTest):
             await ClockCycles(env.dut.clk, 200)
 
         await scenario.settle()
-        lines = [self.resolve(setup, scenario.frames, scenario.deliveries, scenario.edges, old)
-                 for setup in rounds]
+        lines = [self.resolve(setup, scenario, old) for setup in rounds]
         await scenario.close()
         report(env, [f"{type(self).__name__}: wildcard and exact add behind a backlog:"] + lines)
 
-    def resolve(self, setup, frames, deliveries, edges, old):
+    def resolve(self, setup, scenario, old):
         env = self.env
-        counters = env.model.counters
+        frames, edges = scenario.frames, scenario.edges
         number = setup.number
         sources = {"wild": m.MATCH_WILD, "exact": m.MATCH_EXACT}
         first_fetch = min(setup.fetches.values())
@@ -119,25 +118,13 @@ class BacklogRuleWrites(NfmBaseTest):
                 if last < first_fetch:
                     ahead += 1
                     first_last = last if first_last is None else min(first_last, last)
-                header = m.walk(frame.data)
                 choices = {"old": (m.MATCH_DEFAULT, old), "new": (sources[kind], setup.new[kind])}
-                shown = None
-                ring, data = deliveries.pop((port, frame.timestamp), (None, None))
-                for name, (match, action) in choices.items():
-                    entry = m.delivery_entry(action, frame.data, port, frame.timestamp, match, header)
-                    if ring == action.channel and data == entry.data:
-                        shown = name
                 label = (f"round {number} ({kind} add) port {port} frame "
                          f"{frame.sequence - setup.first_sequence[port]}, last beat {last - fetch} "
                          f"cycles from the fetch")
+                shown = scenario.outcome(port, frame, choices, label)
                 if shown is None:
-                    env.fail(f"{label}: delivery on ring {ring} is neither outcome: "
-                             f"{data.hex() if data else 'none'}")
                     continue
-                match, action = choices[shown]
-                counters[m.CNT_RX_FRAMES + port] += 1
-                counters[(m.CNT_DEFAULT_HIT, m.CNT_EXACT_HIT, m.CNT_WILD_HIT)[match]] += 1
-                counters[m.CNT_DELIVERED + action.channel] += 1
                 if last < fetch and shown == "new":
                     env.fail(f"{label}: classified with the {kind} add fetched after its last beat")
                 if last == fetch - 1:

@@ -959,6 +959,29 @@ class BacklogScenario:
             await sender
         return submitted, fetches, first_sequence
 
+    def outcome(self, port, frame, choices, label):
+        """Name of the choice, a (match source, action) pair by name, whose delivery entry the
+        frame's delivery equals, counted in the model's counters. A frame that shows none fails
+        and gives None."""
+        env = self.env
+        header = m.walk(frame.data)
+        shown = None
+        ring, data = self.deliveries.pop((port, frame.timestamp), (None, None))
+        for name, (match, action) in choices.items():
+            entry = m.delivery_entry(action, frame.data, port, frame.timestamp, match, header)
+            if ring == action.channel and data == entry.data:
+                shown = name
+        if shown is None:
+            env.fail(f"{label}: delivery on ring {ring} is neither outcome: "
+                     f"{data.hex() if data else 'none'}")
+            return None
+        match, action = choices[shown]
+        counters = env.model.counters
+        counters[m.CNT_RX_FRAMES + port] += 1
+        counters[(m.CNT_DEFAULT_HIT, m.CNT_EXACT_HIT, m.CNT_WILD_HIT)[match]] += 1
+        counters[m.CNT_DELIVERED + action.channel] += 1
+        return shown
+
     async def settle(self):
         env = self.env
         for agent in env.rx:
@@ -1007,18 +1030,17 @@ class WritesBehindBacklog(NfmBaseTest):
         await scenario.settle()
         lines = []
         for number, round_data in enumerate(rounds):
-            lines.append(self.resolve(number, round_data, scenario.frames, scenario.deliveries,
-                                      scenario.edges, old))
+            lines.append(self.resolve(number, round_data, scenario, old))
         await scenario.close()
         report(env, ["table writes behind a backlog:"] + lines)
 
-    def resolve(self, number, round_data, frames, deliveries, edges, old):
+    def resolve(self, number, round_data, scenario, old):
         """Each frame of the round shows the old or the new action, frames ahead of the fetch
         the old one, frames after the completion the new one, and never old after new."""
         env = self.env
         kind, flow, new, command, fetch, first_sequence = round_data
         source = m.MATCH_WILD if kind == "wild" else m.MATCH_EXACT
-        counters = env.model.counters
+        frames, edges = scenario.frames, scenario.edges
         ahead, first_last = 0, None
         for port in range(m.PORTS):
             own = sorted((frame for frame in frames if frame.tag is flow and frame.port == port),
@@ -1035,24 +1057,12 @@ class WritesBehindBacklog(NfmBaseTest):
                 if before:
                     ahead += 1
                     first_last = last if first_last is None else min(first_last, last)
-                header = m.walk(frame.data)
                 choices = {"old": (m.MATCH_DEFAULT, old), "new": (source, new)}
-                shown = None
-                ring, data = deliveries.pop((port, frame.timestamp), (None, None))
-                for name, (match, action) in choices.items():
-                    entry = m.delivery_entry(action, frame.data, port, frame.timestamp, match, header)
-                    if ring == action.channel and data == entry.data:
-                        shown = name
                 label = (f"round {number} ({kind} add) port {port} frame {frame.sequence - first_sequence[port]} "
                          f"last beat {last - fetch} cycles from the fetch")
+                shown = scenario.outcome(port, frame, choices, label)
                 if shown is None:
-                    env.fail(f"{label}: delivery on ring {ring} is neither outcome: "
-                             f"{data.hex() if data else 'none'}")
                     continue
-                match, action = choices[shown]
-                counters[m.CNT_RX_FRAMES + port] += 1
-                counters[(m.CNT_DEFAULT_HIT, m.CNT_EXACT_HIT, m.CNT_WILD_HIT)[match]] += 1
-                counters[m.CNT_DELIVERED + action.channel] += 1
                 if before and shown == "new":
                     env.fail(f"{label}: classified with the rule fetched after its last beat")
                 if frame.first_cycle > command.done_cycle + STAMP_SLACK and shown == "old":
