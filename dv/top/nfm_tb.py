@@ -642,6 +642,7 @@ class PendingCommand:
     check: object = None
     done_cycle: int = -1
     key: object = None
+    rule: object = None
     sequence: int = 0
     moves: int = 0
     bound: int = None
@@ -705,7 +706,8 @@ class CommandAgent(uvm_component):
                     else expect)
         command = PendingCommand(tag, bytes(data), address, expected, check=check,
                                  sequence=self.sequence, contested=bool(rivals),
-                                 submitted=self.env.cycle, position=len(self.history))
+                                 submitted=self.env.cycle, position=len(self.history),
+                                 rule=m.rule_name(bytes(data)))
         self.history.append(command)
         for rival in rivals:
             rival.contested = True
@@ -729,8 +731,11 @@ class CommandAgent(uvm_component):
         if data[0] not in changes:
             return []
         name = m.rule_name(data)
+        # The rule of each open command is kept from its submission, because hundreds of
+        # adds can be open at once
         return [command for command in self.pending.values()
-                if command.data[0] in changes and m.rule_name(command.data) != name]
+                if command.data[0] in changes
+                and (command.rule or m.rule_name(command.data)) != name]
 
     async def run(self, data, expect="model", check=None, timeout=20000):
         command = await self.submit(data, expect, check)
