@@ -1529,7 +1529,8 @@ class NfmModel:
                 return CommandResult(None, BAD_ARG)
             if wildcard and data[59] > 63:
                 return CommandResult(None, BAD_ARG)
-            if opcode == OP_WILD_ADD and (data[56] > 128 or data[57] > 128):
+            prefix_limit = 32 if data[53] == 1 else 128
+            if opcode == OP_WILD_ADD and (data[56] > prefix_limit or data[57] > prefix_limit):
                 return CommandResult(None, BAD_ARG)
         if opcode == OP_EXACT_ADD:
             outcome = self.exact.add(key.pack(), action.word(), self.cuckoo_depth)
