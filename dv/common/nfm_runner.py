@@ -42,6 +42,7 @@ def coverage_enabled():
     return os.environ.get("NFM_COVERAGE") == "1"
 
 
+
 def make_jobs():
     """Compile jobs of one model build, so that parallel builds share the cores."""
     if "NFM_MAKE_JOBS" in os.environ:
@@ -129,6 +130,12 @@ def run(toplevel, test_module, sources, test_dir, parameters=None, seed=DEFAULT_
 
             pytest.skip("none of its tests is a listed known failure")
     build_args = BUILD_ARGS + ["-j", os.environ.get("NFM_JOBS", "2")]
+
+    # A mutant build keeps each generated file apart, in place of the one
+    # compile unit that -j 1 gives, so that ccache recompiles only the files
+    # that the mutation changed
+    if "NFM_RTL_DIR" in os.environ:
+        build_args += ["--output-groups", "0"]
     plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{seed % 65536 + 1}"]
     run_name = test_module
     if testcase:
