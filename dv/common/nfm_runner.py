@@ -42,6 +42,12 @@ def coverage_enabled():
     return os.environ.get("NFM_COVERAGE") == "1"
 
 
+def mutant_make_flags():
+    """Model code at -O0 in a build without coverage, for a unit whose mutants
+    are killed within seconds of simulation, so that -O1 would cost more to
+    compile than it saves."""
+    return MODEL_MAKE_FLAGS if coverage_enabled() else "OPT_FAST=-O0"
+
 
 def make_jobs():
     """Compile jobs of one model build, so that parallel builds share the cores."""
@@ -136,6 +142,7 @@ def run(toplevel, test_module, sources, test_dir, parameters=None, seed=DEFAULT_
     # that the mutation changed
     if "NFM_RTL_DIR" in os.environ:
         build_args += ["--output-groups", "0"]
+
     plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{seed % 65536 + 1}"]
     run_name = test_module
     if testcase:

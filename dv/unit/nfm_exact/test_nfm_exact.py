@@ -931,7 +931,8 @@ def test_nfm_exact():
     sources = nfm_runner.read_file_list("nfm_exact")
     sources += [str(nfm_runner.RTL / "check" / "nfm_exact_checker.sv"),
                 str(nfm_runner.RTL / "check" / "nfm_wild_checker.sv")]
-    nfm_runner.run("nfm_exact", "test_nfm_exact", sources, here)
+    nfm_runner.run("nfm_exact", "test_nfm_exact", sources, here,
+                   model_make_flags=nfm_runner.mutant_make_flags())
 
 
 def test_nfm_exact_small():
@@ -945,4 +946,4 @@ def test_nfm_exact_small():
     nfm_runner.run("nfm_exact", "test_nfm_exact", sources, here,
                    parameters={"EXACT_WAY_DEPTH": 256, "EXACT_STASH_DEPTH": 4},
                    extra_env={"NFM_EXACT_WAY_DEPTH": "256", "NFM_EXACT_STASH_DEPTH": "4"},
-                   build_name="nfm_exact_small")
+                   build_name="nfm_exact_small", model_make_flags=nfm_runner.mutant_make_flags())
