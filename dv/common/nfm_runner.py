@@ -136,13 +136,6 @@ def run(toplevel, test_module, sources, test_dir, parameters=None, seed=DEFAULT_
 
             pytest.skip("none of its tests is a listed known failure")
     build_args = BUILD_ARGS + ["-j", os.environ.get("NFM_JOBS", "2")]
-
-    # A mutant build keeps each generated file apart, in place of the one
-    # compile unit that -j 1 gives, so that ccache recompiles only the files
-    # that the mutation changed
-    if "NFM_RTL_DIR" in os.environ:
-        build_args += ["--output-groups", "0"]
-
     plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{seed % 65536 + 1}"]
     run_name = test_module
     if testcase:
