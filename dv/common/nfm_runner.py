@@ -42,6 +42,13 @@ def coverage_enabled():
     return os.environ.get("NFM_COVERAGE") == "1"
 
 
+def mutant_make_flags():
+    """Model code at -O0 in a build without coverage, for a unit whose mutants
+    are killed within seconds of simulation, so that -O1 would cost more to
+    compile than it saves."""
+    return MODEL_MAKE_FLAGS if coverage_enabled() else "OPT_FAST=-O0"
+
+
 def make_jobs():
     """Compile jobs of one model build, so that parallel builds share the cores."""
     if "NFM_MAKE_JOBS" in os.environ:
