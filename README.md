@@ -67,7 +67,7 @@ cache. The tools expected on the path are Verilator 5.052, slang, Yosys with
 
 | Target | What it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang (warnings fail) on every file list in `rtl/` at full size, and again at the reduced size for `nfm_cmd`, `nfm_exact`, `nfm_pbuf`, `nfm_rcache` and `nfm_top` (waivers with reasons in `lint/waivers.vlt`) |
+| `make lint` | Verilator `-Wall` and slang (warnings fail) on every file list in `rtl/` at full size, and again at the reduced size for `nfm_cmd`, `nfm_exact`, `nfm_pbuf`, `nfm_rcache` and `nfm_top` (waivers with reasons in `lint/waivers.vlt`, and 43 in-source `lint_off` pragmas in 28 RTL and checker files, most of them for signals read only by a checker, each beside its reason) |
 | `make format` | Verible format check with the project's alignment settings |
 | `make elab` | Yosys reads `nfm_top` and fails on a latch, a combinational loop, or an undriven or multiply driven net |
 | `make test` | Every unit test (full size and a small size) and the top-level tests, with assertions on, random initial state and line coverage |
@@ -79,7 +79,7 @@ cache. The tools expected on the path are Verilator 5.052, slang, Yosys with
 | `make model` | The Murphi models (outside CI) |
 | `make synth UNIT=...` | Synthesis of one unit, or of `nfm_top` without `UNIT`, with timing at the WC and BC corners (outside CI) |
 | `make pnr UNIT=...` | Layout of one unit at the reduced size through the stock OpenROAD flow, with a summary of the final reports (outside CI) |
-| `make gates UNIT=...` | One unit's netlist from `make synth` in Icarus: a reset check from all-X state and the unit's own tests (outside CI) |
+| `make gates UNIT=...` | One unit synthesized by `syn/gates.sh` at the size of its tests (ABC's area script), in Icarus: a reset check from all-X state and the unit's own tests (outside CI) |
 
 Each stage prints its wall and processor time, and `.ci/run` closes with the
 wall time, the processor time of the whole run and the load. Tests, proof
@@ -329,7 +329,7 @@ specification. An output that no valid qualifies is a control output.
 ## Known issues
 
 Each open issue is listed with its reason. Tests that fail on the design are
-listed in `dv/known_failures.txt`, with the proof task that is not decided,
+listed in `dv/known_failures.txt`, with the proof task whose bound fails,
 and the test runner, `make coverage` and `make formal` accept these and no
 others. An accepted failure is reported in the CI output as an xfail with its
 reason, and a listed test that passes as an XPASS.
@@ -355,7 +355,7 @@ reason, and a listed test that passes as an XPASS.
    `make pnr` sign-off, and with it release 1.0, is not reached.
 3. An exact add that finds no slot, path or stash entry searches eight
    levels, one set read after another, and completes with insertion failed
-   76 to 108 cycles after its fetch (`InsertFailLatency`, `ContestedAdds`),
+   73 to 108 cycles after its fetch (`InsertFailLatency`, `ContestedAdds`),
    where a failure counts no move and its bound is 64 cycles. Re-plans now
    follow only writes made to a set after its own read, which took the
    contested add from 202 to 108 cycles. Meeting the bound needs the bound
@@ -368,8 +368,10 @@ reason, and a listed test that passes as an XPASS.
 5. A table write waits for the rule mark of its fetch, which waits behind
    every descriptor queued at the fetch, and then for a slot at the lookup
    arbiter. Behind 13 to 41 queued descriptors a wildcard add and an exact
-   add complete 76 to 103 cycles after fetch (`BacklogRuleLatency`,
-   `WritesBehindBacklog`). The wait is the ordering rule of section 13.1 of
+   add complete 76 to 97 cycles after fetch (93 in the listed
+   `BacklogRuleLatency`, 93 and 97 in `BacklogRuleWrites`, 76 to 95 in
+   `WritesBehindBacklog`, which checks the classification order and
+   reports the latency without a bound). The wait is the ordering rule of section 13.1 of
    the specification, and the engine cannot shorten it.
 6. The latency checks of `RuleRace1` to `RuleRace3` restart the 64-cycle
    clock at the completion of an older command or fence, which is looser
@@ -446,8 +448,9 @@ reason, and a listed test that passes as an XPASS.
     and the proofs of `nfm_cmd` and `nfm_rcache`, the receive unit test
     (buffer free lists) and `RuleUpdateRate` (the engine's stash copy). A
     rename there breaks them. These tests run on RTL only.
-16. In-source lint pragmas in the record cache hide unused bits that appear
-    at the reduced size only (`exec_write_line`, `track_tag_release_line`,
+16. In-source lint pragmas (43, listed by `grep -rn lint_off rtl`) each carry
+    a reason, but they are not collected in the waiver file. Those in the
+    record cache hide unused bits that appear at the reduced size only (`exec_write_line`, `track_tag_release_line`,
     `track_tag_flight_line` and `wb_tag_release_line` bits 12:9 in
     `nfm_rcache_tag`, and the top bit of `m_dram_bid` and `m_dram_rid` in
     `nfm_rcache_dram`).
