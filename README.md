@@ -142,9 +142,10 @@ Every unit below is in `nfm_top` and runs in the top-level tests.
 
 Each figure below was measured by the make target named beside it, in simulated
 cycles at the 575 MHz clock. The targets are the customer's figures. The long
-runs of `make targets` take ten to forty minutes each. The column "RTL" says
-which design each figure comes from: "final" for the RTL of this release, or
-"previous" for the RTL of the previous release where a run was not repeated.
+runs of `make targets` take ten to forty minutes each, and every one of them
+was run again on the final RTL of this release (13 of 13 passed in one
+`make targets` run with four jobs, 2 hours 26 minutes at a machine load of
+about 18). The column "RTL" says which design each figure comes from.
 
 The requirement figures are listed below.
 
@@ -152,11 +153,11 @@ The requirement figures are listed below.
 |---|---|---|---|---|
 | No overload drop, both ports of back-to-back 64-byte wire frames, every frame a NetFlow update, 65,536 records so every access misses, 115-cycle DRAM, 20,000 cycles | 0 drops | 0 of 10,350 frames dropped, with an export issued at cycle 6,666 (done at 16,095) and a flush (`NoOverloadAllMiss`); 0 drops with a sequential record sweep (`NoOverloadSweep`) | final | `make targets` |
 | The same traffic for 3,000 cycles on a cache whose 8,192 lines are all valid and dirty (filled by an invalidate range), so every miss writes back | 0 drops | 0 of 1,552 frames dropped; at the DRAM port 0.517 reads per cycle, outstanding reads peak 61 and mean 60.0 against 64 trackers, read lifetime 115 to 116 cycles, outstanding writes peak 37; with an export of 64 records and a flush beside it also 0 drops (outstanding reads peak 63) | final | `make test` (`NoOverloadDirtyCache`, `NoOverloadDirtyCacheExport`) |
-| Rule updates at 85 % table load with lookups at full rate | one add or delete every 16 cycles, insertion failures under 1 % of adds | seeds 20261221 and 20261223: 34,783 and 34,809 rules (85 %), one update per 16.0 cycles, 0 insertion failures of 609 and 622 adds, 0 overload drops, at most 4 and 5 of 8 stash entries in use; seed 20261222 had not finished on the final RTL when this release closed (it passed on the previous one with 0 failures of 618 adds) | final | `make targets` (`RuleUpdateRate`) |
-| Completion latency under full traffic | 64 cycles from fetch, plus 64 per move of the command's own path and of the older commands it waits for by rule | `RuleUpdateRate` on seeds 20261221 and 20261223: latency at most 45 and 44 cycles, worst margin 19 cycles, 0 late; `StashChurn` (20,000 cycles) at most 44, 0 late; command engine unit test on nine seeds with the marker return modelled: 0 late, worst margin 4 cycles; **missed** by an add that fails after an eight-level search (108 cycles in `ContestedAdds`, 75 and 73 in `InsertFailLatency`), by commands fetched 16 in one burst (`BurstFetchLatency`) and behind an overload backlog (`BacklogRuleLatency`), known issues 3 to 5 | final | `make targets`, `make test` |
+| Rule updates at 85 % table load with lookups at full rate | one add or delete every 16 cycles, insertion failures under 1 % of adds | seeds 20261221, 20261222 and 20261223: 34,783, 34,801 and 34,809 rules (85 %), one update per 16.0 cycles, 0 insertion failures of 609, 618 and 622 adds, 0 overload drops, at most 4, 5 and 5 of 8 stash entries in use | final | `make targets` (`RuleUpdateRate`) |
+| Completion latency under full traffic | 64 cycles from fetch, plus 64 per move of the command's own path and of the older commands it waits for by rule | `RuleUpdateRate` on seeds 20261221, 20261222 and 20261223: latency at most 45, 44 and 44 cycles, worst margin 19 cycles, 0 late; `StashChurn` (20,000 cycles) at most 44, 0 late; command engine unit test on nine seeds with the marker return modelled: 0 late, worst margin 4 cycles; **missed** by an add that fails after an eight-level search (108 cycles in `ContestedAdds`, 75 and 73 in `InsertFailLatency`), by commands fetched 16 in one burst (`BurstFetchLatency`) and behind an overload backlog (`BacklogRuleLatency`), known issues 3 to 5 | final | `make targets`, `make test` |
 | Rule commands behind a record export | as above | passes its bound behind an export of 65,536 records (`RuleCommandsBehindExport`) | final | `make test` |
 | Command engine update rate at 85 % load (unit test, table model) | one per 16 cycles | one per 11.3 cycles, 0 of 200 adds failed | final | `make test` (`test_update_rate`) |
-| Export of 65,536 records without traffic | no slower than before the export reservations | 368,136 cycles before and after (0.178 records per cycle) | previous | `ExportRateQuiet` (`NFM_LONG=1`, `dv/unit/nfm_export/test_nfm_export_rate.py`) |
+| Export of 65,536 records without traffic | no slower than before the export reservations | **missed** by 0.5 %: 369,955 cycles from the doorbell (0.1771 records per cycle) against 368,136 before the export reservations (known issue 22) | final | `ExportRateQuiet` (`NFM_LONG=1`, `dv/unit/nfm_export/test_nfm_export_rate.py`) |
 | Whole delivery of 64-byte and 69-byte wire frames on both ports | no drop | 0 drops at 20,000 cycles, 10,350 and 9,768 frames, every entry checked | final | `make test` (`WholeDelivery64`, `WholeDelivery69`), `make targets` |
 | Sixteen heavy flows at line rate | no drop | 10,350 frames on 16 records, 0 drops | final | `make targets` (`HeavyFlows`) |
 | Sixteen flows on one cache set at a tenth of line rate among all-miss traffic | no drop of other flows | 0 of 10,350 frames dropped, 0 records differing (`HotSetMixed`) | final | `make targets` |
@@ -502,7 +503,29 @@ reason, and a listed test that passes as an XPASS.
     completion made behind waiting deliveries and exports is written after
     two to eight of their bursts (up to 56 beats) once the writes resume,
     where section 8.4 of the interface specification puts it after at most
-    the burst already presented (`CompletionAheadOfBursts`).
+    the burst already presented (`CompletionAheadOfBursts`). Two causes were
+    found. `nfm_out` keeps one burst queue, so a completion that the writer
+    could not take while ring beats waited behind the stalled host joins
+    that queue behind every burst already in it. In one round the
+    completion is also formed late, because `nfm_out` refuses deliveries
+    while three frame reads are queued, the refused delivery holds the
+    lookup stream, and the command waits behind it. Neither was changed in
+    this release.
+22. The export of 65,536 records without traffic (`ExportRateQuiet`) takes
+    369,955 cycles from the doorbell on the final RTL, 1,819 cycles (0.5 %)
+    more than the 368,136 cycles measured before the export reservations,
+    so the design review's figure of no slowdown is missed. The cause was
+    not analysed.
+23. The record cache checker asserts an arrival bound of 26 cycles from the
+    arbiter to `nfm_exec` in simulation, a bound that known issue 11 shows
+    the design does not have under offers in every cycle. No test has fired
+    it. The specification gives no bound for that path.
+24. The testbench DRAM model answers reads in order and never holds its
+    ready signals low, except in `DramFillsOutOfOrder`, which reorders read
+    data in its own file. The unit testbenches read and write ports through
+    `dv/unit/bench_signals.py`, which uses internals of cocotb 2.1.0 (the
+    version that `dv/requirements.txt` pins), so another cocotb version
+    would stop it with an error.
 
 ## Tools and packages
 
