@@ -82,9 +82,13 @@ cache. The tools expected on the path are Verilator 5.052, slang, Yosys with
 | `make gates UNIT=...` | One unit synthesized by `syn/gates.sh` at the size of its tests (ABC's area script), in Icarus: a reset check from all-X state and the unit's own tests (outside CI) |
 
 Each stage prints its wall and processor time, and `.ci/run` closes with the
-wall time, the processor time of the whole run and the load. Tests, proof
-tasks and mutants start longest first. Verilator builds compile the model code
-at -O1, and a mutant stops at its first failing test. A listed known failure
+wall time, the processor time of the whole run and the load. Format, lint and
+elaboration run beside the tests, and the later stages one after another.
+Tests, proof tasks and mutants start longest first, from their measured
+processor times, and the shared top-level build is made first. Verilator
+builds compile the model code at -O1, except the reduced-size top-level test
+and the mutant builds of `nfm_exact`, whose short simulations make -O0
+cheaper, and a mutant stops at its first failing test. A listed known failure
 that fails is reported as an xfail with its reason, one that passes as an
 XPASS, and `make coverage`, `make formal` and `make mutants` print a line for
 each listed item they accept.
@@ -94,11 +98,8 @@ system time.
 
 | Machine | Run | Wall | Processor time |
 |---|---|---|---|
-| 8 cores, load 2 to 10 from other jobs | whole `.ci/run` on a clean clone of the final RTL with an empty HOME: format, lint 30 s, elaboration 71 s, test 826 s (124 passed, 4 xfailed), coverage, formal 679 s (16 of 16), mutants 551 s (59 killed, 1 proved equivalent); passed | 2,193 s | about 9,640 s |
-| 2 cores (`taskset -c 0,1`, `JOBS=2`), load 11 to 23 from other jobs | `.ci/run` on a clean clone with an empty HOME, before the record-load and command-bound tests were added: format 5 s, lint 82 s, elaboration 249 s, test 2,893 s, coverage 4 s, formal 1,135 s (16 of 16 tasks pass); stopped in `make mutants` | over 73.6 minutes | about 4,970 s up to the end of `make formal` |
-| 2 cores, idle | estimate from the measured processor times, longest first | about 63 minutes, plus about 8 minutes for the tests added since | about 7,400 s |
-
-The 60-minute aim on two cores is not met (known issues).
+| 2 cores (`taskset -c 0,1`, `JOBS=2`), other jobs on the other six cores at a load of 5 to 20 | whole `.ci/run` on a clean clone of the final RTL with an empty HOME: format 3 s, lint 58 s and elaboration 145 s beside the tests, test 1,323 s (146 passed, 5 xfailed), coverage 3 s, formal 903 s (16 of 16), mutants 717 s (59 killed, 1 proved equivalent); passed | 2,960 s (49.3 minutes) | about 5,850 s |
+| 8 cores, load 7 to 11 from other jobs | whole `.ci/run` on a clean clone of the final RTL with an empty HOME: format 3 s, lint 63 s and elaboration 147 s beside the tests, test 612 s (146 passed, 5 xfailed), coverage 5 s, formal 578 s (16 of 16), mutants 356 s (59 killed, 1 proved equivalent); passed | 1,575 s | about 7,580 s |
 
 The long target runs, the long proof tasks, the Murphi models, synthesis,
 layout and the gate-level checks are not part of `make ci`, because together
@@ -142,10 +143,11 @@ Every unit below is in `nfm_top` and runs in the top-level tests.
 
 Each figure below was measured by the make target named beside it, in simulated
 cycles at the 575 MHz clock. The targets are the customer's figures. The long
-runs of `make targets` take ten to forty minutes each, and every one of them
-was run again on the final RTL of this release (13 of 13 passed in one
-`make targets` run with four jobs, 2 hours 26 minutes at a machine load of
-about 18). The column "RTL" says which design each figure comes from.
+runs of `make targets` take ten to forty minutes each. All of them were
+started again on the final RTL: 13 passed in one run with four jobs (2 hours
+26 minutes at a machine load of about 18), and `StashChurnBounds`, run beside
+them, had not finished after 3 hours 30 minutes (known issue 20). The column
+"RTL" says which design each figure comes from.
 
 The requirement figures are listed below.
 
@@ -190,8 +192,9 @@ Unit synthesis in ASAP7 (`make synth UNIT=...`, the stock OpenROAD flow with
 ABC's default speed script, pre-placement buffering and OpenSTA at the WC and
 BC corners, ideal clock, port budgets of 35 % of the cycle measured from the
 clock at one of the block's own flops) is listed below. Every figure comes
-from the final RTL of this release. The units whose RTL did not change in
-this release keep the figures of their last run on the same RTL. The target
+from the final RTL, except the `nfm_cmd` row, as its first column says. The
+RTL was not changed in this release, so the figures of the previous release
+stand. The target
 is a setup slack of at least 0 at WC and a hold slack of at least 0 at BC, at
 575 MHz.
 
@@ -201,17 +204,21 @@ is a setup slack of at least 0 at WC and a hold slack of at least 0 at BC, at
 | nfm_parse | 75,365 | 15,730 | 0 | 10,954 | +441.5 | +17.3 |
 | nfm_pbuf | 127,510 | 7,675 | 528 | 158,622 | +35.4 | +17.3 |
 | nfm_exact | 267,280 | 58,660 | 200 | 712,506 | +257.0 | +17.1 |
-| nfm_cmd (RTL with the fetch change of this release, before its stash move and stale check changes) | 259,034 | 32,805 | 28 | 38,196 | +87.9 | +12.0 |
+| nfm_cmd (RTL with the fetch change of the previous release, before its stash move and stale check changes) | 259,034 | 32,805 | 28 | 38,196 | +87.9 | +12.0 |
 | nfm_rcache, reduced size (64 sets, 8 ways, 32 trackers) | 87,072 | 14,655 | 60 | 23,728 | +169.5 | +0.2 |
 | nfm_exec | 24,729 | 4,404 | 0 | 3,531 | +213.6 | +17.1 |
 | nfm_export | 1,059 | 184 | 0 | 155 | +135.3 | +17.3 |
 | nfm_out | 115,563 | 20,279 | 24 | 20,404 | +145.3 | +12.0 |
 | nfm_csr | 40,477 | 7,317 | 0 | 5,919 | +768.9 | +17.1 |
 
-`make synth` of `nfm_top` at full size ran once, on the RTL at the start of
-this release (before the record cache and command engine changes), with the
-larger units kept as modules for ABC. It took about 1 hour 45 minutes in
-Yosys and ABC. Its figures are listed below, per unit instance.
+`make synth` of `nfm_top` at full size, with the larger units kept as
+modules for ABC, was run again on the final RTL. Yosys and ABC finished after
+about 3 hours at a machine load of about 15 (the synthesis statistics count
+1,207,923 cells in the design hierarchy, a count that is not comparable with
+the per-instance counts of the timing script below), but its corner timing
+had not finished when this release closed. The per-instance figures below
+therefore still come from the run on the RTL before the record cache and
+command engine changes of the previous release.
 
 | Instance | Cells | Flip-flops | Macros | Setup slack WC (ps), failing endpoints | Hold slack BC (ps) |
 |---|---|---|---|---|---|
@@ -227,7 +234,8 @@ Yosys and ABC. Its figures are listed below, per unit instance.
 | u_csr | 45,148 | 7,317 | 0 | +869.8 | +29.4 |
 
 The full-size `nfm_rcache` and the command engine changed after this run,
-and no full-size run of the final RTL of either was made (known issues). Every
+and no timed full-size run of the final RTL of either was made (known
+issues). Every
 array over 4,096 bits sits on macros in every run above, as the RAM mapping
 step of `make synth` reports.
 
@@ -251,6 +259,7 @@ and `nfm_out` do not shrink. The unit layouts are listed below.
 |---|---|---|---|---|---|---|---|
 | nfm_export | an earlier release | 1,168 | 43.4 % | 1,393 / 0 | 0 | +465.1 / +26.3 | +826.3 / +26.7 |
 | nfm_exec | previous release, `CORE_UTILIZATION` 30 and `PLACE_DENSITY` 0.45 | 27,957 | 32.7 % after global routing | not finished: the first detailed routing pass left 6,868 violations, and the run was stopped | | after global routing +56.1 / +20.3 | |
+| nfm_rx (no size parameters, so at full size), 96 `fakeregfile_32x46` macros | final, default settings (`CORE_UTILIZATION` 40, `PLACE_DENSITY` 0.55) | 53,088 | 43 % after clock tree synthesis | not finished: global routing left overflow on about 10,100 congested routing cells and was still in its extra iterations (15 of 30) after 1 hour 45 minutes, when the run was stopped | | after clock tree synthesis +42.5 / 0 hold violations (WC) | |
 
 The gate-level checks (`make gates UNIT=...`) run on `make synth` netlists at
 the size of each unit's own tests, in Icarus with the ASAP7 cell models and the
@@ -274,7 +283,7 @@ The runs of this release are listed below.
 | nfm_rx | final | 50,626 cells, 11,016 flip-flops, 202 of them with a reset, 96 macros | pass: the 202 known, 10,814 data flip-flops X, 11 control outputs known for 200 cycles; 25 processor seconds, 171 for synthesis | none: no port-only test (known issue 19) |
 
 The netlists of `nfm_export` and `nfm_parse`, and that of the first
-`nfm_csr` runs, come from the RTL at the start of this release, which for
+`nfm_csr` runs, come from the RTL of the previous release, which for
 those units is the final RTL, and no RTL was changed for these checks. The
 `nfm_exec`, `nfm_out`, `nfm_rcache` and `nfm_rx` rows and the walking
 patterns of `nfm_csr` come from netlists synthesized again from the final RTL
@@ -335,25 +344,32 @@ and the test runner, `make coverage` and `make formal` accept these and no
 others. An accepted failure is reported in the CI output as an xfail with its
 reason, and a listed test that passes as an XPASS.
 
-1. Timing closure is incomplete at full size. `make synth` of `nfm_top` ran
-   once, on the RTL at the start of this release, and misses setup at WC by
+1. Timing closure is incomplete at full size. The timed `make synth` of
+   `nfm_top` comes from the RTL before the record cache and command engine
+   changes of the previous release (the run on the final RTL finished
+   synthesis but not its corner timing), and misses setup at WC by
    306.5 ps in the record cache (41 endpoints, the DRAM read address formed
    from a 64:1 multiplexer over the tracker records followed by the base
    address add), 124.7 ps in the command engine (one endpoint, commit
    pointer into the table hit register) and 24.8 ps in `nfm_out` (two
    endpoints, entry queue prefetch into the pending register). The record
-   cache changes of this release issue the DRAM read from the tag stage,
+   cache changes of the previous release issue the DRAM read from the tag stage,
    which was not synthesized at full size. The address can be formed one
    cycle ahead and held per tracker, which was not done. The full-size
    `nfm_rcache` has no unit figure of its own.
 2. Layout covers `nfm_export` only, on the RTL of an earlier release. The
    `nfm_exec` layout stopped after its first detailed routing pass with
    6,868 violations in two attempts (utilization 40 % and 30 %). No unit
-   with RAM macros has been laid out: the `nfm_out` run stopped in
-   floorplanning, and no second attempt was made in this release, because
-   the smallest unit with macros (`nfm_rx`, about 53,000 cells) needs more
-   memory and time to route than the machine had beside the test runs. So
-   `make pnr` sign-off, and with it release 1.0, is not reached.
+   with RAM macros has been routed in two attempts: the `nfm_out` run of an
+   earlier release stopped in floorplanning, and the `nfm_rx` run of this
+   release (53,088 cells, 96 macros) passed floorplanning with its macros,
+   placement and clock tree synthesis (WC setup slack +42.5 ps and no hold
+   violation after clock tree synthesis) but was still removing congestion
+   overflow in global routing after 1 hour 45 minutes (about 10,100
+   congested routing cells in the congestion report), when the run was
+   stopped. The congestion report names the read data of the receive
+   window RAMs and the descriptor output among its sources. So `make pnr` sign-off, and with it a release, is not
+   reached.
 3. An exact add that finds no slot, path or stash entry searches eight
    levels, one set read after another, and completes with insertion failed
    73 to 108 cycles after its fetch (`InsertFailLatency`, `ContestedAdds`),
@@ -461,15 +477,12 @@ reason, and a listed test that passes as an XPASS.
     `nfm_exec` and is tied high in `nfm_top`, but stays on `nfm_exec`,
     `nfm_rcache`, the record cache checker, the order proof harness and the
     record execution unit test.
-18. CI misses its 60-minute aim on two cores. A `.ci/run` under
-    `taskset -c 0,1` with `JOBS=2`, at a machine load of 11 to 23 from other
-    jobs, had passed every stage through `make formal` after 73.6 minutes
-    and was stopped in `make mutants`. From the measured processor times an
-    idle two-core machine would need about 63 minutes, and the tests added
-    since that run add about 6 minutes. Proof tasks build the command engine
-    design once per task, and `test_nfm_reduced` makes its own `nfm_top`
-    build for a 7-second simulation. Sharing those builds would save a few
-    minutes, which was not done.
+18. CI meets its 60-minute aim on two cores by about 11 minutes (49.3
+    minutes with other jobs on the other cores), so the margin for added
+    tests is small. Proof tasks still prepare the command engine design
+    once per task (about 117 s of processor time that a shared preparation
+    could save), and every mutant rebuilds its whole unit model, because
+    Verilator puts the model code of a one-job build in one compile unit.
 19. The netlists run port-only tests, which check less than the RTL tests
     of the same units. `nfm_exec` runs six port scenarios at the operation
     counts and rates of the six RTL tests, with E0 holds seen only as
@@ -493,8 +506,10 @@ reason, and a listed test that passes as an XPASS.
     ports, so `make gates UNIT=nfm_rx` fails at its tests step. Flip-flops
     without a reset are not checked, so a data flip-flop that reaches a
     control output is found only when a test drives it there.
-20. The 20,000-cycle run of `StashChurnBounds` (`make targets`) takes over
-    two hours of simulation and has not finished on any RTL. `StashChurn`
+20. The 20,000-cycle run of `StashChurnBounds` (`make targets`) has not
+    finished on any RTL. On the final RTL it ran for over 3 hours 30 minutes
+    beside the other long runs and was stopped when this release closed,
+    so `make targets` had 13 of its 14 runs finish. `StashChurn`
     counts eight opening stash placements, not eight entries held at once
     (at most 6 are known held in its long run), so only the short
     `StashChurnBounds` shows a full stash.
