@@ -370,8 +370,23 @@ def verdict(row, work, log, returncode, note):
 
 
 def run_one(row):
-    start = time.monotonic()
+    """Run one row. Its copy of rtl/ and its build are removed once the
+    verdict is read (NFM_MUTANT_KEEP=1 keeps them); the logs stay. Sixty
+    builds of nfm_top would otherwise fill a small disk."""
     work = Path(os.environ.get("NFM_BUILD_DIR", REPO / "build")) / "mutants" / row["id"]
+    try:
+        return run_row(row, work)
+    except OSError as error:
+        # A full disk or a lost file is this row's error, never a kill
+        return row["id"], "error", f"{type(error).__name__}: {error}", 0, 0
+    finally:
+        if os.environ.get("NFM_MUTANT_KEEP", "0") != "1":
+            for folder in ("rtl", "build"):
+                shutil.rmtree(work / folder, ignore_errors=True)
+
+
+def run_row(row, work):
+    start = time.monotonic()
     shutil.rmtree(work, ignore_errors=True)
     shutil.copytree(REPO / "rtl", work / "rtl")
     target = work / row["file"]
