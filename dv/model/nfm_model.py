@@ -537,6 +537,9 @@ def _walk_ipv6(frame, offset, limit, header):
 
 def _walk_l4(frame, offset, limit, protocol, header):
     if offset >= limit:
+        # A transport header that starts at the limit cannot end before it
+        if protocol in (1, 6, 17, 58):
+            header.truncated = 1
         return
     header.l4_offset = offset
     if protocol == 6:

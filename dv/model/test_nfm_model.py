@@ -114,6 +114,16 @@ def test_window_limit():
     header = m.walk(frame)
     assert header.truncated == 1 and header.l4_valid == 0 and header.ext_count == 0
 
+
+def test_transport_header_at_limit():
+    # IPv4 with 28 option bytes ends at byte 62 of a 62-byte frame
+    base = bytearray(pad(eth(0x0800) + bytes([0x4C, 0, 0, 48, 0, 0, 0, 0, 64, 17]) + bytes(38), 62))
+    for protocol, truncated in ((17, 1), (6, 1), (1, 1), (58, 1), (47, 0)):
+        base[14 + 9] = protocol
+        header = m.walk(bytes(base))
+        assert header.l3_type == 1 and header.ipv4_options == 1 and header.l4_offset == 0
+        assert header.truncated == truncated and header.l4_valid == 0 and header.ip_proto == protocol
+
 # =============================================================================
 # Exact table
 # =============================================================================
