@@ -628,6 +628,93 @@ below with the design-review findings and requirements they cover.
        by exactly two and the in-force copy must hold every shadow write,
        the last one included.
      - Section 11.4, ``COMMIT`` writes during a pending commit.
+   * - ``CheckPriorityPairs``
+     - Frames on both ports that fail two or three checks at once (a MAC
+       error with malformed keep, oversize or runt, malformed keep with runt
+       or oversize, and keep zero in a one-beat frame), 50 and 60 bytes under
+       a ``MAX_FRAME`` of 40, and 16,383, 16,384, 16,484 and 65,600 bytes
+       under a ``MAX_FRAME`` of 16,383. The error counters of each port must
+       step under the first cause of the table only, and the 16,383-byte
+       frames are delivered whole.
+     - Section 4.2, check priority and the 16,383-byte limit.
+   * - ``ChecksAheadOfOverload``
+     - 500 frames per port at line rate, one in five failing the MAC, keep,
+       runt or oversize check under a ``MAX_FRAME`` of 100, while the host
+       write channels stall for 1,200 cycles. Every errored frame must be
+       counted under its own cause, every good frame must be delivered or
+       counted as overload, and each port must drop frames for overload.
+     - Section 4.3, check failures ahead of overload.
+   * - ``ErrorFramesFreeCells``
+     - 480 frames of 1,664 bytes back to back on both ports, oversize on port
+       0 and with a MAC error or malformed keep on port 1, which is 1.5 times
+       the 512 KB packet buffer. Then 48 whole deliveries of 1,000 bytes at
+       line rate must all be delivered.
+     - Section 4.2, cells of a failed frame freed.
+   * - ``ResetCutTailWithErrors``
+     - ``rst_n`` cuts a frame on each port whose tail carries a MAC error
+       (port 0), or a keep hole and a last beat with a gap (port 1). Each
+       tail counts once in ``ERR_RESET_CUT`` and in no other error counter.
+     - Sections 4.2 and 4.4, reset cut first.
+   * - ``MergeRoundRobin``
+     - 32 one-beat frames per port, one per cycle on each port, delivered
+       whole to one ring. The ring's entries, written in merged order, must
+       alternate between the ports while both have frames queued.
+     - Sections 4.5 and 8.4, round-robin merge.
+   * - ``ParserEdgeHeaders``
+     - 24 frames on both ports at the limits of the walk: wrong IPv4 and
+       IPv6 versions, an IHL of 4 and a TCP data offset of 4, IPv6 past the
+       frame end behind two tags and four labels, four labels to IPv4,
+       0x8848, TCP, UDP and ICMP headers cut by the frame end or starting
+       exactly at it, the 4-byte ICMPv6 header, Hop-by-Hop followed by No
+       Next Header, tag priority bits, non-zero TOS and traffic class, and
+       later fragments of TCP. The parsed-header fields and key of each case
+       are written out from the rules and must agree with the model. Each
+       key has an exact rule with header delivery.
+     - Sections 5.1 to 5.4.
+   * - ``TruncatedIpv4Options``
+     - IPv4 headers with an IHL of 15 and of 12 that end past a 60-byte
+       frame, delivered as parsed headers by the default action. The model
+       sets ``ipv4_options`` and ``truncated``.
+     - Sections 5.2 and 5.4, options of a cut IPv4 header.
+   * - ``RecordFieldLimits``
+     - Eight records written into DRAM at the limits of their fields and
+       updated through a record default action: packet and byte counts that
+       wrap at 2^64, with first time taken again at a count of 0, the last
+       first-flags byte of NetFlow Extended, TCP flag counters that wrap, TCP
+       packets whose header is cut, malformed or a later fragment, and
+       inter-arrival records with a sample count of 65,535, a gap of 5 s, a
+       time stamp below last time and the tenth gap. Each model image is
+       checked against the rules, and each export must equal it.
+     - Sections 9.1 and 9.2.
+   * - ``TimeoutScanEdges``
+     - A due record is not exported under a ``SCAN_COUNT`` of 0. A range of
+       six records from 2^20 - 3, at a ``SCAN_INTERVAL`` of 0, exports exactly
+       its records and not the due records on either side. Timeouts of
+       2^32 + 500,000 and 2^33 + 500,000 ns export only the records past them
+       in 64 bits, and records with times ahead of *now* are not due.
+     - Section 9.4, range, interval and 64-bit comparison.
+   * - ``TimeoutScanRestarts``
+     - Checks 300 cycles apart over due records. After a commit of a new
+       ``SCAN_FIRST`` the exports, in the order of their time fields, start
+       at the new first record, with at most one record of the old range
+       checked after the commit. After the scan is disabled, two of its
+       records get a packet and time moves on, and the exports after the
+       scan is enabled again start at ``SCAN_FIRST``.
+     - Section 9.4, walk order and restarts.
+   * - ``ErrorStatusAndInterrupts``
+     - One error response on each AXI path in turn, first with SLVERR and
+       then with DECERR, with ``IRQ_ENABLE[16]`` clear. ``ERR_STATUS`` shows
+       only that path's bit, ``IRQ_STATUS`` bit 16 and ``irq[16]`` follow its
+       ``ERR_ENABLE`` bit and no other, a write to ``IRQ_STATUS`` keeps the
+       error part and the W1C clear of ``ERR_STATUS`` removes it. The
+       completion part follows ``IRQ_ENABLE[16]``. Writes to counters are
+       ignored and counter 63 reads 0.
+     - Sections 11.7 and 11.8.
+   * - ``ErrorResponseCounts``
+     - The same steps, with ``HOST_ERROR`` and ``DRAM_ERROR`` read after
+       each. Every error response, many cycles from any other, must count
+       one.
+     - Section 11.7, error counters.
 
 The long runs are enabled by ``NFM_LONG=1`` and carry the pytest marker
 ``long``. They are listed below.
@@ -946,6 +1033,38 @@ the ``HEAD`` write was offered and delivered from 19 cycles before it. In
 ``CommitWritesWhilePending`` the first commit was held for 690 cycles, both
 ``COMMIT`` writes responded in 4 cycles, and one further commit followed the
 held one.
+
+The twelve tests of section 2 from ``CheckPriorityPairs`` to
+``ErrorResponseCounts`` were added after a third audit, for the rules of
+sections 4, 5, 9.2, 9.4, 11.7 and 11.8 of the specification that no test
+checked. They were run on the shared build without line coverage on two cores,
+at 3 to 16 processor seconds each and 107 s in all, and have not yet run in
+``make test``. Ten pass. ``TruncatedIpv4Options`` and ``ErrorResponseCounts``
+fail and are listed in ``dv/known_failures.txt``.
+
+For an IPv4 header with an IHL of 15 or 12 that ends past the end of a 60-byte
+frame, the design writes the flags 0x4000 (``truncated`` alone), where the
+model writes 0x4080. Section 5.2 of the specification sets ``ipv4_options``
+for an IHL above 5, and section 5.1 says that a header that was not parsed
+contributes no field, so the specification should state which rule applies.
+A command fetch beat returned with SLVERR or with DECERR sets ``ERR_STATUS``
+bit 3 and completes with bad argument, but is not counted in ``HOST_ERROR``,
+which counted the two host write errors of the test and neither fetch error.
+``DRAM_ERROR`` counted all four DRAM errors. ``AxiErrorResponses`` bounds
+``HOST_ERROR`` by the write errors alone, so it could not show this.
+
+The model now sets ``truncated`` for a TCP, UDP, ICMP or ICMPv6 header that
+starts exactly at the limit (section 5.1), a case that no earlier frame
+reached, and the design agrees. In ``ChecksAheadOfOverload`` 191 and 192 good
+frames per port were dropped for overload while all 100 errored frames of each
+port were counted under their causes. In ``MergeRoundRobin`` the 64 entries
+alternated between the ports from the first. The rules of the audited
+sections still without a test are the split between ``OVERLOAD_NO_CELL`` and
+``OVERLOAD_FIFO``, the limit of two waiting rule marks, the equality case of
+the timeout comparisons, a set and a clear of an ``ERR_STATUS`` bit in one
+cycle and the holding register of the counter high words. None of them shows
+at the ports in a short test. A restart of the scan by a commit that changes
+``SCAN_COUNT`` alone was not run.
 
 The record-load tests of ``make test`` start from a cache whose 8,192 lines
 are valid and dirty and run 3,000 cycles of all-miss traffic. Without
