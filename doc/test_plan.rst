@@ -701,6 +701,15 @@ below with the design-review findings and requirements they cover.
        records get a packet and time moves on, and the exports after the
        scan is enabled again start at ``SCAN_FIRST``.
      - Section 9.4, walk order and restarts.
+   * - ``TimeoutScanCountRestart``
+     - Records that become due only when time jumps, checked 300 cycles
+       apart. Five checks after the scan is enabled, a commit changes only
+       ``SCAN_COUNT`` and time jumps past the timeout. The exports, in the
+       order of their time fields, must start at ``SCAN_FIRST``, or one
+       record later when that check was issued between the commit and the
+       jump. The same run with a commit of ``SCAN_INTERVAL`` alone starts at
+       the sixth record, where the walk stood.
+     - Section 9.4, restart on a change of ``SCAN_COUNT``.
    * - ``ErrorStatusAndInterrupts``
      - One error response on each AXI path in turn, first with SLVERR and
        then with DECERR, with ``IRQ_ENABLE[16]`` clear. ``ERR_STATUS`` shows
@@ -1034,12 +1043,12 @@ the ``HEAD`` write was offered and delivered from 19 cycles before it. In
 ``COMMIT`` writes responded in 4 cycles, and one further commit followed the
 held one.
 
-The twelve tests of section 2 from ``CheckPriorityPairs`` to
+The thirteen tests of section 2 from ``CheckPriorityPairs`` to
 ``ErrorResponseCounts`` were added after a third audit, for the rules of
 sections 4, 5, 9.2, 9.4, 11.7 and 11.8 of the specification that no test
 checked. They were run on the shared build without line coverage on two cores,
-at 3 to 16 processor seconds each and 107 s in all, and have not yet run in
-``make test``. Ten pass. ``TruncatedIpv4Options`` and ``ErrorResponseCounts``
+at 3 to 16 processor seconds each and 115 s in all, and have not yet run in
+``make test``. Eleven pass. ``TruncatedIpv4Options`` and ``ErrorResponseCounts``
 fail and are listed in ``dv/known_failures.txt``.
 
 For an IPv4 header with an IHL of 15 or 12 that ends past the end of a 60-byte
@@ -1063,8 +1072,7 @@ sections still without a test are the split between ``OVERLOAD_NO_CELL`` and
 ``OVERLOAD_FIFO``, the limit of two waiting rule marks, the equality case of
 the timeout comparisons, a set and a clear of an ``ERR_STATUS`` bit in one
 cycle and the holding register of the counter high words. None of them shows
-at the ports in a short test. A restart of the scan by a commit that changes
-``SCAN_COUNT`` alone was not run.
+at the ports in a short test.
 
 The record-load tests of ``make test`` start from a cache whose 8,192 lines
 are valid and dirty and run 3,000 cycles of all-miss traffic. Without

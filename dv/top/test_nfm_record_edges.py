@@ -320,6 +320,44 @@ class TimeoutScanRestarts(NfmBaseTest):
         report(env, [f"scan restarts: after SCAN_FIRST moved {[index for _, index, _ in after_move]}, "
                      f"old range after the commit {late_old}, after the enable {order}"])
 
+@pyuvm.test()
+class TimeoutScanCountRestart(NfmBaseTest):
+    """Records that become due only when time jumps, checked 300 cycles apart. The scan is
+    enabled, so the walk starts at SCAN_FIRST, and five checks later a commit changes only
+    SCAN_COUNT and time jumps past the timeout. The exports, in the order of their time
+    fields, must start at SCAN_FIRST again, or one record after it when its check was issued
+    between the commit and the jump, and not where the walk stood."""
+
+    interval = 300
+
+    async def body(self):
+        env = self.env
+        await env.configure()
+        records = list(range(14200, 14208))
+        now = env.ptp_value
+        for index in records:
+            env.dram.write_record(index, due_image(now, 0))
+        log = ScanLog(env, 1_000_000, 0)
+        log.allowed = set(records[:7])
+        await env.commit({m.REG_SCAN_FIRST: records[0], m.REG_SCAN_COUNT: len(records),
+                          m.REG_SCAN_INTERVAL: self.interval, m.REG_INACTIVE_TIMEOUT_LO: 1_000_000,
+                          m.REG_SCAN_CTRL: 1})
+        await ClockCycles(env.dut.clk, 5 * self.interval + self.interval // 2)
+        env.check(not log.exports, f"exports before time jumped: {log.exports}")
+        await env.commit({m.REG_SCAN_COUNT: 7})
+        env.jump_time(2_000_000)
+        await env.wait_until(lambda: len(log.exports) >= 7, 8 * self.interval * 3, "exports of seven records", step=8)
+        await env.commit({m.REG_SCAN_CTRL: 0})
+        order = [index for _, index, _ in sorted(log.exports)]
+        allowed = (records[:7], records[1:7] + records[:1])
+        env.check(order in allowed, f"exports after a commit of SCAN_COUNT alone: {order}, expected {allowed[0]} "
+                                    f"or {allowed[1]}")
+        await ClockCycles(env.dut.clk, 200)
+        await env.rings.poll([EXPORT_RING])
+        env.scoreboard.export_hooks.remove(log.export)
+        await env.finish()
+        report(env, [f"scan restart on SCAN_COUNT: exports {order}"])
+
 # =============================================================================
 # pytest entry
 # =============================================================================
