@@ -707,8 +707,7 @@ below with the design-review findings and requirements they cover.
        ``SCAN_COUNT`` and time jumps past the timeout. The exports, in the
        order of their time fields, must start at ``SCAN_FIRST``, or one
        record later when that check was issued between the commit and the
-       jump. The same run with a commit of ``SCAN_INTERVAL`` alone starts at
-       the sixth record, where the walk stood.
+       jump.
      - Section 9.4, restart on a change of ``SCAN_COUNT``.
    * - ``ErrorStatusAndInterrupts``
      - One error response on each AXI path in turn, first with SLVERR and
@@ -1067,7 +1066,10 @@ starts exactly at the limit (section 5.1), a case that no earlier frame
 reached, and the design agrees. In ``ChecksAheadOfOverload`` 191 and 192 good
 frames per port were dropped for overload while all 100 errored frames of each
 port were counted under their causes. In ``MergeRoundRobin`` the 64 entries
-alternated between the ports from the first. The rules of the audited
+alternated between the ports from the first. A copy of
+``TimeoutScanCountRestart`` whose commit changed ``SCAN_INTERVAL`` alone, run
+once, exported from the seventh record of the range, where the walk stood, so
+the test tells a restart from none. The rules of the audited
 sections still without a test are the split between ``OVERLOAD_NO_CELL`` and
 ``OVERLOAD_FIFO``, the limit of two waiting rule marks, the equality case of
 the timeout comparisons, a set and a clear of an ``ERR_STATUS`` bit in one
