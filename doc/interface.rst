@@ -555,7 +555,8 @@ The rules of each step are listed below.
    * - IPv4
      - IHL x 4 bytes. Version not 4 or IHL below 5 sets ``malformed`` and ends
        the walk. IHL above 5 sets ``ipv4_options``, and the options are
-       skipped.
+       skipped. A header whose options end past the limit is not parsed, so
+       it sets ``truncated`` alone.
    * - IPv4 fragment
      - MF set or fragment offset not zero sets ``fragment``. Offset not zero
        sets ``later_fragment``.

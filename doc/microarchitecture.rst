@@ -1194,6 +1194,11 @@ later, which keeps the adder inside one stage. A low-word read therefore takes
 the high half one cycle after the low half, so that the pair matches, and
 latches it into one shared holding register.
 
+``HOST_ERROR`` counts cycles with a host error response on either channel.
+``nfm_out`` counts its write errors, and ``nfm_csr`` adds a command fetch error
+one cycle after it arrives, unless a write error of the same cycle already
+counts, so that both paths land in the same cycle and a cycle counts once.
+
 A commit write takes the snapshot and sends the commit request to the merge.
 The snapshot is handed to the units that switch at insertion when the marker is
 inserted, and it becomes the in-force copy when the marker leaves the dispatch.

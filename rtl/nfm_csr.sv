@@ -421,13 +421,30 @@ module nfm_csr
 
   logic [COUNTERS-1:0][HALF_W-1:0] counters_low_q;
   logic [COUNTERS-1:0][HALF_W-1:0] counters_high_q;
+  logic                            host_read_error_q;
+  logic [COUNTERS-1:0]             cmd_counter_inc;
+
+  // A fetch error counts as a host error here, unless a host write error of
+  // the same cycle already counts in nfm_out, so each cycle counts once
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_read_error_q <= 1'b0;
+    end else begin
+      host_read_error_q <= cmd_csr_read_error && !out_csr_host_write_error;
+    end
+  end
+
+  always_comb begin
+    cmd_counter_inc                 = cmd_csr_counter_inc;
+    cmd_counter_inc[CNT_HOST_ERROR] = cmd_csr_counter_inc[CNT_HOST_ERROR] || host_read_error_q;
+  end
 
   nfm_csr_counters counters_i (
       .clk                   (clk),
       .rst_n                 (rst_n),
       .rx_csr_counter_inc    (rx_csr_counter_inc),
       .exact_csr_counter_inc (exact_csr_counter_inc),
-      .cmd_csr_counter_inc   (cmd_csr_counter_inc),
+      .cmd_csr_counter_inc   (cmd_counter_inc),
       .rcache_csr_counter_inc(rcache_csr_counter_inc),
       .out_csr_counter_inc   (out_csr_counter_inc),
       .counters_low_q        (counters_low_q),

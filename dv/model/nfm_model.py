@@ -462,12 +462,11 @@ def _walk_ipv4(frame, offset, limit, header):
     if version != 4 or ihl < 5:
         header.malformed = 1
         return None
-    if ihl > 5:
-        header.ipv4_options = 1
     if offset + 4 * ihl > limit:
         header.truncated = 1
         return None
     header.l3_type = 1
+    header.ipv4_options = int(ihl > 5)
     header.tos = frame[offset + 1]
     header.ttl = frame[offset + 8]
     header.ip_proto = frame[offset + 9]

@@ -222,8 +222,8 @@ class ParserEdgeHeaders(NfmBaseTest):
 class TruncatedIpv4Options(NfmBaseTest):
     """An IPv4 header with an IHL of 15 in a 60-byte frame, and one with an IHL of 12 that
     ends two bytes past the limit of a 60-byte frame, delivered as parsed headers by the
-    default action on both ports. The fixed part fits and the IHL is legal, so the model
-    sets ipv4_options (IHL above 5) and truncated (the full length does not fit)."""
+    default action on both ports. The fixed part fits and the IHL is legal, but the header
+    ends past the limit and is not parsed, so the flags are truncated alone."""
 
     async def body(self):
         env = self.env
@@ -233,7 +233,7 @@ class TruncatedIpv4Options(NfmBaseTest):
         for data in cases:
             walked = m.walk(data)
             if (walked.ipv4_options, walked.truncated, walked.malformed, walked.l3_offset, walked.l3_type) != \
-                    (1, 1, 0, 14, 0):
+                    (0, 1, 0, 14, 0):
                 raise CheckFailure(f"model: walk flags {walked.flags():#06x} for {data.hex()}")
         sent = [SentFrame(port, data) for port in range(m.PORTS) for data in cases]
         for port in range(m.PORTS):

@@ -541,18 +541,6 @@ reason, and a listed test that passes as an XPASS.
     `dv/unit/bench_signals.py`, which uses internals of cocotb 2.1.0 (the
     version that `dv/requirements.txt` pins), so another cocotb version
     would stop it with an error.
-25. For an IPv4 header with an IHL above 5 that ends past the parse limit,
-    the parsed-header record has `truncated` set and `ipv4_options` clear,
-    where the model sets both (`TruncatedIpv4Options`). Section 5.2 of the
-    interface specification sets `ipv4_options` for an IHL above 5, and
-    section 5.1 gives a header that was not parsed no field, so the
-    specification has to settle the case before the design or the model
-    changes.
-26. A command fetch beat returned with SLVERR or DECERR is not counted in
-    `HOST_ERROR`, although it sets `ERR_STATUS` bit 3 and the command
-    completes with bad argument (`ErrorResponseCounts`). Host write, DRAM
-    read and DRAM write error responses count one each, as section 11.7 of
-    the interface specification requires of every error response.
 
 ## Tools and packages
 
