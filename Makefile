@@ -90,7 +90,7 @@ coverage-report:
 # -----------------------------------------------------------------------------
 
 targets:
-	NFM_LONG=1 $(PYTHON) -m pytest -q -s -p no:cacheprovider -n $(JOBS) -m long dv/top
+	NFM_LONG=1 $(PYTHON) -m pytest -q -s -p no:cacheprovider -n $(JOBS) -m long dv/top dv/unit/nfm_export/test_nfm_export_rate.py
 
 # -----------------------------------------------------------------------------
 # Formal: SymbiYosys proofs at small sizes, the long tasks outside CI

@@ -23,11 +23,18 @@ LONG = os.environ.get("NFM_LONG") == "1"
 CHANNEL = 3
 RING_SIZE_LOG2 = 23
 
+# Cycles of the full export before the entry queue reservations
+FULL_RECORDS = 65536
+FULL_CYCLES_BEFORE = 368_136
+
 
 @pyuvm.test()
 class ExportRateQuiet(NfmBaseTest):
     """One export command over a range of records that all hold data, without packet traffic
-    and with prompt host writes. The rate is taken from the doorbell to the completion."""
+    and with prompt host writes. The rate is taken from the doorbell to the completion. The
+    doorbell waits for the exact table clear after reset, which holds every command fetch,
+    so that the window holds the export alone. The full run of 65,536 records must take no
+    more cycles than the same export before the reservations at the entry queue."""
 
     cycle_limit = 4_000_000
 
@@ -44,6 +51,7 @@ class ExportRateQuiet(NfmBaseTest):
                                     rng.getrandbits(40), rng.randrange(256))
             env.dram.write_record(index, image)
         await ClockCycles(env.dut.clk, 100)
+        await env.wait_exact_clear()
 
         window = tb.RangeExport(env, 0, count)
         doorbell = env.cycle
@@ -56,6 +64,9 @@ class ExportRateQuiet(NfmBaseTest):
                      f"{cycles} cycles from the doorbell, {count / cycles:.4f} records per cycle"])
         env.check(window.status == m.DONE and window.info == count,
                   f"export completed with status {window.status}, {window.info} of {count} sent")
+        if count == FULL_RECORDS:
+            env.check(cycles <= FULL_CYCLES_BEFORE,
+                      f"export of {count} records took {cycles} cycles, more than {FULL_CYCLES_BEFORE}")
 
 
 if "COCOTB_TEST_MODULES" not in os.environ:
