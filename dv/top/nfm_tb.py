@@ -6,6 +6,7 @@ import logging
 import os
 import random
 import sys
+import time
 import zlib
 from collections import defaultdict, deque
 from dataclasses import dataclass, field
@@ -1461,6 +1462,20 @@ class NfmEnv(uvm_env):
         elif result.entry is not None and result.action.channel in self.scoreboard.lossy:
             self.scoreboard.expect_delivery(result.entry)
 
+    async def progress(self, interval):
+        """Simulated cycles, commands and processor seconds, logged every `interval` cycles."""
+        commands = self.commands
+        last_cycle, last_seconds = self.cycle, time.process_time()
+        while True:
+            await ClockCycles(self.dut.clk, interval)
+            seconds = time.process_time()
+            rate = (self.cycle - last_cycle) / max(seconds - last_seconds, 1e-6)
+            self.logger.info(f"progress: cycle {self.cycle}, {seconds:.0f} processor s, {rate:.0f} cycles "
+                             f"per processor s, commands {len(commands.history)} submitted "
+                             f"{commands.completions} completed {len(commands.pending)} open, "
+                             f"frames {sum(self.frames_done)}")
+            last_cycle, last_seconds = self.cycle, seconds
+
     async def wait_for(self, event, timeout, what):
         limit = self.cycle + timeout
         while not event.is_set():
@@ -1722,6 +1737,10 @@ class NfmBaseTest(uvm_test):
             env.cycle_limit = self.cycle_limit
             env.master_ready_quiet = self.master_ready_quiet
             init_cycles = await env.start()
+            # Progress in simulated cycles for long runs, off by default
+            interval = int(os.environ.get("NFM_PROGRESS_CYCLES", "0"))
+            if interval > 0:
+                cocotb.start_soon(env.progress(interval))
             env.check(init_cycles <= INIT_BOUND + 2, f"initialization took {init_cycles} cycles")
             await ClockCycles(env.dut.clk, 2)
             env.logger.info(f"initialization: {init_cycles} cycles, first ready cycles "

@@ -18,6 +18,7 @@ import test_nfm_corners as corners  # noqa: E402
 import test_nfm_stress as stress  # noqa: E402
 from nfm_stimulus import Flow, m, record_action, spread_record  # noqa: E402
 from nfm_tb import CheckFailure, NfmBaseTest, report  # noqa: E402
+from test_nfm_commands import SlotSolver  # noqa: E402
 from test_nfm_rule_race import BACKLOG_MINIMUM, STAMP_SLACK, BacklogScenario  # noqa: E402
 
 LONG = os.environ.get("NFM_LONG") == "1"
@@ -344,18 +345,24 @@ class StashChurnBounds(stress.StashChurn):
     The fill adds go out in bursts, which BurstFetchLatency covers."""
 
     closed_slots = None
+    closed_adds = 0
+    closed_attempts = 8
 
-    async def taken_slots(self, solver, rng, action):
+    async def before_fill(self, rng, action):
         """One slot tuple, free when chosen, whose four slots are then held by four rules of that
-        same tuple. Each must land in its own way without a move, or another tuple is tried."""
+        same tuple. Each must land in its own way without a move, or another tuple is tried. The
+        tuple is closed on the empty table because the fill takes every slot of way 0 at full load."""
         env = self.env
-        while self.closed_slots is None:
+        solver = SlotSolver(rng)
+        first = len(env.commands.history)
+        for _ in range(self.closed_attempts):
             slots = []
             for way in range(m.EXACT_WAYS):
-                index = rng.randrange(m.EXACT_WAY_ENTRIES)
-                while index in env.model.exact.slots[way]:
-                    index = rng.randrange(m.EXACT_WAY_ENTRIES)
-                slots.append(index)
+                taken = env.model.exact.slots[way]
+                free = [index for index in range(m.EXACT_WAY_ENTRIES) if index not in taken]
+                if not free:
+                    raise CheckFailure(f"no free slot in way {way} for the closed tuple")
+                slots.append(rng.choice(free))
             placed = True
             for way in range(m.EXACT_WAYS):
                 command = await env.add_exact(solver.key(slots), action)
@@ -366,6 +373,12 @@ class StashChurnBounds(stress.StashChurn):
                     break
             if placed:
                 self.closed_slots = slots
+                break
+        self.closed_adds = len(env.commands.history) - first
+        if self.closed_slots is None:
+            raise CheckFailure(f"no closed slot tuple in {self.closed_attempts} attempts")
+
+    async def taken_slots(self, solver, rng, action):
         return self.closed_slots
 
     async def body(self):
@@ -374,8 +387,10 @@ class StashChurnBounds(stress.StashChurn):
         updates = [command for command in env.commands.history if command.key is not None]
         if not updates:
             raise CheckFailure("no update of the churn was issued")
-        fill = stress.setting("NFM_TABLE_RULES", stress.SHORT_RULES)
-        latency = env.commands.check_latency(env.commands.history[fill:])
+        # The closed tuple's adds come ahead of the fill and are checked with the churn
+        history = env.commands.history
+        fill_end = self.closed_adds + stress.setting("NFM_TABLE_RULES", stress.SHORT_RULES)
+        latency = env.commands.check_latency(history[:self.closed_adds] + history[fill_end:])
         start = min(command.submitted for command in updates)
         issued = max(command.submitted for command in updates) - start
         finished = max(command.written for command in updates) - start

@@ -161,6 +161,7 @@ class StashChurn(NfmBaseTest):
         await env.commands.configure(size_log2=12)
         await env.wait_exact_clear()
         drop = m.Action(kind=m.ACT_DROP)
+        await self.before_fill(rng, drop)
 
         # Table fill
         stable = [Flow(0, number, kind=1) for number in range(512)]
@@ -291,6 +292,9 @@ class StashChurn(NfmBaseTest):
         env.check(not violations, f"{len(violations)} adds against steps 2 and 3 of the insertion rule:\n"
                   + "\n".join(violations[:12]))
         env.check(rate >= 1 / (UPDATE_INTERVAL + 0.5), f"updates issued at one per {1 / rate:.1f} cycles")
+
+    async def before_fill(self, rng, action):
+        """Rules added to the empty table ahead of the fill, none here."""
 
     async def taken_slots(self, solver, rng, action):
         """One taken slot per way. A way with no rule yet, as at low load, gets one added on a
