@@ -45,6 +45,7 @@ HOST_BYTES = 1 << 40
 DRAM_BYTES = 1 << 40
 
 WIRE_OVERHEAD = 24
+CHANGE_OPCODES = (m.OP_EXACT_ADD, m.OP_EXACT_DELETE)
 LINE_BYTES_PER_CYCLE = 100e9 / 8 * PTP_NS_PER_CYCLE * 1e-9
 
 
@@ -653,6 +654,7 @@ class PendingCommand:
     written: int = -1
     position: int = -1
     completed: int = -1
+    changes_before: tuple = None
 
 
 class CommandAgent(uvm_component):
@@ -671,6 +673,11 @@ class CommandAgent(uvm_component):
         self.history = []
         self.by_rule = defaultdict(list)
         self.completions = 0
+        # Open exact adds and deletes, and those submitted with a model check, by rule
+        self.open_changes = defaultdict(int)
+        self.open_change_count = 0
+        self.checked_changes = defaultdict(int)
+        self.checked_change_count = 0
 
     @property
     def entries(self):
@@ -702,16 +709,24 @@ class CommandAgent(uvm_component):
         address = CMD_BASE + 64 * self.producer
         self.env.host.memory.write(address, bytes(data))
         self.producer = (self.producer + 1) % self.entries
-        rivals = self._rivals(data) if expect == "model" else []
+        rule = m.rule_name(bytes(data))
+        change = data[0] in CHANGE_OPCODES
+        if tag in self.pending:
+            self._close(self.pending[tag])
+        contested = change and expect == "model" and self.open_change_count > self.open_changes[rule]
         expected = (self.env.model.command(bytes(data), host_read_error) if expect == "model"
                     else expect)
         command = PendingCommand(tag, bytes(data), address, expected, check=check,
-                                 sequence=self.sequence, contested=bool(rivals),
-                                 submitted=self.env.cycle, position=len(self.history),
-                                 rule=m.rule_name(bytes(data)))
+                                 sequence=self.sequence, contested=contested,
+                                 submitted=self.env.cycle, position=len(self.history), rule=rule)
         self.history.append(command)
-        for rival in rivals:
-            rival.contested = True
+        if change:
+            command.changes_before = (self.checked_change_count, self.checked_changes[rule])
+            self.open_changes[rule] += 1
+            self.open_change_count += 1
+            if expect == "model":
+                self.checked_changes[rule] += 1
+                self.checked_change_count += 1
         self.sequence += 1
         self.pending[tag] = command
         self.unfinished.append(command)
@@ -725,18 +740,27 @@ class CommandAgent(uvm_component):
     async def doorbell(self):
         await self.env.csr.write(m.REG_CMD_TAIL, self.producer)
 
-    def _rivals(self, data):
-        """Open exact adds and deletes on other keys. Such commands may take effect in either
-        order, so a place the model derived in ring order is no longer the only one allowed."""
-        changes = (m.OP_EXACT_ADD, m.OP_EXACT_DELETE)
-        if data[0] not in changes:
-            return []
-        name = m.rule_name(data)
-        # The rule of each open command is kept from its submission, because hundreds of
-        # adds can be open at once
-        return [command for command in self.pending.values()
-                if command.data[0] in changes
-                and (command.rule or m.rule_name(command.data)) != name]
+    def _close(self, command):
+        """Take an exact add or delete off the open counts as it leaves the pending commands.
+        Such a command is contested when it was submitted behind an open add or delete on another
+        key, or one with a model check was submitted on another key while it was open, because
+        the two may take effect in either order and a place the model derived in ring order is
+        then no longer the only one allowed. Counts stand in for a scan of the open commands,
+        because thousands of adds can be open at once."""
+        if command.data[0] not in CHANGE_OPCODES:
+            return
+        rule = command.rule
+        self.open_changes[rule] -= 1
+        self.open_change_count -= 1
+        total, same = command.changes_before
+        if self.checked_change_count - total > self.checked_changes[rule] - same:
+            command.contested = True
+
+    def clear_open(self):
+        """Forget every open command, as a block reset does."""
+        self.pending.clear()
+        self.open_changes.clear()
+        self.open_change_count = 0
 
     async def run(self, data, expect="model", check=None, timeout=20000):
         command = await self.submit(data, expect, check)
@@ -752,6 +776,7 @@ class CommandAgent(uvm_component):
         if command is None:
             self.env.fail(f"completion with unknown tag {tag:#x}")
             return
+        self._close(command)
         command.completion = header
         # Entries are read in ring order, which is the order of completion
         command.completed = self.completions
@@ -1575,7 +1600,7 @@ class NfmEnv(uvm_env):
         self.model = m.NfmModel(dram=self.dram_image)
         self.rings.reset()
         self.scoreboard.reset()
-        self.commands.pending.clear()
+        self.commands.clear_open()
         self.commands.unfinished.clear()
         self.commands.history.clear()
         self.commands.by_rule.clear()

@@ -226,6 +226,76 @@ def test_latency_bound_counts_waits_by_rule():
     assert len(env.failures) == 1 and "1 of" in env.failures[0] and "latency 65 of 64" in env.failures[0]
 
 
+class FakeSubmitter:
+    submit = tb.CommandAgent.submit
+    _close = tb.CommandAgent._close
+    entries = 1 << 20
+
+    def __init__(self, env):
+        self.parent = env
+        tb.CommandAgent.build_phase(self)
+
+
+def test_contested_counts_match_scan():
+    """The open counts mark the same adds and deletes contested as a scan of the open commands
+    at every submission, with tags reused while open, commands of other kinds and commands
+    submitted without a model check."""
+    import random
+
+    env = FakeEnv()
+    env.cycle = 0
+    env.model = SimpleNamespace(command=lambda data, host_read_error: None)
+    agent = FakeSubmitter(env)
+    rng = random.Random(7)
+    keys = [Flow(0, number).key() for number in range(4)]
+    drop = m.Action(kind=m.ACT_DROP)
+    scanned = {}
+    contested_seen = 0
+    for step in range(3000):
+        # Few commands open, so that at times only ones on the same key are
+        if len(agent.pending) > rng.randrange(6):
+            command = agent.pending.pop(rng.choice(list(agent.pending)))
+            agent._close(command)
+            assert command.contested == scanned.pop(id(command)), f"step {step}, tag {command.tag:#x}"
+            contested_seen += command.contested
+            continue
+        kind = rng.random()
+        key = rng.choice(keys)
+        if kind < 0.45:
+            data = m.exact_command(m.OP_EXACT_ADD, 0, key, drop)
+        elif kind < 0.8:
+            data = m.exact_command(m.OP_EXACT_DELETE, 0, key)
+        elif kind < 0.9:
+            data = m.exact_command(m.OP_EXACT_MODIFY, 0, key, drop)
+        else:
+            data = m.simple_command(m.OP_FENCE, 0)
+        expect = "model" if rng.random() < 0.8 else None
+        tag = rng.choice(list(agent.pending)) if agent.pending and rng.random() < 0.05 else 0
+        if tag:
+            data = bytearray(data)
+            m.put_le(data, 4, 4, tag)
+            scanned.pop(id(agent.pending[tag]), None)
+
+        # Reference: every open change on another key is marked, and the new one if any was open
+        change = data[0] in (m.OP_EXACT_ADD, m.OP_EXACT_DELETE)
+        rivals = []
+        if change and expect == "model":
+            rivals = [other for other in agent.pending.values() if other.data[0] in
+                      (m.OP_EXACT_ADD, m.OP_EXACT_DELETE) and other.rule != m.rule_name(bytes(data))
+                      and other.tag != tag]
+        for other in rivals:
+            scanned[id(other)] = True
+        coroutine = agent.submit(bytes(data), expect=expect, doorbell=False)
+        try:
+            coroutine.send(None)
+        except StopIteration as stop:
+            command = stop.value
+        else:
+            raise AssertionError("submit waited")
+        scanned[id(command)] = bool(rivals)
+    assert 100 < contested_seen < 1500
+
+
 def test_stash_bounds_from_completions():
     from test_nfm_command_bounds import StashBounds
 
