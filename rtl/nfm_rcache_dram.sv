@@ -17,11 +17,13 @@ module nfm_rcache_dram
     input logic              rst_n,
     input logic [ADDR_W-1:0] csr_rcache_dram_base,
 
+    // Record in T0, whose address is registered for T1
+    input logic [INDEX_W-1:0] tag_dram_record,
+
     // Fill reads from the trackers
     input  logic                       track_dram_read_valid,
     input  logic [TRACKER_INDEX_W-1:0] track_dram_read_id,
-    input  logic [        INDEX_W-1:0] track_dram_read_record,
-    output logic                       dram_track_read_ready,
+    input  logic [  TRACKER_COUNT-1:0] track_dram_free,
     output logic                       dram_track_fill_valid,
     output logic [TRACKER_INDEX_W-1:0] dram_track_fill_id,
     output logic [         DATA_W-1:0] dram_track_fill_data,
@@ -104,13 +106,21 @@ module nfm_rcache_dram
   localparam logic [1:0] BURST_INCR = 2'b01;
   localparam logic [3:0] CACHE_MODIFIABLE = 4'b0011;
   localparam int unsigned LOW_W = 32;
+  localparam int unsigned OFFSET_W = 6;
+
+  // Low half of a record address above the beat offset, and its carry into
+  // the high half
+  typedef struct packed {
+    logic                      carry;
+    logic [LOW_W-OFFSET_W-1:0] low;
+  } record_address_t;
 
   // ===========================================================================
   // Record address
   // ===========================================================================
 
-  // The upper half of the base plus one is kept in a register, so that the
-  // address is one 32-bit add and a select.
+  // The upper half of the base plus one is kept in a register, so that a
+  // stored low half gives the whole address through its carry and a select.
   logic [ADDR_W-LOW_W-1:0] base_high_next_q;
   logic                    open_q;
 
@@ -124,38 +134,102 @@ module nfm_rcache_dram
     end
   end
 
-  function automatic logic [ADDR_W-1:0] record_address(
-      input logic [ADDR_W-1:0] base, input logic [ADDR_W-LOW_W-1:0] base_high_next,
-      input logic [INDEX_W-1:0] record);
-    logic [LOW_W:0] low;
-    low = {1'b0, base[LOW_W-1:0]} + {1'b0, (LOW_W'(record) << 6)};
-    return {low[LOW_W] ? base_high_next : base[ADDR_W-1:LOW_W], low[LOW_W-1:0]};
+  function automatic record_address_t record_offset(input logic [LOW_W-1:OFFSET_W] base_low,
+                                                    input logic [INDEX_W-1:0] record);
+    return (LOW_W - OFFSET_W + 1)'(base_low) + (LOW_W - OFFSET_W + 1)'(record);
   endfunction
+
+  function automatic logic [ADDR_W-1:0] record_address(
+      input record_address_t offset, input logic [ADDR_W-1:LOW_W] base_high,
+      input logic [ADDR_W-1:LOW_W] base_high_next, input logic [OFFSET_W-1:0] base_beat);
+    return {offset.carry ? base_high_next : base_high, offset.low, base_beat};
+  endfunction
+
+  // Every address is added up a cycle before the AR or AW register takes it,
+  // so those registers load through selects only. The DRAM base changes only
+  // while no record is cached, so a stored address stays valid.
+
+  // ===========================================================================
+  // Read addresses
+  // ===========================================================================
+
+  // The record in T0 gives the address of the read that T1 may issue
+  record_address_t                     new_offset_q;
+  record_address_t [TRACKER_COUNT-1:0] track_offset_q;
+
+  always_ff @(posedge clk) begin
+    new_offset_q <= record_offset(csr_rcache_dram_base[LOW_W-1:OFFSET_W], tag_dram_record);
+  end
+
+  // Every free tracker takes the address of the record in T1, so a tracker
+  // holds its own address from its allocation on and the T1 decision reaches
+  // no enable here.
+  always_ff @(posedge clk) begin
+    for (int t = 0; t < TRACKER_COUNT; t++) begin
+      if (track_dram_free[t]) begin
+        track_offset_q[t] <= new_offset_q;
+      end
+    end
+  end
 
   // ===========================================================================
   // Read address channel
   // ===========================================================================
 
-  logic                       ar_valid_q;
-  logic [TRACKER_INDEX_W-1:0] ar_id_q;
-  logic [         ADDR_W-1:0] ar_addr_q;
+  logic                                  ar_valid_q;
+  logic            [TRACKER_INDEX_W-1:0] ar_id_q;
+  logic            [         ADDR_W-1:0] ar_addr_q;
+  logic                                  ar_load;
+  logic                                  read_fifo_valid;
+  logic            [TRACKER_INDEX_W-1:0] read_fifo_id;
+  logic                                  read_fifo_push;
+  record_address_t                       read_offset;
 
-  assign dram_track_read_ready = open_q && (!ar_valid_q || m_dram_arready);
+  assign ar_load        = open_q && (!ar_valid_q || m_dram_arready);
+
+  // The read of a new tracker goes from T1 straight into the AR register, and
+  // waits in the read FIFO only behind a read that the DRAM has not taken
+  assign read_fifo_push = track_dram_read_valid && (read_fifo_valid || !ar_load);
+
+  // One entry per tracker or slot, so these FIFOs never fill
+  /* verilator lint_off PINCONNECTEMPTY */
+  nfm_rcache_fifo #(
+      .WIDTH(TRACKER_INDEX_W),
+      .DEPTH(TRACKER_COUNT)
+  ) u_read_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(read_fifo_push),
+      .push_data (track_dram_read_id),
+      .push_ready(),
+      .pop_valid (read_fifo_valid),
+      .pop_data  (read_fifo_id),
+      .pop_ready (ar_load),
+      .count     ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign read_offset = read_fifo_valid ? track_offset_q[read_fifo_id] : new_offset_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ar_valid_q <= 1'b0;
     end else begin
-      if (dram_track_read_ready) begin
-        ar_valid_q <= track_dram_read_valid;
+      if (ar_load) begin
+        ar_valid_q <= read_fifo_valid || track_dram_read_valid;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (dram_track_read_ready) begin
-      ar_id_q   <= track_dram_read_id;
-      ar_addr_q <= record_address(csr_rcache_dram_base, base_high_next_q, track_dram_read_record);
+    if (ar_load) begin
+      ar_id_q <= read_fifo_valid ? read_fifo_id : track_dram_read_id;
+      ar_addr_q <= record_address(
+          read_offset,
+          csr_rcache_dram_base[ADDR_W-1:LOW_W],
+          base_high_next_q,
+          csr_rcache_dram_base[OFFSET_W-1:0]
+      );
     end
   end
 
@@ -237,6 +311,38 @@ module nfm_rcache_dram
     end
   end
 
+  // ===========================================================================
+  // Write-back addresses
+  // ===========================================================================
+
+  // The victim record comes late in T1, so its address is added up one cycle
+  // later from registered copies. The data stage pushes the slot into the
+  // issue FIFO two cycles after the allocation at the earliest, so the
+  // address is written before the AW register can read it.
+  logic                             slot_new_valid_q;
+  logic            [    SLOT_W-1:0] slot_new_q;
+  logic            [   INDEX_W-1:0] slot_new_record_q;
+  record_address_t [SLOT_COUNT-1:0] slot_offset_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_new_valid_q <= 1'b0;
+    end else begin
+      slot_new_valid_q <= tag_wb_alloc_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (tag_wb_alloc_valid) begin
+      slot_new_q        <= wb_tag_free_slot;
+      slot_new_record_q <= tag_wb_record;
+    end
+    if (slot_new_valid_q) begin
+      slot_offset_q[slot_new_q] <=
+          record_offset(csr_rcache_dram_base[LOW_W-1:OFFSET_W], slot_new_record_q);
+    end
+  end
+
   assign m_dram_bready    = open_q;
   assign b_take           = m_dram_bvalid && open_q;
   assign dram_write_error = b_take && m_dram_bresp[1];
@@ -304,7 +410,12 @@ module nfm_rcache_dram
   always_ff @(posedge clk) begin
     if (issue_take) begin
       aw_slot_q <= issue_slot;
-      aw_addr_q <= record_address(csr_rcache_dram_base, base_high_next_q, record_q[issue_slot]);
+      aw_addr_q <= record_address(
+          slot_offset_q[issue_slot],
+          csr_rcache_dram_base[ADDR_W-1:LOW_W],
+          base_high_next_q,
+          csr_rcache_dram_base[OFFSET_W-1:0]
+      );
     end
   end
 

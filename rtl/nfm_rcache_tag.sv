@@ -60,6 +60,9 @@ module nfm_rcache_tag
     output logic       [         LINE_W-1:0]                    tag_track_line,
     output rcache_op_t                                          tag_track_op,
 
+    // Record in T0, whose read address is registered for T1
+    output logic [INDEX_W-1:0] tag_dram_record,
+
     // Write-back buffer
     input  logic [SLOT_COUNT-1:0]              wb_tag_valid,
     input  logic [SLOT_COUNT-1:0][INDEX_W-1:0] wb_tag_record,
@@ -264,6 +267,8 @@ module nfm_rcache_tag
     t0_retry_q       <= !arb_take;
     t0_retry_index_q <= park_retry_index;
   end
+
+  assign tag_dram_record = t0_op_q.op.record_index[INDEX_W-1:0];
 
   // ===========================================================================
   // T1 decision

@@ -43,8 +43,7 @@ module nfm_rcache_track
     // DRAM reads
     output logic                       track_dram_read_valid,
     output logic [TRACKER_INDEX_W-1:0] track_dram_read_id,
-    output logic [        INDEX_W-1:0] track_dram_read_record,
-    input  logic                       dram_track_read_ready,
+    output logic [  TRACKER_COUNT-1:0] track_dram_free,
     input  logic                       dram_track_fill_valid,
     input  logic [TRACKER_INDEX_W-1:0] dram_track_fill_id,
     input  logic [         DATA_W-1:0] dram_track_fill_data,
@@ -247,36 +246,10 @@ module nfm_rcache_track
   // DRAM reads and fills
   // ===========================================================================
 
-  // The read of a new tracker goes from T1 straight into the AR register, and
-  // waits here only behind a read that the DRAM has not taken
-  logic                       read_fifo_valid;
-  logic [TRACKER_INDEX_W-1:0] read_fifo_id;
-  logic                       read_fifo_push;
-
-  assign read_fifo_push = tag_track_alloc_valid && (read_fifo_valid || !dram_track_read_ready);
-
-  // One entry per tracker or slot, so these FIFOs never fill
-  /* verilator lint_off PINCONNECTEMPTY */
-  nfm_rcache_fifo #(
-      .WIDTH(TRACKER_INDEX_W),
-      .DEPTH(TRACKER_COUNT)
-  ) u_read_fifo (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(read_fifo_push),
-      .push_data (free_id),
-      .push_ready(),
-      .pop_valid (read_fifo_valid),
-      .pop_data  (read_fifo_id),
-      .pop_ready (dram_track_read_ready),
-      .count     ()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  assign track_dram_read_valid = read_fifo_valid || tag_track_alloc_valid;
-  assign track_dram_read_id = read_fifo_valid ? read_fifo_id : free_id;
-  assign track_dram_read_record = read_fifo_valid ? record_q[read_fifo_id]
-                                                  : tag_track_op.op.record_index[INDEX_W-1:0];
+  // The DRAM master keeps the address of every tracker and queues the reads
+  assign track_dram_read_valid = tag_track_alloc_valid;
+  assign track_dram_read_id    = free_id;
+  assign track_dram_free       = ~valid_q;
 
   // One entry per tracker or slot, so these FIFOs never fill
   /* verilator lint_off PINCONNECTEMPTY */

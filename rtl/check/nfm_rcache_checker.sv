@@ -13,6 +13,7 @@ module nfm_rcache_checker
     localparam int unsigned SET_W             = $clog2(CACHE_SET_COUNT),
     localparam int unsigned TRACKER_INDEX_W   = $clog2(TRACKER_COUNT),
     localparam int unsigned SLOT_COUNT        = TRACKER_COUNT,
+    localparam int unsigned SLOT_INDEX_W      = $clog2(SLOT_COUNT),
     localparam int unsigned CHAIN_COUNT       = 2 * TRACKER_COUNT,
     localparam int unsigned CHAIN_W           = $clog2(CHAIN_COUNT),
     localparam int unsigned CHAIN_COUNT_W     = CHAIN_W + 1,
@@ -27,6 +28,7 @@ module nfm_rcache_checker
     input logic rst_n,
 
     // Ports
+    input logic            [   ADDR_W-1:0] csr_rcache_dram_base,
     input logic                            exact_rcache_op_ready,
     input logic                            cmd_rcache_op_ready,
     input logic                            export_rcache_op_ready,
@@ -182,6 +184,24 @@ module nfm_rcache_checker
 
   assert property (m_dram_rvalid |-> m_dram_rlast)
   else $error("DRAM read burst longer than one beat");
+
+  // ===========================================================================
+  // DRAM addresses
+  // ===========================================================================
+
+  logic [TRACKER_INDEX_W-1:0] read_tracker;
+  logic [   SLOT_INDEX_W-1:0] write_slot;
+
+  assign read_tracker = m_dram_arid[TRACKER_INDEX_W-1:0];
+  assign write_slot   = SLOT_INDEX_W'(m_dram_awid - WRITE_ID_BASE);
+
+  assert property (m_dram_arvalid |-> track_tag_valid[read_tracker] && (m_dram_araddr
+      == csr_rcache_dram_base + (ADDR_W'(track_tag_record[read_tracker]) << 6)))
+  else $error("DRAM read address is not the record of its tracker");
+
+  assert property (m_dram_awvalid |-> wb_tag_valid[write_slot] && (m_dram_awaddr
+      == csr_rcache_dram_base + (ADDR_W'(wb_tag_record[write_slot]) << 6)))
+  else $error("DRAM write address is not the record of its slot");
 
   assert property (cmd_rcache_op_valid |-> cmd_rcache_op_kind inside {ROP_EXPORT,
       ROP_EXPORT_RESET, ROP_INVALIDATE})
@@ -679,6 +699,7 @@ bind nfm_rcache nfm_rcache_checker #(
 ) checker_i (
     .clk(clk),
     .rst_n(rst_n),
+    .csr_rcache_dram_base(csr_rcache_dram_base),
     .exact_rcache_op_ready(exact_rcache_op_ready),
     .cmd_rcache_op_ready(cmd_rcache_op_ready),
     .export_rcache_op_ready(export_rcache_op_ready),
