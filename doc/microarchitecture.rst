@@ -735,7 +735,7 @@ the tag is index bits 19:10. The stage plan is listed below.
    * - T0
      - Tag read of the set. Valid and dirty bits of the set, ways held by
        trackers, flushed lines and operations in flight. Tracker, write-back
-       and park match on the record index.
+       and park match on the record index. DRAM address of the record.
      - 64 x 20-bit compare, 1,024:1 select.
    * - T1
      - Tag compare, hit or miss, victim choice, then one action: hit, chain
@@ -856,6 +856,14 @@ still holds an earlier read. The replay register holds the line of its
 operation until ``nfm_exec`` takes it, and the tag stage counts that line as
 in flight, so the way cannot be chosen as a victim in between.
 
+The DRAM address of a record is added up in T0 and registered beside T1, and
+every free tracker stores the address of the record in T1 in each cycle. A
+tracker therefore holds its own address from its allocation on, and the AR
+register loads either that registered address or the stored address of the
+read at the head of the read FIFO. The address adder sees no T1 decision, and
+the AR register loads through selects only. The stored addresses stay valid
+because ``DRAM_BASE`` changes only while no record is cached.
+
 A miss or chain join that finds no free tracker, chain entry or write-back
 slot in T1 is parked ready to retry. While such an entry is parked, a new
 operation takes one of these only if at least two of each were free at the
@@ -893,7 +901,8 @@ allocates it, with no wait in the data stage or on the DRAM write channels.
    * - 0
      - T1 allocates the slot and sends the victim read to the data stage.
    * - 1
-     - T2 reads the data array.
+     - T2 reads the data array. The DRAM address of the victim record is
+       written into the slot.
    * - 2
      - T3 writes the line into the slot RAM and the slot into the issue FIFO.
    * - 3
@@ -906,6 +915,11 @@ allocates it, with no wait in the data stage or on the DRAM write channels.
        end of the cycle.
    * - 5 + B
      - T1 can allocate the slot again.
+
+The victim record is known only late in T1, so its DRAM address is added up
+in the next cycle from registered copies. The issue FIFO passes the slot on in
+cycle 3 at the earliest, so the AW register, like the AR register, loads a
+stored address through selects only.
 
 With write responses after 20 to 90 cycles a slot lives 25 to 95 cycles, so
 all-miss traffic with a dirty victim in every miss keeps about 32 slots busy
