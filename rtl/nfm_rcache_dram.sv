@@ -119,16 +119,21 @@ module nfm_rcache_dram
   // Record address
   // ===========================================================================
 
-  // The upper half of the base plus one is kept in a register, so that a
-  // stored low half gives the whole address through its carry and a select.
-  logic [ADDR_W-LOW_W-1:0] base_high_next_q;
-  logic                    open_q;
+  // The base is registered before the adders, whose results fan out to every
+  // tracker or slot. The upper half of the base plus one is kept as well, so
+  // that a stored low half gives the whole address through its carry and a
+  // select.
+  logic [    ADDR_W-1:0] base_q;
+  logic [ADDR_W-1:LOW_W] base_high_next_q;
+  logic                  open_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      base_q           <= '0;
       base_high_next_q <= '0;
       open_q           <= 1'b0;
     end else begin
+      base_q           <= csr_rcache_dram_base;
       base_high_next_q <= csr_rcache_dram_base[ADDR_W-1:LOW_W] + 1'b1;
       open_q           <= 1'b1;
     end
@@ -158,7 +163,7 @@ module nfm_rcache_dram
   record_address_t [TRACKER_COUNT-1:0] track_offset_q;
 
   always_ff @(posedge clk) begin
-    new_offset_q <= record_offset(csr_rcache_dram_base[LOW_W-1:OFFSET_W], tag_dram_record);
+    new_offset_q <= record_offset(base_q[LOW_W-1:OFFSET_W], tag_dram_record);
   end
 
   // Every free tracker takes the address of the record in T1, so a tracker
@@ -225,10 +230,7 @@ module nfm_rcache_dram
     if (ar_load) begin
       ar_id_q <= read_fifo_valid ? read_fifo_id : track_dram_read_id;
       ar_addr_q <= record_address(
-          read_offset,
-          csr_rcache_dram_base[ADDR_W-1:LOW_W],
-          base_high_next_q,
-          csr_rcache_dram_base[OFFSET_W-1:0]
+          read_offset, base_q[ADDR_W-1:LOW_W], base_high_next_q, base_q[OFFSET_W-1:0]
       );
     end
   end
@@ -338,8 +340,7 @@ module nfm_rcache_dram
       slot_new_record_q <= tag_wb_record;
     end
     if (slot_new_valid_q) begin
-      slot_offset_q[slot_new_q] <=
-          record_offset(csr_rcache_dram_base[LOW_W-1:OFFSET_W], slot_new_record_q);
+      slot_offset_q[slot_new_q] <= record_offset(base_q[LOW_W-1:OFFSET_W], slot_new_record_q);
     end
   end
 
@@ -411,10 +412,7 @@ module nfm_rcache_dram
     if (issue_take) begin
       aw_slot_q <= issue_slot;
       aw_addr_q <= record_address(
-          slot_offset_q[issue_slot],
-          csr_rcache_dram_base[ADDR_W-1:LOW_W],
-          base_high_next_q,
-          csr_rcache_dram_base[OFFSET_W-1:0]
+          slot_offset_q[issue_slot], base_q[ADDR_W-1:LOW_W], base_high_next_q, base_q[OFFSET_W-1:0]
       );
     end
   end
