@@ -856,8 +856,8 @@ still holds an earlier read. The replay register holds the line of its
 operation until ``nfm_exec`` takes it, and the tag stage counts that line as
 in flight, so the way cannot be chosen as a victim in between.
 
-The DRAM address of a record is added up in T0 and registered beside T1, and
-every free tracker stores the address of the record in T1 in each cycle. A
+The DRAM address of a record is added up in T0, from a registered copy of
+``DRAM_BASE``, and registered beside T1, and every free tracker stores the address of the record in T1 in each cycle. A
 tracker therefore holds its own address from its allocation on, and the AR
 register loads either that registered address or the stored address of the
 read at the head of the read FIFO. The address adder sees no T1 decision, and
