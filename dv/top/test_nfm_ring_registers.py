@@ -95,6 +95,18 @@ class PortLog:
                 self.writes.append((address, max(aw_cycle, w_cycle), cycle))
                 address = aw_cycle = w_cycle = None
 
+
+async def read_all(env, expected, what):
+    """Polls the head ring until every expected entry has been read."""
+    limit = env.cycle + 4000
+    while True:
+        await ClockCycles(env.dut.clk, 16)
+        await env.rings.poll([HEAD_RING])
+        if not expected:
+            return
+        if env.cycle > limit:
+            raise CheckFailure(f"{len(expected)} entries of ring {HEAD_RING} never arrived {what}")
+
 # =============================================================================
 # 1. HEAD write in the cycle of a tail update
 # =============================================================================
@@ -123,20 +135,10 @@ class HeadWriteOnTailUpdate(NfmBaseTest):
         model_ring = env.model.rings[HEAD_RING]
         expected = env.scoreboard.expected[(HEAD_RING, 0)]
 
-        async def read_all(what):
-            limit = env.cycle + 4000
-            while True:
-                await ClockCycles(env.dut.clk, 16)
-                await env.rings.poll([HEAD_RING])
-                if not expected:
-                    return
-                if env.cycle > limit:
-                    raise CheckFailure(f"{len(expected)} entries of ring {HEAD_RING} never arrived {what}")
-
         async def deliver(count, what):
             await env.rx[0].send_paced([flow.sent(100) for _ in range(count)], env, rate=0.5)
             await env.rx[0].idle()
-            await read_all(what)
+            await read_all(env, expected, what)
 
         await deliver(FILL_ENTRIES, "in the first fill")
         sent = FILL_ENTRIES
@@ -183,7 +185,7 @@ class HeadWriteOnTailUpdate(NfmBaseTest):
             env.check(tail == (tail_before + ENTRY_UNITS) % 256,
                       f"offset {delay}: TAIL {tail} after the race entry, {tail_before} before it")
             env.check(status & (1 << HEAD_RING), f"offset {delay}: IRQ_STATUS {status:#x} after the tail moved")
-            await read_all(f"after the race at offset {delay}")
+            await read_all(env, expected, f"after the race at offset {delay}")
 
             # The refill fits only under the new head
             await deliver(FILL_ENTRIES - 1, f"after the race at offset {delay}")
@@ -239,20 +241,10 @@ class HeadWriteOnSpaceCheck(NfmBaseTest):
         env.frame_hook = take_racer
         env.scoreboard.delivery_hook = racer_entry
 
-        async def read_all(what):
-            limit = env.cycle + 4000
-            while True:
-                await ClockCycles(env.dut.clk, 16)
-                await env.rings.poll([HEAD_RING])
-                if not expected:
-                    return
-                if env.cycle > limit:
-                    raise CheckFailure(f"{len(expected)} entries of ring {HEAD_RING} never arrived {what}")
-
         async def fill(count, what):
             await env.rx[0].send_paced([filler.sent(100) for _ in range(count)], env, rate=0.5)
             await env.rx[0].idle()
-            await read_all(what)
+            await read_all(env, expected, what)
 
         async def race(distance):
             """The racing frame starts `distance` cycles after the HEAD write is offered."""
