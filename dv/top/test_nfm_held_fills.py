@@ -144,6 +144,19 @@ class HeldFillTest(NfmBaseTest):
                              "held fill", step=4)
         return self.log.cycles(self.record, "close", "read")[-1]
 
+    async def fill_after_fetch(self, command, name):
+        """Fetch cycle of a record command and return cycle of the held fill."""
+        env = self.env
+        await env.wait_until(lambda: command.address in env.host.read_if.fetch_cycle, 2000,
+                             f"fetch of the {name}", step=1)
+        fetch = env.host.read_if.fetch_cycle[command.address]
+        returned = await self.fill_returned()
+        # A record operation reaches the record path within 65 cycles of its fetch, so a
+        # later fill return shows that it waited behind the chain
+        env.check(returned > fetch + 65,
+                  f"fill returned at {returned}, fetch at {fetch}: the {name} did not meet the chain")
+        return fetch, returned
+
 # =============================================================================
 # 1. Rule delete while its record's fill is held
 # =============================================================================
@@ -224,14 +237,7 @@ class ExportResetOnHeldChain(HeldFillTest):
                                             expect=None)
         racing = await both_ports(env, self.flow, PAIRS, first_flag=3)
         await last_beats(env, racing)
-        await env.wait_until(lambda: command.address in env.host.read_if.fetch_cycle, 2000,
-                             "fetch of the export-and-reset", step=1)
-        fetch = env.host.read_if.fetch_cycle[command.address]
-        returned = await self.fill_returned()
-        # A record operation reaches the record path within 65 cycles of its fetch, so a
-        # later fill return shows that it waited behind the chain
-        env.check(returned > fetch + 65,
-                  f"fill returned at {returned}, fetch at {fetch}: the export-and-reset did not meet the chain")
+        fetch, returned = await self.fill_after_fetch(command, "export-and-reset")
         await env.commands.wait(command)
         env.model.counters[m.CNT_COMMANDS] += 1
         completion = command.completion
@@ -320,12 +326,7 @@ class InvalidateOnHeldChain(HeldFillTest):
         await self.set_up()
         await self.updates_on_held_fill()
         invalidate = await env.commands.submit(m.record_command(m.OP_RECORD_INVALIDATE, 0, self.record, 1))
-        await env.wait_until(lambda: invalidate.address in env.host.read_if.fetch_cycle, 2000,
-                             "fetch of the invalidate", step=1)
-        fetch = env.host.read_if.fetch_cycle[invalidate.address]
-        returned = await self.fill_returned()
-        env.check(returned > fetch + 65,
-                  f"fill returned at {returned}, fetch at {fetch}: the invalidate did not meet the chain")
+        fetch, returned = await self.fill_after_fetch(invalidate, "invalidate")
         await env.commands.wait(invalidate)
         await env.fence()
         export = await env.export_records(self.record, 1)
