@@ -56,6 +56,31 @@ class TagBook:
         return m.Action(kind=m.ACT_TRIM, channel=channel, trim_len=length)
 
 
+async def configure_tagged(env, tags, extra=None):
+    """Key checks on and the next tag as the default action."""
+    default = tags.next()
+    await env.configure(commit={m.REG_KEY_CTRL: 1, **(extra or {}),
+                                m.REG_DEFAULT_ACTION_LO: default.word() & 0xFFFFFFFF,
+                                m.REG_DEFAULT_ACTION_HI: default.word() >> 32})
+
+
+async def watch_tags(env, channels):
+    env.rings.interval = 16
+    env.rings.watched.update(channels)
+    await env.wait_exact_clear()
+
+
+async def stop_traffic(env, running, senders, quiet):
+    """Senders stopped and ports idle, then the rings read after `quiet` cycles."""
+    running[0] = False
+    for sender in senders:
+        await sender
+    for agent in env.rx:
+        await agent.idle()
+    await ClockCycles(env.dut.clk, quiet)
+    await env.rings.poll()
+
+
 def outcome(source, action):
     """What a frame shows at the ports under one classification."""
     if action.kind == m.ACT_RECORD:
@@ -127,6 +152,14 @@ class RaceChecker:
     def export(self, ring, data, header):
         self.exports[header["info"]].append((ring, header["flags"], bytes(data[16:80]), header["time"]))
         return True
+
+    async def issue(self, kind, data, doorbell=True, first=0, count=0):
+        """Logs a command and submits it with its completion checked here."""
+        entry = Issued(None, kind, len(self.issued), first, count)
+        self.issued.append(entry)
+        entry.command = await self.env.commands.submit(data, expect=None, check=partial(self.completed, entry),
+                                                       doorbell=doorbell)
+        return entry
 
     # -------------------------------------------------------------------------
     # Completions
@@ -386,15 +419,10 @@ class RuleRace1(NfmBaseTest):
         env = self.env
         rng = random.Random(20261300 + self.seed)
         tags = TagBook()
-        default = tags.next()
-        await env.configure(commit={m.REG_KEY_CTRL: 1, m.REG_CUCKOO_DEPTH: 4,
-                                    m.REG_DEFAULT_ACTION_LO: default.word() & 0xFFFFFFFF,
-                                    m.REG_DEFAULT_ACTION_HI: default.word() >> 32})
+        await configure_tagged(env, tags, {m.REG_CUCKOO_DEPTH: 4})
         await env.commands.configure(size_log2=10)
         await env.rings.configure(EXPORT_CHANNEL, size_log2=20)
-        env.rings.interval = 16
-        env.rings.watched.update(TAG_CHANNELS + (EXPORT_CHANNEL,))
-        await env.wait_exact_clear()
+        await watch_tags(env, TAG_CHANNELS + (EXPORT_CHANNEL,))
 
         # Three flows on both ports with delivery rules, and four flows on one port with a record
         # each. A record is fed from one port because the merge order of the ports is free
@@ -495,34 +523,20 @@ class RuleRace1(NfmBaseTest):
                     await env.commands.doorbell()
                     await self.wait_open(env, checker, lambda: self.open_records(checker) < RECORD_OPEN_LIMIT,
                                          "open record commands")
-                entry = Issued(None, "fence" if data[0] == m.OP_FENCE else kind, len(checker.issued))
-                if len(choice) > 2:
-                    entry.first, entry.count = choice[2], choice[3]
                 if data[0] == m.OP_CACHE_FLUSH:
-                    entry.kind = "flush"
-                checker.issued.append(entry)
-                entry.command = await env.commands.submit(data, expect=None,
-                                                          check=partial(checker.completed, entry),
-                                                          doorbell=number == batch - 1)
+                    kind = "flush"
+                first, count = choice[2:] if len(choice) > 2 else (0, 0)
+                await checker.issue(kind, data, doorbell=number == batch - 1, first=first, count=count)
             await ClockCycles(env.dut.clk, rng.choice((0, 8, 40, 120, 300)))
         await self.wait_open(env, checker, lambda: not env.commands.pending, "random commands")
 
         # Quiet ports, then a fence, a final export of the area and a flush
-        running[0] = False
-        for sender in senders:
-            await sender
-        for agent in env.rx:
-            await agent.idle()
-        await ClockCycles(env.dut.clk, 1500)
-        await env.rings.poll()
+        await stop_traffic(env, running, senders, 1500)
         for kind, data, first, count in (("fence", m.simple_command(m.OP_FENCE, 0), 0, 0),
                                          ("record", m.record_command(m.OP_RECORD_EXPORT, 0, AREA_FIRST,
                                                                      area_count), AREA_FIRST, area_count),
                                          ("flush", m.simple_command(m.OP_CACHE_FLUSH, 0), 0, 0)):
-            entry = Issued(None, kind, len(checker.issued), first, count)
-            checker.issued.append(entry)
-            entry.command = await env.commands.submit(data, expect=None,
-                                                      check=partial(checker.completed, entry))
+            entry = await checker.issue(kind, data, first=first, count=count)
             await env.commands.wait(entry.command, 40000)
         await ClockCycles(env.dut.clk, 600)
         await env.rings.poll()
@@ -633,13 +647,8 @@ class WildcardWritesLineRate(NfmBaseTest):
         env = self.env
         rng = random.Random(20261320)
         tags = TagBook()
-        default = tags.next()
-        await env.configure(commit={m.REG_KEY_CTRL: 1,
-                                    m.REG_DEFAULT_ACTION_LO: default.word() & 0xFFFFFFFF,
-                                    m.REG_DEFAULT_ACTION_HI: default.word() >> 32})
-        env.rings.interval = 16
-        env.rings.watched.update(TAG_CHANNELS)
-        await env.wait_exact_clear()
+        await configure_tagged(env, tags)
+        await watch_tags(env, TAG_CHANNELS)
         flow = Flow(0, 6400, kind=1)
         checker = RaceChecker(env, [flow])
         env.frame_hook = checker.capture
@@ -654,19 +663,11 @@ class WildcardWritesLineRate(NfmBaseTest):
                 data = m.wild_command(m.OP_WILD_ADD, 0, 5, key, tags.next(), 32, 32, 0x0F)
             else:
                 data = m.wild_command(m.OP_WILD_DELETE, 0, 5)
-            entry = Issued(None, "rule", len(checker.issued))
-            checker.issued.append(entry)
-            entry.command = await env.commands.submit(data, expect=None, check=partial(checker.completed, entry))
+            entry = await checker.issue("rule", data)
             await env.commands.wait(entry.command)
             await ClockCycles(env.dut.clk, rng.randrange(20, 60))
 
-        running[0] = False
-        for sender in senders:
-            await sender
-        for agent in env.rx:
-            await agent.idle()
-        await ClockCycles(env.dut.clk, 600)
-        await env.rings.poll()
+        await stop_traffic(env, running, senders, 600)
         _, stats = checker.resolve_frames()
         late, margins = checker.late()
         env.check(not late, "wildcard writes later than 64 cycles:\n" + "\n".join(late))
@@ -699,14 +700,9 @@ class DeleteFenceExportReset(NfmBaseTest):
         env = self.env
         rng = random.Random(20261330)
         tags = TagBook()
-        default = tags.next()
-        await env.configure(commit={m.REG_KEY_CTRL: 1,
-                                    m.REG_DEFAULT_ACTION_LO: default.word() & 0xFFFFFFFF,
-                                    m.REG_DEFAULT_ACTION_HI: default.word() >> 32})
+        await configure_tagged(env, tags)
         await env.rings.configure(EXPORT_CHANNEL, size_log2=20)
-        env.rings.interval = 16
-        env.rings.watched.update(TAG_CHANNELS + (EXPORT_CHANNEL,))
-        await env.wait_exact_clear()
+        await watch_tags(env, TAG_CHANNELS + (EXPORT_CHANNEL,))
         flow = Flow(0, 6500, kind=0)
         others = [Flow(0, 6510 + number, kind=1) for number in range(8)]
         record = RECORD_BASE + 100
@@ -730,25 +726,19 @@ class DeleteFenceExportReset(NfmBaseTest):
         for _ in range(self.rounds):
             await ClockCycles(env.dut.clk, rng.randrange(100, 300))
             data = m.exact_command(m.OP_EXACT_ADD, 0, flow.key(), record_action(record, EXPORT_CHANNEL))
-            add = await self.issue(env, checker, "rule", data)
+            add = await checker.issue("rule", data)
             await env.commands.wait(add.command)
             await ClockCycles(env.dut.clk, rng.randrange(150, 400))
             batch = [("rule", m.exact_command(m.OP_EXACT_DELETE, 0, flow.key())),
                      ("fence", m.simple_command(m.OP_FENCE, 0)),
                      ("record", m.record_command(m.OP_RECORD_EXPORT_RESET, 0, record, 1))]
-            issued = [await self.issue(env, checker, kind, data, doorbell=number == len(batch) - 1)
+            issued = [await checker.issue(kind, data, doorbell=number == len(batch) - 1)
                       for number, (kind, data) in enumerate(batch)]
             for entry in issued:
                 await env.commands.wait(entry.command)
             ends.append(issued[-1].seen)
 
-        running[0] = False
-        for sender in senders:
-            await sender
-        for agent in env.rx:
-            await agent.idle()
-        await ClockCycles(env.dut.clk, 600)
-        await env.rings.poll()
+        await stop_traffic(env, running, senders, 600)
         aggregated, stats = checker.resolve_frames()
         updates = aggregated.get(record, ([], []))[0]
         exports = checker.exports.get(record, [])
@@ -774,13 +764,6 @@ class DeleteFenceExportReset(NfmBaseTest):
         await env.finish()
         report(env, [f"delete, fence and export-and-reset: {self.rounds} rounds, frames matched per "
                      f"round {matched}, {stats['frames']} frames in all"])
-
-    async def issue(self, env, checker, kind, data, doorbell=True):
-        entry = Issued(None, kind, len(checker.issued))
-        checker.issued.append(entry)
-        entry.command = await env.commands.submit(data, expect=None, check=partial(checker.completed, entry),
-                                                  doorbell=doorbell)
-        return entry
 
     async def traffic(self, env, port, flows, rng, running):
         while running[0]:
