@@ -418,6 +418,16 @@ class Bench:
         for _ in range(8):
             await self.step()
 
+    async def commit_max_frame(self, new_max):
+        """Requests a commit marker with a new maximum and waits until the bench has taken it."""
+        self.csr_max_frame = new_max
+        self.commit_request = True
+        self.pending_max = new_max
+        self.expected_markers += 1
+        while self.pending_max is not None:
+            await self.step()
+            assert self.cycle < 100000, "watchdog: marker"
+
     def free_cells(self):
         """Cells in the bank free lists, from their counters."""
         alloc = self.dut.u_pbuf.u_alloc
@@ -635,6 +645,18 @@ async def test_overload_fifo(dut):
     await bench.check_buffer_empty()
 
 
+async def read_then_traffic(bench, mac, rng, read_limit, count):
+    """Queued reads empty the buffer, then `count` frames of random size must pass."""
+    bench.read_enable = True
+    await bench.run(limit=read_limit)
+    more = [Frame(payload(rng, rng.randint(60, 1500))) for _ in range(count)]
+    schedule(more, bench.cycle + 2)
+    mac.frames.extend(more)
+    await bench.run(limit=4000)
+    bench.check_counts()
+    await bench.check_buffer_empty()
+
+
 @cocotb.test()
 async def test_overload_no_cell(dut):
     """The buffer runs out of cells, in the first beat and in mid-frame."""
@@ -664,14 +686,27 @@ async def test_overload_no_cell(dut):
     # Read every frame back, which frees the buffer, then traffic flows again.
     for handle, frame in bench.hold_frees:
         bench.reads.append((handle, len(frame.data), frame.data))
-    bench.read_enable = True
-    await bench.run(limit=CELLS * 8)
-    more = [Frame(payload(rng, rng.randint(60, 1500))) for _ in range(20)]
-    schedule(more, bench.cycle + 2)
-    mac.frames.extend(more)
-    await bench.run(limit=4000)
+    await read_then_traffic(bench, mac, rng, CELLS * 8, 20)
+
+
+async def miss_until_freed(bench, mac, frame, beat, waiting, freed, what):
+    """The frame misses a cell at `beat` and must hold there until the cells of `freed` are back."""
+    frame.expect = "overload_no_cell"
+    frame.start = bench.cycle + 2
+    mac.frames.append(frame)
+    while waiting():
+        await bench.step()
+        assert bench.cycle < 100000, f"watchdog: {what}"
+    for _ in range(8):
+        await bench.step()
+    assert mac.frame is frame and mac.beat == beat
+    assert bench.free_cells() == 0
+    bench.release(freed)
+    await bench.wait_free_cells(4)
+    assert mac.frame is frame and mac.beat == beat, "frame went on before the cells were back"
+    await bench.run(limit=1000)
     bench.check_counts()
-    await bench.check_buffer_empty()
+    await bench.check_free_cells()
 
 
 @cocotb.test()
@@ -701,55 +736,20 @@ async def test_no_cell_then_frees(dut):
     # Miss at the first beat. The frame ahead of it on the port stays held, and
     # its cells must not go with the drop.
     first_miss = Frame(payload(rng, 1000), pauses={1: 120})
-    first_miss.expect = "overload_no_cell"
-    first_miss.start = bench.cycle + 2
-    mac.frames.append(first_miss)
-    while first_miss.first_cycle is None:
-        await bench.step()
-        assert bench.cycle < 100000, "watchdog: first-beat miss"
-    for _ in range(8):
-        await bench.step()
-    assert mac.frame is first_miss and mac.beat == 1
-    assert bench.free_cells() == 0
-    bench.release(fill[1][0])
-    await bench.wait_free_cells(4)
-    assert mac.frame is first_miss and mac.beat == 1, "frame went on before the cells were back"
-    await bench.run(limit=1000)
-    bench.check_counts()
-    await bench.check_free_cells()
+    await miss_until_freed(bench, mac, first_miss, 1, lambda: first_miss.first_cycle is None,
+                           fill[1][0], "first-beat miss")
 
     # Miss at the fifth cell
     mid_miss = Frame(payload(rng, 1500), pauses={17: 120})
-    mid_miss.expect = "overload_no_cell"
-    mid_miss.start = bench.cycle + 2
-    mac.frames.append(mid_miss)
-    while not (mac.frame is mid_miss and mac.beat == 17):
-        await bench.step()
-        assert bench.cycle < 100000, "watchdog: mid-frame miss"
-    for _ in range(8):
-        await bench.step()
-    assert mac.frame is mid_miss and mac.beat == 17
-    assert bench.free_cells() == 0
-    bench.release(fill[1][1])
-    await bench.wait_free_cells(4)
-    assert mac.frame is mid_miss and mac.beat == 17, "frame went on before the cells were back"
-    await bench.run(limit=1000)
-    bench.check_counts()
-    await bench.check_free_cells()
+    await miss_until_freed(bench, mac, mid_miss, 17, lambda: not (mac.frame is mid_miss and mac.beat == 17),
+                           fill[1][1], "mid-frame miss")
 
     # Read back the frame ahead of the first miss in full, the rest trimmed
     for handle, frame in bench.hold_frees:
         count = len(frame.data) if frame is previous else BEAT_BYTES
         bench.reads.append((handle, count, frame.data))
     bench.hold_frees = []
-    bench.read_enable = True
-    await bench.run(limit=CELLS * 4)
-    more = [Frame(payload(rng, rng.randint(60, 1500))) for _ in range(10)]
-    schedule(more, bench.cycle + 2)
-    mac.frames.extend(more)
-    await bench.run(limit=4000)
-    bench.check_counts()
-    await bench.check_buffer_empty()
+    await read_then_traffic(bench, mac, rng, CELLS * 4, 10)
 
 
 async def reset_cut(bench, cut_port, length=1000, cut_after=5):
@@ -830,13 +830,7 @@ async def test_commit_marker(dut):
     rng = random.Random(606)
     for new_max, lengths in [(100, [60, 100, 101, 128, 1518]), (1518, [100, 128, 1518, 1519]),
                              (16383, [1519, 9000, 9600])]:
-        bench.csr_max_frame = new_max
-        bench.commit_request = True
-        bench.pending_max = new_max
-        bench.expected_markers += 1
-        while bench.pending_max is not None:
-            await bench.step()
-            assert bench.cycle < 100000, "watchdog: marker"
+        await bench.commit_max_frame(new_max)
         for port, mac in enumerate(bench.macs):
             frames = [Frame(payload(rng, length)) for length in lengths]
             schedule(frames, bench.cycle + 2)
@@ -893,13 +887,7 @@ async def test_long_frames(dut):
     lengths = [16383, 16384, 16385, 16448, 16449, 20000, 32768 + 100, 40000, 70000]
 
     for new_max in [1518, 16383]:
-        bench.csr_max_frame = new_max
-        bench.commit_request = True
-        bench.pending_max = new_max
-        bench.expected_markers += 1
-        while bench.pending_max is not None:
-            await bench.step()
-            assert bench.cycle < 100000, "watchdog: marker"
+        await bench.commit_max_frame(new_max)
 
         for port, mac in enumerate(bench.macs):
             frames = [Frame(payload(rng, length)) for length in lengths]
