@@ -600,19 +600,25 @@ def preload(dut, index, low, high):
     dut.counters_i.counters_high_q.value = highs
 
 
-# test_counters preloads the counter flops to reach the carries, so it runs on
-# the RTL only. test_nfm_csr_ports.py holds the counter test for a netlist.
-
-@cocotb.test()
-async def test_counters(dut):
-    """Summed increments from all sources, carries, and the high-word latch (RTL only)."""
-    env = Env(dut, SEED + 5)
+async def counter_bench(dut, seed):
+    """Bench with a pausing master and an idle counter driver already running."""
+    env = Env(dut, seed)
     await env.start()
     env.attach_master(pause=0.2)
     driver = CounterDriver(env, density=0.3)
     driver.running = False
     cocotb.start_soon(driver.run())
     await ClockCycles(dut.clk, 4)
+    return env, driver
+
+
+# test_counters preloads the counter flops to reach the carries, so it runs on
+# the RTL only. test_nfm_csr_ports.py holds the counter test for a netlist.
+
+@cocotb.test()
+async def test_counters(dut):
+    """Summed increments from all sources, carries, and the high-word latch (RTL only)."""
+    env, driver = await counter_bench(dut, SEED + 5)
 
     async def body():
         # Counters near a carry of the low half
@@ -1095,6 +1101,19 @@ async def test_first_cycle_after_reset(dut):
 # pytest entry points
 # =============================================================================
 
+# Package constants and their names in the header
+PACKAGE_CONSTANTS = (
+    (r"localparam\s+logic\s*\[[^\]]*\]\s+(REG_\w+)\s*=\s*16'h([0-9A-Fa-f_]+);",  "",            16),
+    (r"localparam\s+logic\s*\[[^\]]*\]\s+(RING_\w+)\s*=\s*16'h([0-9A-Fa-f_]+);", "",            16),
+    (r"\b(CNT_\w+)\s*=\s*(\d+)",                                                 "",            10),
+    (r"\b(OP_\w+)\s*=\s*8'h([0-9A-Fa-f]+)",                                      "",            16),
+    (r"\bSTATUS_(\w+)\s*=\s*8'd(\d+)",                                           "CMD_STATUS_", 10),
+    (r"\bENTRY_(\w+)\s*=\s*8'd(\d+)",                                            "ENTRY_",      10),
+    (r"\bEXPORT_(\w+)\s*=\s*8'd(\d+)",                                           "EXPORT_",     10),
+    (r"\bACT_(\w+)\s*=\s*3'd(\d+)",                                              "ACTION_",     10),
+    (r"\bINSTR_(\w+)\s*=\s*2'd(\d+)",                                            "INSTR_",      10),
+)
+
 if "COCOTB_TEST_MODULES" not in os.environ:
     sys.path.insert(0, str(REPO / "dv" / "common"))
 
@@ -1102,35 +1121,10 @@ if "COCOTB_TEST_MODULES" not in os.environ:
         """Offsets, counter indices, opcodes, statuses and entry types agree with nfm_pkg."""
         text = PACKAGE.read_text()
         checked = 0
-        for name, value in re.findall(r"localparam\s+logic\s*\[[^\]]*\]\s+(REG_\w+)\s*=\s*"
-                                      r"16'h([0-9A-Fa-f_]+);", text):
-            assert H[f"NFM_{name}"] == int(value.replace("_", ""), 16), name
-            checked += 1
-        for name, value in re.findall(r"localparam\s+logic\s*\[[^\]]*\]\s+(RING_\w+)\s*=\s*"
-                                      r"16'h([0-9A-Fa-f_]+);", text):
-            assert H[f"NFM_{name}"] == int(value.replace("_", ""), 16), name
-            checked += 1
-        for name, value in re.findall(r"\b(CNT_\w+)\s*=\s*(\d+)", text):
-            assert H[f"NFM_{name}"] == int(value), name
-            checked += 1
-        for name, value in re.findall(r"\b(OP_\w+)\s*=\s*8'h([0-9A-Fa-f]+)", text):
-            assert H[f"NFM_{name}"] == int(value, 16), name
-            checked += 1
-        for name, value in re.findall(r"\bSTATUS_(\w+)\s*=\s*8'd(\d+)", text):
-            assert H[f"NFM_CMD_STATUS_{name}"] == int(value), name
-            checked += 1
-        for name, value in re.findall(r"\bENTRY_(\w+)\s*=\s*8'd(\d+)", text):
-            assert H[f"NFM_ENTRY_{name}"] == int(value), name
-            checked += 1
-        for name, value in re.findall(r"\bEXPORT_(\w+)\s*=\s*8'd(\d+)", text):
-            assert H[f"NFM_EXPORT_{name}"] == int(value), name
-            checked += 1
-        for name, value in re.findall(r"\bACT_(\w+)\s*=\s*3'd(\d+)", text):
-            assert H[f"NFM_ACTION_{name}"] == int(value), name
-            checked += 1
-        for name, value in re.findall(r"\bINSTR_(\w+)\s*=\s*2'd(\d+)", text):
-            assert H[f"NFM_INSTR_{name}"] == int(value), name
-            checked += 1
+        for pattern, prefix, base in PACKAGE_CONSTANTS:
+            for name, value in re.findall(pattern, text):
+                assert H[f"NFM_{prefix}{name}"] == int(value.replace("_", ""), base), name
+                checked += 1
         assert H["NFM_ID_RESET"] == int(re.search(r"NFM_ID\s*=\s*32'h([0-9A-F]+)", text)
                                          .group(1), 16)
         assert H["NFM_VERSION_RESET"] == int(re.search(

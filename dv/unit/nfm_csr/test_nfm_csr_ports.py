@@ -16,10 +16,9 @@ sys.path.insert(0, str(HERE))
 from test_nfm_csr import (  # noqa: E402
     COUNTERS,
     SEED,
-    CounterDriver,
-    Env,
     H,
     RegisterModel,
+    counter_bench,
     read_counter,
     run_with_watchdog,
 )
@@ -35,13 +34,7 @@ async def test_ports_counter_sums_and_reset(dut):
     between the totals before and after the read, exact totals once quiet,
     and every fourth counter cleared by a reset. Two register writes after the
     reset give the write response channel some traffic."""
-    env = Env(dut, SEED + 21)
-    await env.start()
-    env.attach_master(pause=0.2)
-    driver = CounterDriver(env, density=0.3)
-    driver.running = False
-    cocotb.start_soon(driver.run())
-    await ClockCycles(dut.clk, 4)
+    env, driver = await counter_bench(dut, SEED + 21)
 
     async def body():
         # Reads in traffic: a read may see an increment of its own cycle or not
