@@ -1207,17 +1207,22 @@ async def test_cuckoo_depth_limit(dut):
             f"depth {depth}: {stash_moved} stash moves for a path of {moves}"
 
 
-@cocotb.test()
-async def test_update_rate(dut):
-    """Adds and deletes at 85 % load, table operations getting 48 % of lookup slots."""
+async def loaded_bench(dut, seed):
+    """Tables 85 % full, and table operations get 48 % of lookup slots."""
     ways_entries = min(1024, WAY_DEPTH)
-    env = Env(dut, seed=81, size_log2=8, index_choices=tuple(range(ways_entries)))
+    env = Env(dut, seed=seed, size_log2=8, index_choices=tuple(range(ways_entries)))
     env.exact.ready_chance = 0.48
     env.exact.delay = (8, 12)
     await env.start()
     stim = Stimulus(env.rng, keys=0)
-
     present = fill_table(env, 0.85, ways_entries)
+    return env, stim, present
+
+
+@cocotb.test()
+async def test_update_rate(dut):
+    """Adds and deletes at 85 % load, table operations getting 48 % of lookup slots."""
+    env, stim, present = await loaded_bench(dut, 81)
 
     cocotb.start_soon(env.producer(burst=(64, 64), gap=(0, 0)))
     start_cycle = env.cycle
@@ -1284,13 +1289,7 @@ LATENCY_SEEDS = [85, 3, 17, 29, 41, 53, 67, 79, 97]
 @cocotb.parametrize(seed=LATENCY_SEEDS)
 async def test_completion_latency(dut, seed):
     """Completion within 64 cycles of fetch plus 64 per move, at 85 % load."""
-    ways_entries = min(1024, WAY_DEPTH)
-    env = Env(dut, seed=seed, size_log2=8, index_choices=tuple(range(ways_entries)))
-    env.exact.ready_chance = 0.48
-    env.exact.delay = (8, 12)
-    await env.start()
-    stim = Stimulus(env.rng, keys=0)
-    present = fill_table(env, 0.85, ways_entries)
+    env, stim, present = await loaded_bench(dut, seed)
     env.add_commands(latency_setup(env, stim, present, 120))
     # One command every 32 cycles, so that the ring never queues behind itself
     cocotb.start_soon(env.producer(burst=(1, 1), gap=(31, 31)))
@@ -1311,13 +1310,7 @@ async def test_completion_latency(dut, seed):
 async def test_stash_drain(dut):
     """Adds and deletes every 16 cycles at 85 % load: every completion within its bound, and the
     background moves empty the stash while the commands still arrive."""
-    ways_entries = min(1024, WAY_DEPTH)
-    env = Env(dut, seed=93, size_log2=8, index_choices=tuple(range(ways_entries)))
-    env.exact.ready_chance = 0.48
-    env.exact.delay = (8, 12)
-    await env.start()
-    stim = Stimulus(env.rng, keys=0)
-    present = fill_table(env, 0.85, ways_entries)
+    env, stim, present = await loaded_bench(dut, 93)
     count = 240
     env.add_commands(latency_setup(env, stim, present, count))
     cocotb.start_soon(env.producer(burst=(1, 1), gap=(15, 15)))
@@ -1368,13 +1361,7 @@ async def test_stash_add_latency(dut):
 @cocotb.test()
 async def test_rules_beside_export(dut):
     """A rule add and delete behind an export of 65,536 records, each within its latency."""
-    ways_entries = min(1024, WAY_DEPTH)
-    env = Env(dut, seed=87, size_log2=8, index_choices=tuple(range(ways_entries)))
-    env.exact.ready_chance = 0.48
-    env.exact.delay = (8, 12)
-    await env.start()
-    stim = Stimulus(env.rng, keys=0)
-    present = fill_table(env, 0.85, ways_entries)
+    env, stim, present = await loaded_bench(dut, 87)
     export = stim.record(OP_RECORD_EXPORT, first=0, count=min(65536, RECORDS),
                          ring_full_chance=0.01)
     rules = latency_setup(env, stim, present, 2)
