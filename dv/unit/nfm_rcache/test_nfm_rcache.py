@@ -751,22 +751,21 @@ async def test_credit_refusal(dut):
     await finish(env)
 
 
-@cocotb.test()
-async def test_timeouts(dut):
-    env = Env(dut, SEED + 9)
-    await env.start(60_000)
-    rng = env.rng
-    flows = Flows(rng)
-    records = [rng.randrange(RECORDS) for _ in range(80)]
+def spread_updates(rng, flows, count):
+    """Records with one to three packets each, stamped over 200 us."""
+    records = [rng.randrange(RECORDS) for _ in range(count)]
     for index in records:
         flows.rules[index] = (rng.randrange(4), rng.choice((1, 2)))
     ops = []
     for index in records:
         flows.stamp = 1_000_000 + rng.randrange(0, 200_000, 1000)
         ops += [flows.update(index) for _ in range(rng.randint(1, 3))]
-    await offer_packets(env, ops, rate=0.7)
-    await env.settle()
+    return records, ops
 
+
+async def timeout_passes(env, records, settle):
+    """Three timeout passes over the records, the first with channel 2 refusing credit and
+    the last with the timeouts off."""
     # A ring fills during the burst, then software drains it
     env.ptp = 1_500_000
     env.inactive = 400_000
@@ -774,16 +773,28 @@ async def test_timeouts(dut):
     env.refuse = {2}
     for index in records:
         env.checks.append(make_op(ROP_TIMEOUT, index))
-    await env.settle()
+    await settle()
     env.refuse = set()
     env.ptp = 1_900_000
     for index in records:
         env.checks.append(make_op(ROP_TIMEOUT, index))
-    await env.settle()
+    await settle()
     env.inactive = 0
     env.active = 0
     for index in records:
         env.checks.append(make_op(ROP_TIMEOUT, index))
+
+
+@cocotb.test()
+async def test_timeouts(dut):
+    env = Env(dut, SEED + 9)
+    await env.start(60_000)
+    rng = env.rng
+    flows = Flows(rng)
+    records, ops = spread_updates(rng, flows, 80)
+    await offer_packets(env, ops, rate=0.7)
+    await env.settle()
+    await timeout_passes(env, records, env.settle)
     await finish(env)
     if not env.model.retries:
         raise CheckFailure("no timeout check was refused")

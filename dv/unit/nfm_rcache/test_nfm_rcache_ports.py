@@ -34,7 +34,8 @@ from rcache_model import (  # noqa: E402
     reset_record,
     timeout_reason,
 )
-from test_nfm_rcache import SEED, Flows, finish, offer_packets, one_set  # noqa: E402
+from test_nfm_rcache import (  # noqa: E402
+    SEED, Flows, finish, offer_packets, one_set, spread_updates, timeout_passes)
 
 IDLE = SimpleNamespace(value=0)
 
@@ -119,34 +120,15 @@ async def test_ports_timeouts(dut):
     await env.start(30_000)
     rng = env.rng
     flows = Flows(rng)
-    records = [rng.randrange(RECORDS) for _ in range(24)]
-    for index in records:
-        flows.rules[index] = (rng.randrange(4), rng.choice((1, 2)))
-    ops = []
-    for index in records:
-        flows.stamp = 1_000_000 + rng.randrange(0, 200_000, 1000)
-        ops += [flows.update(index) for _ in range(rng.randint(1, 3))]
+    records, ops = spread_updates(rng, flows, 24)
     await offer_packets(env, ops, rate=0.7)
     await env.flush()
 
-    env.ptp = 1_500_000
-    env.inactive = 400_000
-    env.active = 20_000
-    env.refuse = {2}
-    for index in records:
-        env.checks.append(make_op(ROP_TIMEOUT, index))
-    await env.wait_idle()
-    await env.flush()
-    env.refuse = set()
-    env.ptp = 1_900_000
-    for index in records:
-        env.checks.append(make_op(ROP_TIMEOUT, index))
-    await env.wait_idle()
-    await env.flush()
-    env.inactive = 0
-    env.active = 0
-    for index in records:
-        env.checks.append(make_op(ROP_TIMEOUT, index))
+    async def idle_then_flush():
+        await env.wait_idle()
+        await env.flush()
+
+    await timeout_passes(env, records, idle_then_flush)
     await env.wait_idle()
     await finish(env)
     if not env.model.retries or not env.exports:
