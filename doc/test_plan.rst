@@ -454,8 +454,10 @@ below with the design-review findings and requirements they cover.
      - Section 7.7, burst-fetch-latency, failed-search-latency.
    * - ``StashChurnBounds``
      - ``StashChurn`` with its checks, an opening in which the stash is
-       shown full, every command after the table fill checked against its
-       bound, and the stash occupancy bounded from the completions.
+       shown full, every command after the table fill, and the four adds
+       that close a slot tuple on the empty table before the fill, checked
+       against its bound, and the stash occupancy bounded from the
+       completions.
      - Rule update target, section 6.4.
    * - ``DeleteWithFillHeld``
      - A record rule hit from both ports, whose record's only fill is held
@@ -1707,6 +1709,9 @@ checkers, which the unit tests of ``nfm_rcache`` and ``nfm_cmd`` compile.
 ``nfm_rcache_order_checker`` queues every operation that passes the arbiter
 and requires each operation that reaches ``nfm_exec`` to be the oldest queued
 one of its record, and every queued operation to arrive within 8,192 cycles.
+The record cache checker also requires every DRAM read and write address to
+equal the DRAM base plus 64 times the record of its tracker or write-back
+slot, because the addresses are added ahead and held per tracker and slot.
 Its arrival bound for a prompt DRAM was taken out with the bound of the proof
 (section 6.1). It never applied in the unit tests, whose DRAM answers after
 115 cycles. ``nfm_cmd_visibility_checker`` keeps a shadow of every slot written since

@@ -193,9 +193,8 @@ ABC's default speed script, pre-placement buffering and OpenSTA at the WC and
 BC corners, ideal clock, port budgets of 35 % of the cycle measured from the
 clock at one of the block's own flops) is listed below. Every figure comes
 from the final RTL, except the `nfm_cmd` row, as its first column says. The
-RTL was not changed in this release, so the figures of the previous release
-stand. The target
-is a setup slack of at least 0 at WC and a hold slack of at least 0 at BC, at
+`nfm_rcache`, `nfm_out` and `nfm_csr` rows were run again on this release's
+RTL, and the RTL of the other units did not change. The target is a setup slack of at least 0 at WC and a hold slack of at least 0 at BC, at
 575 MHz.
 
 | Unit | Cells | Flip-flops | Macros | Area (um2) | Setup slack WC (ps) | Hold slack BC (ps) |
@@ -205,37 +204,40 @@ is a setup slack of at least 0 at WC and a hold slack of at least 0 at BC, at
 | nfm_pbuf | 127,510 | 7,675 | 528 | 158,622 | +35.4 | +17.3 |
 | nfm_exact | 267,280 | 58,660 | 200 | 712,506 | +257.0 | +17.1 |
 | nfm_cmd (RTL with the fetch change of the previous release, before its stash move and stale check changes) | 259,034 | 32,805 | 28 | 38,196 | +87.9 | +12.0 |
-| nfm_rcache, reduced size (64 sets, 8 ways, 32 trackers) | 87,072 | 14,655 | 60 | 23,728 | +169.5 | +0.2 |
+| nfm_rcache, reduced size (64 sets, 8 ways, 32 trackers) | 94,870 | 16,496 | 60 | 24,942 | +185.4 | +0.2 |
 | nfm_exec | 24,729 | 4,404 | 0 | 3,531 | +213.6 | +17.1 |
 | nfm_export | 1,059 | 184 | 0 | 155 | +135.3 | +17.3 |
 | nfm_out | 115,563 | 20,279 | 24 | 20,404 | +145.3 | +12.0 |
-| nfm_csr | 40,477 | 7,317 | 0 | 5,919 | +768.9 | +17.1 |
+| nfm_csr | 40,847 | 7,318 | 0 | 5,929 | +793.9 | +17.1 |
 
 `make synth` of `nfm_top` at full size, with the larger units kept as
-modules for ABC, was run again on the final RTL. Yosys and ABC finished after
-about 3 hours at a machine load of about 15 (the synthesis statistics count
-1,207,923 cells in the design hierarchy, a count that is not comparable with
-the per-instance counts of the timing script below), but its corner timing
-had not finished when this release closed. The per-instance figures below
-therefore still come from the run on the RTL before the record cache and
-command engine changes of the previous release.
+modules for ABC, was timed on the RTL of the previous release, which is the
+final RTL of this release except for the record cache DRAM address change,
+the `nfm_out` completion queues and the host error count (synthesis about
+3 hours at a machine load of about 15, corner timing about 1 hour more). The
+timing script counts cells per instance before the pre-placement repair,
+which then added 165,671 buffers. The per-instance figures are listed below.
 
 | Instance | Cells | Flip-flops | Macros | Setup slack WC (ps), failing endpoints | Hold slack BC (ps) |
 |---|---|---|---|---|---|
-| nfm_top (whole block) | 1,373,255 | 189,705 | 1,422 | -306.5, 44 | +12.0 |
-| u_rx | 41,000 | 11,016 | 96 | +173.8 | +31.1 |
+| nfm_top (whole block) | 1,207,923 | 190,471 | 1,422 | -309.4, 124 | +12.0 |
+| u_rx | 41,000 | 11,016 | 96 | +208.3 | +31.1 |
 | u_parse | 75,147 | 15,730 | 0 | +651.8 | +46.1 |
 | u_pbuf | 129,844 | 7,675 | 528 | +165.1 | +36.7 |
 | u_exact | 260,555 | 58,660 | 200 | +577.4 | +36.2 |
-| u_cmd | 264,119 | 33,349 | 28 | -124.7, 1 (commit pointer into the table hit register) | +12.0 |
-| u_rcache | 261,725 | 35,430 | 546 | -306.5, 41 (DRAM read address from the tracker records and the base add) | +12.0 |
-| u_export | 184 | 184 | 0 | +737.8 | +45.9 |
-| u_out | 115,582 | 20,339 | 24 | -24.8, 2 (entry queue prefetch into the pending register) | +12.0 |
-| u_csr | 45,148 | 7,317 | 0 | +869.8 | +29.4 |
+| u_cmd | 262,234 | 34,120 | 28 | -233.7, 1 (commit pointer into the table hit register) | +12.0 |
+| u_rcache | 262,260 | 35,425 | 546 | -309.4, 41 (DRAM read address from the read FIFO, the tracker records and the base add) | +12.0 |
+| u_export | 184 | 184 | 0 | +721.7 | +40.7 |
+| u_out | 117,189 | 20,339 | 24 | -145.9, 82 (entry queue prefetch into the pending register) | +12.0 |
+| u_csr | 45,473 | 7,317 | 0 | +870.2 | +29.3 |
 
-The full-size `nfm_rcache` and the command engine changed after this run,
-and no timed full-size run of the final RTL of either was made (known
-issues). Every
+The record cache path above is the one that the DRAM address change of this
+release removes: the read and write-back addresses are now added a cycle
+ahead and held per tracker and per write-back slot, so the address registers
+load through selects only. At the reduced size the slack of `m_dram_araddr`
+went from +213.3 ps (38 cells) to +761.8 ps (23 cells) in the unit runs
+listed above. No timed full-size run of the final RTL was made (known issue
+1). Every
 array over 4,096 bits sits on macros in every run above, as the RAM mapping
 step of `make synth` reports.
 
@@ -277,7 +279,7 @@ The runs of this release are listed below.
 | nfm_export | final | 1,337 cells, 184 flip-flops, 100 of them with a reset | pass: the 100 known, the 84 data flip-flops X, both control outputs known for 200 cycles | `test_nfm_export`, 8 of 8 pass; 6,944 cycles checked, `export_rcache_op` in 1,600 with its valid high; no unknown output |
 | nfm_exec | final | 28,478 cells, 4,404 flip-flops, 10 of them with a reset | pass: the 10 known, 3,906 data flip-flops X, 10 control outputs known for 200 cycles | `test_nfm_exec_ports` with `NFM_PORTS_FULL=1`, 6 of 6 pass at the operation counts of the 6 RTL tests (16,504 line writes checked against the model); 22,625 cycles checked, with `exec_write_valid` high in 16,498, `exec_out_claim_valid` in 2,487, `exec_out_export_valid` in 1,775 and `exec_cmd_done_valid` in 2,881; no unknown output; 514 processor seconds for both checks, 119 for synthesis |
 | nfm_parse | final | 68,348 cells, 15,730 flip-flops, 13 of them with a reset | pass: the 13 known, 15,717 data flip-flops X, both control outputs known for 200 cycles | `test_nfm_parse`, 8 of 8 pass; 8,421 cycles checked, `parse_exact_parsed` in 7,622 with its valid high; no unknown output |
-| nfm_csr | final | 45,430 cells, 7,317 flip-flops, 7,143 of them with a reset | pass: the 7,143 known, 174 data flip-flops X, 12 control outputs known for 200 cycles | `test_nfm_csr_ports` (counters), 1 of 1 pass in 239 s; 1,072 cycles checked, read data in 239 with `s_csr_rvalid` high, write response in 4; no unknown output. Run by name as well, 10 of the 11 other tests of `test_nfm_csr` pass (all but `test_counters`, which is RTL only, and `test_walking_patterns`), with 15,068 cycles checked and no unknown output. `test_walking_patterns` ran by name on a second netlist of the final RTL with the same cell and flip-flop counts, after its reset check passed with the same counts: 1 of 1 pass; 31,614 cycles checked, read data in 3,577 with `s_csr_rvalid` high, write response in 3,432; no unknown output; 2,150 processor seconds with the reset check |
+| nfm_csr | final | 44,839 cells, 7,318 flip-flops, 7,144 of them with a reset | pass: the 7,144 known, 174 data flip-flops X, 12 control outputs known for 200 cycles | `test_nfm_csr_ports` (counters), 1 of 1 pass; 1,072 cycles checked, read data in 239 with `s_csr_rvalid` high, write response in 4; no unknown output; 570 s wall for synthesis and both checks. On the netlist of the previous release's RTL (45,430 cells, before the host error count was added), run by name as well, 10 of the 11 other tests of `test_nfm_csr` pass (all but `test_counters`, which is RTL only, and `test_walking_patterns`), with 15,068 cycles checked and no unknown output. `test_walking_patterns` ran by name on a second netlist of that RTL with the same cell and flip-flop counts, after its reset check passed with the same counts: 1 of 1 pass; 31,614 cycles checked, read data in 3,577 with `s_csr_rvalid` high, write response in 3,432; no unknown output; 2,150 processor seconds with the reset check |
 | nfm_out | final | 115,920 cells, 20,279 flip-flops, 4,763 of them with a reset, 24 macros | pass: the 4,763 known, 15,516 data flip-flops X, 15 control outputs known for 200 cycles | `test_nfm_out_ports` with `NFM_PORTS_FULL=1`, 2 of 2 pass at 2,500 cycles of traffic each, the length of the matching RTL tests; 5,616 cycles checked, with `m_host_awvalid` high in 3,438, `m_host_wvalid` in 3,682, `out_pbuf_read_valid` in 926 and `out_pbuf_free_valid` in 2,070; no unknown output; 858 processor seconds for both checks, 580 for synthesis |
 | nfm_rcache, small size | final | 107,504 cells, 19,112 flip-flops, 973 of them with a reset, 40 macros | pass: the 973 known, 17,595 data flip-flops X, 18 control outputs known for 200 cycles | `test_nfm_rcache_ports`, 3 of 3 pass; 5,562 cycles checked, with `m_dram_awvalid` high in 278, `m_dram_wvalid` in 296, `m_dram_arvalid` in 191, `exec_out_claim_valid` in 127, `exec_out_export_valid` in 97 and `rcache_cmd_done_valid` in 85; no unknown output. Of these, `test_ports_streams_race` (three streams at once) checked 3,236 cycles, with 600 packet updates, 73 record commands and 60 timeout checks taken, 66 exports and 92 write-backs, in 246 s wall; the whole run took 794 processor seconds with synthesis |
 | nfm_rx | final | 50,626 cells, 11,016 flip-flops, 202 of them with a reset, 96 macros | pass: the 202 known, 10,814 data flip-flops X, 11 control outputs known for 200 cycles; 25 processor seconds, 171 for synthesis | none: no port-only test (known issue 19) |
@@ -345,18 +347,19 @@ others. An accepted failure is reported in the CI output as an xfail with its
 reason, and a listed test that passes as an XPASS.
 
 1. Timing closure is incomplete at full size. The timed `make synth` of
-   `nfm_top` comes from the RTL before the record cache and command engine
-   changes of the previous release (the run on the final RTL finished
-   synthesis but not its corner timing), and misses setup at WC by
-   306.5 ps in the record cache (41 endpoints, the DRAM read address formed
-   from a 64:1 multiplexer over the tracker records followed by the base
-   address add), 124.7 ps in the command engine (one endpoint, commit
-   pointer into the table hit register) and 24.8 ps in `nfm_out` (two
-   endpoints, entry queue prefetch into the pending register). The record
-   cache changes of the previous release issue the DRAM read from the tag stage,
-   which was not synthesized at full size. The address can be formed one
-   cycle ahead and held per tracker, which was not done. The full-size
-   `nfm_rcache` has no unit figure of its own.
+   `nfm_top` comes from the RTL of the previous release, and misses setup at
+   WC by 309.4 ps in the record cache (41 endpoints, the DRAM read address
+   formed from the read FIFO head, a 64:1 select over the tracker records and
+   the base address add), 233.7 ps in the command engine (one endpoint, the
+   commit pointer selecting the committing slot's search sets into the write
+   log check and the table hit register) and 145.9 ps in `nfm_out` (82
+   endpoints, entry queue prefetch into the pending register). This
+   release adds the record cache addresses a cycle ahead, which takes the
+   adder and the FIFO and tracker selects off that path, but no timed
+   full-size run of the final RTL was made, so the record cache figure is
+   not measured again. The command engine and `nfm_out` paths were not
+   changed. The full-size `nfm_rcache` and `nfm_cmd` have no unit figure of
+   their own.
 2. Layout covers `nfm_export` only, on the RTL of an earlier release. The
    `nfm_exec` layout stopped after its first detailed routing pass with
    6,868 violations in two attempts (utilization 40 % and 30 %). No unit
