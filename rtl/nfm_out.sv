@@ -600,6 +600,7 @@ module nfm_out
 
   logic       [RINGS-1:0] ring_pending;
   logic                   beat_room;
+  logic                   completion_room;
   logic                   beat_valid;
   ring_beat_t             beat;
   logic                   host_error;
@@ -629,6 +630,7 @@ module nfm_out
       .ring_reload        (ring_reload),
       .ring_reload_pos    (head_prev_q),
       .beat_room          (beat_room),
+      .completion_room    (completion_room),
       .beat_valid         (beat_valid),
       .beat               (beat)
   );
@@ -640,6 +642,7 @@ module nfm_out
       .beat_valid       (beat_valid),
       .beat             (beat),
       .beat_room        (beat_room),
+      .completion_room  (completion_room),
       .ring_base        (ring_base),
       .ring_unit_mask   (unit_mask_q),
       .ring_reload      (ring_reload),

@@ -13,6 +13,7 @@ module nfm_out_burst
     input  logic                                   beat_valid,
     input  ring_beat_t                             beat,
     output logic                                   beat_room,
+    output logic                                   completion_room,
     // Ring settings
     input  logic       [    RINGS-1:0][ADDR_W-1:0] ring_base,
     input  logic       [    RINGS-1:0][UNIT_W-1:0] ring_unit_mask,
@@ -42,7 +43,6 @@ module nfm_out_burst
 );
 
   localparam int unsigned IN_FLIGHT_BEATS = 3;
-  localparam int unsigned QUEUED_BEATS_MAX = MAX_BURST_BEATS + 1;
   localparam int unsigned BURST_LEN_W = $clog2(MAX_BURST_BEATS + 1);
 
   // ===========================================================================
@@ -54,6 +54,7 @@ module nfm_out_burst
   logic [     DATA_W-1:0]            held_data_q;
   logic [     KEEP_W-1:0]            held_strobe_q;
   logic [     RING_W-1:0]            open_ring_q;
+  logic                              open_completion_q;
   logic [ BEAT_POS_W-1:0]            open_start_q;
   logic [BURST_LEN_W-1:0]            open_count_q;
   logic [      SEQ_W-1:0]            open_seq_q;
@@ -71,12 +72,13 @@ module nfm_out_burst
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      held_valid_q <= 1'b0;
-      open_ring_q  <= '0;
-      open_start_q <= '0;
-      open_count_q <= '0;
-      open_seq_q   <= '0;
-      issue_seq_q  <= '0;
+      held_valid_q      <= 1'b0;
+      open_ring_q       <= '0;
+      open_completion_q <= 1'b0;
+      open_start_q      <= '0;
+      open_count_q      <= '0;
+      open_seq_q        <= '0;
+      issue_seq_q       <= '0;
     end else begin
       held_valid_q <= beat_valid;
       if (beat_valid) begin
@@ -84,6 +86,7 @@ module nfm_out_burst
           open_count_q <= open_count_q + BURST_LEN_W'(1);
         end else begin
           open_ring_q            <= beat.ring;
+          open_completion_q      <= (beat.ring == RING_W'(COMPLETION_RING));
           open_start_q           <= beat.pos;
           open_count_q           <= BURST_LEN_W'(1);
           open_seq_q             <= issue_seq_q[beat.ring];
@@ -102,23 +105,31 @@ module nfm_out_burst
   end
 
   // ===========================================================================
-  // Burst and data queues
+  // Burst and data queues, one pair for the receive and export rings and one
+  // for the completion ring
   // ===========================================================================
 
-  burst_t                          burst_push;
-  burst_t                          burst_head;
-  logic                            burst_head_valid;
-  logic                            burst_pop;
-  logic        [BURST_COUNT_W-1:0] burst_count;
-  write_beat_t                     write_push;
-  write_beat_t                     write_head;
-  logic                            write_head_valid;
-  logic                            write_pop;
-  logic        [WRITE_COUNT_W-1:0] write_count;
+  burst_t                                    burst_push;
+  burst_t                                    burst_head;
+  logic                                      burst_head_valid;
+  logic                                      burst_pop;
+  logic        [          BURST_COUNT_W-1:0] burst_count;
+  write_beat_t                               write_push;
+  write_beat_t                               write_head;
+  logic                                      write_head_valid;
+  logic                                      write_pop;
+  logic        [          WRITE_COUNT_W-1:0] write_count;
+  burst_t                                    completion_burst_head;
+  logic                                      completion_burst_head_valid;
+  logic                                      completion_burst_pop;
+  write_beat_t                               completion_write_head;
+  logic                                      completion_write_head_valid;
+  logic                                      completion_write_pop;
+  logic        [COMPLETION_BEAT_COUNT_W-1:0] completion_write_count;
 
   // Ring bases are 4 KB aligned and ring offsets stay below 16 MB, so the page sum
   // is taken here and its carry goes into the upper bits when the address loads.
-  logic        [      ADDR_W-1:12] open_base;
+  logic        [                ADDR_W-1:12] open_base;
 
   assign open_base = ring_base[open_ring_q][ADDR_W-1:12];
   assign burst_push.ring = open_ring_q;
@@ -138,7 +149,7 @@ module nfm_out_burst
   ) u_burst_queue (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(close),
+      .push_valid(close && !open_completion_q),
       .push_data (burst_push),
       .pop       (burst_pop),
       .head_valid(burst_head_valid),
@@ -152,7 +163,7 @@ module nfm_out_burst
   ) u_write_queue (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(held_valid_q),
+      .push_valid(held_valid_q && !open_completion_q),
       .push_data (write_push),
       .pop       (write_pop),
       .head_valid(write_head_valid),
@@ -160,25 +171,75 @@ module nfm_out_burst
       .count     (write_count)
   );
 
+  // Every queued completion burst still has its beats in the data queue, so
+  // the burst queue needs no more entries than the data queue.
+  nfm_out_regfifo #(
+      .WIDTH($bits(burst_t)),
+      .DEPTH(COMPLETION_BEATS)
+  ) u_completion_burst_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(close && open_completion_q),
+      .push_data (burst_push),
+      .pop       (completion_burst_pop),
+      .head_valid(completion_burst_head_valid),
+      .head_data (completion_burst_head),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count     ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  nfm_out_regfifo #(
+      .WIDTH($bits(write_beat_t)),
+      .DEPTH(COMPLETION_BEATS)
+  ) u_completion_write_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(held_valid_q && open_completion_q),
+      .push_data (write_push),
+      .pop       (completion_write_pop),
+      .head_valid(completion_write_head_valid),
+      .head_data (completion_write_head),
+      .count     (completion_write_count)
+  );
+
   // The packer beat register and the held beat are still ahead of the queues.
-  // Queued data is kept to about one burst, so that a completion never waits
-  // behind more than one burst of other rings.
+  // Queued ring data is kept to about one burst, because a completion can
+  // still wait on W behind ring bursts whose addresses went first.
   assign beat_room = port_enable
                   && (write_count <= WRITE_COUNT_W'(QUEUED_BEATS_MAX - IN_FLIGHT_BEATS))
                   && (burst_count <= BURST_COUNT_W'(BURST_DEPTH - IN_FLIGHT_BEATS));
+
+  // Completion room counts the completion beats in the packer register and
+  // the held beat exactly, so that two queue entries are enough.
+  logic [COMPLETION_BEAT_COUNT_W+1:0] completion_beats;
+
+  assign completion_beats = (COMPLETION_BEAT_COUNT_W + 2)'(completion_write_count)
+                          + (COMPLETION_BEAT_COUNT_W + 2)'(held_valid_q && open_completion_q)
+                          + (COMPLETION_BEAT_COUNT_W + 2)'(beat_valid
+                                                           && (beat.ring == RING_W'(COMPLETION_RING)));
+  assign completion_room = port_enable
+                        && (completion_beats < (COMPLETION_BEAT_COUNT_W + 2)'(COMPLETION_BEATS));
 
   // ===========================================================================
   // Address channel
   // ===========================================================================
 
-  logic                     aw_valid_q;
-  logic                     aw_load;
-  logic [OUTSTANDING_W-1:0] outstanding_q;
-  logic                     b_fire;
+  logic                       aw_valid_q;
+  logic                       aw_load;
+  logic                       aw_from_completion;
+  burst_t                     aw_head;
+  logic   [OUTSTANDING_W-1:0] outstanding_q;
+  logic                       b_fire;
 
-  assign aw_load    = burst_head_valid && (!aw_valid_q || m_host_awready)
-                   && (outstanding_q < OUTSTANDING_W'(OUTSTANDING_MAX));
-  assign burst_pop = aw_load;
+  // A queued completion burst goes before every queued ring burst
+  assign aw_from_completion = completion_burst_head_valid;
+  assign aw_head = aw_from_completion ? completion_burst_head : burst_head;
+  assign aw_load = (completion_burst_head_valid || burst_head_valid)
+                && (!aw_valid_q || m_host_awready)
+                && (outstanding_q < OUTSTANDING_W'(OUTSTANDING_MAX));
+  assign burst_pop = aw_load && !aw_from_completion;
+  assign completion_burst_pop = aw_load && aw_from_completion;
   assign b_fire = m_host_bvalid && m_host_bready;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -200,10 +261,10 @@ module nfm_out_burst
 
   always_ff @(posedge clk) begin
     if (aw_load) begin
-      m_host_awid <= HOST_ID_W'(burst_head.ring);
-      m_host_awlen <= burst_head.len;
+      m_host_awid <= HOST_ID_W'(aw_head.ring);
+      m_host_awlen <= aw_head.len;
       m_host_awaddr <= {
-        burst_head.high + ADDR_HIGH_W'(burst_head.carry), burst_head.page, burst_head.beat, 6'b0
+        aw_head.high + ADDR_HIGH_W'(aw_head.carry), aw_head.page, aw_head.beat, 6'b0
       };
     end
   end
@@ -216,22 +277,46 @@ module nfm_out_burst
   // Data channel, released burst by burst behind its address
   // ===========================================================================
 
-  logic [BURST_COUNT_W:0] released_q;
-  logic                   w_last_fire;
+  // The source of each released burst is kept in address order, so that data
+  // leaves both queues in the order of the addresses.
+  logic        [RELEASED_COUNT_W-1:0] released_q;
+  logic                               w_from_completion;
+  logic                               w_fire;
+  logic                               w_last_fire;
+  write_beat_t                        w_head;
 
-  assign m_host_wvalid = write_head_valid && (released_q != '0);
-  assign m_host_wdata  = write_head.data;
-  assign m_host_wstrb  = write_head.strobe;
-  assign m_host_wlast  = write_head.last;
-  assign write_pop     = m_host_wvalid && m_host_wready;
-  assign w_last_fire   = write_pop && write_head.last;
+  nfm_out_regfifo #(
+      .WIDTH(1),
+      .DEPTH(RELEASED_MAX)
+  ) u_release_order (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(aw_load),
+      .push_data (aw_from_completion),
+      .pop       (w_last_fire),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .head_valid(),
+      .head_data (w_from_completion),
+      .count     ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  assign w_head = w_from_completion ? completion_write_head : write_head;
+  assign m_host_wvalid = (released_q != '0)
+                      && (w_from_completion ? completion_write_head_valid : write_head_valid);
+  assign m_host_wdata = w_head.data;
+  assign m_host_wstrb = w_head.strobe;
+  assign m_host_wlast = w_head.last;
+  assign w_fire = m_host_wvalid && m_host_wready;
+  assign write_pop = w_fire && !w_from_completion;
+  assign completion_write_pop = w_fire && w_from_completion;
+  assign w_last_fire = w_fire && w_head.last;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       released_q <= '0;
     end else if (aw_load != w_last_fire) begin
-      released_q <= aw_load ? released_q + (BURST_COUNT_W + 1)'(1)
-                            : released_q - (BURST_COUNT_W + 1)'(1);
+      released_q <= aw_load ? released_q + RELEASED_COUNT_W'(1) : released_q - RELEASED_COUNT_W'(1);
     end
   end
 

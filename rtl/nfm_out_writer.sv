@@ -27,6 +27,7 @@ module nfm_out_writer
     input  logic       [ RINGS-1:0][UNIT_W-1:0] ring_reload_pos,
     // Ring beats toward the burst builder
     input  logic                                beat_room,
+    input  logic                                completion_room,
     output logic                                beat_valid,
     output ring_beat_t                          beat
 );
@@ -67,6 +68,7 @@ module nfm_out_writer
   logic                                                  flush_any;
   logic [      RING_W-1:0]                               flush_ring;
   logic                                                  flush_urgent;
+  logic                                                  flush_room;
   logic                                                  entry_ready;
   op_e                                                   op;
   logic [      RING_W-1:0]                               ring;
@@ -92,22 +94,27 @@ module nfm_out_writer
 
   assign flush_any    = |flushable;
   assign flush_urgent = (flush_wait_q == FLUSH_WAIT_W'(FLUSH_WAIT));
+  assign flush_room   = (flush_ring == RING_W'(COMPLETION_RING)) ? completion_room : beat_room;
   assign entry_ready  = entry_valid && (!entry.from_pbuf || pbuf_out_data_valid);
 
+  // Completion beats have their own queue room, so a completion is formed
+  // while ring beats wait behind a stalled host. Entries still wait for it.
   always_comb begin
     op   = OP_IDLE;
     ring = '0;
-    if (beat_room) begin
-      if (completion_valid) begin
+    if (completion_valid) begin
+      if (completion_room) begin
         op   = OP_COMPLETION;
         ring = RING_W'(COMPLETION_RING);
-      end else if (entry_ready && !(flush_any && flush_urgent)) begin
+      end
+    end else if (entry_ready && !(flush_any && flush_urgent)) begin
+      if (beat_room) begin
         op   = OP_ENTRY;
         ring = entry.ring;
-      end else if (flush_any) begin
-        op   = OP_FLUSH;
-        ring = flush_ring;
       end
+    end else if (flush_any && flush_room) begin
+      op   = OP_FLUSH;
+      ring = flush_ring;
     end
   end
 

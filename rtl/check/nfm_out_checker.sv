@@ -58,13 +58,31 @@ module nfm_out_checker
     input logic      [        RINGS-1:0]                  ring_reload,
     input logic      [        RINGS-1:0]                  ring_enable,
     input logic                                           port_enable,
-    input logic      [              4:0][            7:0] queue_count,
-    input logic      [              4:0]                  queue_push,
-    input logic      [              4:0]                  queue_pop
+    input logic                                           ring_burst_push,
+    input logic                                           completion_burst_push,
+    input logic                                           aw_load,
+    input logic                                           aw_from_completion,
+    input logic      [              7:0]                  aw_load_len,
+    input logic                                           completion_write_pop,
+    input logic      [              7:0]                  released,
+    input logic      [              7:0]                  ring_write_count,
+    input logic      [              7:0][            7:0] queue_count,
+    input logic      [              7:0]                  queue_push,
+    input logic      [              7:0]                  queue_pop
 );
 
-  localparam logic [4:0][7:0] QUEUE_DEPTH = {
-    8'(WRITE_DEPTH), 8'(BURST_DEPTH), 8'(COMP_DEPTH), 8'(SIDE_DEPTH), 8'(SIDE_DEPTH)
+  localparam int unsigned QUEUES = 8;
+  localparam int unsigned COMPLETION_BURST_QUEUE = 6;
+  localparam int unsigned RELEASE_ORDER_QUEUE = 7;
+  localparam logic [QUEUES-1:0][7:0] QUEUE_DEPTH = {
+    8'(RELEASED_MAX),
+    8'(COMPLETION_BEATS),
+    8'(COMPLETION_BEATS),
+    8'(WRITE_DEPTH),
+    8'(BURST_DEPTH),
+    8'(COMP_DEPTH),
+    8'(SIDE_DEPTH),
+    8'(SIDE_DEPTH)
   };
 
   default clocking cb @(posedge clk);
@@ -151,15 +169,165 @@ module nfm_out_checker
   assert property ((ring_reload & ring_enable & {RINGS{port_enable}}) == '0);
 
   // ===========================================================================
-  // Queues: read, free, completion, burst and write data
+  // Queues: read, free, completion, burst, write data, completion bursts and
+  // beats, and the release order
   // ===========================================================================
 
-  for (genvar q = 0; q < 5; q++) begin : g_queue
+  for (genvar q = 0; q < QUEUES; q++) begin : g_queue
     queue_no_overflow :
     assert property (queue_push[q] |-> (queue_count[q] < QUEUE_DEPTH[q]) || queue_pop[q]);
     queue_no_underflow :
     assert property (queue_pop[q] |-> queue_count[q] != '0);
   end
+
+  // The release order is only as deep as the ring data that beat_room allows
+  ring_data_bounded :
+  assert property (ring_write_count <= 8'(QUEUED_BEATS_MAX));
+  released_matches_order :
+  assert property (released == queue_count[RELEASE_ORDER_QUEUE]);
+
+  // ===========================================================================
+  // Completion bursts ahead of ring bursts
+  // ===========================================================================
+
+  // Each completion burst between its forming and its address handshake keeps
+  // the count of ring bursts formed before it and of ring addresses taken by
+  // then. Ring bursts leave in the order they are formed, so ring burst i was
+  // formed before a completion burst exactly when i is below its count.
+  localparam int unsigned STAMP_W = 8;
+  localparam int unsigned WAITING_MAX = COMPLETION_BEATS + 1;
+  localparam int unsigned WAITING_W = $clog2(WAITING_MAX + 1);
+
+  typedef struct packed {
+    logic [STAMP_W-1:0] ring_formed;
+    logic [STAMP_W-1:0] ring_taken;
+  } waiting_t;
+
+  logic                       aw_fire;
+  logic                       completion_aw_fire;
+  logic                       ring_aw_fire;
+  logic     [    STAMP_W-1:0] ring_formed_q;
+  logic     [    STAMP_W-1:0] ring_taken_q;
+  waiting_t [WAITING_MAX-1:0] waiting_q;
+  logic     [  WAITING_W-1:0] waiting_count_q;
+  waiting_t [WAITING_MAX-1:0] waiting_next;
+  logic     [  WAITING_W-1:0] waiting_count_next;
+
+  assign aw_fire            = m_host_awvalid && m_host_awready;
+  assign completion_aw_fire = aw_fire && (m_host_awid == HOST_ID_W'(COMPLETION_RING));
+  assign ring_aw_fire       = aw_fire && !completion_aw_fire;
+
+  always_comb begin
+    waiting_next       = waiting_q;
+    waiting_count_next = waiting_count_q;
+    if (completion_aw_fire && (waiting_count_q != '0)) begin
+      for (int i = 0; i < WAITING_MAX - 1; i++) begin
+        waiting_next[i] = waiting_q[i+1];
+      end
+      waiting_next[WAITING_MAX-1] = '0;
+      waiting_count_next          = waiting_count_next - WAITING_W'(1);
+    end
+    if (completion_burst_push && (waiting_count_next < WAITING_W'(WAITING_MAX))) begin
+      waiting_next[waiting_count_next].ring_formed = ring_formed_q;
+      waiting_next[waiting_count_next].ring_taken  = ring_taken_q + STAMP_W'(ring_aw_fire);
+      waiting_count_next                           = waiting_count_next + WAITING_W'(1);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_formed_q   <= '0;
+      ring_taken_q    <= '0;
+      waiting_q       <= '0;
+      waiting_count_q <= '0;
+    end else begin
+      ring_formed_q   <= ring_formed_q + STAMP_W'(ring_burst_push);
+      ring_taken_q    <= ring_taken_q + STAMP_W'(ring_aw_fire);
+      waiting_q       <= waiting_next;
+      waiting_count_q <= waiting_count_next;
+    end
+  end
+
+  waiting_no_overflow :
+  assert property (completion_burst_push |->
+                   (waiting_count_q < WAITING_W'(WAITING_MAX)) || completion_aw_fire);
+  completion_address_formed :
+  assert property (completion_aw_fire |-> waiting_count_q != '0);
+  completion_not_passed :
+  assert property (ring_aw_fire && (waiting_count_q != '0) |->
+                   STAMP_W'(waiting_q[0].ring_formed - ring_taken_q - STAMP_W'(1))
+                   < STAMP_W'(1 << (STAMP_W - 1)));
+  completion_behind_one_burst :
+  assert property (completion_aw_fire |->
+                   STAMP_W'(ring_taken_q - waiting_q[0].ring_taken) <= STAMP_W'(1));
+
+  // ===========================================================================
+  // Data in address order
+  // ===========================================================================
+
+  // Bursts are kept from their address load to their last beat, which checks
+  // wlast against the burst length and the source queue of every beat.
+  localparam int unsigned LOADED_W = $clog2(RELEASED_MAX + 1);
+
+  typedef struct packed {
+    logic       completion;
+    logic [7:0] len;
+  } loaded_t;
+
+  logic                       w_fire;
+  logic                       w_last_fire;
+  loaded_t [RELEASED_MAX-1:0] loaded_q;
+  logic    [    LOADED_W-1:0] loaded_count_q;
+  logic    [             7:0] w_beat_q;
+  loaded_t [RELEASED_MAX-1:0] loaded_next;
+  logic    [    LOADED_W-1:0] loaded_count_next;
+
+  assign w_fire      = m_host_wvalid && m_host_wready;
+  assign w_last_fire = w_fire && m_host_wlast;
+
+  always_comb begin
+    loaded_next       = loaded_q;
+    loaded_count_next = loaded_count_q;
+    if (w_last_fire && (loaded_count_q != '0)) begin
+      for (int i = 0; i < RELEASED_MAX - 1; i++) begin
+        loaded_next[i] = loaded_q[i+1];
+      end
+      loaded_next[RELEASED_MAX-1] = '0;
+      loaded_count_next           = loaded_count_next - LOADED_W'(1);
+    end
+    if (aw_load && (loaded_count_next < LOADED_W'(RELEASED_MAX))) begin
+      loaded_next[loaded_count_next].completion = aw_from_completion;
+      loaded_next[loaded_count_next].len        = aw_load_len;
+      loaded_count_next                         = loaded_count_next + LOADED_W'(1);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loaded_q       <= '0;
+      loaded_count_q <= '0;
+      w_beat_q       <= '0;
+    end else begin
+      loaded_q       <= loaded_next;
+      loaded_count_q <= loaded_count_next;
+      if (w_last_fire) begin
+        w_beat_q <= '0;
+      end else if (w_fire) begin
+        w_beat_q <= w_beat_q + 8'd1;
+      end
+    end
+  end
+
+  loaded_no_overflow :
+  assert property (aw_load |-> (loaded_count_q < LOADED_W'(RELEASED_MAX)) || w_last_fire);
+  w_after_load :
+  assert property (m_host_wvalid |-> loaded_count_q != '0);
+  w_last_at_length :
+  assert property (m_host_wvalid |-> m_host_wlast == (w_beat_q == loaded_q[0].len));
+  w_from_loaded_queue :
+  assert property (w_fire |-> completion_write_pop == loaded_q[0].completion);
+  completion_loaded_first :
+  assert property (aw_load && !aw_from_completion |-> queue_count[COMPLETION_BURST_QUEUE] == '0);
 
   // ===========================================================================
   // Frame data
@@ -260,7 +428,18 @@ bind nfm_out nfm_out_checker u_nfm_out_checker (
     .ring_reload(ring_reload),
     .ring_enable(ring_enable_q),
     .port_enable(port_enable_q),
+    .ring_burst_push(u_burst.u_burst_queue.push_valid),
+    .completion_burst_push(u_burst.u_completion_burst_queue.push_valid),
+    .aw_load(u_burst.aw_load),
+    .aw_from_completion(u_burst.aw_from_completion),
+    .aw_load_len(u_burst.aw_head.len),
+    .completion_write_pop(u_burst.completion_write_pop),
+    .released(8'(u_burst.released_q)),
+    .ring_write_count(8'(u_burst.u_write_queue.count_q)),
     .queue_count({
+      8'(u_burst.u_release_order.count_q),
+      8'(u_burst.u_completion_burst_queue.count_q),
+      8'(u_burst.u_completion_write_queue.count_q),
       8'(u_burst.u_write_queue.count_q),
       8'(u_burst.u_burst_queue.count_q),
       8'(u_completion_queue.count_q),
@@ -268,6 +447,9 @@ bind nfm_out nfm_out_checker u_nfm_out_checker (
       8'(u_read_queue.count_q)
     }),
     .queue_push({
+      u_burst.u_release_order.push_valid,
+      u_burst.u_completion_burst_queue.push_valid,
+      u_burst.u_completion_write_queue.push_valid,
       u_burst.u_write_queue.push_valid,
       u_burst.u_burst_queue.push_valid,
       u_completion_queue.push_valid,
@@ -275,6 +457,9 @@ bind nfm_out nfm_out_checker u_nfm_out_checker (
       u_read_queue.push_valid
     }),
     .queue_pop({
+      u_burst.u_release_order.pop,
+      u_burst.u_completion_burst_queue.pop,
+      u_burst.u_completion_write_queue.pop,
       u_burst.u_write_queue.pop,
       u_burst.u_burst_queue.pop,
       u_completion_queue.pop,
