@@ -1228,6 +1228,65 @@ async def test_partial_beat_behind_stalled_host(dut):
     await env.quiesce()
 
 
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def test_completion_ahead_of_queued_bursts(dut):
+    """With the host taking no write, bursts of rings 1 and 2 queue and a completion is
+    accepted behind them. Completions go first between bursts, so once the host takes writes
+    again at most the one burst already presented goes before each completion burst."""
+    env = await start(dut, 21, ring_sizes=[16] * RINGS, reorder_latency=8)
+    env.enable_rings([1, 2, COMPLETION_RING])
+    env.drain_delay = [(0, 10)] * RINGS
+    addresses = []
+    observe = env.host.observe
+
+    def observe_addresses(cycle):
+        if int(dut.m_host_awvalid.value) and int(dut.m_host_awready.value):
+            addresses.append(int(dut.m_host_awid.value))
+        observe(cycle)
+
+    env.host.observe = observe_addresses
+
+    # Frame lengths, frames and completions of each round
+    rounds = ((60, 12, 1), (200, 8, 1), (1500, 4, 1), (100, 10, 2), (700, 6, 2))
+    for frame_len, frames, completions in rounds:
+        env.host.backpressure = 1.0
+        for index in range(frames):
+            env.offer(env.new_delivery(1 + index % 2, kind=ACT_WHOLE, frame_len=frame_len))
+        stalled = 0
+        for _ in range(2000):
+            await env.run(1)
+            stalled = stalled + 1 if int(dut.beat_room.value) == 0 else 0
+            if stalled == 50:
+                break
+        assert stalled == 50, f"{frame_len}-byte frames: ring beats never filled the queues"
+        for _ in range(completions):
+            env.offer_completion()
+        for _ in range(100):
+            await env.run(1)
+            if not env.completions and not env.completion_valid:
+                break
+        assert not env.completions and not env.completion_valid, "completion not accepted"
+        await env.run(100)
+        assert env.host.bursts == [], "host took a write while stalled"
+
+        # Release, then every completion burst ahead of the second ring burst
+        released = len(addresses)
+        env.host.backpressure = 0.0
+        await env.drain(20000)
+        after = addresses[released:]
+        ring_positions = [position for position, ring in enumerate(after) if ring != COMPLETION_RING]
+        completion_positions = [position for position, ring in enumerate(after) if ring == COMPLETION_RING]
+        dut._log.info("%d-byte frames, %d completions: bursts after release %s", frame_len, completions,
+                      after)
+        assert len(ring_positions) >= 3, f"{frame_len}-byte frames: only {len(ring_positions)} ring bursts waited"
+        assert completion_positions, "no completion burst"
+        assert max(completion_positions) < ring_positions[1], \
+            f"{frame_len}-byte frames: completion bursts at {completion_positions} after ring bursts {ring_positions}"
+    env.check_final()
+    await env.quiesce()
+
+
 def skip_check(env, ring, tail):
     moved = ring.distance(ring.tail, tail)
     covered = 0
