@@ -1167,9 +1167,17 @@ The burst builder groups consecutive beats of one ring into bursts of at most
 queued with its data, its address is issued, and its data is released behind
 the address.
 
-The write channel goes to completion entries first between bursts, so a
-completion waits behind at most one 16-beat burst. Deliveries of one ring are
-written in merged order.
+Completion bursts have their own burst and data queues of two beats each. The
+packer counts their room apart from the ring queues, so a completion is formed
+while ring beats wait behind a stalled host. Each time the address register
+loads, a queued completion burst is taken before every queued ring burst, and
+a completion therefore waits behind at most the burst already presented on AW.
+A one-bit release queue records the source of every loaded burst, and the data
+channel takes its beats from the queue that the record names, which keeps the
+data in address order. The ring data queue is kept to about one burst (17
+beats), which bounds the ring data that a completion can still wait behind on W
+when addresses run ahead of data. Deliveries of one ring are written in merged
+order.
 
 13.3 Tails and Interrupts
 -------------------------
