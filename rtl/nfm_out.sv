@@ -151,7 +151,6 @@ module nfm_out
   logic                     delivery_room;
   logic [       SLOT_W-1:0] slots_q;
   logic [       SLOT_W-1:0] open_q;
-  logic [ SIDE_COUNT_W-1:0] read_count;
   logic [ SIDE_COUNT_W-1:0] free_count;
 
   always_comb begin
@@ -169,10 +168,10 @@ module nfm_out
 
   // Exports own the entry queue write port in the cycle after they arrive.
   // Deliveries leave the last EXPORT_SLOTS open slots to reservations, so that
-  // a stream of deliveries cannot starve the export issuers.
+  // a stream of deliveries cannot starve the export issuers. Frame reads need
+  // no check, because their queue holds one read for every delivery slot.
   assign delivery_room = port_enable_q && !exec_out_export_valid
                       && (open_q > SLOT_W'(EXPORT_SLOTS))
-                      && (read_count <= SIDE_COUNT_W'(SIDE_DEPTH - 2))
                       && (free_count <= SIDE_COUNT_W'(SIDE_DEPTH - 2));
   assign exact_out_delivery_ready = delivery_room;
   assign delivery_fire = exact_out_delivery_valid && delivery_room;
@@ -486,9 +485,11 @@ module nfm_out
   assign read_push.byte_count = d1_delivery_q.payload_bytes;
   assign free_push            = d1_drop || (d1_deliver && !delivery_entry.from_pbuf);
 
+  // Reads pile up here while the host stalls the packer. Deliveries hold at
+  // most ENTRY_DEPTH - EXPORT_SLOTS entries, and the queue is that deep.
   nfm_out_regfifo #(
       .WIDTH($bits(frame_read_t)),
-      .DEPTH(SIDE_DEPTH)
+      .DEPTH(READ_DEPTH)
   ) u_read_queue (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -497,7 +498,9 @@ module nfm_out
       .pop       (out_pbuf_read_valid && out_pbuf_read_ready),
       .head_valid(read_head_valid),
       .head_data (read_head),
-      .count     (read_count)
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count     ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   assign out_pbuf_read_valid      = read_head_valid;

@@ -27,6 +27,7 @@ package nfm_out_pkg;
   localparam int unsigned BURST_COUNT_W = $clog2(BURST_DEPTH + 1);
   localparam int unsigned SIDE_DEPTH = 4;
   localparam int unsigned SIDE_COUNT_W = $clog2(SIDE_DEPTH + 1);
+  localparam int unsigned READ_DEPTH = ENTRY_DEPTH - EXPORT_SLOTS;
   localparam int unsigned COMP_DEPTH = 2;
   localparam int unsigned COMP_COUNT_W = $clog2(COMP_DEPTH + 1);
   localparam int unsigned COMPLETION_BEATS = 2;

@@ -82,7 +82,7 @@ module nfm_out_checker
     8'(BURST_DEPTH),
     8'(COMP_DEPTH),
     8'(SIDE_DEPTH),
-    8'(SIDE_DEPTH)
+    8'(READ_DEPTH)
   };
 
   default clocking cb @(posedge clk);

@@ -171,6 +171,7 @@ class Env:
         self.rng.shuffle(self.free_handles)
         self.handle_fate = {}
         self.read_queue = []
+        self.read_limit = None
         self.read_beats = []
         self.data_valid = False
         self.deliveries = []
@@ -363,7 +364,9 @@ class Env:
         drive = self.drive
         # Long stalls now and then, so that the read and free queues fill
         stalled = self.backpressure and self.cycle % 300 < 40
-        drive["out_pbuf_read_ready"].set(int(not stalled and self.rng.random() >= self.backpressure))
+        # Like nfm_pbuf, a limited model takes no read while earlier frames are still unsent
+        read_room = self.read_limit is None or len(self.read_queue) < self.read_limit
+        drive["out_pbuf_read_ready"].set(int(read_room and not stalled and self.rng.random() >= self.backpressure))
         drive["out_pbuf_free_ready"].set(int(not stalled and self.rng.random() >= self.backpressure))
         if not self.data_valid and self.read_beats and self.read_beats[0][0] <= self.cycle:
             if self.rng.random() >= self.backpressure:
@@ -1283,6 +1286,60 @@ async def test_completion_ahead_of_queued_bursts(dut):
         assert completion_positions, "no completion burst"
         assert max(completion_positions) < ring_positions[1], \
             f"{frame_len}-byte frames: completion bursts at {completion_positions} after ring bursts {ring_positions}"
+    env.check_final()
+    await env.quiesce()
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def test_deliveries_behind_stalled_host(dut):
+    """With the host taking no write, frame reads wait behind the packer and the delivery port
+    still takes every delivery, so a held host never holds the lookup stream for a read. A
+    completion accepted behind them is written behind at most the burst already presented."""
+    env = await start(dut, 23, ring_sizes=[16] * RINGS, reorder_latency=8)
+    env.enable_rings([1, 2, COMPLETION_RING])
+    env.drain_delay = [(0, 10)] * RINGS
+    addresses = []
+    observe = env.host.observe
+
+    def observe_addresses(cycle):
+        if int(dut.m_host_awvalid.value) and int(dut.m_host_awready.value):
+            addresses.append(int(dut.m_host_awid.value))
+        observe(cycle)
+
+    env.host.observe = observe_addresses
+    env.host.backpressure = 1.0
+    env.read_limit = 2
+    await env.run(20)
+
+    # Every delivery is taken while its frame read waits
+    frames = 48
+    for index in range(frames):
+        env.offer(env.new_delivery(1 + index % 2, kind=ACT_WHOLE, frame_len=env.rng.randint(60, 1500)))
+    most_reads = 0
+    for _ in range(400):
+        await env.run(1)
+        most_reads = max(most_reads, int(dut.u_read_queue.count_q.value))
+        if not env.deliveries and not env.delivery_valid and env.decision is None:
+            break
+    assert not env.deliveries and not env.delivery_valid, \
+        f"{env.accepted} of {frames} deliveries taken with the host stalled, {most_reads} reads waiting"
+    assert most_reads > frames // 2, f"only {most_reads} frame reads waited"
+    assert sum(env.expected_counters[CNT_RING_FULL + c] for c in range(CHANNELS)) == 0, "delivery dropped"
+
+    # A completion behind them goes first once the host takes writes
+    env.offer_completion()
+    for _ in range(100):
+        await env.run(1)
+        if not env.completions and not env.completion_valid:
+            break
+    assert not env.completions and not env.completion_valid, "completion not accepted"
+    await env.run(100)
+    assert env.host.bursts == [], "host took a write while stalled"
+    env.host.backpressure = 0.0
+    await env.drain(40000)
+    dut._log.info("%d frame reads waited, bursts after release %s", most_reads, addresses)
+    assert COMPLETION_RING in addresses[:2], f"completion burst at {addresses.index(COMPLETION_RING)}"
+    assert len([ring for ring in addresses if ring != COMPLETION_RING]) >= 3, "ring bursts did not wait"
     env.check_final()
     await env.quiesce()
 
