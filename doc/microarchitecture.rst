@@ -1143,6 +1143,25 @@ so that the fit decision, and the allocation pointer behind it, start from
 flops. A ``CTRL`` write therefore reaches the decisions one cycle after the
 register takes it, which the interface specification states in section 13.13.
 
+A delivery that carries frame bytes queues its frame read as it enters the
+entry queue, so frames are read ahead of the packer. ``nfm_pbuf`` holds one
+read at a time until the packer takes its beats, and while the host stalls the
+writes the reads wait in ``nfm_out``. The read queue therefore has 124 entries
+(``ENTRY_DEPTH`` less ``EXPORT_SLOTS``), one for every queue entry that
+deliveries can hold, and the delivery port never closes for a frame read. A
+four-entry queue would close the port after three waiting reads, and the held
+delivery would stop the lookup stream. A rule command behind it could then
+neither take effect nor complete until the host took writes again, so its
+completion could not go ahead of the waiting ring bursts. The free queue keeps
+four entries, because frees do not wait for the host.
+
+The read queue is 124 x 25 bits of flip-flops, below the macro size of section
+15. Two other forms were considered. A 64-entry queue clears the stalls seen in
+test but closes the port again under a longer stall, and no figure of the
+specification sizes it. Keeping the handle in the entry queue RAM and reading
+it ahead of the head needs a second read port on that RAM or a deeper prefetch
+of 660-bit entries, which costs more than the read queue.
+
 Frame beats from ``nfm_pbuf`` pass a two-entry register slice before the
 packer. The ready toward ``nfm_pbuf`` is the slice's own room and the packer
 sees the slice's registered valid, so no combinational path runs from
