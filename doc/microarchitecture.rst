@@ -1156,11 +1156,17 @@ completion could not go ahead of the waiting ring bursts. The free queue keeps
 four entries, because frees do not wait for the host.
 
 The read queue is 124 x 25 bits of flip-flops, below the macro size of section
-15. Two other forms were considered. A 64-entry queue clears the stalls seen in
-test but closes the port again under a longer stall, and no figure of the
-specification sizes it. Keeping the handle in the entry queue RAM and reading
-it ahead of the head needs a second read port on that RAM or a deeper prefetch
-of 660-bit entries, which costs more than the read queue.
+15, and it adds about a tenth to the area of ``nfm_out``. Two other forms were
+considered. A 64-entry queue clears the stalls seen in test but closes the port
+again under a longer stall, and no figure of the specification sizes it.
+Keeping the read in the spare columns of the entry queue RAM costs no storage,
+but the reads must run ahead of the head. Sharing the one read port of that RAM
+needs about 1.04 reads per cycle with 60-byte frames on both receive ports, and
+a deeper prefetch of 660-bit entries costs more than the read queue.
+
+Once deliveries hold ``ENTRY_DEPTH - EXPORT_SLOTS`` entries behind a stalled
+host, the delivery port closes for slots, and a rule command behind the held
+delivery again completes only after the host takes writes.
 
 Frame beats from ``nfm_pbuf`` pass a two-entry register slice before the
 packer. The ready toward ``nfm_pbuf`` is the slice's own room and the packer
