@@ -1157,6 +1157,31 @@ so that the fit decision, and the allocation pointer behind it, start from
 flops. A ``CTRL`` write therefore reaches the decisions one cycle after the
 register takes it, which the interface specification states in section 13.13.
 
+A delivery that carries frame bytes queues its frame read as it enters the
+entry queue, so frames are read ahead of the packer. ``nfm_pbuf`` holds one
+read at a time until the packer takes its beats, and while the host stalls the
+writes the reads wait in ``nfm_out``. The read queue therefore has 124 entries
+(``ENTRY_DEPTH`` less ``EXPORT_SLOTS``), one for every queue entry that
+deliveries can hold, and the delivery port never closes for a frame read. A
+four-entry queue would close the port after three waiting reads, and the held
+delivery would stop the lookup stream. A rule command behind it could then
+neither take effect nor complete until the host took writes again, so its
+completion could not go ahead of the waiting ring bursts. The free queue keeps
+four entries, because frees do not wait for the host.
+
+The read queue is 124 x 25 bits of flip-flops, below the macro size of section
+15, and it adds about a tenth to the area of ``nfm_out``. Two other forms were
+considered. A 64-entry queue clears the stalls seen in test but closes the port
+again under a longer stall, and no figure of the specification sizes it.
+Keeping the read in the spare columns of the entry queue RAM costs no storage,
+but the reads must run ahead of the head. Sharing the one read port of that RAM
+needs about 1.04 reads per cycle with 60-byte frames on both receive ports, and
+a deeper prefetch of 660-bit entries costs more than the read queue.
+
+Once deliveries hold ``ENTRY_DEPTH - EXPORT_SLOTS`` entries behind a stalled
+host, the delivery port closes for slots, and a rule command behind the held
+delivery again completes only after the host takes writes.
+
 Frame beats from ``nfm_pbuf`` pass a two-entry register slice before the
 packer. The ready toward ``nfm_pbuf`` is the slice's own room and the packer
 sees the slice's registered valid, so no combinational path runs from
@@ -1181,9 +1206,17 @@ The burst builder groups consecutive beats of one ring into bursts of at most
 queued with its data, its address is issued, and its data is released behind
 the address.
 
-The write channel goes to completion entries first between bursts, so a
-completion waits behind at most one 16-beat burst. Deliveries of one ring are
-written in merged order.
+Completion bursts have their own burst and data queues of two beats each. The
+packer counts their room apart from the ring queues, so a completion is formed
+while ring beats wait behind a stalled host. Each time the address register
+loads, a queued completion burst is taken before every queued ring burst, and
+a completion therefore waits behind at most the burst already presented on AW.
+A one-bit release queue records the source of every loaded burst, and the data
+channel takes its beats from the queue that the record names, which keeps the
+data in address order. The ring data queue is kept to about one burst (17
+beats), which bounds the ring data that a completion can still wait behind on W
+when addresses run ahead of data. Deliveries of one ring are written in merged
+order.
 
 13.3 Tails and Interrupts
 -------------------------
