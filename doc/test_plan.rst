@@ -1032,10 +1032,13 @@ The eight tests of section 2 from ``ReceiveReadyOverloadAndReset`` to
 sections 3.2, 8.4, 11.4, 11.6 and 13.13 of the specification that no test
 checked. They were run on the shared build without line coverage on two cores,
 at 7 to 27 processor seconds each and 139 s in all, and have not yet run in
-``make test``. Seven pass. ``CompletionAheadOfBursts`` fails and is listed in
-``dv/known_failures.txt``. Its completion burst came at positions 4, 2, 8, 2,
-2 and 3 after the release in the six rounds, behind up to 56 beats of receive
-entries, where the rule allows position 0 or 1. In ``RingEnableTiming`` each
+``make test``. Seven passed. ``CompletionAheadOfBursts`` failed: its
+completion burst came at positions 4, 2, 8, 2, 2 and 3 after the release in
+the six rounds, behind up to 56 beats of receive entries, where the rule
+allows position 0 or 1. With the completion burst queue of ``nfm_out`` and
+its frame read queue as deep as the delivery slots (microarchitecture,
+section 13), the completion burst comes at position 1 in all six rounds and
+the test passes. In ``RingEnableTiming`` each
 port delivered 344 and dropped 156 of its 500 frames, and one entry written
 before the disable was never read because the tail followed ``HEAD``. In
 ``HeadWriteOnSpaceCheck`` the racing frame was dropped up to 20 cycles before

@@ -207,7 +207,7 @@ RTL, and the RTL of the other units did not change. The target is a setup slack 
 | nfm_rcache, reduced size (64 sets, 8 ways, 32 trackers) | 94,870 | 16,496 | 60 | 24,942 | +185.4 | +0.2 |
 | nfm_exec | 24,729 | 4,404 | 0 | 3,531 | +213.6 | +17.1 |
 | nfm_export | 1,059 | 184 | 0 | 155 | +135.3 | +17.3 |
-| nfm_out | 115,563 | 20,279 | 24 | 20,404 | +145.3 | +12.0 |
+| nfm_out | 138,232 | 24,505 | 24 | 23,532 | +115.2 | +12.4 |
 | nfm_csr | 40,847 | 7,318 | 0 | 5,929 | +793.9 | +17.1 |
 
 `make synth` of `nfm_top` at full size, with the larger units kept as
@@ -280,7 +280,7 @@ The runs of this release are listed below.
 | nfm_exec | final | 28,478 cells, 4,404 flip-flops, 10 of them with a reset | pass: the 10 known, 3,906 data flip-flops X, 10 control outputs known for 200 cycles | `test_nfm_exec_ports` with `NFM_PORTS_FULL=1`, 6 of 6 pass at the operation counts of the 6 RTL tests (16,504 line writes checked against the model); 22,625 cycles checked, with `exec_write_valid` high in 16,498, `exec_out_claim_valid` in 2,487, `exec_out_export_valid` in 1,775 and `exec_cmd_done_valid` in 2,881; no unknown output; 514 processor seconds for both checks, 119 for synthesis |
 | nfm_parse | final | 68,348 cells, 15,730 flip-flops, 13 of them with a reset | pass: the 13 known, 15,717 data flip-flops X, both control outputs known for 200 cycles | `test_nfm_parse`, 8 of 8 pass; 8,421 cycles checked, `parse_exact_parsed` in 7,622 with its valid high; no unknown output |
 | nfm_csr | final | 44,839 cells, 7,318 flip-flops, 7,144 of them with a reset | pass: the 7,144 known, 174 data flip-flops X, 12 control outputs known for 200 cycles | `test_nfm_csr_ports` (counters), 1 of 1 pass; 1,072 cycles checked, read data in 239 with `s_csr_rvalid` high, write response in 4; no unknown output; 570 s wall for synthesis and both checks. On the netlist of the previous release's RTL (45,430 cells, before the host error count was added), run by name as well, 10 of the 11 other tests of `test_nfm_csr` pass (all but `test_counters`, which is RTL only, and `test_walking_patterns`), with 15,068 cycles checked and no unknown output. `test_walking_patterns` ran by name on a second netlist of that RTL with the same cell and flip-flop counts, after its reset check passed with the same counts: 1 of 1 pass; 31,614 cycles checked, read data in 3,577 with `s_csr_rvalid` high, write response in 3,432; no unknown output; 2,150 processor seconds with the reset check |
-| nfm_out | final | 115,920 cells, 20,279 flip-flops, 4,763 of them with a reset, 24 macros | pass: the 4,763 known, 15,516 data flip-flops X, 15 control outputs known for 200 cycles | `test_nfm_out_ports` with `NFM_PORTS_FULL=1`, 2 of 2 pass at 2,500 cycles of traffic each, the length of the matching RTL tests; 5,616 cycles checked, with `m_host_awvalid` high in 3,438, `m_host_wvalid` in 3,682, `out_pbuf_read_valid` in 926 and `out_pbuf_free_valid` in 2,070; no unknown output; 858 processor seconds for both checks, 580 for synthesis |
+| nfm_out | final | 137,531 cells, 24,505 flip-flops, 4,796 of them with a reset, 24 macros | pass: the 4,796 known, 19,709 data flip-flops X, 15 control outputs known for 200 cycles | `test_nfm_out_ports` with `NFM_PORTS_FULL=1`, 2 of 2 pass at 2,500 cycles of traffic each, the length of the matching RTL tests; 5,654 cycles checked, with `m_host_awvalid` high in 3,482, `m_host_wvalid` in 3,713, `out_pbuf_read_valid` in 1,006 and `out_pbuf_free_valid` in 2,203; no unknown output; about 2,080 processor seconds for synthesis and both checks |
 | nfm_rcache, small size | final | 107,504 cells, 19,112 flip-flops, 973 of them with a reset, 40 macros | pass: the 973 known, 17,595 data flip-flops X, 18 control outputs known for 200 cycles | `test_nfm_rcache_ports`, 3 of 3 pass; 5,562 cycles checked, with `m_dram_awvalid` high in 278, `m_dram_wvalid` in 296, `m_dram_arvalid` in 191, `exec_out_claim_valid` in 127, `exec_out_export_valid` in 97 and `rcache_cmd_done_valid` in 85; no unknown output. Of these, `test_ports_streams_race` (three streams at once) checked 3,236 cycles, with 600 packet updates, 73 record commands and 60 timeout checks taken, 66 exports and 92 write-backs, in 246 s wall; the whole run took 794 processor seconds with synthesis |
 | nfm_rx | final | 50,626 cells, 11,016 flip-flops, 202 of them with a reset, 96 macros | pass: the 202 known, 10,814 data flip-flops X, 11 control outputs known for 200 cycles; 25 processor seconds, 171 for synthesis | none: no port-only test (known issue 19) |
 
@@ -516,19 +516,15 @@ reason, and a listed test that passes as an XPASS.
     counts eight opening stash placements, not eight entries held at once
     (at most 6 are known held in its long run), so only the short
     `StashChurnBounds` shows a full stash.
-21. Completion entries do not go ahead of receive and export entries that are
-    already queued for the host. With the host write channels stalled, a
-    completion made behind waiting deliveries and exports is written after
-    two to eight of their bursts (up to 56 beats) once the writes resume,
-    where section 8.4 of the interface specification puts it after at most
-    the burst already presented (`CompletionAheadOfBursts`). Two causes were
-    found. `nfm_out` keeps one burst queue, so a completion that the writer
-    could not take while ring beats waited behind the stalled host joins
-    that queue behind every burst already in it. In one round the
-    completion is also formed late, because `nfm_out` refuses deliveries
-    while three frame reads are queued, the refused delivery holds the
-    lookup stream, and the command waits behind it. Neither was changed in
-    this release.
+21. A completion entry goes ahead of ring bursts already queued for the host
+    (`CompletionAheadOfBursts` passes), and queued frame reads no longer
+    refuse deliveries, because the frame read queue of `nfm_out` is as deep
+    as the 124 entry queue slots that deliveries can hold. Once deliveries
+    hold all 124 slots behind a stalled host, the delivery port closes, the
+    held delivery stops the lookup stream, and a rule command behind it
+    completes only after the host writes resume. Removing that hold needs
+    the lookup stream to pass a held delivery in `nfm_exact`, which was not
+    done.
 22. The export of 65,536 records without traffic (`ExportRateQuiet`) takes
     369,955 cycles from the doorbell on the final RTL, 1,819 cycles (0.5 %)
     more than the 368,136 cycles measured before the export reservations,
