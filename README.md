@@ -88,7 +88,9 @@ Tests, proof tasks and mutants start longest first, from their measured
 processor times, and the shared top-level build is made first. Verilator
 builds compile the model code at -O1, except the reduced-size top-level test
 and the mutant builds of `nfm_exact`, whose short simulations make -O0
-cheaper, and a mutant stops at its first failing test. A listed known failure
+cheaper, and a mutant stops at its first failing test. Each mutant's copy of
+`rtl/` and its build are removed once its verdict is read, so that `make
+mutants` needs under 1 GB of disk beside the logs. A listed known failure
 that fails is reported as an xfail with its reason, one that passes as an
 XPASS, and `make coverage`, `make formal` and `make mutants` print a line for
 each listed item they accept.
@@ -134,9 +136,9 @@ Every unit below is in `nfm_top` and runs in the top-level tests.
 | `nfm_pbuf` | 2,048 cells of 256 bytes in eight 1R1W banks, writers kept in different banks by a choice searched on flops, one cell link RAM, chained reads at one beat per cycle, trimming, frees from four sources into per-bank bitmaps |
 | `nfm_exact`, `nfm_wild` | Lookup arbiter with packets first and a 32-slot age limit, four H3-hashed ways of 10,240 entries, 8-entry stash, 64 ternary rules, one read point that also reports the newest rule mark, dispatch |
 | `nfm_cmd` | Command ring fetch after the exact table clear, every opcode, a rule mark request per fetched command with every table write held until its mark has passed the read point, duplicate check, four parallel cuckoo walks up to the depth setting, candidate reads brought up to date from a log of the last 16 writes, re-plan check of each search set against the writes made after its own read, rule commands committed by rule (ring order per rule), adds into a full candidate set placed in the stash at once and moved into the ways in the background, two moves at a time, each giving up its slot to a waiting command, move count in add completions, record ranges and flushes issued beside rule commands and paced while packet updates back up, fence |
-| `nfm_rcache`, `nfm_exec` | Record FIFO and arbiter (packet updates take trackers without a reserve, other sources wait while fewer than four are free, with one aged operation passed every 256 cycles), 1,024 x 8 tags in a two-stage tag pipeline (set state formed in T0, tag compare and a short action choice in T1, which never waits), 8,192-line 1R1W data array, 64 miss trackers with wait chains and a replay port (DRAM read issued from the tag stage, tracker free at the pop of its last chained operation, 119 cycles for a chain of one), 16 parked operations for stalled sets, busy resources and records, write-back buffer, flush walker, DRAM master; NetFlow, NetFlow Extended, TCP flag counters and inter-arrival times with forwarding, export, export-and-reset, invalidate and timeouts that skip records with no packet since their reset |
+| `nfm_rcache`, `nfm_exec` | Record FIFO and arbiter (packet updates take trackers without a reserve, other sources wait while fewer than four are free, with one aged operation passed every 256 cycles), 1,024 x 8 tags in a two-stage tag pipeline (set state formed in T0, tag compare and a short action choice in T1, which never waits), 8,192-line 1R1W data array, 64 miss trackers with wait chains and a replay port (DRAM read issued from the tag stage, its address added a cycle ahead and held per tracker, tracker free at the pop of its last chained operation, 119 cycles for a chain of one), 16 parked operations for stalled sets, busy resources and records, write-back buffer, flush walker, DRAM master; NetFlow, NetFlow Extended, TCP flag counters and inter-arrival times with forwarding, export, export-and-reset, invalidate and timeouts that skip records with no packet since their reset |
 | `nfm_export` | Timeout scan over the configured record range, each check issued with an entry queue slot reserved |
-| `nfm_out` | Register slice on the buffer read data, 17 rings, entries packed on 16-byte boundaries through assembly registers, a 128-entry queue whose export slots are reserved at issue, so that export claims never wait and are refused only by a full or disabled ring, four queue slots kept from deliveries, ring-full drops, bursts within 4 KB, tails and interrupts on B responses |
+| `nfm_out` | Register slice on the buffer read data, 17 rings, entries packed on 16-byte boundaries through assembly registers, a 128-entry queue whose export slots are reserved at issue, so that export claims never wait and are refused only by a full or disabled ring, four queue slots kept from deliveries, a frame read queue as deep as the delivery slots, ring-full drops, bursts within 4 KB with completion bursts queued apart and written ahead of ring bursts, tails and interrupts on B responses |
 | `nfm_csr` | AXI4-Lite registers, shadow settings and commit, 64 counters of 64 bits, ring and command-ring registers, interrupts and errors |
 
 ## Measured results
@@ -540,6 +542,23 @@ reason, and a listed test that passes as an XPASS.
     `dv/unit/bench_signals.py`, which uses internals of cocotb 2.1.0 (the
     version that `dv/requirements.txt` pins), so another cocotb version
     would stop it with an error.
+25. Without packet traffic a record range (export, export-and-reset or
+    invalidate) runs at about 5.5 cycles per record, because the range pacing
+    of the command engine takes every 32-cycle wait at the record arbiter for
+    packet updates backing up. The arbiter holds command operations while
+    fewer than four trackers are free, so with DRAM answering after 115
+    cycles a range's own misses start the pace once in 64 operations and
+    leave the range quiet for 256 cycles. Trackers and DRAM would allow
+    about three times the rate. Starting the pace only when a packet update
+    was taken ahead of the waiting operation needs a new output of the
+    arbiter, and was not done. This was found by tracing `ExportRateQuiet`.
+26. A shortened copy of `StashChurnBounds` at full table load
+    (`NFM_TABLE_RULES=34816 NFM_TARGET_CYCLES=2000`, default seed), which is
+    not one of the product's runs, completed two exact adds late in two runs:
+    an add placed in the stash with no move 75 cycles after its fetch (bound
+    64) and an add with one move after 159 cycles (bound 128). The cause was
+    not found. It may be the search of known issue 3, or background stash
+    moves that the bound does not count.
 
 ## Tools and packages
 
