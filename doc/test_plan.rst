@@ -754,6 +754,10 @@ The long runs are enabled by ``NFM_LONG=1`` and carry the pytest marker
        and an export-and-reset of 1,024 records.
    * - ``test_nfm_stash_churn_bounds_long``
      - ``StashChurnBounds`` at 34,816 rules over 20,000 cycles.
+   * - ``test_nfm_export_rate``
+     - ``ExportRateQuiet`` with an export of 65,536 records, from a doorbell
+       rung after the exact table clear, which must take no more than the
+       368,136 cycles of the same export before the entry queue reservations.
 
 ``HotSetMixed`` sends 60-byte frames at line rate on both ports. A tenth of
 them belong to sixteen flows whose records share cache set 7, and every other
