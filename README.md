@@ -282,7 +282,7 @@ The runs of this release are listed below.
 | nfm_parse | final | 68,348 cells, 15,730 flip-flops, 13 of them with a reset | pass: the 13 known, 15,717 data flip-flops X, both control outputs known for 200 cycles | `test_nfm_parse`, 8 of 8 pass; 8,421 cycles checked, `parse_exact_parsed` in 7,622 with its valid high; no unknown output |
 | nfm_csr | final | 44,839 cells, 7,318 flip-flops, 7,144 of them with a reset | pass: the 7,144 known, 174 data flip-flops X, 12 control outputs known for 200 cycles | `test_nfm_csr_ports` (counters), 1 of 1 pass; 1,072 cycles checked, read data in 239 with `s_csr_rvalid` high, write response in 4; no unknown output; 570 s wall for synthesis and both checks. On the netlist of the previous release's RTL (45,430 cells, before the host error count was added), run by name as well, 10 of the 11 other tests of `test_nfm_csr` pass (all but `test_counters`, which is RTL only, and `test_walking_patterns`), with 15,068 cycles checked and no unknown output. `test_walking_patterns` ran by name on a second netlist of that RTL with the same cell and flip-flop counts, after its reset check passed with the same counts: 1 of 1 pass; 31,614 cycles checked, read data in 3,577 with `s_csr_rvalid` high, write response in 3,432; no unknown output; 2,150 processor seconds with the reset check |
 | nfm_out | final | 137,531 cells, 24,505 flip-flops, 4,796 of them with a reset, 24 macros | pass: the 4,796 known, 19,709 data flip-flops X, 15 control outputs known for 200 cycles | `test_nfm_out_ports` with `NFM_PORTS_FULL=1`, 2 of 2 pass at 2,500 cycles of traffic each, the length of the matching RTL tests; 5,654 cycles checked, with `m_host_awvalid` high in 3,482, `m_host_wvalid` in 3,713, `out_pbuf_read_valid` in 1,006 and `out_pbuf_free_valid` in 2,203; no unknown output; about 2,080 processor seconds for synthesis and both checks |
-| nfm_rcache, small size | final | 107,504 cells, 19,112 flip-flops, 973 of them with a reset, 40 macros | pass: the 973 known, 17,595 data flip-flops X, 18 control outputs known for 200 cycles | `test_nfm_rcache_ports`, 3 of 3 pass; 5,562 cycles checked, with `m_dram_awvalid` high in 278, `m_dram_wvalid` in 296, `m_dram_arvalid` in 191, `exec_out_claim_valid` in 127, `exec_out_export_valid` in 97 and `rcache_cmd_done_valid` in 85; no unknown output. Of these, `test_ports_streams_race` (three streams at once) checked 3,236 cycles, with 600 packet updates, 73 record commands and 60 timeout checks taken, 66 exports and 92 write-backs, in 246 s wall; the whole run took 794 processor seconds with synthesis |
+| nfm_rcache, small size | final | 110,387 cells, 20,088 flip-flops, 1,038 of them with a reset, 40 macros | pass: the 1,038 known, 18,319 data flip-flops X at the release and 18,267 after 200 cycles, 18 control outputs known for 200 cycles | `test_nfm_rcache_ports`, 3 of 3 pass; 5,562 cycles checked, with `m_dram_awvalid` high in 278, `m_dram_wvalid` in 296, `m_dram_arvalid` in 191, `exec_out_claim_valid` in 127, `exec_out_export_valid` in 97 and `rcache_cmd_done_valid` in 85; no unknown output. Of these, `test_ports_streams_race` (three streams at once) checked 3,236 cycles, with 600 packet updates, 73 record commands and 60 timeout checks taken, 66 exports and 92 write-backs; the whole run (synthesis and both checks) took 2,130 s wall beside other jobs |
 | nfm_rx | final | 50,626 cells, 11,016 flip-flops, 202 of them with a reset, 96 macros | pass: the 202 known, 10,814 data flip-flops X, 11 control outputs known for 200 cycles; 25 processor seconds, 171 for synthesis | none: no port-only test (known issue 19) |
 
 The netlists of `nfm_export` and `nfm_parse`, and that of the first
