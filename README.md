@@ -206,6 +206,7 @@ RTL, and the RTL of the other units did not change. The target is a setup slack 
 | nfm_exact | 267,280 | 58,660 | 200 | 712,506 | +257.0 | +17.1 |
 | nfm_cmd (RTL with the fetch change of the previous release, before its stash move and stale check changes) | 259,034 | 32,805 | 28 | 38,196 | +87.9 | +12.0 |
 | nfm_rcache, reduced size (64 sets, 8 ways, 32 trackers) | 94,870 | 16,496 | 60 | 24,942 | +185.4 | +0.2 |
+| nfm_rcache, full size | 279,321 | 37,628 | 546 | 185,044 | -165.5, 883 failing endpoints: 220 in `nfm_exec` from the E1 near-record flags into the E2 data register (-165.5), 95 in the tracker tag counts (-63.6) and 568 in the tag stage park record (-57.6), the last two from the tag RAM read data; the DRAM address registers pass (`u_dram` +48.9) | +11.1 |
 | nfm_exec | 24,729 | 4,404 | 0 | 3,531 | +213.6 | +17.1 |
 | nfm_export | 1,059 | 184 | 0 | 155 | +135.3 | +17.3 |
 | nfm_out | 138,232 | 24,505 | 24 | 23,532 | +115.2 | +12.4 |
@@ -356,11 +357,16 @@ reason, and a listed test that passes as an XPASS.
    log check and the table hit register) and 145.9 ps in `nfm_out` (82
    endpoints, entry queue prefetch into the pending register). This
    release adds the record cache addresses a cycle ahead, which takes the
-   adder and the FIFO and tracker selects off that path, but no timed
-   full-size run of the final RTL was made, so the record cache figure is
-   not measured again. The command engine and `nfm_out` paths were not
-   changed. The full-size `nfm_rcache` and `nfm_cmd` have no unit figure of
-   their own.
+   adder off that path. A full-size unit run of the final `nfm_rcache`
+   passes its DRAM address registers (+48.9 ps in `u_dram`) but misses setup
+   at WC by 165.5 ps elsewhere, with 883 failing endpoints: the E1
+   near-record flags into the E2 data register of `nfm_exec` (-165.5 ps,
+   220 endpoints), and paths from the tag RAM read data into the tracker tag
+   counts (-63.6 ps) and the tag stage park record (-57.6 ps). These paths
+   passed in the block run of the previous RTL, so the two runs differ by
+   more than the RTL change, and only a timed block run of the final RTL
+   would settle the block figure. The command engine and `nfm_out` paths
+   were not changed. The full-size `nfm_cmd` has no unit figure of its own.
 2. Layout covers `nfm_export` only, on the RTL of an earlier release. The
    `nfm_exec` layout stopped after its first detailed routing pass with
    6,868 violations in two attempts (utilization 40 % and 30 %). No unit
