@@ -173,9 +173,9 @@ Coverage, proofs and mutants are listed below.
 
 | Check | Target | Measured | Make target |
 |---|---|---|---|
-| Line coverage of the RTL, unit and top-level tests merged | 90 % | 4,089 of 4,090 lines (100.0 %), lowest unit `nfm_rcache` at 99.9 % | `make coverage` |
-| Branch coverage (if, case and conditional arms) | 90 % | 1,729 of 1,732 arms (99.8 %), lowest unit `nfm_csr` at 99.1 %; the three arms no test reaches are listed in the known issues | `make coverage` |
-| Test plan cover points | every point hit | every point hit, by 74 top-level tests | `make coverage` |
+| Line coverage of the RTL, unit and top-level tests merged | 90 % | 4,121 of 4,122 lines (100.0 %), lowest unit `nfm_rcache` at 99.9 % | `make coverage` |
+| Branch coverage (if, case and conditional arms) | 90 % | 1,746 of 1,750 arms (99.8 %), lowest unit `nfm_out` at 99.0 %; the four arms no test reaches are listed in the known issues | `make coverage` |
+| Test plan cover points | every point hit | every point hit, by 87 top-level tests | `make coverage` |
 | Cuckoo path (`nfm_cmd_path`) | proof | bounded, 12 cycles, pass | `make formal` |
 | Re-plan write log (`nfm_cmd_write_log`) | proof | unbounded (k-induction, 20 steps), pass | `make formal` |
 | Rule visibility against an abstract table (`nfm_cmd_visibility`), 2 stash entries, 2 to 4 slots per way, 3- and 4-bit keys | proof | bounded, pass: 10 cycles for the first table writes of any exact command, 18 cycles for every write of a one-move path from a full stash, 12 cycles for a background stash move into a free slot, 24 cycles for every write of a two-move path (cuckoo depth 2, table without stalls; 4 slots per way and 4-bit keys in `make formal-long`, pass in 647 s and 742 s of processor time in two runs) | `make formal`, `make formal-long` |
@@ -459,11 +459,13 @@ reason, and a listed test that passes as an XPASS.
     a 26-cycle bound for a DRAM that answers within three cycles, and
     `test_prompt_dram_response` checks it with packet updates alone, at a
     quarter of the cycle rate, so that test does not show a bound either.
-12. Three branch arms are not reached by any test: in the record cache tag
+12. Four branch arms are not reached by any test: in the record cache tag
     stage a flush step whose candidate lines are all busy (it parks and
     retries, and its line is the one line not reached), one arm in the
-    settings commit (the commit done in the cycle of its insertion) and one
-    in the ring writer of `nfm_out`. They are not excluded, because the
+    settings commit (the commit done in the cycle of its insertion), one in
+    the ring writer of `nfm_out`, and the flush room choice of the
+    completion ring in the same writer, which came with the completion
+    burst queue of this release. They are not excluded, because the
     exclusion file works by line and the other arm of each line is reached.
 13. `nfm_wild` stores a 311-bit mask per rule where two prefix lengths and
     six field enables would do, and `nfm_ram_1rw` holds its read data during
