@@ -100,8 +100,8 @@ system time.
 
 | Machine | Run | Wall | Processor time |
 |---|---|---|---|
-| 2 cores (`taskset -c 0,1`, `JOBS=2`), other jobs on the other six cores at a load of 5 to 20 | whole `.ci/run` on a clean clone of the final RTL with an empty HOME: format 3 s, lint 58 s and elaboration 145 s beside the tests, test 1,323 s (146 passed, 5 xfailed), coverage 3 s, formal 903 s (16 of 16), mutants 717 s (59 killed, 1 proved equivalent); passed | 2,960 s (49.3 minutes) | about 5,850 s |
-| 8 cores, load 7 to 11 from other jobs | whole `.ci/run` on a clean clone of the final RTL with an empty HOME: format 3 s, lint 63 s and elaboration 147 s beside the tests, test 612 s (146 passed, 5 xfailed), coverage 5 s, formal 578 s (16 of 16), mutants 356 s (59 killed, 1 proved equivalent); passed | 1,575 s | about 7,580 s |
+| 2 cores (`taskset -c 0,1`, so `JOBS=2`), beside the 4-core run below and other jobs on a 6-core machine | whole `.ci/run` on a clean clone of the final RTL with an empty HOME: format 2 s, lint 44 s and elaboration 102 s beside the tests, test 1,233 s (162 passed, 4 xfailed), coverage 4 s, formal 873 s (16 of 16), mutants 631 s (59 killed, 1 proved equivalent); passed | 2,755 s (45.9 minutes) | about 5,100 s |
+| 4 cores (`taskset -c 2-5`, so `JOBS=4`), beside the 2-core run above, load about 8 | whole `.ci/run` on a clean clone of the final RTL with an empty HOME: format 2 s, lint 38 s and elaboration 85 s beside the tests, test 841 s (162 passed, 4 xfailed), coverage 4 s, formal 437 s (16 of 16), mutants 390 s (59 killed, 1 proved equivalent); passed | 1,694 s | about 5,510 s |
 
 The long target runs, the long proof tasks, the Murphi models, synthesis,
 layout and the gate-level checks are not part of `make ci`, because together
@@ -489,9 +489,10 @@ reason, and a listed test that passes as an XPASS.
     `nfm_exec` and is tied high in `nfm_top`, but stays on `nfm_exec`,
     `nfm_rcache`, the record cache checker, the order proof harness and the
     record execution unit test.
-18. CI meets its 60-minute aim on two cores by about 11 minutes (49.3
+18. CI meets its 60-minute aim on two cores by about 14 minutes (45.9
     minutes with other jobs on the other cores), so the margin for added
-    tests is small. Proof tasks still prepare the command engine design
+    tests is small. The whole run was not timed on all six cores of this
+    machine or on eight cores in this release. Proof tasks still prepare the command engine design
     once per task (about 117 s of processor time that a shared preparation
     could save), and every mutant rebuilds its whole unit model, because
     Verilator puts the model code of a one-job build in one compile unit.
