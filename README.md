@@ -286,12 +286,13 @@ The runs of this release are listed below.
 | nfm_rcache, small size | final | 110,387 cells, 20,088 flip-flops, 1,038 of them with a reset, 40 macros | pass: the 1,038 known, 18,319 data flip-flops X at the release and 18,267 after 200 cycles, 18 control outputs known for 200 cycles | `test_nfm_rcache_ports`, 3 of 3 pass; 5,562 cycles checked, with `m_dram_awvalid` high in 278, `m_dram_wvalid` in 296, `m_dram_arvalid` in 191, `exec_out_claim_valid` in 127, `exec_out_export_valid` in 97 and `rcache_cmd_done_valid` in 85; no unknown output. Of these, `test_ports_streams_race` (three streams at once) checked 3,236 cycles, with 600 packet updates, 73 record commands and 60 timeout checks taken, 66 exports and 92 write-backs; the whole run (synthesis and both checks) took 2,130 s wall beside other jobs |
 | nfm_rx | final | 50,626 cells, 11,016 flip-flops, 202 of them with a reset, 96 macros | pass: the 202 known, 10,814 data flip-flops X, 11 control outputs known for 200 cycles; 25 processor seconds, 171 for synthesis | none: no port-only test (known issue 19) |
 
-The netlists of `nfm_export` and `nfm_parse`, and that of the first
-`nfm_csr` runs, come from the RTL of the previous release, which for
-those units is the final RTL, and no RTL was changed for these checks. The
-`nfm_exec`, `nfm_out`, `nfm_rcache` and `nfm_rx` rows and the walking
-patterns of `nfm_csr` come from netlists synthesized again from the final RTL
-with ABC's area script, each with the cell and flip-flop counts of its row.
+The netlists of `nfm_export`, `nfm_parse`, `nfm_exec` and `nfm_rx` come from
+earlier releases whose RTL of those units is the final RTL. The `nfm_out`,
+`nfm_rcache` and `nfm_csr` rows were synthesized again from the final RTL,
+whose changes of this release touched those units, with ABC's area script,
+each with the cell and flip-flop counts of its row. The extra runs by name of
+the `nfm_csr` tests named in its row used netlists of the previous release's
+RTL, before the host error count was added.
 The `nfm_rcache` netlist is at the small size of its own tests (64 sets, 4
 ways, 16 trackers, 65,536 records) rather than at the reduced size of the
 layout. Processor times are user plus system time of `make gates` steps run
