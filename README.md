@@ -238,8 +238,8 @@ release removes: the read and write-back addresses are now added a cycle
 ahead and held per tracker and per write-back slot, so the address registers
 load through selects only. At the reduced size the slack of `m_dram_araddr`
 went from +213.3 ps (38 cells) to +761.8 ps (23 cells) in the unit runs
-listed above. No timed full-size run of the final RTL was made (known issue
-1). Every
+listed above, and the full-size unit run of the final `nfm_rcache` passes
+them. No timed block run of the final RTL was made (known issue 1). Every
 array over 4,096 bits sits on macros in every run above, as the RAM mapping
 step of `make synth` reports.
 
