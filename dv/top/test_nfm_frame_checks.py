@@ -53,14 +53,6 @@ def per_port(bases):
     return [base + port for base in bases for port in range(m.PORTS)]
 
 
-async def send_both(env, frames, rate=0.5):
-    senders = [cocotb.start_soon(env.rx[port].send_paced([frame for frame in frames if frame.port == port],
-                                                         env, rate=rate))
-               for port in range(m.PORTS)]
-    for sender in senders:
-        await sender
-    await env.drain()
-
 # =============================================================================
 # 1. Frames that fail two checks
 # =============================================================================
@@ -95,7 +87,7 @@ class CheckPriorityPairs(NfmBaseTest):
 
         async def run_case(label, cause, frames, max_frame):
             before = await read_counters(env, watched)
-            await send_both(env, frames)
+            await env.send_both(frames)
             after = await read_counters(env, watched)
             for frame in frames:
                 env.check(frame.result.cause == cause, f"model: {label} on port {frame.port} gives "
@@ -285,7 +277,7 @@ class ErrorFramesFreeCells(NfmBaseTest):
         # Good frames after the errored ones must find cells
         good = [Flow(port, 60 + number, kind=number % 3).sent(1000) for port in range(m.PORTS)
                 for number in range(24)]
-        await send_both(env, good, rate=1.0)
+        await env.send_both(good, rate=1.0)
         counters = await env.finish()
         overload = sum(counters[index] for index in per_port(OVERLOAD_COUNTERS))
         env.check(overload == 0, f"{overload} overload drops after the errored frames")
@@ -324,7 +316,7 @@ class ResetCutTailWithErrors(NfmBaseTest):
             env.check(frame.cut and frame.result.cause == m.CAUSE_RESET_CUT,
                       f"port {frame.port}: cut frame predicted as {frame.result.cause}")
         after = [Flow(port, 72 + port, kind=0).sent(60) for port in range(m.PORTS) for _ in range(3)]
-        await send_both(env, after)
+        await env.send_both(after)
         counters = await env.finish()
         for port in range(m.PORTS):
             steps = {cause: counters[m.CAUSE_COUNTER[cause] + port] for cause in CAUSES}

@@ -6,7 +6,6 @@ import os
 import sys
 from pathlib import Path
 
-import cocotb
 import pytest
 import pyuvm
 from cocotb.triggers import ClockCycles
@@ -35,14 +34,6 @@ def reset_values():
             values[m.ring_register(ring, field)] = 0
     return values
 
-
-async def send_both(env, frames, rate=0.5):
-    senders = [cocotb.start_soon(env.rx[port].send_paced([frame for frame in frames if frame.port == port],
-                                                         env, rate=rate))
-               for port in range(m.PORTS)]
-    for sender in senders:
-        await sender
-    await env.drain()
 
 # =============================================================================
 # 1. Rules, settings, rings, counters and errors cleared by rst_n
@@ -81,7 +72,7 @@ class ResetClearsState(NfmBaseTest):
         env.host.write_if.error = host_error
         frames = [flow.sent(length) for flow in (exact_flow, wild_flow) for length in (60, 100, 300)]
         frames.append(Flow(0, 1902, kind=1).sent(LONG_FRAME))
-        await send_both(env, frames)
+        await env.send_both(frames)
         env.host.write_if.error = None
         before = await env.csr.read(m.REG_ERR_STATUS)
         irq_before = int(env.dut.irq.value)
@@ -108,7 +99,7 @@ class ResetClearsState(NfmBaseTest):
         await env.fence(20000)
         after = [flow.sent(length) for flow in (exact_flow, wild_flow) for length in (60, 100, 300)]
         after.append(Flow(0, 1902, kind=1).sent(LONG_FRAME))
-        await send_both(env, after)
+        await env.send_both(after)
         for frame in after[:-1]:
             env.check(frame.result.fate == "rule_drop" and frame.result.match_source == m.MATCH_DEFAULT,
                       f"port {frame.port}: frame ended {frame.result.fate} after the reset")

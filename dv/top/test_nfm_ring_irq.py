@@ -6,7 +6,6 @@ import os
 import sys
 from pathlib import Path
 
-import cocotb
 import pytest
 import pyuvm
 from cocotb.triggers import ClockCycles
@@ -22,14 +21,6 @@ RULE_RINGS = (2, 3, 5, 12)
 IRQ_MASK = (1 << 1) | (1 << 3) | (1 << 12) | (1 << m.COMPLETION_RING)
 ALL_RINGS = (1 << m.RINGS) - 1
 
-
-async def send_both(env, frames, rate=0.5):
-    senders = [cocotb.start_soon(env.rx[port].send_paced([frame for frame in frames if frame.port == port],
-                                                         env, rate=rate))
-               for port in range(m.PORTS)]
-    for sender in senders:
-        await sender
-    await env.drain()
 
 
 async def irq_state(env):
@@ -64,7 +55,7 @@ class RingInterruptsAndDisable(NfmBaseTest):
         # Entries on five rings set their bits, and only enabled bits reach the pins
         frames = [flow.sent(100) for flow in flows for _ in range(3)]
         frames += [Flow(port, 2200 + port).sent(80) for port in range(m.PORTS)]
-        await send_both(env, frames)
+        await env.send_both(frames)
         await ClockCycles(env.dut.clk, 200)
         status, pins = await irq_state(env)
         expected = sum(1 << ring for ring in RULE_RINGS + (DEFAULT_RING,))
@@ -86,7 +77,7 @@ class RingInterruptsAndDisable(NfmBaseTest):
                   if ring_start <= address < ring_start + (1 << 16)}
         tail_before = await env.csr.read(m.ring_register(12, m.RING_TAIL))
         blocked = [flows[RULE_RINGS.index(12)].sent(100) for _ in range(4)]
-        await send_both(env, blocked)
+        await env.send_both(blocked)
         await ClockCycles(env.dut.clk, 200)
         after = {address: count for address, count in env.host.write_count.items()
                  if ring_start <= address < ring_start + (1 << 16)}
@@ -100,7 +91,7 @@ class RingInterruptsAndDisable(NfmBaseTest):
 
         # Enabled again, the ring takes entries from its HEAD and interrupts again
         await env.rings.configure(12, 16, enable=True)
-        await send_both(env, [flows[RULE_RINGS.index(12)].sent(100) for _ in range(2)])
+        await env.send_both([flows[RULE_RINGS.index(12)].sent(100) for _ in range(2)])
         await ClockCycles(env.dut.clk, 200)
         status, pins = await irq_state(env)
         env.check(status & (1 << 12) and pins & (1 << 12),

@@ -1232,6 +1232,21 @@ async def test_partial_beat_behind_stalled_host(dut):
 
 
 
+def watch_write_rings(env):
+    """Ring of every write address the host takes, in order."""
+    dut = env.dut
+    rings = []
+    observe = env.host.observe
+
+    def observe_rings(cycle):
+        if int(dut.m_host_awvalid.value) and int(dut.m_host_awready.value):
+            rings.append(int(dut.m_host_awid.value))
+        observe(cycle)
+
+    env.host.observe = observe_rings
+    return rings
+
+
 @cocotb.test(timeout_time=2, timeout_unit="ms")
 async def test_completion_ahead_of_queued_bursts(dut):
     """With the host taking no write, bursts of rings 1 and 2 queue and a completion is
@@ -1240,15 +1255,7 @@ async def test_completion_ahead_of_queued_bursts(dut):
     env = await start(dut, 21, ring_sizes=[16] * RINGS, reorder_latency=8)
     env.enable_rings([1, 2, COMPLETION_RING])
     env.drain_delay = [(0, 10)] * RINGS
-    addresses = []
-    observe = env.host.observe
-
-    def observe_addresses(cycle):
-        if int(dut.m_host_awvalid.value) and int(dut.m_host_awready.value):
-            addresses.append(int(dut.m_host_awid.value))
-        observe(cycle)
-
-    env.host.observe = observe_addresses
+    addresses = watch_write_rings(env)
 
     # Frame lengths, frames and completions of each round
     rounds = ((60, 12, 1), (200, 8, 1), (1500, 4, 1), (100, 10, 2), (700, 6, 2))
@@ -1298,15 +1305,7 @@ async def test_deliveries_behind_stalled_host(dut):
     env = await start(dut, 23, ring_sizes=[16] * RINGS, reorder_latency=8)
     env.enable_rings([1, 2, COMPLETION_RING])
     env.drain_delay = [(0, 10)] * RINGS
-    addresses = []
-    observe = env.host.observe
-
-    def observe_addresses(cycle):
-        if int(dut.m_host_awvalid.value) and int(dut.m_host_awready.value):
-            addresses.append(int(dut.m_host_awid.value))
-        observe(cycle)
-
-    env.host.observe = observe_addresses
+    addresses = watch_write_rings(env)
     env.host.backpressure = 1.0
     env.read_limit = 2
     await env.run(20)
