@@ -102,6 +102,7 @@ system time.
 |---|---|---|---|
 | 2 cores (`taskset -c 0,1`, so `JOBS=2`), beside the 4-core run below and other jobs on a 6-core machine | whole `.ci/run` on a clean clone of the final RTL with an empty HOME: format 2 s, lint 44 s and elaboration 102 s beside the tests, test 1,233 s (162 passed, 4 xfailed), coverage 4 s, formal 873 s (16 of 16), mutants 631 s (59 killed, 1 proved equivalent); passed | 2,755 s (45.9 minutes) | about 5,100 s |
 | 4 cores (`taskset -c 2-5`, so `JOBS=4`), beside the 2-core run above, load about 8 | whole `.ci/run` on a clean clone of the final RTL with an empty HOME: format 2 s, lint 38 s and elaboration 85 s beside the tests, test 841 s (162 passed, 4 xfailed), coverage 4 s, formal 437 s (16 of 16), mutants 390 s (59 killed, 1 proved equivalent); passed | 1,694 s | about 5,510 s |
+| 6 cores (the whole machine, `JOBS=6`), alone, load about 6 | whole `.ci/run` on a clean clone of the last commit, after the two runs above and a test-only change, with an empty HOME: format 2 s, lint 41 s and elaboration 103 s beside the tests, test 513 s (162 passed, 4 xfailed), coverage 5 s, formal 485 s (16 of 16), mutants 333 s (59 killed, 1 proved equivalent); passed | 1,353 s | about 7,270 s |
 
 The long target runs, the long proof tasks, the Murphi models, synthesis,
 layout and the gate-level checks are not part of `make ci`, because together
@@ -492,8 +493,8 @@ reason, and a listed test that passes as an XPASS.
     record execution unit test.
 18. CI meets its 60-minute aim on two cores by about 14 minutes (45.9
     minutes with other jobs on the other cores), so the margin for added
-    tests is small. The whole run was not timed on all six cores of this
-    machine or on eight cores in this release. Proof tasks still prepare the command engine design
+    tests is small. The whole run was not timed on eight cores in this
+    release. Proof tasks still prepare the command engine design
     once per task (about 117 s of processor time that a shared preparation
     could save), and every mutant rebuilds its whole unit model, because
     Verilator puts the model code of a one-job build in one compile unit.
