@@ -1247,6 +1247,19 @@ def watch_write_rings(env):
     return rings
 
 
+async def accept_completions_stalled(env, count):
+    """Completions offered and taken within 100 cycles while the host takes no write."""
+    for _ in range(count):
+        env.offer_completion()
+    for _ in range(100):
+        await env.run(1)
+        if not env.completions and not env.completion_valid:
+            break
+    assert not env.completions and not env.completion_valid, "completion not accepted"
+    await env.run(100)
+    assert env.host.bursts == [], "host took a write while stalled"
+
+
 @cocotb.test(timeout_time=2, timeout_unit="ms")
 async def test_completion_ahead_of_queued_bursts(dut):
     """With the host taking no write, bursts of rings 1 and 2 queue and a completion is
@@ -1270,15 +1283,7 @@ async def test_completion_ahead_of_queued_bursts(dut):
             if stalled == 50:
                 break
         assert stalled == 50, f"{frame_len}-byte frames: ring beats never filled the queues"
-        for _ in range(completions):
-            env.offer_completion()
-        for _ in range(100):
-            await env.run(1)
-            if not env.completions and not env.completion_valid:
-                break
-        assert not env.completions and not env.completion_valid, "completion not accepted"
-        await env.run(100)
-        assert env.host.bursts == [], "host took a write while stalled"
+        await accept_completions_stalled(env, completions)
 
         # Release, then every completion burst ahead of the second ring burst
         released = len(addresses)
@@ -1326,14 +1331,7 @@ async def test_deliveries_behind_stalled_host(dut):
     assert sum(env.expected_counters[CNT_RING_FULL + c] for c in range(CHANNELS)) == 0, "delivery dropped"
 
     # A completion behind them goes first once the host takes writes
-    env.offer_completion()
-    for _ in range(100):
-        await env.run(1)
-        if not env.completions and not env.completion_valid:
-            break
-    assert not env.completions and not env.completion_valid, "completion not accepted"
-    await env.run(100)
-    assert env.host.bursts == [], "host took a write while stalled"
+    await accept_completions_stalled(env, 1)
     env.host.backpressure = 0.0
     await env.drain(40000)
     dut._log.info("%d frame reads waited, bursts after release %s", most_reads, addresses)
