@@ -233,6 +233,8 @@ module nfm_out
   logic                                            entry_pop;
   entry_t                                          entry_head;
   logic          [COMP_COUNT_W-1:0]                completion_count;
+  logic          [       RINGS-1:0]                pop_ring;
+  logic          [       RINGS-1:0]                popped_q;
 
   // A claim is decided in its own cycle from the ring alone, because its
   // queue entry was reserved at issue. A delivery to the same ring in the
@@ -308,6 +310,7 @@ module nfm_out
       exported_here = export_push_q && (export_ring == RING_W'(r));
       push_here     = (d1_deliver && (d1_ring == RING_W'(r))) || exported_here;
       pop_here      = entry_pop && (entry_head.ring == RING_W'(r));
+      pop_ring[r]   = pop_here;
 
       alloc_next[r] = alloc_q[r];
       if (ring_reload[r]) begin
@@ -327,10 +330,11 @@ module nfm_out
         credits_next[r] = credits_q[r] - CREDIT_W'(1);
       end
 
+      // The pop is counted a cycle late, see ring_pending below
       pending_next[r] = pending_q[r];
-      if (push_here && !pop_here) begin
+      if (push_here && !popped_q[r]) begin
         pending_next[r] = pending_q[r] + PENDING_W'(1);
-      end else if (pop_here && !push_here) begin
+      end else if (popped_q[r] && !push_here) begin
         pending_next[r] = pending_q[r] - PENDING_W'(1);
       end
     end
@@ -343,12 +347,14 @@ module nfm_out
       alloc_q    <= '0;
       credits_q  <= '0;
       pending_q  <= '0;
+      popped_q   <= '0;
     end else begin
       free_q     <= free_next;
       space_ok_q <= space_ok_next;
       alloc_q    <= alloc_next;
       credits_q  <= credits_next;
       pending_q  <= pending_next;
+      popped_q   <= pop_ring;
     end
   end
 
@@ -356,7 +362,7 @@ module nfm_out
   always_comb begin
     for (int r = 0; r < RINGS; r++) begin
       ring_reload[r] = (!ring_enable_q[r] || !port_enable_q) && (ring_tail[r] == alloc_q[r])
-                    && (credits_q[r] == '0) && (pending_q[r] == '0);
+                    && (credits_q[r] == '0) && (pending_q[r] == PENDING_W'(popped_q[r]));
     end
     if (completion_count != '0) begin
       ring_reload[COMPLETION_RING] = 1'b0;
@@ -370,15 +376,22 @@ module nfm_out
   // slots_q counts the queue entries not taken by a queued entry or by a
   // delivery being decided. open_q is what remains of them after the
   // reservations held by export operations, so reserved = slots - open.
+  logic [SLOT_W-1:0] slots_kept;
+  logic [SLOT_W-1:0] open_kept;
   logic [SLOT_W-1:0] slots_next;
   logic [SLOT_W-1:0] open_next;
+  logic              reserve_open_next;
   logic              reserve_open_q;
 
-  assign slots_next = slots_q - SLOT_W'(delivery_fire) - SLOT_W'(export_push_q)
-                    + SLOT_W'(entry_pop) + SLOT_W'(d1_drop);
-  assign open_next = open_q - SLOT_W'(delivery_fire) - SLOT_W'(export_out_reserve)
-                   - SLOT_W'(cmd_out_reserve) + SLOT_W'(entry_pop) + SLOT_W'(d1_drop)
+  // The sums leave out the pop, which only selects between them
+  assign slots_kept = slots_q - SLOT_W'(delivery_fire) - SLOT_W'(export_push_q) + SLOT_W'(d1_drop);
+  assign open_kept = open_q - SLOT_W'(delivery_fire) - SLOT_W'(export_out_reserve)
+                   - SLOT_W'(cmd_out_reserve) + SLOT_W'(d1_drop)
                    + SLOT_W'(exec_out_reserve_return);
+  assign slots_next = entry_pop ? slots_kept + SLOT_W'(1) : slots_kept;
+  assign open_next = entry_pop ? open_kept + SLOT_W'(1) : open_kept;
+  assign reserve_open_next = entry_pop ? (open_kept >= SLOT_W'(RESERVE_ISSUERS - 1))
+                                       : (open_kept >= SLOT_W'(RESERVE_ISSUERS));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -388,7 +401,7 @@ module nfm_out
     end else begin
       slots_q        <= slots_next;
       open_q         <= open_next;
-      reserve_open_q <= port_enable_q && (open_next >= SLOT_W'(RESERVE_ISSUERS));
+      reserve_open_q <= port_enable_q && reserve_open_next;
     end
   end
 
@@ -454,9 +467,14 @@ module nfm_out
   assign export_ring = RING_W'(export_q.channel);
   assign entry_push  = export_push_q ? export_entry : delivery_entry;
 
+  // The ring, frame flag and byte count lead the entry, and the pop
+  // decision reads them from the head register of the queue.
+  localparam int unsigned ENTRY_LEAD_W = RING_W + 1 + FRAME_LEN_W;
+
   nfm_out_fifo #(
-      .WIDTH($bits(entry_t)),
-      .DEPTH(ENTRY_DEPTH)
+      .WIDTH ($bits(entry_t)),
+      .DEPTH (ENTRY_DEPTH),
+      .LEAD_W(ENTRY_LEAD_W)
   ) u_entry_queue (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -608,9 +626,12 @@ module nfm_out
   ring_beat_t             beat;
   logic                   host_error;
 
+  // pending_q still counts the entry popped in the last cycle, which
+  // popped_q takes off. The pop then reaches one flop per ring, rather
+  // than the counters, because it is the latest signal of the packer.
   always_comb begin
     for (int r = 0; r < RINGS; r++) begin
-      ring_pending[r] = (pending_q[r] != '0);
+      ring_pending[r] = (pending_q[r] > PENDING_W'(popped_q[r]));
     end
   end
 

@@ -5,6 +5,7 @@
 module nfm_out_fifo #(
     parameter  int unsigned WIDTH   = 64,
     parameter  int unsigned DEPTH   = 32,
+    parameter  int unsigned LEAD_W  = 0,
     localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (
     input  logic               clk,
@@ -28,8 +29,12 @@ module nfm_out_fifo #(
   logic                  read_issue;
   logic [      ADDR_W:0] stored;
   logic [     WIDTH-1:0] read_data;
+  // The lead bits of the prefetch copy are not read when LEAD_W is set
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [     WIDTH-1:0] prefetch_head;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [PREFETCH_W-1:0] prefetch_count;
-  logic [  PREFETCH_W:0] prefetch_after;
+  logic [  PREFETCH_W:0] prefetch_held;
 
   // Storage
   nfm_ram_1r1w #(
@@ -56,15 +61,52 @@ module nfm_out_fifo #(
       .push_data (read_data),
       .pop       (pop),
       .head_valid(head_valid),
-      .head_data (head_data),
+      .head_data (prefetch_head),
       .count     (prefetch_count)
   );
 
-  // Read issue, keeping the prefetch stage from overflowing
+  // ===========================================================================
+  // Lead fields at a fixed head
+  // ===========================================================================
+
+  // The top LEAD_W bits of the head also sit in a head register that the
+  // prefetch shifts into, so that the consumer's pop decision starts at a
+  // flop instead of behind the wide read pointer select. Their copy in the
+  // prefetch stage is then unused and removed by synthesis.
+  if (LEAD_W > 0) begin : g_lead
+    logic [LEAD_W-1:0] lead_head_q;
+    logic [LEAD_W-1:0] lead_next_q;
+    logic [LEAD_W-1:0] lead_read;
+
+    assign lead_read = read_data[WIDTH-1-:LEAD_W];
+
+    always_ff @(posedge clk) begin
+      if (read_pending_q && (pop ? (prefetch_count == PREFETCH_W'(1))
+                                 : (prefetch_count == '0))) begin
+        lead_head_q <= lead_read;
+      end else if (pop) begin
+        lead_head_q <= lead_next_q;
+      end
+      if (read_pending_q) begin
+        lead_next_q <= lead_read;
+      end
+    end
+
+    assign head_data = {lead_head_q, prefetch_head[WIDTH-1-LEAD_W:0]};
+  end else begin : g_no_lead
+    assign head_data = prefetch_head;
+  end
+
+  // ===========================================================================
+  // Read issue
+  // ===========================================================================
+
+  // The pop selects between two sums of flops, so that it arrives last
   assign stored = write_ptr_q - read_ptr_q;
-  assign prefetch_after = {1'b0, prefetch_count} + {{PREFETCH_W{1'b0}}, read_pending_q}
-                        - {{PREFETCH_W{1'b0}}, pop};
-  assign read_issue = (stored != '0) && (prefetch_after < (PREFETCH_W + 1)'(PREFETCH));
+  assign prefetch_held = {1'b0, prefetch_count} + {{PREFETCH_W{1'b0}}, read_pending_q};
+  assign read_issue = (stored != '0)
+                   && (pop ? (prefetch_held <= (PREFETCH_W + 1)'(PREFETCH))
+                           : (prefetch_held < (PREFETCH_W + 1)'(PREFETCH)));
   assign count = count_q;
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -348,9 +348,30 @@ module nfm_out_writer
     end
   end
 
-  assign entry_pop           = (op == OP_ENTRY) && take && last_chunk;
-  assign completion_pop      = (op == OP_COMPLETION);
-  assign pbuf_out_data_ready = (op == OP_ENTRY) && take && entry.from_pbuf;
+  // ===========================================================================
+  // Entry pop
+  // ===========================================================================
+
+  // The pop is formed apart from op, from the head fields and flops, so that
+  // it does not wait for the ring select of the assembly state. It equals
+  // (op == OP_ENTRY) && take && last_chunk.
+  logic [RINGS-1:0] ring_full;
+  logic             entry_go;
+  logic             entry_blocked;
+
+  always_comb begin
+    for (int r = 0; r < RINGS; r++) begin
+      ring_full[r] = (fill_q[r] == LANE_COUNT_W'(LANES));
+    end
+  end
+
+  assign entry_go = !completion_valid && entry_ready && !(flush_any && flush_urgent) && beat_room;
+  assign entry_blocked = ring_full[entry.ring] && first_chunk
+                      && (entry.payload_bytes > FRAME_LEN_W'(BEAT_BYTES - ENTRY_UNIT_BYTES));
+
+  assign entry_pop = entry_go && !entry_blocked && last_chunk;
+  assign completion_pop = (op == OP_COMPLETION);
+  assign pbuf_out_data_ready = entry_go && !entry_blocked && entry.from_pbuf;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -52,6 +52,11 @@ module nfm_out_checker
     input logic      [ENTRY_COUNT_W-1:0]                  entry_count,
     input logic                                           entry_pop,
     input logic                                           writer_last_chunk,
+    input logic                                           writer_take,
+    input logic                                           writer_completion_pop,
+    input logic                                           writer_from_pbuf,
+    input logic      [        RINGS-1:0][ENTRY_COUNT_W:0] pending,
+    input logic      [        RINGS-1:0]                  popped,
     input logic      [OUTSTANDING_W-1:0]                  outstanding,
     input logic      [        RINGS-1:0][ENTRY_COUNT_W:0] credits,
     input logic      [    CHANNEL_W-1:0]                  export_channel,
@@ -343,6 +348,20 @@ module nfm_out_checker
   assert property (frame_pop |-> frame_count != '0);
 
   // ===========================================================================
+  // Packer pop, formed apart from the operation select
+  // ===========================================================================
+
+  entry_pop_matches_take :
+  assert property (entry_pop == (writer_take && !writer_completion_pop && writer_last_chunk));
+  frame_pop_matches_take :
+  assert property (frame_pop == (writer_take && !writer_completion_pop && writer_from_pbuf));
+
+  for (genvar r = 0; r < RINGS; r++) begin : g_pending
+    pending_holds_pop :
+    assert property (pending[r] >= (ENTRY_COUNT_W + 1)'(popped[r]));
+  end
+
+  // ===========================================================================
   // Reservations
   // ===========================================================================
 
@@ -422,6 +441,11 @@ bind nfm_out nfm_out_checker u_nfm_out_checker (
     .entry_count(u_entry_queue.count_q),
     .entry_pop(entry_pop),
     .writer_last_chunk(u_writer.last_chunk),
+    .writer_take(u_writer.take),
+    .writer_completion_pop(u_writer.completion_pop),
+    .writer_from_pbuf(u_writer.entry.from_pbuf),
+    .pending(pending_q),
+    .popped(popped_q),
     .outstanding(u_burst.outstanding_q),
     .credits(credits_q),
     .export_channel(export_q.channel),
