@@ -89,7 +89,7 @@ module nfm_exec
   logic                        e1_valid_q;
   stage_t                      e1_q;
   logic           [DATA_W-1:0] e1_data_q;
-  logic           [       2:0] e1_near_q;
+  logic           [       3:0] e1_select_q;
 
   logic                        e2_valid_q;
   stage_t                      e2_q;
@@ -177,13 +177,23 @@ module nfm_exec
     end
   end
 
+  // Older operations on the line, nearest first
+  logic [2:0] e0_near;
+
+  assign e0_near = {
+    e3_valid_q && (e3_q.line == e0_q.line),
+    e2_valid_q && (e2_q.line == e0_q.line),
+    e1_valid_q && (e1_q.line == e0_q.line)
+  };
+
+  // The E1 source is chosen by a one-hot select formed here, of the E2, E3
+  // and E4 results and the own copy, because the select fans out to every
+  // bit of the line.
   always_ff @(posedge clk) begin
     if (e0_advance) begin
       e1_q <= '{op: e0_q.op, line: e0_q.line, now: time_q};
-      e1_near_q <= {
-        e3_valid_q && (e3_q.line == e0_q.line),
-        e2_valid_q && (e2_q.line == e0_q.line),
-        e1_valid_q && (e1_q.line == e0_q.line)
+      e1_select_q <= {
+        e0_near == '0, e0_near[2] && (e0_near[1:0] == '0), e0_near[1] && !e0_near[0], e0_near[0]
       };
       e1_data_q <= (e4_valid_q && (e4_q.line == e0_q.line)) ? e4_data_q : e0_data_q;
     end
@@ -193,36 +203,77 @@ module nfm_exec
   // E1: low halves
   // ===========================================================================
 
+  // The code byte and the channel byte that follows it
+  localparam int unsigned KEY_BYTES = 2;
+
+  function automatic logic other_record(input logic [8*KEY_BYTES-1:0] key, input logic [7:0] code,
+                                        input logic [7:0] channel);
+    return key != {channel, code};
+  endfunction
+
   logic       [DATA_W-1:0] e1_source;
+  logic       [       7:0] e1_code;
+  logic       [       7:0] e1_channel;
+  logic       [       3:0] e1_other;
+  logic                    e1_reinit;
+  logic       [DATA_W-1:0] e1_init;
+  logic       [DATA_W-1:0] e1_kept_line;
+  low_flags_t              e1_kept_flags;
+  logic       [DATA_W-1:0] e1_init_line;
+  low_flags_t              e1_init_flags;
   logic       [DATA_W-1:0] e1_line;
   low_flags_t              e1_flags;
 
   // The nearest older operation on the line holds the newest copy
+  assign e1_source = ({DATA_W{e1_select_q[0]}} & e2_data_q) | ({DATA_W{e1_select_q[1]}} & e3_data_q)
+                   | ({DATA_W{e1_select_q[2]}} & e4_data_q) | ({DATA_W{e1_select_q[3]}} & e1_data_q);
+
+  // An update of a record of another code or channel starts from a record
+  // that is zero but for both. Both low stages run, one on the source and
+  // one on that record, and the compare picks a result, so that it is made
+  // on every candidate beside the select instead of behind it.
+  assign e1_code = record_code(e1_q.op.op.instr);
+  assign e1_channel = 8'(e1_q.op.op.channel);
+  assign e1_other = {
+    other_record(e1_data_q[8*BYTE_CODE+:8*KEY_BYTES], e1_code, e1_channel),
+    other_record(e4_data_q[8*BYTE_CODE+:8*KEY_BYTES], e1_code, e1_channel),
+    other_record(e3_data_q[8*BYTE_CODE+:8*KEY_BYTES], e1_code, e1_channel),
+    other_record(e2_data_q[8*BYTE_CODE+:8*KEY_BYTES], e1_code, e1_channel)
+  };
+  assign e1_reinit = (e1_q.op.op.kind == ROP_UPDATE) && ((e1_other & e1_select_q) != '0);
+
   always_comb begin
-    if (e1_near_q[0]) begin
-      e1_source = e2_data_q;
-    end else if (e1_near_q[1]) begin
-      e1_source = e3_data_q;
-    end else if (e1_near_q[2]) begin
-      e1_source = e4_data_q;
-    end else begin
-      e1_source = e1_data_q;
-    end
+    e1_init                    = '0;
+    e1_init[8*BYTE_CODE+:8]    = e1_code;
+    e1_init[8*BYTE_CHANNEL+:8] = e1_channel;
   end
 
   nfm_exec_low u_low (
       .op    (e1_q.op.op),
       .source(e1_source),
-      .line  (e1_line),
-      .flags (e1_flags)
+      .line  (e1_kept_line),
+      .flags (e1_kept_flags)
   );
+
+  nfm_exec_low u_low_init (
+      .op    (e1_q.op.op),
+      .source(e1_init),
+      .line  (e1_init_line),
+      .flags (e1_init_flags)
+  );
+
+  always_comb begin
+    e1_line         = e1_reinit ? e1_init_line : e1_kept_line;
+    e1_flags        = e1_reinit ? e1_init_flags : e1_kept_flags;
+    e1_flags.reinit = e1_reinit;
+  end
 
   always_ff @(posedge clk) begin
     if (e1_valid_q) begin
       e2_q       <= e1_q;
       e2_data_q  <= e1_line;
       e2_flags_q <= e1_flags;
-      e2_near_q  <= e1_near_q[0];
+      e2_near_q  <= e1_select_q[0];
     end
   end
 

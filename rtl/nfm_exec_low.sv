@@ -15,9 +15,6 @@ module nfm_exec_low
     output low_flags_t              flags
 );
 
-  logic [DATA_W-1:0] base;
-  logic [       7:0] code;
-  logic              reinit;
   logic [HALF_W-1:0] packets_low;
   logic [HALF_W-1:0] bytes_low;
   logic [HALF_W-1:0] last_low;
@@ -26,24 +23,11 @@ module nfm_exec_low
   logic [HALF_W-1:0] time_low;
   logic [HALF_W-1:0] time_high;
 
-  assign code = record_code(op.instr);
-  assign reinit = (source[8*BYTE_CODE+:8] != code) || (source[8*BYTE_CHANNEL+:8] != 8'(op.channel));
-
-  // Re-initialized record: all zero but code and channel
-  always_comb begin
-    base = source;
-    if (reinit) begin
-      base                    = '0;
-      base[8*BYTE_CODE+:8]    = code;
-      base[8*BYTE_CHANNEL+:8] = 8'(op.channel);
-    end
-  end
-
-  assign packets_low = base[8*BYTE_PACKETS+:HALF_W];
-  assign bytes_low   = base[8*BYTE_BYTES+:HALF_W];
-  assign last_low    = base[8*BYTE_LAST_TIME+:HALF_W];
-  assign last_high   = base[8*BYTE_LAST_TIME+4*8+:HALF_W];
-  assign samples     = base[8*BYTE_SAMPLES+:16];
+  assign packets_low = source[8*BYTE_PACKETS+:HALF_W];
+  assign bytes_low   = source[8*BYTE_BYTES+:HALF_W];
+  assign last_low    = source[8*BYTE_LAST_TIME+:HALF_W];
+  assign last_high   = source[8*BYTE_LAST_TIME+4*8+:HALF_W];
+  assign samples     = source[8*BYTE_SAMPLES+:16];
   assign time_low    = op.timestamp[HALF_W-1:0];
   assign time_high   = op.timestamp[TIME_W-1:HALF_W];
 
@@ -52,10 +36,8 @@ module nfm_exec_low
     flags = '0;
     unique case (op.kind)
       ROP_UPDATE: begin
-        line                           = base;
         line[8*BYTE_LAST_TIME+:TIME_W] = op.timestamp;
 
-        flags.reinit                   = reinit;
         flags.count_low_zero           = packets_low == '0;
         flags.count_low_small          = packets_low < HALF_W'(FIRST_FLAG_COUNT);
         flags.count_low                = packets_low[2:0];
@@ -66,13 +48,13 @@ module nfm_exec_low
             {flags.packets_carry, line[8*BYTE_PACKETS+:HALF_W]} = {1'b0, packets_low} + 1'b1;
             {flags.bytes_carry, line[8*BYTE_BYTES+:HALF_W]} =
                 {1'b0, bytes_low} + (HALF_W + 1)'(op.frame_len);
-            line[8*BYTE_FLAGS+:8] = base[8*BYTE_FLAGS+:8] | op.tcp_flags;
+            line[8*BYTE_FLAGS+:8] = source[8*BYTE_FLAGS+:8] | op.tcp_flags;
           end
           INSTR_TCP_FLAGS: begin
             {flags.packets_carry, line[8*BYTE_PACKETS+:HALF_W]} = {1'b0, packets_low} + 1'b1;
             for (int f = 0; f < FLAG_COUNT; f++) begin
               line[8*BYTE_COUNTERS+HALF_W*f+:HALF_W] =
-                  base[8*BYTE_COUNTERS+HALF_W*f+:HALF_W] + HALF_W'(op.tcp_flags[f]);
+                  source[8*BYTE_COUNTERS+HALF_W*f+:HALF_W] + HALF_W'(op.tcp_flags[f]);
             end
           end
           default: begin
