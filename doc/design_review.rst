@@ -297,9 +297,9 @@ listed in section 4.
        dropped 29 of 10,350 frames once the export started 4 cycles later
        than before.
      - After an operation of a record range waits 32 cycles at the record
-       arbiter, the range offers one operation per 256 cycles for the next
-       256 cycles.
-     - Top level ``NoOverloadAllMiss`` (``make targets``), command engine ``test_records_paced`` (``make test``).
+       arbiter while packet updates are offered beside it, the range offers
+       one operation per 256 cycles for the next 256 cycles.
+     - Top level ``NoOverloadAllMiss`` (``make targets``), command engine ``test_records_paced`` and ``test_records_unpaced_without_packets`` (``make test``).
    * - early-table-write
      - major
      - A wildcard add or delete is ready at once and reaches the lookup read

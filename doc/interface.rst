@@ -1250,7 +1250,7 @@ command, and *n* is the record count of a record command.
        flush is ahead of it. The completion follows once every operation has
        passed the record execution stage. While packet updates back up in
        front of the record arbiter, the operations are paced to one per 256
-       cycles, which the bound does not cover.
+       cycles (section 9.5), which the bound does not cover.
    * - Fence, flush, rejected command
      - None
      - A fence completes when the commands ahead of it have completed and its
@@ -1614,6 +1614,17 @@ them take their place in the record's order. Their effects are listed below.
 Exports and timeout checks of an empty record do nothing, and so do timeout
 checks of a record that has counted no packet since its last reset (section
 9.4).
+
+A record command issues its operations at most one per cycle. Packet updates
+go ahead of them at the record arbiter, and command operations are taken only
+while at least four of the 64 miss trackers are free. When an operation of a
+range has waited 32 cycles at the arbiter while packet updates were offered
+beside it, the range issues one operation per 256 cycles for the next 256
+cycles, so that packet updates keep the trackers they need. A wait with no
+packet update beside it, such as a wait for trackers held by the range's own
+misses or for an entry queue reservation (section 9.6), does not slow the
+range. Without packet traffic a range of records that all miss therefore runs
+at the rate that 60 miss trackers allow, each held for one DRAM read.
 
 9.6 Export Credits
 ------------------

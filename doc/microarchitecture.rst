@@ -590,11 +590,16 @@ entry. Rule commands therefore keep all four slots behind any number of record
 commands.
 
 The record issue block slows down while packet updates back up in front of
-the record arbiter. An operation that waits 32 cycles for the arbiter shows
-such a back-up, because packet updates come first and the arbiter's age limit
-takes a command operation after 32 cycles. For the next 256 cycles the block
-then offers an operation only when 256 cycles have passed since it sent the
-last one. Otherwise it offers one operation per cycle. An operation on a
+the record arbiter. An operation that waits 32 cycles for the arbiter, while
+packet updates are offered there beside it, shows such a back-up, because
+packet updates come first and the arbiter's age limit takes a command
+operation after 32 cycles. The arbiter reports each cycle in which a command
+operation waits and a packet update is offered (``rcache_cmd_packet_ahead``,
+registered). For the next 256 cycles the block then offers an operation only
+when 256 cycles have passed since it sent the last one. Otherwise it offers one
+operation per cycle. A wait with no packet update beside it comes from the
+arbiter's room check (section 10.1), which holds command operations while the
+range's own misses take the trackers, and it does not slow the range. An operation on a
 missing record holds a miss tracker for about 119 cycles, and at 0.52 packet
 updates per cycle the 64 trackers have about two to spare. A range at the age
 limit rate would take trackers that packet updates need and overflow the
@@ -1141,16 +1146,16 @@ Command exports take their reservation in ``nfm_out_reserve``, placed in
 ``nfm_top`` between ``nfm_cmd`` and the record arbiter. It takes the
 reservation when an export operation is first offered and holds it until the
 arbiter accepts the operation, so an offer toward the arbiter is never
-withdrawn. Invalidates pass without one. The wait for a reservation looks to
-the range pacing of ``nfm_cmd`` like a wait at the arbiter, so a wait longer
-than the age limit also slows the range to its paced rate.
+withdrawn. Invalidates pass without one. While an operation waits for its
+reservation it is not offered to the arbiter, so the arbiter reports no packet
+update beside it and the wait does not slow the range to its paced rate.
 
 A reservation is held from issue until E4, which for a miss includes the DRAM
 round trip, so the queue is sized for the operations in flight. With 64 miss
 trackers and a 115-cycle round trip, close to 90 export operations are in flight
 when an export runs at the rate of the trackers, and the entries that wait for
 the host come on top. A queue much smaller than that makes the issuers wait on
-every run of misses, and those waits also set off the range pacing.
+every run of misses.
 
 The ring enables from ``nfm_csr`` are registered at the input of ``nfm_out``
 so that the fit decision, and the allocation pointer behind it, start from

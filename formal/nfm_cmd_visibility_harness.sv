@@ -294,6 +294,7 @@ module nfm_cmd_visibility_harness
       .cmd_rcache_flush_request (),
       .rcache_cmd_flush_done    (1'b0),
       .rcache_cmd_fence_passed  (1'b0),
+      .rcache_cmd_packet_ahead  (1'b0),
       .cmd_out_completion_valid (cmd_out_completion_valid),
       .cmd_out_completion_ready (completion_ready),
       .cmd_out_completion       (cmd_out_completion),

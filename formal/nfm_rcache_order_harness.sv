@@ -188,6 +188,7 @@ module nfm_rcache_order_harness
       .rcache_cmd_done_exported   (),
       .rcache_cmd_done_ring_full  (),
       .rcache_cmd_fence_passed    (),
+      .rcache_cmd_packet_ahead    (),
       .cmd_rcache_flush_request   (rst_n && flush_request),
       .rcache_cmd_flush_done      (),
       .exec_out_claim_valid       (),

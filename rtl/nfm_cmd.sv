@@ -58,6 +58,7 @@ module nfm_cmd
     output logic                        cmd_rcache_flush_request,
     input  logic                        rcache_cmd_flush_done,
     input  logic                        rcache_cmd_fence_passed,
+    input  logic                        rcache_cmd_packet_ahead,
 
     // Completions
     output logic        cmd_out_completion_valid,
@@ -141,6 +142,7 @@ module nfm_cmd
       .cmd_rcache_flush_request (cmd_rcache_flush_request),
       .rcache_cmd_flush_done    (rcache_cmd_flush_done),
       .rcache_cmd_fence_passed  (rcache_cmd_fence_passed),
+      .rcache_cmd_packet_ahead  (rcache_cmd_packet_ahead),
       .cmd_out_completion_valid (cmd_out_completion_valid),
       .cmd_out_completion_ready (cmd_out_completion_ready),
       .cmd_out_completion       (cmd_out_completion),

@@ -44,6 +44,7 @@ module nfm_cmd_engine
     output logic cmd_rcache_flush_request,
     input  logic rcache_cmd_flush_done,
     input  logic rcache_cmd_fence_passed,
+    input  logic rcache_cmd_packet_ahead,
 
     output logic        cmd_out_completion_valid,
     input  logic        cmd_out_completion_ready,
@@ -698,7 +699,8 @@ module nfm_cmd_engine
       .rcache_cmd_done_exported (rcache_cmd_done_exported),
       .rcache_cmd_done_ring_full(rcache_cmd_done_ring_full),
       .cmd_rcache_flush_request (cmd_rcache_flush_request),
-      .rcache_cmd_flush_done    (rcache_cmd_flush_done)
+      .rcache_cmd_flush_done    (rcache_cmd_flush_done),
+      .rcache_cmd_packet_ahead  (rcache_cmd_packet_ahead)
   );
 
   // ===========================================================================

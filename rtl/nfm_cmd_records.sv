@@ -39,7 +39,8 @@ module nfm_cmd_records
     input logic                  rcache_cmd_done_ring_full,
 
     output logic cmd_rcache_flush_request,
-    input  logic rcache_cmd_flush_done
+    input  logic rcache_cmd_flush_done,
+    input  logic rcache_cmd_packet_ahead
 );
 
   logic                                            range_valid_q;
@@ -168,15 +169,17 @@ module nfm_cmd_records
 
   // An operation on a missing record holds a miss tracker for a DRAM round
   // trip, and at full packet rate the trackers have about one to spare. An
-  // operation that waits out the record arbiter's age limit shows that
-  // packet updates are backing up. For PACE_CYCLES after such a wait the range
-  // offers one operation per PACE_CYCLES. An offered operation stays
-  // valid until taken.
+  // operation that waits out the record arbiter's age limit while packet
+  // updates are offered beside it shows that they are backing up. A wait with
+  // no packet update is the range's own misses holding the trackers, and
+  // does not pace. For PACE_CYCLES after a paced wait the range offers one
+  // operation per PACE_CYCLES. An offered operation stays valid until taken.
   localparam int unsigned PACE_WAIT = RECORD_OP_AGE_LIMIT;
   localparam int unsigned PACE_CYCLES = 256;
   localparam int unsigned PACE_W = $clog2(PACE_CYCLES + 1);
 
   logic [PACE_W-1:0] wait_q;
+  logic              wait_packet_q;
   logic [PACE_W-1:0] quiet_q;
   logic [PACE_W-1:0] spacing_q;
   logic              offer_held_q;
@@ -184,18 +187,25 @@ module nfm_cmd_records
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wait_q       <= '0;
-      quiet_q      <= PACE_W'(PACE_CYCLES);
-      spacing_q    <= PACE_W'(PACE_CYCLES);
-      offer_held_q <= 1'b0;
+      wait_q        <= '0;
+      wait_packet_q <= 1'b0;
+      quiet_q       <= PACE_W'(PACE_CYCLES);
+      spacing_q     <= PACE_W'(PACE_CYCLES);
+      offer_held_q  <= 1'b0;
     end else begin
       if (!range_offer || cmd_rcache_op_ready) begin
-        wait_q <= '0;
-      end else if (wait_q != PACE_W'(PACE_WAIT)) begin
-        wait_q <= wait_q + 1'b1;
+        wait_q        <= '0;
+        wait_packet_q <= 1'b0;
+      end else begin
+        if (wait_q != PACE_W'(PACE_WAIT)) begin
+          wait_q <= wait_q + 1'b1;
+        end
+        if (rcache_cmd_packet_ahead) begin
+          wait_packet_q <= 1'b1;
+        end
       end
 
-      if (wait_q == PACE_W'(PACE_WAIT)) begin
+      if ((wait_q == PACE_W'(PACE_WAIT)) && wait_packet_q) begin
         quiet_q <= '0;
       end else if (quiet_q != PACE_W'(PACE_CYCLES)) begin
         quiet_q <= quiet_q + 1'b1;

@@ -47,6 +47,7 @@ module nfm_rcache
     output logic                  rcache_cmd_done_exported,
     output logic                  rcache_cmd_done_ring_full,
     output logic                  rcache_cmd_fence_passed,
+    output logic                  rcache_cmd_packet_ahead,
     input  logic                  cmd_rcache_flush_request,
     output logic                  rcache_cmd_flush_done,
 
@@ -178,7 +179,8 @@ module nfm_rcache
       .tag_arb_ready       (tag_arb_ready),
       .tag_arb_room        (tag_arb_room),
       .tag_arb_slot_room   (tag_arb_slot_room),
-      .arb_cmd_fence_passed(rcache_cmd_fence_passed)
+      .arb_cmd_fence_passed(rcache_cmd_fence_passed),
+      .arb_cmd_packet_ahead(rcache_cmd_packet_ahead)
   );
 
   nfm_rcache_flush #(

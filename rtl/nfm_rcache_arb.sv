@@ -41,7 +41,10 @@ module nfm_rcache_arb
     input  logic       tag_arb_slot_room,
 
     // Fence marker passed
-    output logic arb_cmd_fence_passed
+    output logic arb_cmd_fence_passed,
+
+    // Packet update offered while a command operation waits
+    output logic arb_cmd_packet_ahead
 );
 
   typedef enum logic [1:0] {
@@ -125,6 +128,22 @@ module nfm_rcache_arb
 
   assign pass_take = ((arb_cmd_ready || arb_scan_ready) && !tag_arb_room)
       || (arb_flush_ready && !tag_arb_slot_room);
+
+  // Tells the range pacing of the command engine that its operation waits
+  // beside packet updates, not only for room. Registered, because the pacing
+  // acts on waits of 32 cycles.
+  logic packet_ahead_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      packet_ahead_q <= 1'b0;
+    end else begin
+      packet_ahead_q <= cmd_arb_valid && !arb_cmd_ready && fifo_arb_valid
+                     && (fifo_arb_op.kind != ROP_FENCE);
+    end
+  end
+
+  assign arb_cmd_packet_ahead = packet_ahead_q;
 
   always_comb begin
     arb_tag_op            = '0;

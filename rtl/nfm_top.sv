@@ -450,6 +450,7 @@ module nfm_top
   logic                         cmd_rcache_flush_request;
   logic                         rcache_cmd_flush_done;
   logic                         rcache_cmd_fence_passed;
+  logic                         rcache_cmd_packet_ahead;
   logic                         cmd_out_completion_valid;
   logic                         cmd_out_completion_ready;
   completion_t                  cmd_out_completion;
@@ -499,6 +500,7 @@ module nfm_top
       .cmd_rcache_flush_request (cmd_rcache_flush_request),
       .rcache_cmd_flush_done    (rcache_cmd_flush_done),
       .rcache_cmd_fence_passed  (rcache_cmd_fence_passed),
+      .rcache_cmd_packet_ahead  (rcache_cmd_packet_ahead),
       .cmd_out_completion_valid (cmd_out_completion_valid),
       .cmd_out_completion_ready (cmd_out_completion_ready),
       .cmd_out_completion       (cmd_out_completion)
@@ -589,6 +591,7 @@ module nfm_top
       .rcache_cmd_done_exported   (rcache_cmd_done_exported),
       .rcache_cmd_done_ring_full  (rcache_cmd_done_ring_full),
       .rcache_cmd_fence_passed    (rcache_cmd_fence_passed),
+      .rcache_cmd_packet_ahead    (rcache_cmd_packet_ahead),
       .cmd_rcache_flush_request   (cmd_rcache_flush_request),
       .rcache_cmd_flush_done      (rcache_cmd_flush_done),
       .rcache_csr_flush_busy      (rcache_csr_flush_busy),

@@ -233,8 +233,10 @@ class RcacheModel:
         self.ready_chance = 1.0
         self.delay = (1, 80)
         self.flushes = 0
-        # Cycles in which the arbiter gives its slot to packet updates
+        # Cycles in which the arbiter refuses command operations, and whether
+        # packet updates are offered beside them (by default in every such cycle)
         self.busy = None
+        self.packets = True
 
     def reset(self):
         self.reports = []
@@ -248,7 +250,7 @@ class RcacheModel:
         drive = self.env.drive
         for name in ("cmd_rcache_op_ready", "rcache_cmd_done_valid", "rcache_cmd_done_slot",
                      "rcache_cmd_done_exported", "rcache_cmd_done_ring_full",
-                     "rcache_cmd_flush_done", "rcache_cmd_fence_passed"):
+                     "rcache_cmd_flush_done", "rcache_cmd_fence_passed", "rcache_cmd_packet_ahead"):
             drive[name].set(0)
 
     def cycle(self):
@@ -260,6 +262,7 @@ class RcacheModel:
             drive["rcache_cmd_done_valid"].set(0)
             drive["rcache_cmd_flush_done"].set(0)
             drive["rcache_cmd_fence_passed"].set(0)
+            drive["rcache_cmd_packet_ahead"].set(0)
             return
         if read["cmd_rcache_op_valid"]() and read["cmd_rcache_op_ready"]():
             op = RECORD_OP.unpack(read["cmd_rcache_op"]())
@@ -270,7 +273,9 @@ class RcacheModel:
             env.flush_request_seen()
             self.flush_at.append(cycle + self.rng.randint(1, 100))
         ready = self.rng.random() < self.ready_chance
-        drive["cmd_rcache_op_ready"].set(int(ready and not (self.busy and self.busy(cycle))))
+        busy = bool(self.busy and self.busy(cycle))
+        drive["cmd_rcache_op_ready"].set(int(ready and not busy))
+        drive["rcache_cmd_packet_ahead"].set(int(busy and self.packets))
         due = [item for item in self.reports if item[0] <= cycle] if self.reports else None
         if due:
             item = self.rng.choice(due)
@@ -1469,6 +1474,40 @@ async def test_records_paced(dut):
     assert len(taken) == export.count, f"{len(taken)} operations for {export.count} records"
     assert len(loaded) >= 3 and not close, f"three operations within {pace} cycles: {close}"
     assert free and max(free) <= 2, f"gaps without load {free}"
+
+
+@cocotb.test()
+async def test_records_unpaced_without_packets(dut):
+    """A range that the record arbiter refuses in all but one cycle of 40 for room alone, with
+    no packet update beside it: the waits reach the age limit but never pace the range, so
+    an operation is taken at every cycle the arbiter takes one."""
+    load_end = 3000
+    env = Env(dut, seed=58)
+    await env.start()
+    load_end += env.cycle
+    env.rcache.busy = lambda cycle: cycle < load_end and cycle % 40 != 0
+    env.rcache.packets = False
+    cocotb.start_soon(env.producer())
+    stim = Stimulus(env.rng)
+    export = stim.record(OP_RECORD_EXPORT, first=100, count=60)
+    taken = []
+
+    async def watch():
+        while True:
+            await RisingEdge(dut.clk)
+            if value_of(dut.cmd_rcache_op_valid) and value_of(dut.cmd_rcache_op_ready):
+                taken.append(env.cycle)
+
+    cocotb.start_soon(watch())
+    env.add_commands([export])
+    await env.wait_all(40000)
+    env.final_checks()
+    loaded = [cycle for cycle in taken if cycle < load_end]
+    gaps = [later - earlier for earlier, later in zip(loaded, loaded[1:])]
+    dut._log.info(f"range without packets: {len(loaded)} operations before cycle {load_end}, "
+                  f"largest gap {max(gaps) if gaps else None}")
+    assert len(taken) == export.count, f"{len(taken)} operations for {export.count} records"
+    assert len(loaded) >= 40 and max(gaps) <= 41, f"range paced without packet updates: gaps {gaps}"
 
 
 @cocotb.test()
