@@ -194,9 +194,10 @@ Unit synthesis in ASAP7 (`make synth UNIT=...`, the stock OpenROAD flow with
 ABC's default speed script, pre-placement buffering and OpenSTA at the WC and
 BC corners, ideal clock, port budgets of 35 % of the cycle measured from the
 clock at one of the block's own flops) is listed below. Every figure comes
-from the final RTL, except the `nfm_cmd` row, as its first column says. The
-`nfm_rcache`, `nfm_out` and `nfm_csr` rows were run again on this release's
-RTL, and the RTL of the other units did not change. The target is a setup slack of at least 0 at WC and a hold slack of at least 0 at BC, at
+from the final RTL, except the `nfm_cmd` and `nfm_rcache` rows, as their first
+column says. The `nfm_out` and `nfm_exec` rows were run again on the final
+RTL, the `nfm_csr` row on this release's RTL, and the RTL of the other units
+did not change. The target is a setup slack of at least 0 at WC and a hold slack of at least 0 at BC, at
 575 MHz.
 
 | Unit | Cells | Flip-flops | Macros | Area (um2) | Setup slack WC (ps) | Hold slack BC (ps) |
@@ -206,11 +207,11 @@ RTL, and the RTL of the other units did not change. The target is a setup slack 
 | nfm_pbuf | 127,510 | 7,675 | 528 | 158,622 | +35.4 | +17.3 |
 | nfm_exact | 267,280 | 58,660 | 200 | 712,506 | +257.0 | +17.1 |
 | nfm_cmd (RTL with the fetch change of the previous release, before its stash move and stale check changes) | 259,034 | 32,805 | 28 | 38,196 | +87.9 | +12.0 |
-| nfm_rcache, reduced size (64 sets, 8 ways, 32 trackers) | 94,870 | 16,496 | 60 | 24,942 | +185.4 | +0.2 |
-| nfm_rcache, full size | 279,321 | 37,628 | 546 | 185,044 | -165.5, 883 failing endpoints: 220 in `nfm_exec` from the E1 near-record flags into the E2 data register (-165.5), 95 in the tracker tag counts (-63.6) and 568 in the tag stage park record (-57.6), the last two from the tag RAM read data; the DRAM address registers pass (`u_dram` +48.9) | +11.1 |
-| nfm_exec | 24,729 | 4,404 | 0 | 3,531 | +213.6 | +17.1 |
+| nfm_rcache, reduced size (64 sets, 8 ways, 32 trackers), RTL before the E1 select change of `nfm_exec` and the packet output of the record arbiter | 94,870 | 16,496 | 60 | 24,942 | +185.4 | +0.2 |
+| nfm_rcache, full size, RTL before the E1 select change of `nfm_exec` and the packet output of the record arbiter | 279,321 | 37,628 | 546 | 185,044 | -165.5, 883 failing endpoints: 220 in `nfm_exec` from the E1 near-record flags into the E2 data register (-165.5), 95 in the tracker tag counts (-63.6) and 568 in the tag stage park record (-57.6), the last two from the tag RAM read data; the DRAM address registers pass (`u_dram` +48.9) | +11.1 |
+| nfm_exec | 21,919 | 4,405 | 0 | 3,316 | +207.2 (replay valid to replay ready, port to port) | +17.1 |
 | nfm_export | 1,059 | 184 | 0 | 155 | +135.3 | +17.3 |
-| nfm_out | 138,232 | 24,505 | 24 | 23,532 | +115.2 | +12.4 |
+| nfm_out | 140,366 | 24,522 | 24 | 23,715 | +59.3 (claim channel to grant, port to port) | +12.4 |
 | nfm_csr | 40,847 | 7,318 | 0 | 5,929 | +793.9 | +17.1 |
 
 `make synth` of `nfm_top` at full size, with the larger units kept as
