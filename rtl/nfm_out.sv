@@ -235,6 +235,8 @@ module nfm_out
   logic          [COMP_COUNT_W-1:0]                completion_count;
   logic          [       RINGS-1:0]                pop_ring;
   logic          [       RINGS-1:0]                popped_q;
+  logic          [       RINGS-1:0]                ring_pending_next;
+  logic          [       RINGS-1:0]                ring_pending_q;
 
   // A claim is decided in its own cycle from the ring alone, because its
   // queue entry was reserved at issue. A delivery to the same ring in the
@@ -330,31 +332,39 @@ module nfm_out
         credits_next[r] = credits_q[r] - CREDIT_W'(1);
       end
 
-      // The pop is counted a cycle late, see ring_pending below
+      // pending_q takes each pop a cycle late, from popped_q, so that the
+      // pop reaches one flop per ring rather than the counters, because it
+      // is the latest signal of the packer. ring_pending_q holds whether
+      // pending_q - popped_q, the entries queued now, is above zero.
       pending_next[r] = pending_q[r];
       if (push_here && !popped_q[r]) begin
         pending_next[r] = pending_q[r] + PENDING_W'(1);
       end else if (popped_q[r] && !push_here) begin
         pending_next[r] = pending_q[r] - PENDING_W'(1);
       end
+      ring_pending_next[r] = push_here
+          || (pop_here ? (pending_q[r] > PENDING_W'(popped_q[r]) + PENDING_W'(1))
+                       : ring_pending_q[r]);
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      free_q     <= '0;
-      space_ok_q <= '0;
-      alloc_q    <= '0;
-      credits_q  <= '0;
-      pending_q  <= '0;
-      popped_q   <= '0;
+      free_q         <= '0;
+      space_ok_q     <= '0;
+      alloc_q        <= '0;
+      credits_q      <= '0;
+      pending_q      <= '0;
+      popped_q       <= '0;
+      ring_pending_q <= '0;
     end else begin
-      free_q     <= free_next;
-      space_ok_q <= space_ok_next;
-      alloc_q    <= alloc_next;
-      credits_q  <= credits_next;
-      pending_q  <= pending_next;
-      popped_q   <= pop_ring;
+      free_q         <= free_next;
+      space_ok_q     <= space_ok_next;
+      alloc_q        <= alloc_next;
+      credits_q      <= credits_next;
+      pending_q      <= pending_next;
+      popped_q       <= pop_ring;
+      ring_pending_q <= ring_pending_next;
     end
   end
 
@@ -362,7 +372,7 @@ module nfm_out
   always_comb begin
     for (int r = 0; r < RINGS; r++) begin
       ring_reload[r] = (!ring_enable_q[r] || !port_enable_q) && (ring_tail[r] == alloc_q[r])
-                    && (credits_q[r] == '0) && (pending_q[r] == PENDING_W'(popped_q[r]));
+                    && (credits_q[r] == '0) && !ring_pending_q[r];
     end
     if (completion_count != '0) begin
       ring_reload[COMPLETION_RING] = 1'b0;
@@ -619,21 +629,11 @@ module nfm_out
   // Packer and host writes
   // ===========================================================================
 
-  logic       [RINGS-1:0] ring_pending;
-  logic                   beat_room;
-  logic                   completion_room;
-  logic                   beat_valid;
-  ring_beat_t             beat;
-  logic                   host_error;
-
-  // pending_q still counts the entry popped in the last cycle, which
-  // popped_q takes off. The pop then reaches one flop per ring, rather
-  // than the counters, because it is the latest signal of the packer.
-  always_comb begin
-    for (int r = 0; r < RINGS; r++) begin
-      ring_pending[r] = (pending_q[r] > PENDING_W'(popped_q[r]));
-    end
-  end
+  logic       beat_room;
+  logic       completion_room;
+  logic       beat_valid;
+  ring_beat_t beat;
+  logic       host_error;
 
   nfm_out_writer u_writer (
       .clk                (clk),
@@ -650,7 +650,7 @@ module nfm_out
       .pbuf_out_data_data (frame_head.data),
       .pbuf_out_data_keep (frame_head.keep),
       .ring_unit_mask     (unit_mask_q),
-      .ring_pending       (ring_pending),
+      .ring_pending       (ring_pending_q),
       .ring_reload        (ring_reload),
       .ring_reload_pos    (head_prev_q),
       .beat_room          (beat_room),

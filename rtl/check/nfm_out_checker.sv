@@ -57,6 +57,7 @@ module nfm_out_checker
     input logic                                           writer_from_pbuf,
     input logic      [        RINGS-1:0][ENTRY_COUNT_W:0] pending,
     input logic      [        RINGS-1:0]                  popped,
+    input logic      [        RINGS-1:0]                  ring_pending,
     input logic      [OUTSTANDING_W-1:0]                  outstanding,
     input logic      [        RINGS-1:0][ENTRY_COUNT_W:0] credits,
     input logic      [    CHANNEL_W-1:0]                  export_channel,
@@ -359,6 +360,8 @@ module nfm_out_checker
   for (genvar r = 0; r < RINGS; r++) begin : g_pending
     pending_holds_pop :
     assert property (pending[r] >= (ENTRY_COUNT_W + 1)'(popped[r]));
+    pending_flag_matches :
+    assert property (ring_pending[r] == (pending[r] > (ENTRY_COUNT_W + 1)'(popped[r])));
   end
 
   // ===========================================================================
@@ -446,6 +449,7 @@ bind nfm_out nfm_out_checker u_nfm_out_checker (
     .writer_from_pbuf(u_writer.entry.from_pbuf),
     .pending(pending_q),
     .popped(popped_q),
+    .ring_pending(ring_pending_q),
     .outstanding(u_burst.outstanding_q),
     .credits(credits_q),
     .export_channel(export_q.channel),
