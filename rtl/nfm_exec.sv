@@ -225,8 +225,10 @@ module nfm_exec
   low_flags_t              e1_flags;
 
   // The nearest older operation on the line holds the newest copy
-  assign e1_source = ({DATA_W{e1_select_q[0]}} & e2_data_q) | ({DATA_W{e1_select_q[1]}} & e3_data_q)
-                   | ({DATA_W{e1_select_q[2]}} & e4_data_q) | ({DATA_W{e1_select_q[3]}} & e1_data_q);
+  assign e1_source = ({DATA_W{e1_select_q[0]}} & e2_data_q)
+                   | ({DATA_W{e1_select_q[1]}} & e3_data_q)
+                   | ({DATA_W{e1_select_q[2]}} & e4_data_q)
+                   | ({DATA_W{e1_select_q[3]}} & e1_data_q);
 
   // An update of a record of another code or channel starts from a record
   // that is zero but for both. Both low stages run, one on the source and
