@@ -200,6 +200,10 @@ receiver must take the transfer. The streams are listed below.
    * - ``rcache_cmd_fence_passed``
      - ``nfm_rcache``, ``nfm_cmd``
      - Pulse: a fence marker passed the record arbiter.
+   * - ``rcache_cmd_packet_ahead``
+     - ``nfm_rcache``, ``nfm_cmd``
+     - Register: in the cycle before, a command operation waited at the
+       record arbiter while a packet update was offered.
    * - ``cmd_rcache_flush_request``, ``rcache_cmd_flush_done``
      - ``nfm_cmd``, ``nfm_rcache``
      - Flush request and its completion.
@@ -589,17 +593,17 @@ record in index order to ``nfm_rcache``, with the entry number in the
 entry. Rule commands therefore keep all four slots behind any number of record
 commands.
 
-The record issue block slows down while packet updates back up in front of
-the record arbiter. An operation that waits 32 cycles for the arbiter, while
-packet updates are offered there beside it, shows such a back-up, because
-packet updates come first and the arbiter's age limit takes a command
-operation after 32 cycles. The arbiter reports each cycle in which a command
-operation waits and a packet update is offered (``rcache_cmd_packet_ahead``,
-registered). For the next 256 cycles the block then offers an operation only
-when 256 cycles have passed since it sent the last one. Otherwise it offers one
-operation per cycle. A wait with no packet update beside it comes from the
-arbiter's room check (section 10.1), which holds command operations while the
-range's own misses take the trackers, and it does not slow the range. An operation on a
+The record issue block slows down while packet updates back up in front of the
+record arbiter. An operation that waits 32 cycles for the arbiter, while packet
+updates are offered there beside it, shows such a back-up, because packet
+updates come first and the arbiter's age limit takes a command operation after
+32 cycles. The arbiter reports each cycle in which a command operation waits
+and a packet update is offered (``rcache_cmd_packet_ahead``, registered). For
+the next 256 cycles the block then offers an operation only when 256 cycles
+have passed since it sent the last one. Otherwise it offers one operation per
+cycle. A wait with no packet update beside it comes from the arbiter's room
+check (section 10.1), which holds command operations while the range's own
+misses take the trackers, and it does not slow the range. An operation on a
 missing record holds a miss tracker for about 119 cycles, and at 0.52 packet
 updates per cycle the 64 trackers have about two to spare. A range at the age
 limit rate would take trackers that packet updates need and overflow the
