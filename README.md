@@ -211,7 +211,7 @@ did not change. The target is a setup slack of at least 0 at WC and a hold slack
 | nfm_rcache, full size, RTL before the E1 select change of `nfm_exec` and the packet output of the record arbiter | 279,321 | 37,628 | 546 | 185,044 | -165.5, 883 failing endpoints: 220 in `nfm_exec` from the E1 near-record flags into the E2 data register (-165.5), 95 in the tracker tag counts (-63.6) and 568 in the tag stage park record (-57.6), the last two from the tag RAM read data; the DRAM address registers pass (`u_dram` +48.9) | +11.1 |
 | nfm_exec | 21,919 | 4,405 | 0 | 3,316 | +207.2 (replay valid to replay ready, port to port) | +17.1 |
 | nfm_export | 1,059 | 184 | 0 | 155 | +135.3 | +17.3 |
-| nfm_out | 140,366 | 24,522 | 24 | 23,715 | +59.3 (claim channel to grant, port to port) | +12.4 |
+| nfm_out | 139,537 | 24,539 | 24 | 23,655 | +146.8 (claim channel to grant, port to port) | +12.4 |
 | nfm_csr | 40,847 | 7,318 | 0 | 5,929 | +793.9 | +17.1 |
 
 `make synth` of `nfm_top` at full size, with the larger units kept as
