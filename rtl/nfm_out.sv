@@ -233,6 +233,10 @@ module nfm_out
   logic                                            entry_pop;
   entry_t                                          entry_head;
   logic          [COMP_COUNT_W-1:0]                completion_count;
+  logic          [       RINGS-1:0]                pop_ring;
+  logic          [       RINGS-1:0]                popped_q;
+  logic          [       RINGS-1:0]                ring_pending_next;
+  logic          [       RINGS-1:0]                ring_pending_q;
 
   // A claim is decided in its own cycle from the ring alone, because its
   // queue entry was reserved at issue. A delivery to the same ring in the
@@ -308,6 +312,7 @@ module nfm_out
       exported_here = export_push_q && (export_ring == RING_W'(r));
       push_here     = (d1_deliver && (d1_ring == RING_W'(r))) || exported_here;
       pop_here      = entry_pop && (entry_head.ring == RING_W'(r));
+      pop_ring[r]   = pop_here;
 
       alloc_next[r] = alloc_q[r];
       if (ring_reload[r]) begin
@@ -327,28 +332,39 @@ module nfm_out
         credits_next[r] = credits_q[r] - CREDIT_W'(1);
       end
 
+      // pending_q takes each pop a cycle late, from popped_q, so that the
+      // pop reaches one flop per ring rather than the counters, because it
+      // is the latest signal of the packer. ring_pending_q holds whether
+      // pending_q - popped_q, the entries queued now, is above zero.
       pending_next[r] = pending_q[r];
-      if (push_here && !pop_here) begin
+      if (push_here && !popped_q[r]) begin
         pending_next[r] = pending_q[r] + PENDING_W'(1);
-      end else if (pop_here && !push_here) begin
+      end else if (popped_q[r] && !push_here) begin
         pending_next[r] = pending_q[r] - PENDING_W'(1);
       end
+      ring_pending_next[r] = push_here
+          || (pop_here ? (pending_q[r] > PENDING_W'(popped_q[r]) + PENDING_W'(1))
+                       : ring_pending_q[r]);
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      free_q     <= '0;
-      space_ok_q <= '0;
-      alloc_q    <= '0;
-      credits_q  <= '0;
-      pending_q  <= '0;
+      free_q         <= '0;
+      space_ok_q     <= '0;
+      alloc_q        <= '0;
+      credits_q      <= '0;
+      pending_q      <= '0;
+      popped_q       <= '0;
+      ring_pending_q <= '0;
     end else begin
-      free_q     <= free_next;
-      space_ok_q <= space_ok_next;
-      alloc_q    <= alloc_next;
-      credits_q  <= credits_next;
-      pending_q  <= pending_next;
+      free_q         <= free_next;
+      space_ok_q     <= space_ok_next;
+      alloc_q        <= alloc_next;
+      credits_q      <= credits_next;
+      pending_q      <= pending_next;
+      popped_q       <= pop_ring;
+      ring_pending_q <= ring_pending_next;
     end
   end
 
@@ -356,7 +372,7 @@ module nfm_out
   always_comb begin
     for (int r = 0; r < RINGS; r++) begin
       ring_reload[r] = (!ring_enable_q[r] || !port_enable_q) && (ring_tail[r] == alloc_q[r])
-                    && (credits_q[r] == '0) && (pending_q[r] == '0);
+                    && (credits_q[r] == '0) && !ring_pending_q[r];
     end
     if (completion_count != '0) begin
       ring_reload[COMPLETION_RING] = 1'b0;
@@ -370,15 +386,22 @@ module nfm_out
   // slots_q counts the queue entries not taken by a queued entry or by a
   // delivery being decided. open_q is what remains of them after the
   // reservations held by export operations, so reserved = slots - open.
+  logic [SLOT_W-1:0] slots_kept;
+  logic [SLOT_W-1:0] open_kept;
   logic [SLOT_W-1:0] slots_next;
   logic [SLOT_W-1:0] open_next;
+  logic              reserve_open_next;
   logic              reserve_open_q;
 
-  assign slots_next = slots_q - SLOT_W'(delivery_fire) - SLOT_W'(export_push_q)
-                    + SLOT_W'(entry_pop) + SLOT_W'(d1_drop);
-  assign open_next = open_q - SLOT_W'(delivery_fire) - SLOT_W'(export_out_reserve)
-                   - SLOT_W'(cmd_out_reserve) + SLOT_W'(entry_pop) + SLOT_W'(d1_drop)
+  // The sums leave out the pop, which only selects between them
+  assign slots_kept = slots_q - SLOT_W'(delivery_fire) - SLOT_W'(export_push_q) + SLOT_W'(d1_drop);
+  assign open_kept = open_q - SLOT_W'(delivery_fire) - SLOT_W'(export_out_reserve)
+                   - SLOT_W'(cmd_out_reserve) + SLOT_W'(d1_drop)
                    + SLOT_W'(exec_out_reserve_return);
+  assign slots_next = entry_pop ? slots_kept + SLOT_W'(1) : slots_kept;
+  assign open_next = entry_pop ? open_kept + SLOT_W'(1) : open_kept;
+  assign reserve_open_next = entry_pop ? (open_kept >= SLOT_W'(RESERVE_ISSUERS - 1))
+                                       : (open_kept >= SLOT_W'(RESERVE_ISSUERS));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -388,7 +411,7 @@ module nfm_out
     end else begin
       slots_q        <= slots_next;
       open_q         <= open_next;
-      reserve_open_q <= port_enable_q && (open_next >= SLOT_W'(RESERVE_ISSUERS));
+      reserve_open_q <= port_enable_q && reserve_open_next;
     end
   end
 
@@ -454,9 +477,14 @@ module nfm_out
   assign export_ring = RING_W'(export_q.channel);
   assign entry_push  = export_push_q ? export_entry : delivery_entry;
 
+  // The ring, frame flag and byte count lead the entry, and the pop
+  // decision reads them from the head register of the queue.
+  localparam int unsigned ENTRY_LEAD_W = RING_W + 1 + FRAME_LEN_W;
+
   nfm_out_fifo #(
-      .WIDTH($bits(entry_t)),
-      .DEPTH(ENTRY_DEPTH)
+      .WIDTH ($bits(entry_t)),
+      .DEPTH (ENTRY_DEPTH),
+      .LEAD_W(ENTRY_LEAD_W)
   ) u_entry_queue (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -601,18 +629,11 @@ module nfm_out
   // Packer and host writes
   // ===========================================================================
 
-  logic       [RINGS-1:0] ring_pending;
-  logic                   beat_room;
-  logic                   completion_room;
-  logic                   beat_valid;
-  ring_beat_t             beat;
-  logic                   host_error;
-
-  always_comb begin
-    for (int r = 0; r < RINGS; r++) begin
-      ring_pending[r] = (pending_q[r] != '0);
-    end
-  end
+  logic       beat_room;
+  logic       completion_room;
+  logic       beat_valid;
+  ring_beat_t beat;
+  logic       host_error;
 
   nfm_out_writer u_writer (
       .clk                (clk),
@@ -629,7 +650,7 @@ module nfm_out
       .pbuf_out_data_data (frame_head.data),
       .pbuf_out_data_keep (frame_head.keep),
       .ring_unit_mask     (unit_mask_q),
-      .ring_pending       (ring_pending),
+      .ring_pending       (ring_pending_q),
       .ring_reload        (ring_reload),
       .ring_reload_pos    (head_prev_q),
       .beat_room          (beat_room),
