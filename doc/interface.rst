@@ -1615,6 +1615,16 @@ Exports and timeout checks of an empty record do nothing, and so do timeout
 checks of a record that has counted no packet since its last reset (section
 9.4).
 
+Every record operation reaches the record execution stage within a bounded
+time after the record arbiter takes it, while DRAM takes every request at once
+and answers within *D* cycles. At the full size the bound is 19,972 cycles for
+*D* = 115, and it grows by 20 cycles for each further cycle of *D*. A
+command's completion, an export and a timeout check are late by at most that
+bound behind the record arbiter, whatever the packet traffic. An operation that
+hits waits at most 27 cycles, and a miss that finds a free miss tracker at
+most 951 cycles for *D* = 115. The longer waits come from misses parked for a
+way of a full set (section 13.12).
+
 9.6 Export Credits
 ------------------
 
@@ -2327,7 +2337,10 @@ response has not returned. A miss can also meet the write-back of its own
 record before the B response. Such a miss is parked beside the tag stage, and
 operations on other sets pass it. Every later operation on a parked record,
 and every later miss of a set with a parked operation, is parked behind it.
-Hits and chain joins on other records of the set are not held. The parked
+Hits and chain joins on other records of the set are not held, until a miss
+of the set has been retried twice and found no way. From then on every new
+operation on the set is parked behind it until it has taken its way, so that
+hits on other records cannot keep the set full for ever. The parked
 operations of one set are retried in arrival order, so the order of each
 record (section 13.4) is kept. A parked operation is counted in ``CACHE_HIT``
 or ``CACHE_MISS`` once, when it leaves the park.

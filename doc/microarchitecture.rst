@@ -745,7 +745,7 @@ the tag is index bits 19:10. The stage plan is listed below.
      - Data read of the hit line or the dirty victim.
      - RAM setup.
    * - T3
-     - Line data. Held here while the replay port owns ``nfm_exec``.
+     - Line data. Waits here for its turn at ``nfm_exec``.
      - Snoop compare.
 
 The tag state of a set written in T1 is forwarded to a following operation on
@@ -811,13 +811,34 @@ A miss allocates one of 64 trackers, reserves the victim way, moves a dirty
 victim to the write-back buffer and issues the DRAM read with the tracker
 number as ID. Later operations on a record with a tracker join its wait chain
 in the chain buffer, a linked list of 128 operations (123 cycles of operations
-at one per cycle, rounded up). When the fill returns, the chain replays through
-the replay port straight into ``nfm_exec``, in order, because the tracker
-already holds the set and the way. The replay port has priority over the tag
-stage at the input of ``nfm_exec``. The tracker is freed when its last chained
-operation leaves the chain for the replay register. An operation that reaches the tag stage in the
-cycle the chain ends joins it or follows it, and never passes it. Operations on
+at one per cycle, rounded up). A join takes a free chain entry, and a join that
+finds none is parked for one, so the chains hold at most 128 operations
+together. When the fill returns, the tracker enters the ready FIFO, and the
+replay port serves the trackers in the order in which their fills returned.
+The chain of the tracker being served replays in order through the replay
+port straight into ``nfm_exec``, because the tracker already holds the set and
+the way. The tracker is freed when its last chained operation leaves the chain
+for the replay register. An operation that reaches the tag stage in the cycle
+the chain ends joins it or follows it, and never passes it. Operations on
 other records pass (hit under miss).
+
+A chain whose fill has returned takes joins only while it is being served and
+the ready FIFO is empty. An operation that would join a closed chain is parked
+until its tracker is freed, and every later operation of its record parks
+behind it (section 10.6). It then finds its record as a hit. Once a fill has
+returned, the operations ahead of it at the replay port are therefore fixed,
+and they are at most the chain entries in use. A hot record whose chain is
+joined as fast as it replays thus holds a returned fill back by at most the
+length of its chain at the fill's return.
+
+The replay port and T3 take turns at the input of ``nfm_exec``. After a replay
+is taken while T3 has an operation waiting, the replay port holds its next
+operation back until ``nfm_exec`` takes the one from T3, or until T3 has none to
+offer. Two operations of one chain are therefore separated by at most one
+operation from T3, and the older one is still in E1 to E4 when the younger one
+enters E0, within reach of the forwarding of ``nfm_exec`` (section 10.4). A hit
+in T3 on the line of the chain being served, or on the line in the replay
+register, waits, so that it never passes an operation of its record.
 
 The tracker lifetime for a chain of one operation is listed below, from the T1
 cycle that allocates it, with the DRAM taking the read at once and returning
@@ -851,7 +872,7 @@ its beat 115 cycles after the handshake.
 A tracker is therefore busy for 119 cycles, the round trip plus 4, against
 the 123 cycles that 64 trackers allow at 0.5176 misses per cycle, and 64
 trackers serve 0.538 misses per cycle. Each further operation in the chain
-adds one cycle. A read goes through the read FIFO only while the AR register
+adds one cycle, or two while T3 also has operations for ``nfm_exec``. A read goes through the read FIFO only while the AR register
 still holds an earlier read. The replay register holds the line of its
 operation until ``nfm_exec`` takes it, and the tag stage counts that line as
 in flight, so the way cannot be chosen as a victim in between.
@@ -935,7 +956,7 @@ count, which fixes the write IDs.
 
 ``nfm_exec`` forwards its result to the next operation on the same record, so
 one update per cycle on one record is sustained. An operation that has read its
-line and is then held in T3 while a chain replays would miss that forwarding,
+line and then waits in T3 while a chain replays would miss that forwarding,
 because the operation directly ahead of it is no longer the one that wrote its
 line. While held, it compares the write address of ``nfm_exec`` with its line
 in each cycle and replaces its line data with any newer result for that line.
@@ -1023,6 +1044,126 @@ The arbiter ready drops while 5 or fewer entries are free. The free count is
 registered, so the reserve covers T0, T1 and one operation taken on the old
 count, with one entry to spare. An operation that must park therefore always
 finds an entry, and T1 never waits for the park.
+
+Hits on the other records of a set can keep every way in flight for as long as
+they come, and a miss parked for a way would then retry and park again without
+end. Each entry therefore counts its retries that found no way. An entry whose
+count reaches the retry limit (2) claims its set. A new operation on a claimed
+set parks behind the claiming entry and every older entry of the set, whatever
+its kind, unless it is a flush step. So no hit, chain join or follower can
+take a way of the set into flight, the ways in flight drain within the
+pipeline, the chains of the set end, and the next freed way goes to the oldest
+parked miss of the set. The claim ends when the claiming entry leaves the park.
+Operations on its record were already parked behind it, so the order of each
+record is kept. An entry that parked for room before the claim (a hit or chain
+join) may still retry and pass, but no new one joins it. Flush steps are not
+held, because each writes at most the eight lines of its set and holds a way
+only until the B response of its write-back.
+
+10.7 Arrival Bound
+------------------
+
+Every record operation reaches ``nfm_exec`` within a bound counted from the
+cycle in which the arbiter takes it, as long as DRAM takes every address and
+write beat at once and answers within *D* cycles of the handshake. The bound
+uses the terms listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 60 15 15
+
+   * - Term
+     - Meaning
+     - Full size
+     - Proof size
+   * - *D*
+     - DRAM answer time, from the AR or AW handshake to the R beat or B
+       response
+     - 115
+     - 3
+   * - *T*
+     - Trackers, and write-back slots
+     - 64
+     - 2
+   * - *C*
+     - Chain entries, 2 x *T*
+     - 128
+     - 4
+   * - *P*
+     - Park entries
+     - 16
+     - 8
+   * - *K*
+     - Retry limit of a miss parked for a way
+     - 2
+     - 2
+   * - *Q*
+     - Cycles between two takes of one input of ``nfm_exec`` while it has an
+       operation, 2 x 3
+     - 6
+     - 6
+
+*Q* holds because an operation stays in E0 for at most three cycles (one, and
+two more behind a reset of its line in E1 or E2), and the two inputs take
+turns. The bound is built from the waits below, each counted cycle by cycle
+from the stage plans of sections 10.1 to 10.3.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 15 15
+
+   * - Wait
+     - Cycles
+     - Full size
+     - Proof size
+   * - Hit, *A_h*
+     - T0 and T1 (2), the data stage entry (1), the two items ahead in T2 and
+       T3 and its own turn (3 *Q*), and a chain end that it follows (*Q*):
+       3 + 4 *Q*
+     - 27
+     - 27
+   * - Chain drain, *R*
+     - Every chain entry ahead of an operation at the replay port: *Q* x *C*
+     - 768
+     - 24
+   * - Miss, *A_m*
+     - T0 and T1 (2), the read FIFO (*T* - 1), the AR handshake (1), *D*,
+       the ready FIFO and the current tracker register (2), then *R*; or,
+       when the dirty victim is read later, its read behind two items in the
+       data stage (3 *Q*): 2 + max(*T* + *D* + 2, 3 *Q*) + *R*
+     - 951
+     - 44
+   * - Way held, *H*
+     - The longest hold of a way by a tracker (*A_m*), an operation in
+       flight (*A_h*) or a flushed line (*T* + *D* + 4): max of the three
+     - 951
+     - 44
+   * - Park round, *W*
+     - A way or slot freed, the two event registers (2), and one retry of
+       every eligible entry ahead of it, three cycles each (3 *P*):
+       *H* + 2 + 3 *P*
+     - 1,001
+     - 70
+
+A miss parked for a way retries at least once per park round. It parks again
+at most *K* times before it claims its set, and in the round after the claim no
+new operation holds a way of the set, so it takes a way within (*K* + 1) *W*.
+It may then park once more for a tracker or write-back slot, which frees
+within a round, and finishes as a miss. An operation parked behind older
+operations of its record leaves the park at most one park round after the
+last of them, and there are at most *P* - 1 of them. The bound *B* is the
+longest of these paths:
+
+*B* = 2 + (*K* + 1) *W* + *W* + *A_m* + (*P* - 1) *W*
+
+which is 19,972 cycles at full size with *D* = 115 and 816 cycles at the
+proof size. The terms are upper bounds, each taken at its worst, and a single
+operation meets far fewer of them. The bound of an operation that neither
+misses nor parks is *A_h*, and of a miss that finds a tracker *A_m*. The
+record cache checker asserts *B* in every simulation, with *D* the longest
+answer time that DRAM may take before the check is switched off (255 cycles),
+and the arrival task of the record order proof checks a tighter figure at the
+proof size, given with its depth in the test plan.
 
 
 11 Record Execution
