@@ -212,7 +212,6 @@ receiver must take the transfer. The streams are listed below.
    * - ``exec_out_claim``, ``out_exec_claim_grant``
      - ``nfm_exec``, ``nfm_out``
      - Claim with a channel. The grant comes back in the same cycle.
-       ``out_exec_claim_ready`` of ``nfm_rcache`` is tied high.
    * - ``exec_out_export``
      - ``nfm_exec``, ``nfm_out``
      - ``export_entry_t``, always accepted because its queue entry is

@@ -56,10 +56,10 @@ response: read_slang -D NFM_RESPONSE -F rtl/nfm_rcache.f nfm_rcache_order_harnes
 response_cover: read_slang -D NFM_COVER_RESPONSE -F rtl/nfm_rcache.f nfm_rcache_order_harness.sv --top nfm_rcache_order_harness -G DRAM_FIRST=1 -G DRAM_LAST=3 -G ACCEPT_LAST=3
 prep -top nfm_rcache_order_harness
 flatten
-connect -port $driver$u_rcache.u_tag.valid_q[0] \ALOAD 1'1
-connect -port $driver$u_rcache.u_tag.valid_q[1] \ALOAD 1'1
-connect -port $driver$u_rcache.u_tag.dirty_q[0] \ALOAD 1'1
-connect -port $driver$u_rcache.u_tag.dirty_q[1] \ALOAD 1'1
+connect -port $driver$u_rcache.u_tag.u_view.valid_q[0] \ALOAD 1'1
+connect -port $driver$u_rcache.u_tag.u_view.valid_q[1] \ALOAD 1'1
+connect -port $driver$u_rcache.u_tag.u_view.dirty_q[0] \ALOAD 1'1
+connect -port $driver$u_rcache.u_tag.u_view.dirty_q[1] \ALOAD 1'1
 bmc: memory_map
 response: memory_map
 cover_writeback: memory_map

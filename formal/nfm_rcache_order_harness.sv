@@ -95,11 +95,11 @@ module nfm_rcache_order_harness
     if (!rst_n) begin
       for (int s = 0; s < SET_COUNT; s++) begin
         for (int w = 0; w < WAY_COUNT; w++) begin
-          if (u_rcache.u_tag.dirty_q[s][w]) begin
-            assume (u_rcache.u_tag.valid_q[s][w]);
+          if (u_rcache.u_tag.u_view.dirty_q[s][w]) begin
+            assume (u_rcache.u_tag.u_view.valid_q[s][w]);
           end
           for (int v = w + 1; v < WAY_COUNT; v++) begin
-            if (u_rcache.u_tag.valid_q[s][w] && u_rcache.u_tag.valid_q[s][v]) begin
+            if (u_rcache.u_tag.u_view.valid_q[s][w] && u_rcache.u_tag.u_view.valid_q[s][v]) begin
               assume (start_tag(s, w) != start_tag(s, v));
             end
           end
@@ -192,7 +192,6 @@ module nfm_rcache_order_harness
       .rcache_cmd_flush_done      (),
       .exec_out_claim_valid       (),
       .exec_out_claim_channel     (),
-      .out_exec_claim_ready       (1'b1),
       .out_exec_claim_grant       (1'b0),
       .exec_out_export_valid      (),
       .exec_out_export            (),

@@ -40,10 +40,6 @@ module nfm_exec
     // Export credit, entry and returned reservation
     output logic                          exec_out_claim_valid,
     output logic          [CHANNEL_W-1:0] exec_out_claim_channel,
-    // Held high at the top level, a claim is decided in its own cycle
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  logic                          out_exec_claim_ready,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                          out_exec_claim_grant,
     output logic                          exec_out_export_valid,
     output export_entry_t                 exec_out_export,

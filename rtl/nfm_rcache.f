@@ -9,6 +9,7 @@ nfm_rcache_fifo.sv
 nfm_rcache_arb.sv
 nfm_rcache_flush.sv
 nfm_rcache_park.sv
+nfm_rcache_tag_view.sv
 nfm_rcache_tag.sv
 nfm_rcache_track.sv
 nfm_rcache_data.sv

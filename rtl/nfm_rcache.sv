@@ -53,7 +53,6 @@ module nfm_rcache
     // Export credit and entry
     output logic                          exec_out_claim_valid,
     output logic          [CHANNEL_W-1:0] exec_out_claim_channel,
-    input  logic                          out_exec_claim_ready,
     input  logic                          out_exec_claim_grant,
     output logic                          exec_out_export_valid,
     output export_entry_t                 exec_out_export,
@@ -212,6 +211,7 @@ module nfm_rcache
   logic       [  TRACKER_COUNT-1:0][CHAIN_COUNT_W-1:0] track_tag_count;
   logic                                                track_tag_current_valid;
   logic       [TRACKER_INDEX_W-1:0]                    track_tag_current_id;
+  logic       [  TRACKER_COUNT-1:0]                    track_tag_closed;
   logic                                                track_tag_free_valid;
   logic       [  TRACKER_INDEX_W:0]                    track_tag_free_count;
   logic       [TRACKER_INDEX_W-1:0]                    track_tag_free_id;
@@ -277,6 +277,7 @@ module nfm_rcache
       .track_tag_count           (track_tag_count),
       .track_tag_current_valid   (track_tag_current_valid),
       .track_tag_current_id      (track_tag_current_id),
+      .track_tag_closed          (track_tag_closed),
       .track_tag_free_valid      (track_tag_free_valid),
       .track_tag_free_count      (track_tag_free_count),
       .track_tag_free_id         (track_tag_free_id),
@@ -341,6 +342,9 @@ module nfm_rcache
   logic                           exec_track_ready;
   logic                           track_data_block_valid;
   logic     [         LINE_W-1:0] track_data_block_line;
+  logic                           track_data_replay_valid;
+  logic     [         LINE_W-1:0] track_data_replay_line;
+  logic                           data_track_wait;
 
   nfm_rcache_track #(
       .TRACKER_COUNT(TRACKER_COUNT),
@@ -354,6 +358,7 @@ module nfm_rcache
       .track_tag_count           (track_tag_count),
       .track_tag_current_valid   (track_tag_current_valid),
       .track_tag_current_id      (track_tag_current_id),
+      .track_tag_closed          (track_tag_closed),
       .track_tag_free_valid      (track_tag_free_valid),
       .track_tag_free_count      (track_tag_free_count),
       .track_tag_free_id         (track_tag_free_id),
@@ -384,8 +389,11 @@ module nfm_rcache
       .track_exec_first          (track_exec_first),
       .track_exec_data           (track_exec_data),
       .exec_track_ready          (exec_track_ready),
+      .data_track_wait           (data_track_wait),
       .track_data_block_valid    (track_data_block_valid),
-      .track_data_block_line     (track_data_block_line)
+      .track_data_block_line     (track_data_block_line),
+      .track_data_replay_valid   (track_data_replay_valid),
+      .track_data_replay_line    (track_data_replay_line)
   );
 
   // ===========================================================================
@@ -405,28 +413,33 @@ module nfm_rcache
       .CACHE_WAY_COUNT(CACHE_WAY_COUNT),
       .TRACKER_COUNT  (TRACKER_COUNT)
   ) u_data (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .tag_data_valid        (tag_data_valid),
-      .tag_data_item         (tag_data_item),
-      .data_tag_ready        (data_tag_ready),
-      .data_tag_flight_valid (data_tag_flight_valid),
-      .data_tag_flight_line  (data_tag_flight_line),
-      .track_data_block_valid(track_data_block_valid),
-      .track_data_block_line (track_data_block_line),
-      .data_exec_valid       (data_exec_valid),
-      .data_exec_op          (data_exec_op),
-      .data_exec_data        (data_exec_data),
-      .exec_data_ready       (exec_data_ready),
-      .exec_write_valid      (exec_write_valid),
-      .exec_write_line       (exec_write_line),
-      .exec_write_data       (exec_write_data),
-      .data_wb_valid         (data_wb_valid),
-      .data_wb_slot          (data_wb_slot),
-      .data_track_victim_done(data_track_victim_done),
-      .data_track_victim_id  (data_track_victim_id),
-      .data_wb_data          (data_wb_data)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .tag_data_valid         (tag_data_valid),
+      .tag_data_item          (tag_data_item),
+      .data_tag_ready         (data_tag_ready),
+      .data_tag_flight_valid  (data_tag_flight_valid),
+      .data_tag_flight_line   (data_tag_flight_line),
+      .track_data_block_valid (track_data_block_valid),
+      .track_data_block_line  (track_data_block_line),
+      .track_data_replay_valid(track_data_replay_valid),
+      .track_data_replay_line (track_data_replay_line),
+      .data_exec_valid        (data_exec_valid),
+      .data_exec_op           (data_exec_op),
+      .data_exec_data         (data_exec_data),
+      .exec_data_ready        (exec_data_ready),
+      .exec_write_valid       (exec_write_valid),
+      .exec_write_line        (exec_write_line),
+      .exec_write_data        (exec_write_data),
+      .data_wb_valid          (data_wb_valid),
+      .data_wb_slot           (data_wb_slot),
+      .data_track_victim_done (data_track_victim_done),
+      .data_track_victim_id   (data_track_victim_id),
+      .data_wb_data           (data_wb_data)
   );
+
+  // T3 offers an operation that nfm_exec does not take in this cycle
+  assign data_track_wait = data_exec_valid && !exec_data_ready;
 
   // ===========================================================================
   // Write-back buffer and DRAM master
@@ -541,7 +554,6 @@ module nfm_rcache
       .exec_tag_flight_line     (exec_tag_flight_line),
       .exec_out_claim_valid     (exec_out_claim_valid),
       .exec_out_claim_channel   (exec_out_claim_channel),
-      .out_exec_claim_ready     (out_exec_claim_ready),
       .out_exec_claim_grant     (out_exec_claim_grant),
       .exec_out_export_valid    (exec_out_export_valid),
       .exec_out_export          (exec_out_export),

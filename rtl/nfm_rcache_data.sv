@@ -24,9 +24,12 @@ module nfm_rcache_data
     output logic [DATA_FLIGHT-1:0]             data_tag_flight_valid,
     output logic [DATA_FLIGHT-1:0][LINE_W-1:0] data_tag_flight_line,
 
-    // Chain still replaying, which a hit on its line may not pass
+    // Chain still replaying and the replay register, which a hit on their
+    // line may not pass
     input logic              track_data_block_valid,
     input logic [LINE_W-1:0] track_data_block_line,
+    input logic              track_data_replay_valid,
+    input logic [LINE_W-1:0] track_data_replay_line,
 
     // Operation with its line toward nfm_exec
     output logic                  data_exec_valid,
@@ -96,7 +99,7 @@ module nfm_rcache_data
   end
 
   // ===========================================================================
-  // T3: line data, held while the replay port owns nfm_exec
+  // T3: line data, waiting for its turn at nfm_exec
   // ===========================================================================
 
   data_item_t              t3_item_q;
@@ -139,7 +142,8 @@ module nfm_rcache_data
 
   assign t3_snoop = exec_write_valid && (exec_write_line == t3_item_q.line);
 
-  assign t3_blocked = track_data_block_valid && (track_data_block_line == t3_item_q.line);
+  assign t3_blocked = (track_data_block_valid && (track_data_block_line == t3_item_q.line))
+      || (track_data_replay_valid && (track_data_replay_line == t3_item_q.line));
   assign data_exec_valid = t3_valid_q && t3_item_q.has_op && !t3_blocked;
   assign t3_advance = t3_valid_q && (!t3_item_q.has_op || (data_exec_valid && exec_data_ready));
 

@@ -20,6 +20,7 @@ module nfm_rcache_park
     input  logic [    INDEX_W-1:0] tag_park_lookup_record,
     output logic [ENTRY_COUNT-1:0] park_tag_lookup_record_hits,
     output logic [ENTRY_COUNT-1:0] park_tag_lookup_set_hits,
+    output logic [ENTRY_COUNT-1:0] park_tag_claim,
     input  logic [ENTRY_COUNT-1:0] tag_park_set_hits,
 
     // T1 park, return and release
@@ -32,6 +33,7 @@ module nfm_rcache_park
     output logic                     park_tag_resource_wait,
     input  rcache_op_t               tag_park_op,
     input  logic                     tag_park_repark,
+    input  logic                     tag_park_way,
     input  logic                     tag_park_release,
     input  logic       [ENTRY_W-1:0] tag_park_index,
 
@@ -53,10 +55,14 @@ module nfm_rcache_park
   // Entries
   // ===========================================================================
 
+  localparam int unsigned CLAIM_W = $clog2(PARK_CLAIM_RETRIES + 1);
+
   logic       [ENTRY_COUNT-1:0]                  valid_q;
   logic       [ENTRY_COUNT-1:0]                  ready_q;
   logic       [ENTRY_COUNT-1:0]                  tried_q;
   logic       [ENTRY_COUNT-1:0]                  resource_q;
+  logic       [ENTRY_COUNT-1:0]                  claim_q;
+  logic       [ENTRY_COUNT-1:0][    CLAIM_W-1:0] retries_q;
   logic       [ENTRY_COUNT-1:0][ENTRY_COUNT-1:0] behind_q;
   rcache_op_t                                    op_q       [ENTRY_COUNT];
   logic                                          busy_q;
@@ -106,6 +112,10 @@ module nfm_rcache_park
 
   // An entry parked for a tracker, a chain entry or a write-back slot
   assign park_tag_resource_wait = |(valid_q & resource_q);
+
+  // A miss that has retried PARK_CLAIM_RETRIES times without a way holds its
+  // set, and new operations on the set park behind it
+  assign park_tag_claim         = valid_q & claim_q;
 
   // ===========================================================================
   // Wake events
@@ -210,6 +220,8 @@ module nfm_rcache_park
       ready_q    <= '0;
       tried_q    <= '0;
       resource_q <= '0;
+      claim_q    <= '0;
+      retries_q  <= '0;
       busy_q     <= 1'b0;
       space_q    <= 1'b0;
     end else begin
@@ -230,6 +242,12 @@ module nfm_rcache_park
         if (tag_park_ready) begin
           ready_q[tag_park_index] <= 1'b1;
         end
+        if (tag_park_way && !claim_q[tag_park_index]) begin
+          retries_q[tag_park_index] <= retries_q[tag_park_index] + 1'b1;
+          if (retries_q[tag_park_index] == CLAIM_W'(PARK_CLAIM_RETRIES - 1)) begin
+            claim_q[tag_park_index] <= 1'b1;
+          end
+        end
       end
       if (tag_park_release) begin
         valid_q[tag_park_index] <= 1'b0;
@@ -239,6 +257,8 @@ module nfm_rcache_park
         ready_q[free_index]    <= tag_park_ready;
         tried_q[free_index]    <= 1'b0;
         resource_q[free_index] <= tag_park_resource;
+        claim_q[free_index]    <= 1'b0;
+        retries_q[free_index]  <= '0;
       end
     end
   end

@@ -26,6 +26,7 @@ package nfm_rcache_pkg;
   localparam int unsigned PARK_COUNT = 16;
   localparam int unsigned PARK_SMALL_COUNT = 8;
   localparam int unsigned PARK_RESERVE = 5;
+  localparam int unsigned PARK_CLAIM_RETRIES = 2;
   localparam int unsigned ARBITER_ROOM = 4;
 
   localparam logic [DRAM_ID_W-1:0] WRITE_ID_BASE = DRAM_ID_W'(TRACKERS);

@@ -38,6 +38,7 @@ module nfm_rcache_tag
     input  logic       [  TRACKER_COUNT-1:0][CHAIN_COUNT_W-1:0] track_tag_count,
     input  logic                                                track_tag_current_valid,
     input  logic       [TRACKER_INDEX_W-1:0]                    track_tag_current_id,
+    input  logic       [  TRACKER_COUNT-1:0]                    track_tag_closed,
     input  logic                                                track_tag_free_valid,
     input  logic       [  TRACKER_INDEX_W:0]                    track_tag_free_count,
     input  logic       [TRACKER_INDEX_W-1:0]                    track_tag_free_id,
@@ -156,47 +157,42 @@ module nfm_rcache_tag
     return next;
   endfunction
 
-  // ===========================================================================
-  // Line state
-  // ===========================================================================
-
-  logic       [CACHE_SET_COUNT-1:0][CACHE_WAY_COUNT-1:0] valid_q;
-  logic       [CACHE_SET_COUNT-1:0][CACHE_WAY_COUNT-1:0] dirty_q;
-  logic                                                  open_q;
+  logic                          open_q;
 
   // ===========================================================================
   // T0 load
   // ===========================================================================
 
-  logic                                                  t0_valid_q;
-  rcache_op_t                                            t0_op_q;
-  logic                                                  t0_retry_q;
-  logic       [   PARK_INDEX_W-1:0]                      t0_retry_index_q;
-  logic                                                  t1_valid_q;
-  rcache_op_t                                            t1_op_q;
-  logic                                                  t1_retry_q;
-  logic       [   PARK_INDEX_W-1:0]                      t1_retry_index_q;
-  tag_word_t                                             tag_read_word;
-  logic                                                  tag_write;
-  tag_word_t                                             tag_write_word;
-  logic                                                  arb_take;
-  logic                                                  retry_take;
-  logic                                                  retry_claim_q;
-  logic       [   PARK_ENTRIES-1:0]                      park_lookup_record_hits;
-  logic       [   PARK_ENTRIES-1:0]                      park_lookup_set_hits;
-  logic       [   PARK_INDEX_W-1:0]                      park_free_index;
-  logic                                                  park_space;
-  logic                                                  park_retry_valid;
-  rcache_op_t                                            park_retry_op;
-  logic       [   PARK_INDEX_W-1:0]                      park_retry_index;
+  logic                          t0_valid_q;
+  rcache_op_t                    t0_op_q;
+  logic                          t0_retry_q;
+  logic       [PARK_INDEX_W-1:0] t0_retry_index_q;
+  logic                          t1_valid_q;
+  rcache_op_t                    t1_op_q;
+  logic                          t1_retry_q;
+  logic       [PARK_INDEX_W-1:0] t1_retry_index_q;
+  tag_word_t                     tag_read_word;
+  logic                          tag_write;
+  tag_word_t                     tag_write_word;
+  logic                          arb_take;
+  logic                          retry_take;
+  logic                          retry_claim_q;
+  logic       [PARK_ENTRIES-1:0] park_lookup_record_hits;
+  logic       [PARK_ENTRIES-1:0] park_lookup_set_hits;
+  logic       [PARK_ENTRIES-1:0] park_claim;
+  logic       [PARK_INDEX_W-1:0] park_free_index;
+  logic                          park_space;
+  logic                          park_retry_valid;
+  rcache_op_t                    park_retry_op;
+  logic       [PARK_INDEX_W-1:0] park_retry_index;
 
   // T0 and T1 move every cycle. Whatever T1 cannot finish goes to the park,
   // so the arbiter ready and the T0 load come from flops only. A woken
   // parked operation takes T0 in a cycle without a new operation, or claims
   // the next cycle from the arbiter.
-  logic                                                  spare_q;
-  logic                                                  room_q;
-  logic                                                  slot_room_q;
+  logic                          spare_q;
+  logic                          room_q;
+  logic                          slot_room_q;
 
   assign tag_arb_ready = open_q && park_space && data_tag_ready && !retry_claim_q;
   assign arb_take      = tag_arb_ready && arb_tag_valid;
@@ -308,6 +304,7 @@ module nfm_rcache_tag
   logic      [          TAG_W-1:0] t1_evict_tag_q;
   logic                            t1_park_record_q;
   logic                            t1_park_set_q;
+  logic                            t1_park_claim_q;
   logic      [   PARK_ENTRIES-1:0] t1_park_set_hits_q;
 
   logic      [          SET_W-1:0] set;
@@ -321,6 +318,7 @@ module nfm_rcache_tag
   logic      [TRACKER_INDEX_W-1:0] tracker_id;
   logic                            follow;
   logic                            chain_join;
+  logic                            chain_closed;
   logic                            set_stalled;
   logic                            stall_short;
   logic      [          WAY_W-1:0] victim_way;
@@ -334,6 +332,7 @@ module nfm_rcache_tag
   logic                            requeue_resource;
   logic                            requeue_alone;
   logic                            park_resource_wait;
+  logic                            park_way;
   logic                            take_resources;
 
   assign set       = t1_op_q.op.record_index[SET_W-1:0];
@@ -364,6 +363,7 @@ module nfm_rcache_tag
   assign follow = tracker_match && (t1_count_zero_q || (track_tag_current_valid
       && (track_tag_current_id == tracker_id) && t1_count_one_q));
   assign chain_join = tracker_match && !follow;
+  assign chain_closed = track_tag_closed[tracker_id];
 
   assign set_stalled = wb_match || !t1_victim_any_q;
 
@@ -399,6 +399,7 @@ module nfm_rcache_tag
     requeue_ready    = 1'b0;
     requeue_resource = 1'b0;
     requeue_alone    = 1'b0;
+    park_way         = 1'b0;
     if (t1_valid_q) begin
       if (t1_op_q.flush_step) begin
         if (t1_flush_ready_any_q) begin
@@ -415,11 +416,15 @@ module nfm_rcache_tag
         end else begin
           action = ACTION_FLUSH_DONE;
         end
-      end else if (!t1_retry_q && t1_park_record_q) begin
+      end else if (!t1_retry_q && (t1_park_record_q || t1_park_claim_q)) begin
         action = ACTION_PARK;
       end else if (follow || (hit && !tracker_match)) begin
         action        = data_tag_ready ? ACTION_HIT : ACTION_PARK;
         requeue_ready = 1'b1;
+        requeue_alone = 1'b1;
+      end else if (chain_join && chain_closed) begin
+        // Waits for the end of the chain, woken by the freed tracker
+        action        = ACTION_PARK;
         requeue_alone = 1'b1;
       end else if (chain_join) begin
         action           = (track_tag_chain_free && take_resources) ? ACTION_JOIN : ACTION_PARK;
@@ -432,6 +437,7 @@ module nfm_rcache_tag
       end else if (set_stalled) begin
         action        = ACTION_PARK;
         requeue_ready = stall_short;
+        park_way      = !wb_match;
       end else if ((!victim_dirty || (wb_tag_free_valid && data_tag_ready))
                    && (miss_no_fetch ? data_tag_ready
                                      : (track_tag_free_valid && track_tag_chain_free))
@@ -529,256 +535,111 @@ module nfm_rcache_tag
   // T0 view of the set
   // ===========================================================================
 
-  // Every mask is formed here from flops, with the update that T1 makes in
-  // this cycle merged in, so T1 sees the state of its own cycle. A way or a
-  // slot freed in this cycle still counts as held, which is safe, and its
-  // event reaches the park late enough to wake a miss parked on it.
-  logic [          SET_W-1:0] t0_set;
-  logic [        INDEX_W-1:0] t0_index;
-  logic                       t0_same_set;
-  logic                       t0_same_record;
-  logic [CACHE_WAY_COUNT-1:0] victim_mask;
-  logic [CACHE_WAY_COUNT-1:0] flush_mask;
-  logic [CACHE_WAY_COUNT-1:0] t0_valid;
-  logic [CACHE_WAY_COUNT-1:0] t0_dirty;
-  logic [CACHE_WAY_COUNT-1:0] t0_held;
-  logic [CACHE_WAY_COUNT-1:0] t0_keep;
-  logic [CACHE_WAY_COUNT-1:0] t0_flight;
-  logic [CACHE_WAY_COUNT-1:0] t0_avail;
-  logic [CACHE_WAY_COUNT-1:0] t0_invalid_avail;
-  logic [          WAY_W-1:0] t0_invalid_way;
-  logic [CACHE_WAY_COUNT-1:0] t0_flush_candidates;
-  logic [CACHE_WAY_COUNT-1:0] t0_flush_ready;
-  logic [          WAY_W-1:0] t0_flush_way;
-  logic [CACHE_WAY_COUNT-1:0] t0_flush_rest;
+  // Every mask is formed in the view from flops, with the update that T1
+  // makes in this cycle merged in, so T1 sees the state of its own cycle. A
+  // way or a slot freed in this cycle still counts as held, which is safe,
+  // and its event reaches the park late enough to wake a miss parked on it.
+  logic park_write;
+  logic park_release;
 
-  assign t0_set         = t0_op_q.op.record_index[SET_W-1:0];
-  assign t0_index       = t0_op_q.op.record_index[INDEX_W-1:0];
-  assign t0_same_set    = t1_valid_q && (t0_set == set);
-  assign t0_same_record = t1_valid_q && (t0_index == t1_op_q.op.record_index[INDEX_W-1:0]);
-  assign victim_mask    = CACHE_WAY_COUNT'(1) << victim_way;
-  assign flush_mask     = CACHE_WAY_COUNT'(1) << flush_way;
-
-  // Valid and dirty bits; a clear from T1 wins over a set from nfm_exec
-  always_comb begin
-    t0_valid = valid_q[t0_set];
-    t0_dirty = dirty_q[t0_set];
-    if (exec_write_valid && exec_write_dirty && (exec_write_line[WAY_W+:SET_W] == t0_set)) begin
-      t0_dirty[exec_write_line[WAY_W-1:0]] = 1'b1;
-    end
-    if (t0_same_set && (action == ACTION_MISS)) begin
-      t0_valid = t0_valid | victim_mask;
-      t0_dirty = t0_dirty & ~victim_mask;
-    end
-    if (t0_same_set && (action == ACTION_FLUSH_LINE)) begin
-      t0_dirty = t0_dirty & ~flush_mask;
-    end
-  end
-
-  // Ways that cannot be victims
-  always_comb begin
-    t0_held   = '0;
-    t0_keep   = '0;
-    t0_flight = '0;
-    for (int t = 0; t < TRACKER_COUNT; t++) begin
-      if (track_tag_valid[t] && (track_tag_line[t][WAY_W+:SET_W] == t0_set)) begin
-        t0_held[track_tag_line[t][WAY_W-1:0]] = 1'b1;
-      end
-    end
-    if (t0_same_set && tag_track_alloc_valid) begin
-      t0_held = t0_held | victim_mask;
-    end
-    for (int s = 0; s < SLOT_COUNT; s++) begin
-      if (wb_tag_valid[s] && wb_tag_keep[s] && (wb_tag_line[s][WAY_W+:SET_W] == t0_set)) begin
-        t0_keep[wb_tag_line[s][WAY_W-1:0]] = 1'b1;
-      end
-    end
-    if (t0_same_set && (action == ACTION_FLUSH_LINE)) begin
-      t0_keep = t0_keep | flush_mask;
-    end
-    for (int i = 0; i < DATA_FLIGHT; i++) begin
-      if (data_tag_flight_valid[i] && (data_tag_flight_line[i][WAY_W+:SET_W] == t0_set)) begin
-        t0_flight[data_tag_flight_line[i][WAY_W-1:0]] = 1'b1;
-      end
-    end
-    for (int i = 0; i < EXEC_STAGES; i++) begin
-      if (exec_tag_flight_valid[i] && (exec_tag_flight_line[i][WAY_W+:SET_W] == t0_set)) begin
-        t0_flight[exec_tag_flight_line[i][WAY_W-1:0]] = 1'b1;
-      end
-    end
-    if (track_tag_flight_valid && (track_tag_flight_line[WAY_W+:SET_W] == t0_set)) begin
-      t0_flight[track_tag_flight_line[WAY_W-1:0]] = 1'b1;
-    end
-    if (t0_same_set && tag_data_valid) begin
-      t0_flight[tag_data_item.line[WAY_W-1:0]] = 1'b1;
-    end
-  end
-
-  assign t0_avail         = ~(t0_held | t0_flight | t0_keep);
-  assign t0_invalid_avail = t0_avail & ~t0_valid;
-
-  always_comb begin
-    t0_invalid_way = '0;
-    for (int w = CACHE_WAY_COUNT - 1; w >= 0; w--) begin
-      if (t0_invalid_avail[w]) begin
-        t0_invalid_way = WAY_W'(w);
-      end
-    end
-  end
-
-  // Flush step: each dirty way once, lines still in flight to DRAM wait
-  always_comb begin
-    t0_flush_candidates = t0_valid & t0_dirty;
-    if (t0_op_q.flush_step) begin
-      t0_flush_candidates = t0_flush_candidates & ~t0_op_q.op.timestamp[CACHE_WAY_COUNT-1:0];
-    end
-    t0_flush_ready = t0_flush_candidates & ~t0_keep;
-    t0_flush_way   = '0;
-    for (int w = CACHE_WAY_COUNT - 1; w >= 0; w--) begin
-      if (t0_flush_ready[w]) begin
-        t0_flush_way = WAY_W'(w);
-      end
-    end
-    t0_flush_rest = t0_flush_candidates & ~(CACHE_WAY_COUNT'(1) << t0_flush_way);
-  end
-
-  // Trackers of the record, without the one released in this cycle
-  logic [  TRACKER_COUNT-1:0] t0_tracker_vector;
-  logic [TRACKER_INDEX_W-1:0] t0_tracker_id;
-  logic [  CHAIN_COUNT_W-1:0] t0_tracker_count;
-  logic                       t0_tracker_joined;
-  logic                       t0_tracker_popped;
-  logic                       t0_count_zero;
-  logic                       t0_count_one;
-
-  always_comb begin
-    t0_tracker_id    = '0;
-    t0_tracker_count = '0;
-    for (int t = TRACKER_COUNT - 1; t >= 0; t--) begin
-      t0_tracker_vector[t] = track_tag_valid[t] && (track_tag_record[t] == t0_index)
-          && !(track_tag_release_valid && (track_tag_release_id == TRACKER_INDEX_W'(t)));
-      if (t0_tracker_vector[t]) begin
-        t0_tracker_id = TRACKER_INDEX_W'(t);
-      end
-      t0_tracker_count = t0_tracker_count | (t0_tracker_vector[t] ? track_tag_count[t] : '0);
-    end
-  end
-
-  // The join and the pop of this cycle come late, so they only select
-  // between flags formed on the old count
-  assign t0_tracker_joined = tag_track_join_valid && (tag_track_join_id == t0_tracker_id);
-  assign t0_tracker_popped = track_tag_pop_valid && (track_tag_current_id == t0_tracker_id);
-
-  always_comb begin
-    unique case ({
-      t0_tracker_joined, t0_tracker_popped
-    })
-      2'b01: begin
-        t0_count_zero = t0_tracker_count == CHAIN_COUNT_W'(1);
-        t0_count_one  = t0_tracker_count == CHAIN_COUNT_W'(2);
-      end
-      2'b10: begin
-        t0_count_zero = 1'b0;
-        t0_count_one  = t0_tracker_count == '0;
-      end
-      default: begin
-        t0_count_zero = t0_tracker_count == '0;
-        t0_count_one  = t0_tracker_count == CHAIN_COUNT_W'(1);
-      end
-    endcase
-  end
-
-  // Write-back slots of the record
-  logic t0_wb_match;
-
-  always_comb begin
-    t0_wb_match = 1'b0;
-    for (int s = 0; s < SLOT_COUNT; s++) begin
-      t0_wb_match = t0_wb_match || (wb_tag_valid[s] && (wb_tag_record[s] == t0_index));
-    end
-  end
-
-  // Parked entries of the record and the set
-  logic                    park_write;
-  logic                    park_release;
-  logic [PARK_ENTRIES-1:0] park_written;
-  logic [PARK_ENTRIES-1:0] park_released;
-  logic [PARK_ENTRIES-1:0] t0_park_record_hits;
-  logic [PARK_ENTRIES-1:0] t0_park_set_hits;
-
-  assign park_write = requeue && !t1_retry_q;
+  assign park_write   = requeue && !t1_retry_q;
   assign park_release = t1_valid_q && t1_retry_q && !requeue;
-  assign park_written = park_write ? PARK_ENTRIES'(1) << park_free_index : '0;
-  assign park_released = park_release ? PARK_ENTRIES'(1) << t1_retry_index_q : '0;
-  assign t0_park_record_hits = (park_lookup_record_hits & ~park_released)
-      | (t0_same_record ? park_written : '0);
-  assign t0_park_set_hits = (park_lookup_set_hits & ~park_released)
-      | (t0_same_set ? park_written : '0);
+
+  nfm_rcache_tag_view #(
+      .CACHE_SET_COUNT(CACHE_SET_COUNT),
+      .CACHE_WAY_COUNT(CACHE_WAY_COUNT),
+      .TRACKER_COUNT  (TRACKER_COUNT),
+      .RECORD_COUNT   (RECORD_COUNT)
+  ) u_view (
+      .clk                          (clk),
+      .rst_n                        (rst_n),
+      .tag_view_record              (t0_op_q.op.record_index[INDEX_W-1:0]),
+      .tag_view_flush_step          (t0_op_q.flush_step),
+      .tag_view_flush_done          (t0_op_q.op.timestamp[CACHE_WAY_COUNT-1:0]),
+      .tag_view_t1_valid            (t1_valid_q),
+      .tag_view_t1_record           (t1_op_q.op.record_index[INDEX_W-1:0]),
+      .tag_view_miss                (action == ACTION_MISS),
+      .tag_view_flush_line          (action == ACTION_FLUSH_LINE),
+      .tag_view_victim_way          (victim_way),
+      .tag_view_flush_way           (flush_way),
+      .tag_view_evict_valid         (tag_wb_alloc_valid),
+      .tag_view_evict_tag           (tag_wb_record[INDEX_W-1:SET_W]),
+      .tag_view_park_write          (park_write),
+      .tag_view_park_release        (park_release),
+      .tag_view_park_free_index     (park_free_index),
+      .tag_view_park_index          (t1_retry_index_q),
+      .tag_track_alloc_valid        (tag_track_alloc_valid),
+      .tag_track_join_valid         (tag_track_join_valid),
+      .tag_track_join_id            (tag_track_join_id),
+      .tag_data_valid               (tag_data_valid),
+      .tag_data_item                (tag_data_item),
+      .track_tag_valid              (track_tag_valid),
+      .track_tag_record             (track_tag_record),
+      .track_tag_line               (track_tag_line),
+      .track_tag_count              (track_tag_count),
+      .track_tag_current_id         (track_tag_current_id),
+      .track_tag_free_id            (track_tag_free_id),
+      .track_tag_pop_valid          (track_tag_pop_valid),
+      .track_tag_release_valid      (track_tag_release_valid),
+      .track_tag_release_id         (track_tag_release_id),
+      .track_tag_flight_valid       (track_tag_flight_valid),
+      .track_tag_flight_line        (track_tag_flight_line),
+      .wb_tag_valid                 (wb_tag_valid),
+      .wb_tag_record                (wb_tag_record),
+      .wb_tag_keep                  (wb_tag_keep),
+      .wb_tag_line                  (wb_tag_line),
+      .data_tag_flight_valid        (data_tag_flight_valid),
+      .data_tag_flight_line         (data_tag_flight_line),
+      .exec_tag_flight_valid        (exec_tag_flight_valid),
+      .exec_tag_flight_line         (exec_tag_flight_line),
+      .exec_write_valid             (exec_write_valid),
+      .exec_write_line              (exec_write_line),
+      .exec_write_dirty             (exec_write_dirty),
+      .park_view_record_hits        (park_lookup_record_hits),
+      .park_view_set_hits           (park_lookup_set_hits),
+      .park_view_claim              (park_claim),
+      .view_tag_set_valid           (t1_set_valid_q),
+      .view_tag_set_dirty           (t1_set_dirty_q),
+      .view_tag_avail               (t1_avail_q),
+      .view_tag_victim_any          (t1_victim_any_q),
+      .view_tag_invalid_any         (t1_invalid_any_q),
+      .view_tag_invalid_way         (t1_invalid_way_q),
+      .view_tag_flight_only         (t1_flight_only_q),
+      .view_tag_flush_ready_any     (t1_flush_ready_any_q),
+      .view_tag_flush_candidates_any(t1_flush_candidates_any_q),
+      .view_tag_flush_way           (t1_flush_way_q),
+      .view_tag_flush_more          (t1_flush_more_q),
+      .view_tag_flush_more_ready    (t1_flush_more_ready_q),
+      .view_tag_tracker_match       (t1_tracker_match_q),
+      .view_tag_tracker_id          (t1_tracker_id_q),
+      .view_tag_count_zero          (t1_count_zero_q),
+      .view_tag_count_one           (t1_count_one_q),
+      .view_tag_wb_match            (t1_wb_match_q),
+      .view_tag_evict               (t1_evict_q),
+      .view_tag_evict_tag           (t1_evict_tag_q),
+      .view_tag_park_record         (t1_park_record_q),
+      .view_tag_park_set            (t1_park_set_q),
+      .view_tag_park_claim          (t1_park_claim_q),
+      .view_tag_park_set_hits       (t1_park_set_hits_q)
+  );
 
   // ===========================================================================
   // T1 registers
   // ===========================================================================
 
+  // The op ahead wrote this set in the cycle of the read, which the RAM misses
+  logic t0_same_set;
+
+  assign t0_same_set = t1_valid_q && (t0_op_q.op.record_index[SET_W-1:0] == set);
+
   always_ff @(posedge clk) begin
-    t1_op_q                   <= t0_op_q;
-    t1_retry_q                <= t0_retry_q;
-    t1_retry_index_q          <= t0_retry_index_q;
-    t1_forward_q              <= t0_same_set && tag_write;
-    prev_word_q               <= tag_write_word;
-    t1_set_valid_q            <= t0_valid;
-    t1_set_dirty_q            <= t0_valid & t0_dirty;
-    t1_avail_q                <= t0_avail;
-    t1_victim_any_q           <= |t0_avail;
-    t1_invalid_any_q          <= |t0_invalid_avail;
-    t1_invalid_way_q          <= t0_invalid_way;
-    t1_flight_only_q          <= |(t0_flight & ~(t0_held | t0_keep));
-    t1_flush_ready_any_q      <= |t0_flush_ready;
-    t1_flush_candidates_any_q <= |t0_flush_candidates;
-    t1_flush_way_q            <= t0_flush_way;
-    t1_flush_more_q           <= |t0_flush_rest;
-    t1_flush_more_ready_q     <= |(t0_flush_rest & ~t0_keep);
-    t1_wb_match_q             <= t0_wb_match;
-    t1_evict_q                <= t0_same_set && tag_wb_alloc_valid;
-    t1_evict_tag_q            <= tag_wb_record[INDEX_W-1:SET_W];
-    t1_park_record_q          <= |t0_park_record_hits;
-    t1_park_set_q             <= |t0_park_set_hits;
-    t1_park_set_hits_q        <= t0_park_set_hits;
-    if (tag_track_alloc_valid && t0_same_record) begin
-      t1_tracker_match_q <= 1'b1;
-      t1_tracker_id_q    <= track_tag_free_id;
-      t1_count_zero_q    <= 1'b0;
-      t1_count_one_q     <= 1'b1;
-    end else begin
-      t1_tracker_match_q <= |t0_tracker_vector;
-      t1_tracker_id_q    <= t0_tracker_id;
-      t1_count_zero_q    <= t0_count_zero;
-      t1_count_one_q     <= t0_count_one;
-    end
+    t1_op_q          <= t0_op_q;
+    t1_retry_q       <= t0_retry_q;
+    t1_retry_index_q <= t0_retry_index_q;
+    t1_forward_q     <= t0_same_set && tag_write;
+    prev_word_q      <= tag_write_word;
   end
 
-  // ===========================================================================
-  // Valid and dirty bits
-  // ===========================================================================
-
-  // A clear from the tag stage wins over a set from nfm_exec in one cycle,
-  // because the write-back read issued next cycle returns the new data.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_q <= '0;
-      dirty_q <= '0;
-    end else begin
-      if (exec_write_valid && exec_write_dirty) begin
-        dirty_q[exec_write_line[WAY_W+:SET_W]][exec_write_line[WAY_W-1:0]] <= 1'b1;
-      end
-      if (action == ACTION_MISS) begin
-        valid_q[set][victim_way] <= 1'b1;
-        dirty_q[set][victim_way] <= 1'b0;
-      end
-      if (action == ACTION_FLUSH_LINE) begin
-        dirty_q[set][flush_way] <= 1'b0;
-      end
-    end
-  end
 
   // ===========================================================================
   // Parked misses
@@ -794,9 +655,10 @@ module nfm_rcache_tag
   ) u_park (
       .clk                        (clk),
       .rst_n                      (rst_n),
-      .tag_park_lookup_record     (t0_index),
+      .tag_park_lookup_record     (t0_op_q.op.record_index[INDEX_W-1:0]),
       .park_tag_lookup_record_hits(park_lookup_record_hits),
       .park_tag_lookup_set_hits   (park_lookup_set_hits),
+      .park_tag_claim             (park_claim),
       .tag_park_set_hits          (t1_park_set_hits_q),
       .park_tag_free_index        (park_free_index),
       .park_tag_space             (park_space),
@@ -807,6 +669,7 @@ module nfm_rcache_tag
       .park_tag_resource_wait     (park_resource_wait),
       .tag_park_op                (park_op),
       .tag_park_repark            (t1_valid_q && t1_retry_q && requeue),
+      .tag_park_way               (park_way),
       .tag_park_release           (park_release),
       .tag_park_index             (t1_retry_index_q),
       .park_tag_retry_valid       (park_retry_valid),

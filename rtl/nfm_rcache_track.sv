@@ -22,6 +22,7 @@ module nfm_rcache_track
     output logic       [  TRACKER_COUNT-1:0][CHAIN_COUNT_W-1:0] track_tag_count,
     output logic                                                track_tag_current_valid,
     output logic       [TRACKER_INDEX_W-1:0]                    track_tag_current_id,
+    output logic       [  TRACKER_COUNT-1:0]                    track_tag_closed,
     output logic                                                track_tag_free_valid,
     output logic       [  TRACKER_INDEX_W:0]                    track_tag_free_count,
     output logic       [TRACKER_INDEX_W-1:0]                    track_tag_free_id,
@@ -55,16 +56,20 @@ module nfm_rcache_track
     input logic [TRACKER_INDEX_W-1:0] data_track_victim_id,
 
 
-    // Replay port into nfm_exec
+    // Replay port into nfm_exec, which gives T3 a turn after each replay
     output logic                  track_exec_valid,
     output exec_op_t              track_exec_op,
     output logic                  track_exec_first,
     output logic     [DATA_W-1:0] track_exec_data,
     input  logic                  exec_track_ready,
+    input  logic                  data_track_wait,
 
-    // The chain being replayed, which a following hit may not pass
+    // The chain being replayed and the replay register, which a following
+    // hit may not pass
     output logic              track_data_block_valid,
-    output logic [LINE_W-1:0] track_data_block_line
+    output logic [LINE_W-1:0] track_data_block_line,
+    output logic              track_data_replay_valid,
+    output logic [LINE_W-1:0] track_data_replay_line
 );
 
   localparam int unsigned CHAIN_COUNT = 2 * TRACKER_COUNT;
@@ -82,6 +87,7 @@ module nfm_rcache_track
   logic [  TRACKER_COUNT-1:0][      CHAIN_W-1:0] tail_q;
   logic [  TRACKER_COUNT-1:0]                    started_q;
   logic [  TRACKER_COUNT-1:0]                    victim_pending_q;
+  logic [  TRACKER_COUNT-1:0]                    returned_q;
 
   logic [TRACKER_INDEX_W-1:0]                    free_id;
   logic                                          free_valid;
@@ -133,11 +139,12 @@ module nfm_rcache_track
   logic                       r1_first_q;
   logic [         LINE_W-1:0] r1_line_q;
   logic                       r1_take;
+  logic                       yield_q;
   logic                       pop;
   logic                       pop_last;
   logic [        CHAIN_W-1:0] pop_entry;
 
-  assign r1_take = r1_valid_q && exec_track_ready;
+  assign r1_take = track_exec_valid && exec_track_ready;
   // The fill may not overwrite its way before the dirty victim has been read
   // out, which a long run of replays ahead of the data stage could delay.
   assign pop = current_valid_q && (count_q[current_q] != '0) && (!r1_valid_q || r1_take)
@@ -180,6 +187,7 @@ module nfm_rcache_track
       count_q          <= '0;
       started_q        <= '0;
       victim_pending_q <= '0;
+      returned_q       <= '0;
       chain_free_q     <= '1;
     end else begin
       if (pop) begin
@@ -195,9 +203,13 @@ module nfm_rcache_track
       if (data_track_victim_done) begin
         victim_pending_q[data_track_victim_id] <= 1'b0;
       end
+      if (dram_track_fill_valid) begin
+        returned_q[dram_track_fill_id] <= 1'b1;
+      end
       if (tag_track_alloc_valid) begin
         valid_q[free_id]          <= 1'b1;
         victim_pending_q[free_id] <= tag_track_alloc_victim;
+        returned_q[free_id]       <= 1'b0;
         count_q[free_id]          <= CHAIN_COUNT_W'(1);
         started_q[free_id]        <= 1'b0;
       end
@@ -321,6 +333,18 @@ module nfm_rcache_track
     end
   end
 
+  // After a replay taken while T3 waits, the replay register holds until
+  // nfm_exec takes the T3 operation or T3 stops offering it. A chain's next
+  // operation then enters nfm_exec at most one operation behind the one
+  // before it, still within the forwarding of nfm_exec.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      yield_q <= 1'b0;
+    end else begin
+      yield_q <= data_track_wait && (yield_q || r1_take);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (pop) begin
       r1_first_q <= !started_q[current_q];
@@ -328,12 +352,14 @@ module nfm_rcache_track
     end
   end
 
-  assign track_exec_valid        = r1_valid_q;
+  assign track_exec_valid        = r1_valid_q && !yield_q;
   assign track_exec_first        = r1_first_q;
   assign track_exec_op.line      = r1_line_q;
 
   assign track_data_block_valid  = current_valid_q && (count_q[current_q] != '0);
   assign track_data_block_line   = line_q[current_q];
+  assign track_data_replay_valid = r1_valid_q;
+  assign track_data_replay_line  = r1_line_q;
 
   // ===========================================================================
   // Tag stage view
@@ -345,9 +371,18 @@ module nfm_rcache_track
   assign track_tag_count         = count_q;
   assign track_tag_current_valid = current_valid_q;
   assign track_tag_current_id    = current_q;
-  assign track_tag_free_valid    = free_valid;
-  assign track_tag_free_id       = free_id;
-  assign track_tag_chain_free    = chain_slot_valid;
+
+  // A chain whose fill has returned takes joins only while it is served and
+  // no other fill waits, so the replays ahead of a returned fill are fixed
+  always_comb begin
+    for (int t = 0; t < TRACKER_COUNT; t++) begin
+      track_tag_closed[t] = returned_q[t]
+          && !(current_valid_q && (current_q == TRACKER_INDEX_W'(t)) && !ready_pop_valid);
+    end
+  end
+  assign track_tag_free_valid = free_valid;
+  assign track_tag_free_id    = free_id;
+  assign track_tag_chain_free = chain_slot_valid;
 
   // Free trackers and chain entries, for the room check of the arbiter
   always_comb begin

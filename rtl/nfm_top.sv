@@ -594,7 +594,6 @@ module nfm_top
       .rcache_csr_flush_busy      (rcache_csr_flush_busy),
       .exec_out_claim_valid       (exec_out_claim_valid),
       .exec_out_claim_channel     (exec_out_claim_channel),
-      .out_exec_claim_ready       (1'b1),
       .out_exec_claim_grant       (out_exec_claim_grant),
       .exec_out_export_valid      (exec_out_export_valid),
       .exec_out_export            (exec_out_export),

@@ -6,23 +6,25 @@ module nfm_rcache_checker
   import nfm_pkg::*;
   import nfm_rcache_pkg::*;
 #(
-    parameter  int unsigned CACHE_SET_COUNT   = CACHE_SETS,
-    parameter  int unsigned TRACKER_COUNT     = TRACKERS,
-    parameter  int unsigned RECORD_COUNT      = RECORDS,
-    localparam int unsigned INDEX_W           = $clog2(RECORD_COUNT),
-    localparam int unsigned SET_W             = $clog2(CACHE_SET_COUNT),
-    localparam int unsigned TRACKER_INDEX_W   = $clog2(TRACKER_COUNT),
-    localparam int unsigned SLOT_COUNT        = TRACKER_COUNT,
-    localparam int unsigned SLOT_INDEX_W      = $clog2(SLOT_COUNT),
-    localparam int unsigned CHAIN_COUNT       = 2 * TRACKER_COUNT,
-    localparam int unsigned CHAIN_W           = $clog2(CHAIN_COUNT),
-    localparam int unsigned CHAIN_COUNT_W     = CHAIN_W + 1,
-    localparam int unsigned PARK_ENTRIES      = park_entries(TRACKER_COUNT),
-    localparam int unsigned PARK_INDEX_W      = $clog2(PARK_ENTRIES),
-    // Arrival bound of the record order proof, for a DRAM that takes every
+    parameter int unsigned CACHE_SET_COUNT = CACHE_SETS,
+    parameter int unsigned TRACKER_COUNT = TRACKERS,
+    parameter int unsigned RECORD_COUNT = RECORDS,
+    localparam int unsigned INDEX_W = $clog2(RECORD_COUNT),
+    localparam int unsigned SET_W = $clog2(CACHE_SET_COUNT),
+    localparam int unsigned TRACKER_INDEX_W = $clog2(TRACKER_COUNT),
+    localparam int unsigned SLOT_COUNT = TRACKER_COUNT,
+    localparam int unsigned SLOT_INDEX_W = $clog2(SLOT_COUNT),
+    localparam int unsigned CHAIN_COUNT = 2 * TRACKER_COUNT,
+    localparam int unsigned CHAIN_W = $clog2(CHAIN_COUNT),
+    localparam int unsigned CHAIN_COUNT_W = CHAIN_W + 1,
+    localparam int unsigned PARK_ENTRIES = park_entries(TRACKER_COUNT),
+    localparam int unsigned PARK_INDEX_W = $clog2(PARK_ENTRIES),
+    // Arrival bound of the microarchitecture, for a DRAM that takes every
     // request at once and answers within DRAM_ANSWER_BOUND cycles
-    parameter  int unsigned RESPONSE_BOUND    = 26,
-    parameter  int unsigned DRAM_ANSWER_BOUND = 3
+    parameter int unsigned DRAM_ANSWER_BOUND = 255,
+    localparam int unsigned RESPONSE_BOUND = arrival_bound(
+        TRACKER_COUNT, PARK_ENTRIES, DRAM_ANSWER_BOUND
+    )
 ) (
     input logic clk,
     input logic rst_n,
@@ -54,7 +56,6 @@ module nfm_rcache_checker
     input logic                            m_dram_bvalid,
     input logic                            m_dram_bready,
     input logic            [DRAM_ID_W-1:0] m_dram_bid,
-    input logic                            out_exec_claim_ready,
 
     // Record FIFO
     input logic [$clog2(RECORD_FIFO_DEPTH+1)-1:0] fifo_count,
@@ -67,6 +68,7 @@ module nfm_rcache_checker
     input logic                                          tag_track_alloc_valid,
     input logic                                          tag_track_join_valid,
     input logic [TRACKER_INDEX_W-1:0]                    tag_track_join_id,
+    input logic [  TRACKER_COUNT-1:0]                    track_closed,
     input logic                                          track_tag_free_valid,
     input logic                                          dram_track_fill_valid,
     input logic [TRACKER_INDEX_W-1:0]                    dram_track_fill_id,
@@ -144,6 +146,31 @@ module nfm_rcache_checker
 );
 
   localparam int unsigned SEQUENCE_W = 16;
+
+  // ===========================================================================
+  // Arrival bound
+  // ===========================================================================
+
+  // Terms of the bound, in cycles: a hit, the chain drain, a miss, the
+  // longest hold of a way and one park round, with Q = 6 cycles between two
+  // takes of one input of nfm_exec
+  function automatic int unsigned arrival_bound(input int unsigned trackers,
+                                                input int unsigned park, input int unsigned answer);
+    int unsigned turn;
+    int unsigned hit;
+    int unsigned drain;
+    int unsigned miss;
+    int unsigned hold;
+    int unsigned round;
+    turn  = 6;
+    hit   = 3 + 4 * turn;
+    drain = turn * 2 * trackers;
+    miss  = 2 + ((trackers + answer + 2 > 3 * turn) ? trackers + answer + 2 : 3 * turn) + drain;
+    hold  = (miss > hit) ? miss : hit;
+    hold  = (hold > trackers + answer + 4) ? hold : trackers + answer + 4;
+    round = hold + 2 + 3 * park;
+    return 2 + (PARK_CLAIM_RETRIES + 1) * round + round + miss + (park - 1) * round;
+  endfunction
 
   // ===========================================================================
   // Closed in reset
@@ -263,6 +290,16 @@ module nfm_rcache_checker
   // An operation that follows a chain finds the line allocated for it
   assert property (t1_valid && t1_follow |-> t1_hit)
   else $error("operation followed a chain without a tag hit");
+
+  // A chain whose fill has returned takes no join unless it is served and no
+  // other fill waits
+  assert property (tag_track_join_valid |-> !track_closed[tag_track_join_id])
+  else $error("join of a closed chain");
+
+  // After a replay taken while T3 waits, T3 goes before the next replay
+  assert property (track_exec_valid && exec_track_ready && data_exec_valid |=>
+      !(track_exec_valid && exec_track_ready && data_exec_valid))
+  else $error("replay taken twice while T3 waited");
 
   // A line evicted by a miss is read out before its fill writes it
   assert property (exec_write_valid && skid_valid && skid_item.victim_of_miss |->
@@ -550,7 +587,7 @@ module nfm_rcache_checker
   else $error("tag stage item without room in the data stage");
 
   // ===========================================================================
-  // Arrival bound with a prompt DRAM
+  // Arrival watch
   // ===========================================================================
 
   // The operations of one record arrive in order, so an operation is known
@@ -569,21 +606,21 @@ module nfm_rcache_checker
       ? 32'(track_exec_op.op.op.record_index) : 32'(data_exec_op.op.op.record_index);
 
   // DRAM is prompt while every request is taken at once and answered in time
-  logic [TRACKER_COUNT-1:0][7:0] read_age_q;
-  logic [TRACKER_COUNT-1:0]      read_open_q;
-  logic [   SLOT_COUNT-1:0][7:0] write_age_q;
-  logic [   SLOT_COUNT-1:0]      write_open_q;
-  logic                          dram_late;
-  logic                          dram_late_q;
+  logic [TRACKER_COUNT-1:0][15:0] read_age_q;
+  logic [TRACKER_COUNT-1:0]       read_open_q;
+  logic [   SLOT_COUNT-1:0][15:0] write_age_q;
+  logic [   SLOT_COUNT-1:0]       write_open_q;
+  logic                           dram_late;
+  logic                           dram_late_q;
 
   always_comb begin
     dram_late = (m_dram_arvalid && !m_dram_arready) || (m_dram_awvalid && !m_dram_awready)
-        || (m_dram_wvalid && !m_dram_wready) || !out_exec_claim_ready;
+        || (m_dram_wvalid && !m_dram_wready);
     for (int t = 0; t < TRACKER_COUNT; t++) begin
-      dram_late |= read_open_q[t] && (read_age_q[t] > 8'(DRAM_ANSWER_BOUND));
+      dram_late |= read_open_q[t] && (read_age_q[t] > 16'(DRAM_ANSWER_BOUND));
     end
     for (int s = 0; s < SLOT_COUNT; s++) begin
-      dram_late |= write_open_q[s] && (write_age_q[s] > 8'(DRAM_ANSWER_BOUND));
+      dram_late |= write_open_q[s] && (write_age_q[s] > 16'(DRAM_ANSWER_BOUND));
     end
   end
 
@@ -609,14 +646,14 @@ module nfm_rcache_checker
       end
       if (m_dram_arvalid && m_dram_arready) begin
         read_open_q[m_dram_arid[TRACKER_INDEX_W-1:0]] <= 1'b1;
-        read_age_q[m_dram_arid[TRACKER_INDEX_W-1:0]]  <= 8'd1;
+        read_age_q[m_dram_arid[TRACKER_INDEX_W-1:0]]  <= 16'd1;
       end
       if (m_dram_bvalid && m_dram_bready) begin
         write_open_q[m_dram_bid[TRACKER_INDEX_W-1:0]] <= 1'b0;
       end
       if (m_dram_awvalid && m_dram_awready) begin
         write_open_q[m_dram_awid[TRACKER_INDEX_W-1:0]] <= 1'b1;
-        write_age_q[m_dram_awid[TRACKER_INDEX_W-1:0]]  <= 8'd1;
+        write_age_q[m_dram_awid[TRACKER_INDEX_W-1:0]]  <= 16'd1;
       end
     end
   end
@@ -685,7 +722,7 @@ module nfm_rcache_checker
 
   assert property (watch_q && !watch_arrive && !dram_late_q && !dram_late
       |-> watch_age_q < 16'(RESPONSE_BOUND))
-  else $error("operation not at nfm_exec within the arrival bound of a prompt DRAM");
+  else $error("operation not at nfm_exec within the arrival bound");
 
   cover property (watch_arrive && !dram_late_q);
   cover property (parked_arrive);
@@ -725,7 +762,6 @@ bind nfm_rcache nfm_rcache_checker #(
     .m_dram_bvalid(m_dram_bvalid),
     .m_dram_bready(m_dram_bready),
     .m_dram_bid(m_dram_bid),
-    .out_exec_claim_ready(out_exec_claim_ready),
     .fifo_count(fifo_count),
     .track_tag_valid(track_tag_valid),
     .track_tag_record(track_tag_record),
@@ -734,6 +770,7 @@ bind nfm_rcache nfm_rcache_checker #(
     .tag_track_alloc_valid(tag_track_alloc_valid),
     .tag_track_join_valid(tag_track_join_valid),
     .tag_track_join_id(tag_track_join_id),
+    .track_closed(u_track.track_tag_closed),
     .track_tag_free_valid(track_tag_free_valid),
     .dram_track_fill_valid(dram_track_fill_valid),
     .dram_track_fill_id(dram_track_fill_id),
@@ -788,7 +825,7 @@ bind nfm_rcache nfm_rcache_checker #(
     .wb_release_record(u_tag.u_park.wb_park_release_record),
     .wb_release_set(u_tag.u_park.wb_park_release_set),
     .wb_alloc_valid(u_tag.tag_wb_alloc_valid),
-    .wb_line_dirty(u_tag.dirty_q[u_tag.set][u_tag.tag_wb_keep?u_tag.flush_way : u_tag.victim_way]),
+    .wb_line_dirty(u_tag.u_view.dirty_q[u_tag.set][u_tag.tag_wb_keep?u_tag.flush_way : u_tag.victim_way]),
     .exec_write_valid(exec_write_valid),
     .exec_write_line(exec_write_line),
     .skid_valid(u_data.skid_valid_q),

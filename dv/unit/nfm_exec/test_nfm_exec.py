@@ -60,9 +60,6 @@ class ExecEnv:
         self.in_flight = {line: 0 for line in lines}
         self.claim_last = None
         self.grant_rate = 0.7
-        self.wait_rate = 0.0
-        self.wait_left = 0
-        self.ready_low_claims = 0
         self.returns = 0
         self.refusals = 0
         self.inactive = 0
@@ -84,7 +81,6 @@ class ExecEnv:
         await Timer(1, unit="ns")
         Clock(d.clk, 2, unit="ns").start()
         for name in ("track_exec_valid", "data_exec_valid", "out_exec_claim_grant",
-                     "out_exec_claim_ready",
                      "track_exec_first", "track_exec_op", "data_exec_op", "track_exec_data",
                      "data_exec_data"):
             getattr(d, name).value = 0
@@ -112,16 +108,9 @@ class ExecEnv:
             self.memory[write_line] = bytearray(
                 int(d.exec_write_data.value).to_bytes(64, "little"))
 
-        # The credit port's ready is held high at the top level. Here it drops in
-        # runs, and a claim must still be decided in its own cycle.
-        if self.wait_left == 0 and self.rng.random() < self.wait_rate:
-            self.wait_left = self.rng.choice((1, 1, 2, 5, 30))
-        ready = int(self.wait_left == 0)
-        self.wait_left = max(0, self.wait_left - 1)
         grant = 0
         if int(d.exec_out_claim_valid.value):
             grant = int(self.rng.random() < self.grant_rate)
-        d.out_exec_claim_ready.value = ready
         d.out_exec_claim_grant.value = grant
 
         if self.replay_offer is None and self.replay:
@@ -172,8 +161,6 @@ class ExecEnv:
         claim = None
         if int(d.exec_out_claim_valid.value):
             claim = (int(d.exec_out_claim_channel.value), int(d.out_exec_claim_grant.value))
-            if not int(d.out_exec_claim_ready.value):
-                self.ready_low_claims += 1
         export = None
         if int(d.exec_out_export_valid.value):
             export = unpack_export(int(d.exec_out_export.value))
@@ -262,17 +249,16 @@ class ExecEnv:
                 "tcp_flags": rng.randrange(256), "cmd_slot": rng.randrange(4)}
 
 
-async def run_random(dut, seed, count, held_rate, chain_rate, wait_rate=0.0, inactive=3000,
-                     active=20_000, env_class=ExecEnv):
+async def run_random(dut, seed, count, held_rate, chain_rate, inactive=3000, active=20_000,
+                     env_class=ExecEnv):
     lines = [3, 4, 8000, 8191]
     env = env_class(dut, seed, lines)
-    env.wait_rate = wait_rate
     env.rules = {line: (env.rng.randrange(4), env.rng.randrange(16)) for line in lines}
     env.inactive = inactive
     env.active = active
     await env.start()
     rng = env.rng
-    limit = count * (40 if wait_rate else 12) + 500
+    limit = count * 12 + 500
     issued = 0
     while issued < count or env.flight or env.held or env.replay or env.replay_offer:
         if issued < count:
@@ -297,15 +283,13 @@ async def run_random(dut, seed, count, held_rate, chain_rate, wait_rate=0.0, ina
         await env.step(limit)
     dut._log.info(f"{env.checked} line writes checked, {env.exports} exports, "
                   f"{env.refusals} refused, {env.returns} reservations returned, "
-                  f"{env.e0_holds} cycles held in E0, {env.ready_low_claims} claims with ready low")
+                  f"{env.e0_holds} cycles held in E0")
     if env.checked < count:
         raise CheckFailure(f"only {env.checked} of {count} operations written")
     if env.exports == 0 or env.refusals == 0 or env.returns == env.refusals:
         raise CheckFailure("exports, refusals and returns without a refusal not all seen")
     if env.e0_holds == 0:
         raise CheckFailure("no operation was held in E0 behind a reset of its line")
-    if wait_rate and env.ready_low_claims == 0:
-        raise CheckFailure("no claim met a low ready")
 
 
 # These tests read the E0 stage signals, so they run on the RTL only.
@@ -327,22 +311,20 @@ async def test_sparse_traffic(dut):
 
 
 @cocotb.test()
-async def test_claims_ignore_ready_held(dut):
-    """A low credit ready never stops the pipeline under back-to-back held operations."""
-    await run_random(dut, SEED + 4, 3000, 0.95, 0.0, wait_rate=0.2)
+async def test_back_to_back_held_second_seed(dut):
+    await run_random(dut, SEED + 4, 3000, 0.95, 0.0)
 
 
 @cocotb.test()
-async def test_claims_ignore_ready_timeouts(dut):
+async def test_timeouts_near_threshold(dut):
     """Timeouts of a few cycles, so that checks are decided close to their threshold and a
     wrong *now* shows."""
-    await run_random(dut, SEED + 6, 3000, 0.8, 0.1, wait_rate=0.2, inactive=60, active=240)
+    await run_random(dut, SEED + 6, 3000, 0.8, 0.1, inactive=60, active=240)
 
 
 @cocotb.test()
-async def test_claims_ignore_ready_mixed(dut):
-    """A low credit ready while chains replay and operations are held in E0."""
-    await run_random(dut, SEED + 5, 3000, 0.6, 0.3, wait_rate=0.1)
+async def test_replay_and_held_second_seed(dut):
+    await run_random(dut, SEED + 5, 3000, 0.6, 0.3)
 
 
 # =============================================================================

@@ -183,8 +183,6 @@ class Env:
                      "m_dram_rdata", "m_dram_rresp", "m_dram_bid", "m_dram_bresp"):
             drive[name].set(0)
         drive["m_dram_rlast"].set(1)
-        # The credit port never holds a claim back in these tests
-        drive["out_exec_claim_ready"].set(1)
         drive["csr_exec_inactive_timeout"].set(0)
         drive["csr_exec_active_timeout"].set(0)
         drive["ptp_time"].set(self.ptp)

@@ -189,37 +189,34 @@ async def test_held_hit_stale_data(dut):
 
 @cocotb.test()
 async def test_victim_read_behind_replay(dut):
-    """A held hit blocked by a long replay delays the read of a dirty victim
-    until its own fill has returned, and the fill waits for the victim read."""
+    """Export-and-resets of one cached record hold each other in E0, so a dirty
+    victim read queued behind them in the data stage comes after the fill of
+    its miss from a DRAM that answers at once, and the fill waits for it."""
     env = Env(dut, SEED + 19)
+    env.dram.read_latency = 1
     await env.start(40_000)
     rng = env.rng
     flows = Flows(rng)
     hot = 1023
-    dirty_sets = range(512, 516)
+    dirty_sets = range(512, 528)
     await offer_packets(env, [flows.update(s + SETS * k) for s in dirty_sets for k in range(8)]
                         + [flows.update(hot)], rate=1.0)
     await env.settle(150)
     held = 0
-    for round_index in range(2):
-        chained = [s + SETS * (3 * round_index + 1) for s in range(64)]
-        # One dirty victim, so that the clean misses behind it still pass the tag stage
-        evicting = [dirty_sets[round_index] + SETS * 8]
-        ops = [flows.update(index) for index in chained]
-        ops += [flows.update(index) for index in chained]
-        later = [s + SETS * (3 * round_index + 1) for s in range(700, 730)]
-        ops += [flows.update(hot)] + [flows.update(index) for index in evicting * 8]
-        ops += [flows.update(index) for index in later + later]
-        ops += [flows.update(index) for index in chained]
-        env.packets.extend(ops)
-        while not env.idle():
+    for round_index, dirty_set in enumerate(dirty_sets):
+        for _ in range(6):
+            env.commands.append(make_op(ROP_EXPORT_RESET, hot, slot=rng.randrange(4)))
+        for _ in range(2 + round_index % 6):
+            await env.step()
+        env.packets.append(flows.update(dirty_set + SETS * 8))
+        for _ in range(40):
             await env.step()
             if int(dut.u_track.current_valid_q.value):
                 current = int(dut.u_track.current_q.value)
                 waiting = int(dut.u_track.victim_pending_q.value) >> current & 1
                 started = int(dut.u_track.started_q.value) >> current & 1
                 held += int(waiting and not started)
-        await env.settle(300)
+        await env.settle(40)
     dut._log.info(f"replay waited for a victim read in {held} cycles")
     if not held:
         raise CheckFailure("no fill waited for its victim read")
@@ -901,8 +898,8 @@ async def test_all_miss_dirty_rate(dut):
     lines = SETS * WAYS
     await offer_packets(env, [flows.update(index) for index in range(lines)], rate=RATE)
     await env.settle()
-    valid = int(dut.u_tag.valid_q.value)
-    dirty = int(dut.u_tag.dirty_q.value)
+    valid = int(dut.u_tag.u_view.valid_q.value)
+    dirty = int(dut.u_tag.u_view.dirty_q.value)
     if valid != (1 << lines) - 1 or dirty != valid:
         raise CheckFailure("cache not full of dirty lines before the all-miss traffic")
 
