@@ -652,3 +652,54 @@ showed when it was checked against it.
      - Figures made consistent (119 cycles, about two trackers to spare)
        and the fill RAM added.
      - Reading of the microarchitecture.
+
+
+6 Review of the Record Arrival Bound
+====================================
+
+The arrival bound of the record path (fill-order replay with closed chains,
+turns at the input of ``nfm_exec``, the set claim of a parked miss) was
+reviewed by a reviewer who had only the requirements, the specification and
+the microarchitecture. The findings are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 8 30 30 20
+
+   * - Name
+     - Severity
+     - Failing case
+     - Fix or reason for none
+     - Test or run
+   * - closed-chain-parks-flow
+     - major
+     - One flow at line rate on both ports with a miss of another record
+       close to its first miss. The second fill returns while the flow's
+       chain is served, the chain was closed at once, and every later
+       update of the flow parked by record match. Parked entries leave at
+       one per three cycles against 0.5176 offered, so the flow would stay
+       in the park and frames would be dropped for overload.
+     - Chains close only once the fill at the head of the ready FIFO has
+       waited 2 x C cycles (256), until it is served. Under packet traffic
+       a chain drains by at least 0.48 operations per cycle and ends inside
+       the delay. The replay term of the bound grows to T x C x (2 + Q).
+     - Record cache ``test_hot_chain_beside_waiting_fill``, and the
+       20,000-cycle ``HeavyFlows``, ``HotSetMixed`` and ``FullSetFlows``
+       (``make targets``).
+   * - park-free-waits-in-spec
+     - minor
+     - The specification gave 27 cycles for a hit and 951 for a miss with a
+       free tracker, but a hit parked behind a claim or a record match, or
+       a miss parked for a slot, waits longer.
+     - The specification and the microarchitecture give these figures for
+       operations that are not parked.
+     - Reading of the specification.
+   * - bound-term-per-record
+     - minor
+     - The last term of the bound counted the older parked entries of the
+       operation's record, while eligibility and the claim are per set.
+     - The term now counts every older entry of the set, each leaving
+       within one park round of the one before, because only these entries
+       can take the ways of the set.
+     - Reading of the microarchitecture, and the arrival task of
+       ``nfm_rcache_order`` at its size (``make formal-long``).

@@ -821,14 +821,19 @@ for the replay register. An operation that reaches the tag stage in the cycle
 the chain ends joins it or follows it, and never passes it. Operations on
 other records pass (hit under miss).
 
-A chain whose fill has returned takes joins only while it is being served and
-the ready FIFO is empty. An operation that would join a closed chain is parked
-until its tracker is freed, and every later operation of its record parks
-behind it (section 10.6). It then finds its record as a hit. Once a fill has
-returned, the operations ahead of it at the replay port are therefore fixed,
-and they are at most the chain entries in use. A hot record whose chain is
-joined as fast as it replays thus holds a returned fill back by at most the
-length of its chain at the fill's return.
+Once the tracker at the head of the ready FIFO has waited 256 cycles (twice
+the chain entries), every chain whose fill has returned is closed to joins,
+until that tracker is served. An operation that would join a closed chain is
+parked until its tracker is freed, and every later operation of its record
+parks behind it (section 10.6). It then finds its record as a hit. While the
+chains are closed, the operations ahead of the waiting tracker at the replay
+port are fixed, and they are at most the chain entries in use. A hot record
+whose chain is joined as fast as it replays therefore holds a returned fill
+back by at most 256 cycles and the length of its chain. Under packet traffic
+a chain drains by at least 0.48 operations per cycle, because updates come at
+most 0.5176 per cycle and the replay port takes at least one operation in two
+cycles more than that, so a chain of 60 updates joined during one DRAM round
+trip ends in about 125 cycles and its record is not parked by the closure.
 
 The replay port and T3 take turns at the input of ``nfm_exec``. After a replay
 is taken while T3 has an operation waiting, the replay port holds its next
@@ -1121,44 +1126,50 @@ from the stage plans of sections 10.1 to 10.3.
        3 + 4 *Q*
      - 27
      - 27
-   * - Chain drain, *R*
-     - Every chain entry ahead of an operation at the replay port: *Q* x *C*
-     - 768
-     - 24
+   * - Replay, *R*
+     - For each tracker ahead of a returned fill in the ready FIFO and for
+       its own, the closure delay (2 *C*) and then a closed chain of at most
+       *C* operations, *Q* each: *T* x *C* x (2 + *Q*)
+     - 65,536
+     - 64
    * - Miss, *A_m*
      - T0 and T1 (2), the read FIFO (*T* - 1), the AR handshake (1), *D*,
        the ready FIFO and the current tracker register (2), then *R*; or,
        when the dirty victim is read later, its read behind two items in the
        data stage (3 *Q*): 2 + max(*T* + *D* + 2, 3 *Q*) + *R*
-     - 951
-     - 44
+     - 65,719
+     - 84
    * - Way held, *H*
      - The longest hold of a way by a tracker (*A_m*), an operation in
        flight (*A_h*) or a flushed line (*T* + *D* + 4): max of the three
-     - 951
-     - 44
+     - 65,719
+     - 84
    * - Park round, *W*
      - A way or slot freed, the two event registers (2), and one retry of
        every eligible entry ahead of it, three cycles each (3 *P*):
        *H* + 2 + 3 *P*
-     - 1,001
-     - 70
+     - 65,769
+     - 110
 
 A miss parked for a way retries at least once per park round. It parks again
 at most *K* times before it claims its set, and in the round after the claim no
 new operation holds a way of the set, so it takes a way within (*K* + 1) *W*.
 It may then park once more for a tracker or write-back slot, which frees
 within a round, and finishes as a miss. An operation parked behind older
-operations of its record leaves the park at most one park round after the
-last of them, and there are at most *P* - 1 of them. The bound *B* is the
-longest of these paths:
+entries waits for every older entry of its set, not only those of its record,
+because an entry is eligible only when no older entry of its set is parked,
+and a claim parks new operations behind all of them. There are at most *P* -
+1 such entries. The ways of the set can then be taken only by these entries,
+because new misses of the set park behind them, so each leaves within one
+park round of the one before it, and the operation leaves one round after the
+last. The bound *B* is the longest of these paths:
 
 *B* = 2 + (*K* + 1) *W* + *W* + *A_m* + (*P* - 1) *W*
 
-which is 19,972 cycles at full size with *D* = 115 and 816 cycles at the
-proof size. The terms are upper bounds, each taken at its worst, and a single
+which is 1,315,332 cycles (2.3 ms) at full size with *D* = 115 and 1,296
+cycles at the proof size. The terms are upper bounds, each taken at its worst, and a single
 operation meets far fewer of them. The bound of an operation that neither
-misses nor parks is *A_h*, and of a miss that finds a tracker *A_m*. The
+misses nor parks is *A_h*, and of a miss that is not parked *A_m*. The
 record cache checker asserts *B* in every simulation, with *D* the longest
 answer time that DRAM may take before the check is switched off (255 cycles),
 and the arrival task of the record order proof checks a tighter figure at the

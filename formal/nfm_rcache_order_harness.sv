@@ -397,7 +397,7 @@ module nfm_rcache_order_harness
 
   // Cycles since the first marked operation passed the arbiter, while it has
   // not reached nfm_exec
-  localparam int unsigned WAIT_W = 6;
+  localparam int unsigned WAIT_W = 8;
 
   logic              first_waiting;
   logic [WAIT_W-1:0] first_age_q;

@@ -372,14 +372,32 @@ module nfm_rcache_track
   assign track_tag_current_valid = current_valid_q;
   assign track_tag_current_id    = current_q;
 
-  // A chain whose fill has returned takes joins only while it is served and
-  // no other fill waits, so the replays ahead of a returned fill are fixed
-  always_comb begin
-    for (int t = 0; t < TRACKER_COUNT; t++) begin
-      track_tag_closed[t] = returned_q[t]
-          && !(current_valid_q && (current_q == TRACKER_INDEX_W'(t)) && !ready_pop_valid);
+  // Chains whose fills have returned take no joins once the fill at the head
+  // of the ready FIFO has waited CLOSE_DELAY cycles, until it is served. A
+  // hot chain under packet traffic drains well within the delay, so its
+  // updates keep joining, and one joined as fast as it replays is cut off.
+  localparam int unsigned CLOSE_DELAY = 2 * CHAIN_COUNT;
+  localparam int unsigned CLOSE_W = $clog2(CLOSE_DELAY + 1);
+
+  logic [CLOSE_W-1:0] close_count_q;
+  logic               close_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      close_count_q <= '0;
+      close_q       <= 1'b0;
+    end else begin
+      if (ready_pop || !ready_pop_valid) begin
+        close_count_q <= '0;
+        close_q       <= 1'b0;
+      end else if (!close_q) begin
+        close_count_q <= close_count_q + 1'b1;
+        close_q       <= close_count_q == CLOSE_W'(CLOSE_DELAY - 1);
+      end
     end
   end
+
+  assign track_tag_closed = close_q ? returned_q : '0;
   assign track_tag_free_valid = free_valid;
   assign track_tag_free_id    = free_id;
   assign track_tag_chain_free = chain_slot_valid;

@@ -151,9 +151,9 @@ module nfm_rcache_checker
   // Arrival bound
   // ===========================================================================
 
-  // Terms of the bound, in cycles: a hit, the chain drain, a miss, the
-  // longest hold of a way and one park round, with Q = 6 cycles between two
-  // takes of one input of nfm_exec
+  // Terms of the bound, in cycles: a hit, the replay ahead of a fill, a
+  // miss, the longest hold of a way and one park round, with Q = 6 cycles
+  // between two takes of one input of nfm_exec
   function automatic int unsigned arrival_bound(input int unsigned trackers,
                                                 input int unsigned park, input int unsigned answer);
     int unsigned turn;
@@ -164,7 +164,7 @@ module nfm_rcache_checker
     int unsigned round;
     turn  = 6;
     hit   = 3 + 4 * turn;
-    drain = turn * 2 * trackers;
+    drain = trackers * 2 * trackers * (2 + turn);
     miss  = 2 + ((trackers + answer + 2 > 3 * turn) ? trackers + answer + 2 : 3 * turn) + drain;
     hold  = (miss > hit) ? miss : hit;
     hold  = (hold > trackers + answer + 4) ? hold : trackers + answer + 4;

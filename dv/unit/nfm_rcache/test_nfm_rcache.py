@@ -5,6 +5,7 @@
 import os
 import random
 import sys
+from collections import deque
 from pathlib import Path
 
 import cocotb
@@ -531,6 +532,163 @@ async def test_prompt_dram_response(dut):
     if watched < 50:
         raise CheckFailure(f"the checker saw only {watched} watched operations arrive")
     dut._log.info(f"{watched} watched operations arrived within the bound")
+    await finish(env)
+
+
+# =============================================================================
+# Arrival bound
+# =============================================================================
+
+def arrival_bound(trackers, park, answer, retries=2, turn=6):
+    """The arrival bound of the microarchitecture, from the arbiter's take to
+    nfm_exec, for a DRAM that answers within *answer* cycles."""
+    hit = 3 + 4 * turn
+    drain = trackers * 2 * trackers * (2 + turn)
+    miss = 2 + max(trackers + answer + 2, 3 * turn) + drain
+    hold = max(miss, hit, trackers + answer + 4)
+    round_ = hold + 2 + 3 * park
+    return 2 + (retries + 1) * round_ + round_ + miss + (park - 1) * round_
+
+
+# Line field of an operation toward nfm_exec, at its full width at every size
+LINE_BITS = 13
+
+
+class ArrivalWatch:
+    """Times every operation from the arbiter's take to nfm_exec, and the
+    longest DRAM answer, from the ports and the arbiter handshake."""
+
+    def __init__(self, dut, env):
+        self.dut = dut
+        self.env = env
+        self.taken = {}
+        self.longest = 0
+        self.longest_record = None
+        self.arrived = 0
+        self.answer = 0
+        self.reads = {}
+        self.writes = {}
+        self.task = cocotb.start_soon(self.run())
+
+    async def run(self):
+        d = self.dut
+        while True:
+            await RisingEdge(d.clk)
+            await ReadOnly()
+            cycle = self.env.cycle
+            if int(d.arb_tag_valid.value) and int(d.tag_arb_ready.value):
+                op = int(d.arb_tag_op.value)
+                if not op >> 1 & 1:
+                    record = op >> T1_RECORD_LSB & ((1 << 20) - 1)
+                    self.taken.setdefault(record, deque()).append(cycle)
+            for valid, ready, port in ((d.track_exec_valid, d.exec_track_ready, d.track_exec_op),
+                                       (d.data_exec_valid, d.exec_data_ready, d.data_exec_op)):
+                if int(valid.value) and int(ready.value):
+                    record = int(port.value) >> (LINE_BITS + T1_RECORD_LSB) & ((1 << 20) - 1)
+                    start = self.taken[record].popleft()
+                    self.arrived += 1
+                    if cycle - start > self.longest:
+                        self.longest = cycle - start
+                        self.longest_record = record
+            if int(d.m_dram_arvalid.value) and int(d.m_dram_arready.value):
+                self.reads[int(d.m_dram_arid.value)] = cycle
+            if int(d.m_dram_rvalid.value) and int(d.m_dram_rready.value):
+                start = self.reads.pop(int(d.m_dram_rid.value), cycle)
+                self.answer = max(self.answer, cycle - start)
+            if int(d.m_dram_awvalid.value) and int(d.m_dram_awready.value):
+                self.writes[int(d.m_dram_awid.value)] = cycle
+            if int(d.m_dram_bvalid.value) and int(d.m_dram_bready.value):
+                start = self.writes.pop(int(d.m_dram_bid.value), cycle)
+                self.answer = max(self.answer, cycle - start)
+
+    def check(self, name):
+        self.task.cancel()
+        park = 8 if TRACKERS < 16 else 16
+        bound = arrival_bound(TRACKERS, park, self.answer)
+        self.dut._log.info(f"{name}: longest arrival {self.longest} cycles (record "
+                           f"{self.longest_record}), {self.arrived} operations, bound {bound} "
+                           f"for a DRAM answer of {self.answer} cycles")
+        if any(self.taken.values()):
+            raise CheckFailure(f"{name}: operations taken but never at nfm_exec")
+        if self.longest > bound:
+            raise CheckFailure(f"{name}: arrival of {self.longest} cycles above the bound {bound}")
+
+
+@cocotb.test()
+async def test_hot_chain_beside_waiting_fill(dut):
+    """A hot record's chain is joined in every cycle while another tracker's
+    fill has returned and waits for the replay port."""
+    env = Env(dut, SEED + 40)
+    env.dram.read_latency = 20
+    env.dram.b_latency = (1, 20)
+    await env.start(40_000)
+    watch = ArrivalWatch(dut, env)
+    rng = env.rng
+    flows = Flows(rng)
+    hot = 3 + SETS * 5
+    other = 7 + SETS * 9
+    ops = [flows.update(hot), flows.update(other)] + [flows.update(hot) for _ in range(1500)]
+
+    # Cycles in which a returned fill waits behind the chain being served
+    waited = 0
+
+    async def count_waits():
+        nonlocal waited
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            waited += int(dut.u_track.current_valid_q.value) & int(dut.u_track.ready_pop_valid.value)
+
+    counter = cocotb.start_soon(count_waits())
+    await offer_packets(env, ops, rate=1.0)
+    await env.settle()
+    counter.cancel()
+    dut._log.info(f"a returned fill waited behind a served chain in {waited} cycles")
+    if not waited:
+        raise CheckFailure("no returned fill waited behind the chain being served")
+    watch.check("hot chain")
+    await finish(env)
+
+
+@cocotb.test()
+async def test_hot_set_miss_waits(dut):
+    """Hits on the records of a full set keep every way in flight while a miss
+    on the same set waits for a way. The small build, with four ways, reaches
+    the claim of the set."""
+    env = Env(dut, SEED + 41)
+    env.dram.read_latency = 20
+    env.dram.b_latency = (1, 20)
+    await env.start(40_000)
+    rng = env.rng
+    flows = Flows(rng)
+    hot = one_set(11, WAYS)
+    await offer_packets(env, [flows.update(index) for index in hot], rate=1.0)
+    await env.settle()
+    watch = ArrivalWatch(dut, env)
+    newcomer = one_set(11, 1, first=WAYS)[0]
+    ops = [flows.update(hot[k % WAYS]) for k in range(40)] + [flows.update(newcomer)]
+    ops += [flows.update(hot[k % WAYS]) for k in range(2000)]
+
+    # Cycles in which a parked miss holds its set
+    claimed = 0
+
+    async def count_claims():
+        nonlocal claimed
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            claimed += int(int(dut.u_tag.park_claim.value) != 0)
+
+    counter = cocotb.start_soon(count_claims())
+    await offer_packets(env, ops, rate=1.0)
+    await env.settle()
+    counter.cancel()
+    dut._log.info(f"a parked miss held its set in {claimed} cycles")
+    # One hit per cycle keeps at most about seven ways in flight, so only a
+    # build with few ways reaches the claim
+    if WAYS <= 4 and not claimed:
+        raise CheckFailure("no parked miss claimed its set")
+    watch.check("hot set")
     await finish(env)
 
 
@@ -1080,7 +1238,8 @@ if "COCOTB_TEST_MODULES" not in os.environ:
 
     # A second case list on the same build, since the results file is named
     # after the cases it holds
-    SMALL_PARK_CASES = ["test_one_set_mixed", "test_prompt_dram_response"]
+    SMALL_PARK_CASES = ["test_one_set_mixed", "test_prompt_dram_response",
+                        "test_hot_set_miss_waits", "test_hot_chain_beside_waiting_fill"]
 
     def test_nfm_rcache_small_park():
         run_small(SMALL_PARK_CASES)
