@@ -397,7 +397,7 @@ module nfm_rcache_track
     end
   end
 
-  assign track_tag_closed = close_q ? returned_q : '0;
+  assign track_tag_closed     = close_q ? returned_q : '0;
   assign track_tag_free_valid = free_valid;
   assign track_tag_free_id    = free_id;
   assign track_tag_chain_free = chain_slot_valid;
