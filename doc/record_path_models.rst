@@ -46,12 +46,12 @@ Flushes in progress              1
 
 - the tag stage (T), which checks tags and makes the one data array read of the cycle (hit line, dirty victim or flush step),
 - the exec input register (X), which holds a hit with its line,
-- nfm_exec stage 1 (E1), which takes the replay port first and X otherwise, and computes the new line,
+- nfm_exec stage 1 (E1), which takes the replay port and X in turns when both have an operation, and computes the new line. An operation of a chain after the first takes its line from E2 or from the data array, which stands for the forwarding of the later nfm_exec stages across the one operation from X that can come between two operations of a chain,
 - nfm_exec stage 2 (E2), which makes the one data array write of the cycle and forwards its line to E1.
 
 The tables are the tags and dirty bits, the trackers with their chains and fill data, the fill-order queue of the replay port, the write-back buffer, the park, and the flush state. The data array read returns the line as it was at the start of the cycle. The two 32-bit halves of nfm_exec are one step.
 
-A record operation never waits in the tag stage. A miss that finds no eligible way, or whose record waits for its B response, is parked at the tail of the park, and so is every later miss and every later operation of a parked record. A hit that finds X held, and a miss or chain join that finds no free tracker or chain entry, is parked ready to retry. While an entry waits for a tracker or a chain entry, a new chain join is parked as well, unless two trackers, two chain entries and two write-back slots are free, which never holds at the model's sizes. Since all records share one set, only the head of the park can retry. The head is woken by a freed tracker, by a B response, by the departure of the retry ahead of it, or at once when a way is held only by X or E2 or when it was parked for a busy resource. A woken head takes the tag stage ahead of the arbiter at any later edge, and a retry that still cannot finish returns to the head. An event that comes while the head is in the tag stage is kept for it. A flush step still waits in the tag stage.
+A record operation never waits in the tag stage. A miss that finds no eligible way, or whose record waits for its B response, is parked at the tail of the park, and so is every later miss and every later operation of a parked record. A hit that finds X held, and a miss or chain join that finds no free tracker or chain entry, is parked ready to retry. While an entry waits for a tracker or a chain entry, a new chain join is parked as well, unless two trackers, two chain entries and two write-back slots are free, which never holds at the model's sizes. A join on a chain whose fill has returned is parked while the chains are closed, which the model's single tracker never reaches. A head that has retried twice for want of a way claims the set, and every new operation is then parked behind it until it leaves. Since all records share one set, only the head of the park can retry. The head is woken by a freed tracker, by a B response, by the departure of the retry ahead of it, or at once when a way is held only by X or E2 or when it was parked for a busy resource. A woken head takes the tag stage ahead of the arbiter at any later edge, and a retry that still cannot finish returns to the head. An event that comes while the head is in the tag stage is kept for it. A flush step still waits in the tag stage.
 
 The model runs at two sizes, listed below. Size B is the one written in the file. Size A is a copy made by ``model/run.sh`` that trades a way for a record, so that misses of several records park in a full set.
 
@@ -97,7 +97,7 @@ The properties and their checks are listed below.
    * - Unexpected message
      - A message that its receiver does not expect stops the message model (section 1.1).
 
-Cover properties make sure that the runs reach the collisions of interest. Both models reach a full chain buffer and a flush waiting for a noted tracker. The message model also reaches a miss waiting for a B response, a miss waiting in a full set, an invalidate allocating without a fetch, an export meeting a full ring and a flush waiting for its own write-back. The pipeline model also reaches a miss parked in a full set, a miss parked behind its write-back, an operation parked behind one of its own record, a retry that allocates, a retry that parks again, and a flush step meeting a dirty line. At size B it also reaches an operation held in X by the replay port behind an operation on its own line, a hit parked while X is held and a miss parked for want of a tracker. A cover that is never reached fails the run.
+Cover properties make sure that the runs reach the collisions of interest. Both models reach a full chain buffer and a flush waiting for a noted tracker. The message model also reaches a miss waiting for a B response, a miss waiting in a full set, an invalidate allocating without a fetch, an export meeting a full ring and a flush waiting for its own write-back. The pipeline model also reaches a miss parked in a full set, a miss parked behind its write-back, an operation parked behind one of its own record, a retry that allocates, a retry that parks again, and a flush step meeting a dirty line. At size B it also reaches an operation held in X by the replay port behind an operation on its own line, a replay that follows X's turn and takes its line from the data array, a hit parked while X is held and a miss parked for want of a tracker. At size A it also reaches a new operation parked behind a head that holds the set. A cover that is never reached fails the run.
 
 3 Results
 =========
@@ -221,7 +221,7 @@ The models forced the following decisions. Each is stated as it should read in t
 1. An operation that has read its line compares its set and way with the nfm_exec write port in every cycle until it enters nfm_exec, from its read cycle on and also while the replay port holds it. On a match it takes the written line. This settles the held hit that used stale data (test 9).
 2. The snoop includes the read cycle because the data array read returns the line from before a write in the same cycle. Without it, an update that follows another on the same line after a one-cycle gap reads the line in the cycle in which the first is written, gets the old line, and nothing forwards to it (test 10). The RAM wrapper needs no bypass for this.
 3. nfm_exec forwards the line of its write stage to an operation entering its first stage on the same line. With decision 1 no other forwarding path is needed.
-4. Once the replay port starts a chain it sends one operation per cycle until the chain is empty, and no other chain comes between. Each operation after the first takes its line from the forwarding of decision 3. Fills are replayed in the order in which they return.
+4. Once the replay port starts a chain it sends its operations in order until the chain is empty, and no other chain comes between. It takes turns with X, so at most one operation from X comes between two operations of a chain. Each operation after the first takes its line from the forwarding of nfm_exec, which reaches back across that one operation (decision 3 and the later nfm_exec stages of the RTL). Fills are replayed in the order in which they return. This replaces the earlier rule that the replay port goes first, under which a chain joined as fast as it replays held X back without a bound (test 19).
 5. A tracker is freed in the cycle its last chained operation enters nfm_exec, unless an operation joins its chain in that cycle. The joining operation replays in the next cycle (test 11). The RTL frees it one cycle earlier, when the last operation leaves the chain for the replay register, and counts the line of the replay register as in flight until nfm_exec takes it.
 6. A victim way has no tracker, no operation in the exec input register and no write in the nfm_exec write stage (tests 4 and 12).
 7. A miss on a record whose write-back waits for its B response is parked until that B response, and its DRAM read follows it. The miss never takes the data from the write-back buffer (test 1). The message model still lets such a miss take a tracker that waits for the B response, which orders the DRAM read the same way.
@@ -272,7 +272,10 @@ The pipeline model also leaves out the following:
 - the retry order of the RTL park among several sets, and the hit or join parked for room that waits for no older entry of its set. Here every entry waits behind the head. Whether parked operations retry in turn (a liveness property) is not checked, only that the record path drains once the sources stop,
 - the park reserve of 5 entries and the retry choice among sets, because the model has one tag stage and one set. The reserve is checked by an assertion in the RTL checker instead,
 - the two 32-bit halves of nfm_exec,
-- the hold of an operation in the first nfm_exec stage behind an export-and-reset or timeout check of its line, because the model applies every result in E1 and has no late reset decision.
+- the hold of an operation in the first nfm_exec stage behind an export-and-reset or timeout check of its line, because the model applies every result in E1 and has no late reset decision,
+- the forwarding of nfm_exec stages E1 to E4 of the RTL, for which the data array read of a chain's later operations stands here,
+- the closure of chains whose fills have returned, which needs a second tracker, and its delay,
+- progress. The turns at E1, the closure and the set claim bound the waits of the record path, which the models do not check, because their properties are safety properties and the deadlock check lets the sources stop. The models check that these rules keep order and data. The bound is proved by the arrival task of the record order proof and asserted by the record cache checker.
 
 6 Directed tests
 ================
@@ -342,3 +345,9 @@ The tests are listed below.
    * - 18
      - Fill every way of one set with lines that a flush writes back, holding every B response for 2,000 cycles, and send misses on other records of that set among line-rate updates of other sets (``test_stalled_set_passed``, second part).
      - The misses are parked until the B responses free the ways, and the record FIFO never pushes back. The park never overflows.
+   * - 19
+     - Update record A, which is not cached, then miss on record B of another set, then update A in every cycle, so that A's chain is served and joined as fast as it replays while B's fill waits (``test_hot_chain_beside_waiting_fill``, from the counterexample of the arrival task of the record order proof).
+     - A's chain is closed once B's fill has waited its delay, and every operation reaches nfm_exec within the arrival bound of the microarchitecture. The test reports the longest arrival.
+   * - 20
+     - Cache every way of one set, then send hits on these records in every cycle with one miss on another record of the set among them (``test_hot_set_miss_waits``).
+     - At four ways the miss claims the set after two retries, the hits park behind it, and it takes a way. Every operation reaches nfm_exec within the arrival bound. The test reports the longest arrival.

@@ -51,8 +51,8 @@ module nfm_rcache_tag
     // a freed tracker line or write-back line is read
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic       [         LINE_W-1:0]                    track_tag_release_line,
-    input  logic       [         LINE_W-1:0]                    track_tag_flight_line,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic       [         LINE_W-1:0]                    track_tag_flight_line,
     input  logic                                                track_tag_flight_valid,
     output logic                                                tag_track_alloc_valid,
     output logic                                                tag_track_alloc_victim,
@@ -93,12 +93,9 @@ module nfm_rcache_tag
     output data_item_t tag_data_item,
     input  logic       data_tag_ready,
 
-    // Dirty marking from nfm_exec, whose line bits above the set are zero at
-    // reduced sizes
+    // Dirty marking from nfm_exec
     input logic              exec_write_valid,
-    /* verilator lint_off UNUSEDSIGNAL */
     input logic [LINE_W-1:0] exec_write_line,
-    /* verilator lint_on UNUSEDSIGNAL */
     input logic              exec_write_dirty,
 
     // Events
