@@ -107,12 +107,12 @@ The results below come from ``model/run.sh``, which ``make model`` runs. Each mo
 =====================  ===========  ==========  ===========  =========
 Model                  States       Rules       State size   Time
 =====================  ===========  ==========  ===========  =========
-nfm_rcache_msg         953,218      3,981,072   151 bits     47 s
-nfm_rcache_pipe        1,317,008    12,501,426  160 bits     142 s
-nfm_rcache_pipe_a      305,808      3,938,486   146 bits     32 s
+nfm_rcache_msg         953,218      3,981,072   151 bits     42 s
+nfm_rcache_pipe        1,601,156    14,914,572  164 bits     207 s
+nfm_rcache_pipe_a      445,566      5,633,153   150 bits     43 s
 =====================  ===========  ==========  ===========  =========
 
-The rows come from one run of ``make model`` on the pipeline model with the spare rule of decision 9, in which the tag stage parks what it cannot finish. Every model passed with every cover reached. Each bug copy removes one rule from a model and is translated with ``--symmetry-reduction off --counterexample-trace full``, so that the records and trackers keep their names along the trace. The whole run, including 25 compilations, took 1,019 s, most of it in the compiler on the loaded machine. Every bug copy stopped with its expected counterexample. The bug copies and the properties that stopped them are listed below. The traces are left in the build folder as ``NAME.log`` and ``NAME.trace``, and the test numbers refer to section 6.
+The rows come from one run of ``make model`` on the pipeline model with the turns at E1, the closure of chains and the set claim. Every model passed with every cover reached. Each bug copy removes one rule from a model and is translated with ``--symmetry-reduction off --counterexample-trace full``, so that the records and trackers keep their names along the trace. The whole run, including 25 compilations, took 1,022 s, most of it in the compiler on the loaded machine. Every bug copy stopped with its expected counterexample. The bug copies and the properties that stopped them are listed below. The traces are left in the build folder as ``NAME.log`` and ``NAME.trace``, and the test numbers refer to section 6.
 
 .. list-table::
    :header-rows: 1
@@ -174,10 +174,10 @@ The rows come from one run of ``make model`` on the pipeline model with the spar
      - A victim has no operation in X or E2
      - Ownership, E2 writes its own line
      - 12
-   * - pipe_replay_port
-     - Replays do not wait for the tag stage
+   * - pipe_replay_array_b
+     - A chain's later operation takes its line from the forwarding that reaches back across X's turn (size B)
      - Data, operation without its line
-     - 13
+     - 19
    * - pipe_wait_b
      - A miss behind its record's write-back waits for the B response
      - Ownership, one DRAM transaction per record
@@ -211,7 +211,7 @@ The rows come from one run of ``make model`` on the pipeline model with the spar
      - Deadlock
      - 17
 
-At the present sizes the shortest counterexample of pipe_replay_port is a chain whose replay the tag stage interrupts, so that its second operation enters nfm_exec with neither its fill nor the forwarded line. The deadlock of test 13, a join that waits for chain space while the replay waits for the tag stage, is longer, and the earlier sizes stopped there first. In the pipeline model the walk is also kept off a chain under replay by decision 14 of section 4, because E2 writes a replaying line in every cycle. Removing the noted-tracker rules there changes no result, so only the message model has bug copies for them. For the same reason a flush step never clears a dirty bit in the cycle in which E2 writes that line.
+The counterexample of pipe_replay_array_b is a chain of two operations whose replay X's turn interrupts, so that the second operation enters nfm_exec with neither its fill nor a line from E2. The earlier copy pipe_replay_port, in which replays waited for the tag stage, is no longer a fault, because the later operations of a chain no longer depend on following each other in consecutive cycles. In the pipeline model the walk is also kept off a chain under replay by decision 14 of section 4, because E2 writes a replaying line in every cycle. Removing the noted-tracker rules there changes no result, so only the message model has bug copies for them. For the same reason a flush step never clears a dirty bit in the cycle in which E2 writes that line.
 
 4 Decisions
 ===========

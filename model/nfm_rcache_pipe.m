@@ -6,10 +6,14 @@
 -- Stages
 -- The arbiter grants one operation per cycle into the tag stage (T). A hit
 -- reads its line there and waits in the exec input register (X). The first
--- nfm_exec stage (E1) takes the replay port first and X otherwise, and
--- computes the new line. The second stage (E2) writes it at the end of the
--- next cycle and forwards it to E1. The data array read returns the line as
--- it was at the start of the cycle. The two 32-bit halves are one step here.
+-- nfm_exec stage (E1) takes the replay port and X in turns when both have an
+-- operation, and computes the new line. The second stage (E2) writes it at
+-- the end of the next cycle and forwards it to E1. An operation of a chain
+-- after the first takes its line from E2 or from the data array, which
+-- stands for the forwarding of the later nfm_exec stages across the one
+-- operation from X between two of a chain. The data array read returns the
+-- line as it was at the start of the cycle. The two 32-bit halves are one
+-- step here.
 
 -- Parking
 -- All records share one set. A record operation never waits in the tag
@@ -18,7 +22,10 @@
 -- it in arrival order. A hit that finds X held, and a miss or a chain join
 -- that finds no tracker or chain entry, is parked ready to retry. While an
 -- entry waits for a tracker or a chain entry, a new chain join parks too,
--- unless two of each are free.
+-- unless two of each are free. A join on a chain whose fill has returned
+-- parks while another fill waits, which one tracker never reaches. A head
+-- that has retried PARK_CLAIM times for want of a way claims the set, and
+-- every new operation parks behind it until it leaves.
 -- The head of the park retries through the tag stage once it is woken: by a
 -- freed tracker, by a B response, by the departure of the entry ahead of
 -- it, or at once when a way is held only between tag check and data write
@@ -38,6 +45,7 @@ const
   INFLIGHT_MAX  : 2;
   PARK_SIZE     : 2;
   WB_SLOTS      : 1;
+  PARK_CLAIM    : 2;
 
 type
   rec_t       : scalarset(REC_COUNT);
@@ -128,6 +136,8 @@ var
   park_count : park_cnt_t;
   park_ready : boolean;
   park_res   : array[park_idx_t] of boolean;
+  park_tries : 0..PARK_CLAIM;
+  x_turn     : boolean;
   xreg       : xreg_t;
   e2         : e2_t;
 
@@ -268,6 +278,19 @@ begin
            & ((!isundefined(xreg.op.kind) & xreg.op.way = w)
               | (!isundefined(e2.way) & e2.way = w))
          end;
+end;
+
+-- A chain whose fill has returned takes joins only while it is served and
+-- no other fill waits
+function Closed(t: trk_t): boolean;
+begin
+  return trackers[t].state = T_FILL & !(fillq[0] = t & fillq_count = 1);
+end;
+
+-- The head of the park holds the set
+function Claimed(): boolean;
+begin
+  return park_count > 0 & park_tries = PARK_CLAIM;
 end;
 
 -- The tag stage holds a miss that can allocate this cycle
@@ -478,6 +501,8 @@ begin
   park_count := 0;
   park_ready := false;
   for p: park_idx_t do park_res[p] := false; end;
+  park_tries := 0;
+  x_turn := false;
   undefine xreg;
   undefine e2;
   for w: way_t do
@@ -584,7 +609,7 @@ ruleset v: way_t; retry: boolean; ak: kind_t; ar: rec_t do
     n        : count_t;
   begin
     ----------------------------------------------------------------------------
-    -- E1 input: replay port first, then X; E2 forwards to E1
+    -- E1 input: replay port and X in turns; E2 forwards to E1
     e_valid := false;
     e_replay := false;
     e_last := false;
@@ -593,7 +618,7 @@ ruleset v: way_t; retry: boolean; ak: kind_t; ar: rec_t do
     undefine e_op;
     undefine e_in;
     undefine e_next;
-    if fillq_count > 0 then -- [replay-port]
+    if fillq_count > 0 & !(x_turn & !isundefined(xreg.op.kind)) then -- [replay-turn]
       e_valid := true;
       e_replay := true;
       e_trk := fillq[0];
@@ -601,12 +626,17 @@ ruleset v: way_t; retry: boolean; ak: kind_t; ar: rec_t do
       e_op := trackers[e_trk].chain[0];
       e_op.way := trackers[e_trk].way;
       e_in := trackers[e_trk].fill;
+      if isundefined(trackers[e_trk].fill.fresh) then
+        e_in := lines[e_op.way].data; -- [replay-array]
+      end;
       undefine trackers[e_trk].fill;
+      x_turn := !isundefined(xreg.op.kind);
     elsif !isundefined(xreg.op.kind) then
       e_valid := true;
       x_moves := true;
       e_op := xreg.op;
       e_in := xreg.data;
+      x_turn := false;
     end;
     if e_valid & !isundefined(e2.way) then
       if e2.way = e_op.way then
@@ -652,6 +682,9 @@ ruleset v: way_t; retry: boolean; ak: kind_t; ar: rec_t do
         if !tretry & (exists p: park_idx_t do p < park_count & park[p].rec = tstage.rec end) then -- [park-record]
           t_done := true;
           t_park := true;
+        elsif !tretry & Claimed() then -- [claim]
+          t_done := true;
+          t_park := true;
         elsif isundefined(t_way) then
           if !tretry & park_count > 0 then
             t_done := true;
@@ -659,7 +692,14 @@ ruleset v: way_t; retry: boolean; ak: kind_t; ar: rec_t do
           elsif Stalled(tstage.rec) then
             t_done := true;
             t_short := StallShort(tstage.rec);
-            if tretry then t_repark := true; else t_park := true; end;
+            if tretry then
+              t_repark := true;
+              if !WbHolds(tstage.rec) & park_tries < PARK_CLAIM then
+                park_tries := park_tries + 1;
+              end;
+            else
+              t_park := true;
+            end;
           elsif Allocates() then
             t_done := true;
             t_alloc := true;
@@ -677,6 +717,9 @@ ruleset v: way_t; retry: boolean; ak: kind_t; ar: rec_t do
             t_short := true; -- [park-hit]
             if tretry then t_repark := true; else t_park := true; end;
           end;
+        elsif Closed(lines[t_way].trk) then
+          t_done := true;
+          if tretry then t_repark := true; else t_park := true; end;
         else
           t_done := true;
           if ChainTotal() < CHAIN_SIZE & (tretry | !ParkResource() | Spare()) then -- [join-behind]
@@ -785,7 +828,10 @@ ruleset v: way_t; retry: boolean; ak: kind_t; ar: rec_t do
       if park_count = PARK_SIZE then
         error "park: parked operation without room";
       end;
-      if park_count = 0 then park_ready := t_short; end;
+      if park_count = 0 then
+        park_ready := t_short;
+        park_tries := 0;
+      end;
       park[park_count] := tstage;
       park_res[park_count] := t_res;
       park_count := park_count + 1;
@@ -802,8 +848,11 @@ ruleset v: way_t; retry: boolean; ak: kind_t; ar: rec_t do
       park_count := park_count + 1;
       park_ready := t_short | twoken;
     end;
-    if tretry & t_done & !t_repark & park_count > 0 then
-      park_ready := true; -- [wake-behind]
+    if tretry & t_done & !t_repark then
+      park_tries := 0;
+      if park_count > 0 then
+        park_ready := true; -- [wake-behind]
+      end;
     end;
     if t_done & tstage.kind = FLS then
       if fl_way = WAY_COUNT - 1 then
@@ -1012,6 +1061,10 @@ cover "parked miss retries and parks again"
 
 cover "chain buffer full"
   ChainTotal() = CHAIN_SIZE;
+
+cover "replay taken after X's turn"
+  x_turn & fillq_count > 0 & trackers[fillq[0]].count > 0
+  & isundefined(trackers[fillq[0]].fill.fresh);
 
 cover "flush waits for a noted tracker"
   fl_state = F_DRAIN & (exists t: trk_t do Busy(t) & trackers[t].noted end);

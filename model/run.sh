@@ -78,14 +78,21 @@ mutate() {
 # The pipeline model runs at two sizes. Size B, as written, has two ways and
 # two records, so that a hit waits in X while a chain replays. Size A has one
 # way and three records, so that misses of several records park in a full
-# set, and it drops the two covers of a hit held in X, which need two ways.
+# set, and it drops the covers of a hit held in X, which need two ways, and
+# adds the cover of a claimed set, which needs a full set.
 pipe_a_script='s/^  REC_COUNT     : 2;/  REC_COUNT     : 3;/
 s/^  WAY_COUNT     : 2;/  WAY_COUNT     : 1;/
 /^cover "operation held in X by the replay port"$/,/;$/d
 /^cover "held operation behind one on its own line"$/,/;$/d
 /^-- The tail entry.s record has a valid line/,/^-- as a hit$/d
 /^cover "hit parked while X is held"$/,/;$/d
-/^cover "miss parked for want of a tracker"$/,/;$/d'
+/^cover "miss parked for want of a tracker"$/,/;$/d
+/^cover "replay taken after X.s turn"$/,/;$/d
+$a\
+\
+-- A full set of one way, so a parked miss claims it\
+cover "parked miss holds its set"\
+  Claimed() \& !isundefined(tstage.kind) \& !tretry \& IsRecordOp(tstage);'
 mutate nfm_rcache_pipe nfm_rcache_pipe_a "$pipe_a_script"
 
 # Models, translated with the default options
@@ -128,7 +135,7 @@ pipe_snoop_hold_b#/-- \[snoop-hold\]$/d#data:
 pipe_snoop_read#/-- \[snoop-read\]$/d#data:
 pipe_join_last#s/ \& !(t_join \& t_jtrk = e_trk) then -- \[join-last\]/ then/#data: every accepted operation
 pipe_victim_inflight#/-- \[victim-inflight\]$/d#ownership:
-pipe_replay_port#s/if fillq_count > 0 then -- \[replay-port\]/if fillq_count > 0 \& isundefined(tstage.kind) then/#data: operation reached nfm_exec without its line
+pipe_replay_array_b#/-- \[replay-array\]$/d#data: operation reached nfm_exec without its line
 pipe_wait_b#/-- \[wait-b\]$/d#ownership: one DRAM transaction per record
 pipe_flush_point#s/fl_state := F_DRAIN; -- \[drain\]/fl_state := F_WALK; fl_way := 0;/#flush:
 pipe_flush_evict#s/wb.flag := fl_state = F_DRAIN | fl_state = F_WALK; -- \[flag-new\]/wb.flag := false;/#flush:

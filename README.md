@@ -427,7 +427,12 @@ reason, and a listed test that passes as an XPASS.
    affected.
 10. A miss parked for a tracker, chain entry or write-back slot retries once
     in three cycles, one retry at a time, so a burst of misses that finds
-    the trackers all busy drains slowly. The 64 write-back slots hold a mean
+    the trackers all busy drains slowly. Every later operation of a parked
+    record parks behind it, also when it was parked behind a closed chain or
+    a claimed set, so a record offered faster than one operation per three
+    cycles leaves the park only once its offers slow down. The closure delay
+    keeps this off hot chains under packet traffic, and no target run showed
+    it. The 64 write-back slots hold a mean
     DRAM write response time of up to 118 cycles, a figure the
     specification does not give. The testbench DRAM answers writes after 20
     to 90 cycles.
@@ -479,18 +484,17 @@ reason, and a listed test that passes as an XPASS.
     and the proofs of `nfm_cmd` and `nfm_rcache`, the receive unit test
     (buffer free lists) and `RuleUpdateRate` (the engine's stash copy). A
     rename there breaks them. These tests run on RTL only.
-16. In-source lint pragmas (43, listed by `grep -rn lint_off rtl`) each carry
+16. In-source lint pragmas (47, listed by `grep -rn lint_off rtl`) each carry
     a reason, but they are not collected in the waiver file. Those in the
-    record cache hide unused bits that appear at the reduced size only (`exec_write_line`, `track_tag_release_line`,
-    `track_tag_flight_line` and `wb_tag_release_line` bits 12:9 in
-    `nfm_rcache_tag`, and the top bit of `m_dram_bid` and `m_dram_rid` in
-    `nfm_rcache_dram`).
+    record cache hide unused bits that appear at the reduced size only
+    (`track_tag_release_line` and `wb_tag_release_line` bits 12:9 in
+    `nfm_rcache_tag`, `exec_write_line` and `track_tag_flight_line` bits
+    12:9 in `nfm_rcache_tag_view`, and the top bit of `m_dram_bid` and
+    `m_dram_rid` in `nfm_rcache_dram`), and the fields of the data stage
+    item other than its way in `nfm_rcache_tag_view`.
 17. The command engine counts the exact table clear (10,240 cycles) itself
     before its first fetch, instead of taking a done signal from
-    `nfm_exact`. The port `out_exec_claim_ready` is no longer read by
-    `nfm_exec` and is tied high in `nfm_top`, but stays on `nfm_exec`,
-    `nfm_rcache`, the record cache checker, the order proof harness and the
-    record execution unit test.
+    `nfm_exact`.
 18. CI meets its 60-minute aim on two cores by about 14 minutes (45.9
     minutes with other jobs on the other cores), so the margin for added
     tests is small. The whole run was not timed on eight cores in this
