@@ -680,12 +680,30 @@ the microarchitecture. The findings are listed below.
        one per three cycles against 0.5176 offered, so the flow would stay
        in the park and frames would be dropped for overload.
      - Chains close only once the fill at the head of the ready FIFO has
-       waited 2 x C cycles (256), until it is served. Under packet traffic
-       a chain drains by at least 0.48 operations per cycle and ends inside
-       the delay. The replay term of the bound grows to T x C x (2 + Q).
+       waited 2 x C cycles (256), until it is served. A chain joined by
+       packet updates drains by at least 0.28 operations per cycle (see
+       replay-turns-drain) and ends inside the delay. The replay term of the
+       bound grows to T x C x (2 + Q).
      - Record cache ``test_hot_chain_beside_waiting_fill``, and the
        20,000-cycle ``HeavyFlows``, ``HotSetMixed`` and ``FullSetFlows``
        (``make targets``).
+   * - replay-turns-drain
+     - major
+     - A flow at 0.40 updates per cycle beside a record range whose
+       operations hit. With strict turns T3 took every other operation, the
+       replay port drained the flow's chain at 0.1 per cycle, the closure
+       cut it after 256 cycles and the flow stayed in the park at one update
+       per three cycles, dropping frames for overload.
+     - The replay port gives T3 a turn only after four replays taken while
+       T3 waits, so it keeps at least four takes in five and a chain of
+       packet updates drains by at least 0.28 per cycle. At most one T3
+       operation still comes between two of a chain. A T3 operation waits
+       for at most four replays (*Q_t* = 15), and the hit bound becomes 54
+       cycles.
+     - Checker assertion that the replay port takes at most four operations
+       in a row while T3 waits, record cache unit tests, and the
+       20,000-cycle runs of ``make targets``. No test runs a range beside a
+       hot flow.
    * - park-free-waits-in-spec
      - minor
      - The specification gave 27 cycles for a hit and 951 for a miss with a

@@ -1621,7 +1621,7 @@ and answers within *D* cycles. At the full size the bound is 1,315,332 cycles
 (2.3 ms) for *D* = 115, and it grows by 20 cycles for each further cycle of
 *D*. A command's completion, an export and a timeout check are late by at most
 that bound behind the record arbiter, whatever the packet traffic. An
-operation that hits without being parked waits at most 27 cycles, and a miss
+operation that hits without being parked waits at most 54 cycles, and a miss
 that is not parked at most 65,719 cycles for *D* = 115. The long waits need
 chains joined faster than packets arrive or misses parked for the ways of a
 full set (section 13.12).

@@ -829,18 +829,20 @@ parks behind it (section 10.6). It then finds its record as a hit. While the
 chains are closed, the operations ahead of the waiting tracker at the replay
 port are fixed, and they are at most the chain entries in use. A hot record
 whose chain is joined as fast as it replays therefore holds a returned fill
-back by at most 256 cycles and the length of its chain. Under packet traffic
-a chain drains by at least 0.48 operations per cycle, because updates come at
-most 0.5176 per cycle and the replay port takes at least one operation in two
-cycles more than that, so a chain of 60 updates joined during one DRAM round
-trip ends in about 125 cycles and its record is not parked by the closure.
+back by at most 256 cycles and the length of its chain. A chain joined by
+packet updates drains by at least 0.28 operations per cycle, because updates
+come at most 0.5176 per cycle and the replay port keeps at least four of
+every five takes of ``nfm_exec`` while T3 is busy (with command operations
+or timeout checks beside the updates, for example). A chain of 60 updates
+joined during one DRAM round trip therefore ends within about 215 cycles,
+inside the delay, and its record is not parked by the closure.
 
-The replay port and T3 take turns at the input of ``nfm_exec``. After a replay
-is taken while T3 has an operation waiting, the replay port holds its next
-operation back until ``nfm_exec`` takes the one from T3, or until T3 has none to
-offer. Two operations of one chain are therefore separated by at most one
-operation from T3, and the older one is still in E1 to E4 when the younger one
-enters E0, within reach of the forwarding of ``nfm_exec`` (section 10.4). A hit
+The replay port and T3 take turns at the input of ``nfm_exec``. After four
+replays taken while T3 has an operation waiting, the replay port holds its
+next operation back until ``nfm_exec`` takes the one from T3, or until T3 has
+none to offer. Two operations of one chain are therefore separated by at most
+one operation from T3, and the older one is still in E1 to E4 when the younger
+one enters E0, within reach of the forwarding of ``nfm_exec`` (section 10.4). A hit
 in T3 on the line of the chain being served, or on the line in the replay
 register, waits, so that it never passes an operation of its record.
 
@@ -876,7 +878,8 @@ its beat 115 cycles after the handshake.
 A tracker is therefore busy for 119 cycles, the round trip plus 4, against
 the 123 cycles that 64 trackers allow at 0.5176 misses per cycle, and 64
 trackers serve 0.538 misses per cycle. Each further operation in the chain
-adds one cycle, or two while T3 also has operations for ``nfm_exec``. A read goes through the read FIFO only while the AR register
+adds one cycle, and one more for every four while T3 also has operations for
+``nfm_exec``. A read goes through the read FIFO only while the AR register
 still holds an earlier read. The replay register holds the line of its
 operation until ``nfm_exec`` takes it, and the tag stage counts that line as
 in flight, so the way cannot be chosen as a victim in between.
@@ -1102,14 +1105,19 @@ uses the terms listed below.
      - 2
      - 2
    * - *Q*
-     - Cycles between two takes of one input of ``nfm_exec`` while it has an
-       operation, 2 x 3
+     - Cycles from one take of the replay port to its next while it has an
+       operation, at most one T3 take between them: 2 x 3
      - 6
      - 6
+   * - *Q_t*
+     - Cycles from one take of T3 to its next while it has an operation, at
+       most four replay takes between them: 5 x 3
+     - 15
+     - 15
 
-*Q* holds because an operation stays in E0 for at most three cycles (one, and
-two more behind a reset of its line in E1 or E2), and the two inputs take
-turns. The bound is built from the waits below, each counted cycle by cycle
+*Q* and *Q_t* hold because an operation stays in E0 for at most three cycles
+(one, and two more behind a reset of its line in E1 or E2), and the replay
+port gives T3 a turn after four replays. The bound is built from the waits below, each counted cycle by cycle
 from the stage plans of sections 10.1 to 10.3.
 
 .. list-table::
@@ -1122,10 +1130,10 @@ from the stage plans of sections 10.1 to 10.3.
      - Proof size
    * - Hit, *A_h*
      - T0 and T1 (2), the data stage entry (1), the two items ahead in T2 and
-       T3 and its own turn (3 *Q*), and a chain end that it follows (*Q*):
-       3 + 4 *Q*
-     - 27
-     - 27
+       T3 and its own turn (3 *Q_t*), and a chain end that it follows (*Q*):
+       3 + 3 *Q_t* + *Q*
+     - 54
+     - 54
    * - Replay, *R*
      - For each tracker ahead of a returned fill in the ready FIFO and for
        its own, the closure delay (2 *C*) and then a closed chain of at most
@@ -1136,20 +1144,20 @@ from the stage plans of sections 10.1 to 10.3.
      - T0 and T1 (2), the read FIFO (*T* - 1), the AR handshake (1), *D*,
        the ready FIFO and the current tracker register (2), then *R*; or,
        when the dirty victim is read later, its read behind two items in the
-       data stage (3 *Q*): 2 + max(*T* + *D* + 2, 3 *Q*) + *R*
+       data stage (3 *Q_t*): 2 + max(*T* + *D* + 2, 3 *Q_t*) + *R*
      - 65,719
-     - 84
+     - 111
    * - Way held, *H*
      - The longest hold of a way by a tracker (*A_m*), an operation in
        flight (*A_h*) or a flushed line (*T* + *D* + 4): max of the three
      - 65,719
-     - 84
+     - 111
    * - Park round, *W*
      - A way or slot freed, the two event registers (2), and one retry of
        every eligible entry ahead of it, three cycles each (3 *P*):
        *H* + 2 + 3 *P*
      - 65,769
-     - 110
+     - 137
 
 A miss parked for a way retries at least once per park round. It parks again
 at most *K* times before it claims its set, and in the round after the claim no
@@ -1166,7 +1174,7 @@ last. The bound *B* is the longest of these paths:
 
 *B* = 2 + (*K* + 1) *W* + *W* + *A_m* + (*P* - 1) *W*
 
-which is 1,315,332 cycles (2.3 ms) at full size with *D* = 115 and 1,296
+which is 1,315,332 cycles (2.3 ms) at full size with *D* = 115 and 1,620
 cycles at the proof size. The terms are upper bounds, each taken at its worst, and a single
 operation meets far fewer of them. The bound of an operation that neither
 misses nor parks is *A_h*, and of a miss that is not parked *A_m*. The

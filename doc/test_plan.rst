@@ -867,7 +867,7 @@ would reach them.
    * - ``nfm_out_writer.sv:307``
      - A beat of an assembly register that neither ends an entry nor emits
        a write.
-   * - ``nfm_rcache_tag.sv:408``
+   * - ``nfm_rcache_tag.sv:414``
      - A flush step that finds lines still to flush but none ready, because
        every candidate line is held by a tracker or an operation in flight.
    * - ``nfm_csr_settings.sv:186``
@@ -1719,9 +1719,22 @@ one of its record, and every queued operation to arrive within 8,192 cycles.
 The record cache checker also requires every DRAM read and write address to
 equal the DRAM base plus 64 times the record of its tracker or write-back
 slot, because the addresses are added ahead and held per tracker and slot.
-Its arrival bound for a prompt DRAM was taken out with the bound of the proof
-(section 6.1). It never applied in the unit tests, whose DRAM answers after
-115 cycles. ``nfm_cmd_visibility_checker`` keeps a shadow of every slot written since
+It asserts the arrival bound of the microarchitecture (section 10.7 there)
+for one watched operation at a time, from the arbiter to ``nfm_exec``, with
+the sizes of its build and a DRAM answer time of 255 cycles, for as long as
+DRAM has taken every request at once and answered every read and write
+within 255 cycles since reset. The testbench DRAM answers reads after 115
+cycles and writes after 20 to 90, so the assertion is live in every top-level
+test and in the unit tests whose ready signals stay high. No test has fired
+it. The record cache unit tests ``test_hot_chain_beside_waiting_fill`` and
+``test_hot_set_miss_waits`` time every operation from the arbiter to
+``nfm_exec`` at the ports, compare the longest arrival with the bound written
+out in the test from the same formula and the longest DRAM answer seen, and
+report it. At full size they saw 303 cycles (the other fill waited 278
+cycles, the closure delay of 256 and the closed chain) and 54 cycles, and at
+the small size (4 ways, 16 trackers) 111 and 84 cycles, where the miss
+claimed its set for 8 cycles. Their bounds are 1,313,452 and 83,692 cycles for
+the DRAM answer of 21 cycles that they saw. ``nfm_cmd_visibility_checker`` keeps a shadow of every slot written since
 reset and checks each table write as the proof does, for all keys at full
 size, including ``a_no_dup_after_write`` at the last write of each command.
 It also keeps the open commands in dispatch order and requires that no exact

@@ -333,15 +333,27 @@ module nfm_rcache_track
     end
   end
 
-  // After a replay taken while T3 waits, the replay register holds until
-  // nfm_exec takes the T3 operation or T3 stops offering it. A chain's next
-  // operation then enters nfm_exec at most one operation behind the one
-  // before it, still within the forwarding of nfm_exec.
+  // After REPLAY_RUN replays taken while T3 waits, the replay register holds
+  // until nfm_exec takes the T3 operation or T3 stops offering it. A chain's
+  // next operation then enters nfm_exec at most one operation behind the one
+  // before it, still within the forwarding of nfm_exec, and the replay port
+  // keeps four turns in five, so a hot chain drains beside a busy T3.
+  localparam int unsigned REPLAY_RUN = 4;
+  localparam int unsigned RUN_W = $clog2(REPLAY_RUN);
+
+  logic [RUN_W-1:0] run_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       yield_q <= 1'b0;
+      run_q   <= '0;
     end else begin
-      yield_q <= data_track_wait && (yield_q || r1_take);
+      yield_q <= data_track_wait && (yield_q || (r1_take && (run_q == RUN_W'(REPLAY_RUN - 1))));
+      if (!data_track_wait || yield_q) begin
+        run_q <= '0;
+      end else if (r1_take) begin
+        run_q <= run_q + 1'b1;
+      end
     end
   end
 

@@ -152,22 +152,26 @@ module nfm_rcache_checker
   // ===========================================================================
 
   // Terms of the bound, in cycles: a hit, the replay ahead of a fill, a
-  // miss, the longest hold of a way and one park round, with Q = 6 cycles
-  // between two takes of one input of nfm_exec
+  // miss, the longest hold of a way and one park round. An operation holds
+  // E0 for at most three cycles, a replay waits for at most one T3 take and
+  // a T3 operation for at most four replay takes.
   function automatic int unsigned arrival_bound(input int unsigned trackers,
                                                 input int unsigned park, input int unsigned answer);
-    int unsigned turn;
+    int unsigned replay_turn;
+    int unsigned data_turn;
     int unsigned hit;
     int unsigned drain;
     int unsigned miss;
     int unsigned hold;
     int unsigned round;
-    turn  = 6;
-    hit   = 3 + 4 * turn;
-    drain = trackers * 2 * trackers * (2 + turn);
-    miss  = 2 + ((trackers + answer + 2 > 3 * turn) ? trackers + answer + 2 : 3 * turn) + drain;
-    hold  = (miss > hit) ? miss : hit;
-    hold  = (hold > trackers + answer + 4) ? hold : trackers + answer + 4;
+    replay_turn = 2 * 3;
+    data_turn = 5 * 3;
+    hit = 3 + 3 * data_turn + replay_turn;
+    drain = trackers * 2 * trackers * (2 + replay_turn);
+    miss        = 2 + ((trackers + answer + 2 > 3 * data_turn) ? trackers + answer + 2
+                                                               : 3 * data_turn) + drain;
+    hold = (miss > hit) ? miss : hit;
+    hold = (hold > trackers + answer + 4) ? hold : trackers + answer + 4;
     round = hold + 2 + 3 * park;
     return 2 + (PARK_CLAIM_RETRIES + 1) * round + round + miss + (park - 1) * round;
   endfunction
@@ -296,10 +300,21 @@ module nfm_rcache_checker
   assert property (tag_track_join_valid |-> !track_closed[tag_track_join_id])
   else $error("join of a closed chain");
 
-  // After a replay taken while T3 waits, T3 goes before the next replay
-  assert property (track_exec_valid && exec_track_ready && data_exec_valid |=>
-      !(track_exec_valid && exec_track_ready && data_exec_valid))
-  else $error("replay taken twice while T3 waited");
+  // While T3 offers an operation, the replay port takes at most four in a row
+  logic [3:0] replay_run_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      replay_run_q <= '0;
+    end else if (!data_exec_valid || exec_data_ready) begin
+      replay_run_q <= '0;
+    end else if (track_exec_valid && exec_track_ready && (replay_run_q != '1)) begin
+      replay_run_q <= replay_run_q + 1'b1;
+    end
+  end
+
+  assert property (replay_run_q <= 4'd4)
+  else $error("replay port took more than four turns while T3 waited");
 
   // A line evicted by a miss is read out before its fill writes it
   assert property (exec_write_valid && skid_valid && skid_item.victim_of_miss |->
