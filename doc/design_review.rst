@@ -680,10 +680,11 @@ the microarchitecture. The findings are listed below.
        one per three cycles against 0.5176 offered, so the flow would stay
        in the park and frames would be dropped for overload.
      - Chains close only once the fill at the head of the ready FIFO has
-       waited 2 x C cycles (256), until it is served. A chain joined by
+       waited 4 x C cycles (512), until it is served. A chain joined by
        packet updates drains by at least 0.28 operations per cycle (see
-       replay-turns-drain) and ends inside the delay. The replay term of the
-       bound grows to T x C x (2 + Q).
+       replay-turns-drain) and ends inside the delay for DRAM answer times
+       up to 270 cycles (see closure-delay-dram). The replay term of the
+       bound grows to T x C x (4 + Q).
      - Record cache ``test_hot_chain_beside_waiting_fill``, and the
        20,000-cycle ``HeavyFlows``, ``HotSetMixed`` and ``FullSetFlows``
        (``make targets``).
@@ -704,6 +705,20 @@ the microarchitecture. The findings are listed below.
        in a row while T3 waits, record cache unit tests, and the
        20,000-cycle runs of ``make targets``. No test runs a range beside a
        hot flow.
+   * - closure-delay-dram
+     - major
+     - With a 256-cycle delay, a flow at 0.5176 updates per cycle beside a
+       range that keeps T3 busy joins about 74 updates during a 140-cycle
+       DRAM answer, its chain drains at 0.28 per cycle and is still open
+       when the waiting fill reaches the delay, so the flow is parked as in
+       closed-chain-parks-flow. The margin of the delay depended on the DRAM
+       answer time, which the text did not say.
+     - The delay is 4 x C (512) cycles, which covers DRAM answer times up
+       to 270 cycles, above the 255 cycles that the checker allows. The
+       microarchitecture states the limit. The replay term becomes
+       T x C x (4 + Q) and B 1,643,012 cycles at full size.
+     - Reading of the microarchitecture. No test runs a slow DRAM with a
+       range beside a hot flow.
    * - park-free-waits-in-spec
      - minor
      - The specification gave 27 cycles for a hit and 951 for a miss with a

@@ -821,21 +821,23 @@ for the replay register. An operation that reaches the tag stage in the cycle
 the chain ends joins it or follows it, and never passes it. Operations on
 other records pass (hit under miss).
 
-Once the tracker at the head of the ready FIFO has waited 256 cycles (twice
-the chain entries), every chain whose fill has returned is closed to joins,
+Once the tracker at the head of the ready FIFO has waited 512 cycles (four
+times the chain entries), every chain whose fill has returned is closed to joins,
 until that tracker is served. An operation that would join a closed chain is
 parked until its tracker is freed, and every later operation of its record
 parks behind it (section 10.6). It then finds its record as a hit. While the
 chains are closed, the operations ahead of the waiting tracker at the replay
 port are fixed, and they are at most the chain entries in use. A hot record
 whose chain is joined as fast as it replays therefore holds a returned fill
-back by at most 256 cycles and the length of its chain. A chain joined by
+back by at most 512 cycles and the length of its chain. A chain joined by
 packet updates drains by at least 0.28 operations per cycle, because updates
 come at most 0.5176 per cycle and the replay port keeps at least four of
 every five takes of ``nfm_exec`` while T3 is busy (with command operations
-or timeout checks beside the updates, for example). A chain of 60 updates
-joined during one DRAM round trip therefore ends within about 215 cycles,
-inside the delay, and its record is not parked by the closure.
+or timeout checks beside the updates, for example). A chain holds the updates
+joined during one DRAM round trip, about 0.5176 (*D* + 3), and ends within
+about 1.85 (*D* + 3) cycles of its fill, inside the delay for a DRAM answer
+time *D* of up to 270 cycles (60 updates and about 215 cycles at 115), so
+its record is not parked by the closure.
 
 The replay port and T3 take turns at the input of ``nfm_exec``. After four
 replays taken while T3 has an operation waiting, the replay port holds its
@@ -1136,28 +1138,28 @@ from the stage plans of sections 10.1 to 10.3.
      - 54
    * - Replay, *R*
      - For each tracker ahead of a returned fill in the ready FIFO and for
-       its own, the closure delay (2 *C*) and then a closed chain of at most
-       *C* operations, *Q* each: *T* x *C* x (2 + *Q*)
-     - 65,536
-     - 64
+       its own, the closure delay (4 *C*) and then a closed chain of at most
+       *C* operations, *Q* each: *T* x *C* x (4 + *Q*)
+     - 81,920
+     - 80
    * - Miss, *A_m*
      - T0 and T1 (2), the read FIFO (*T* - 1), the AR handshake (1), *D*,
        the ready FIFO and the current tracker register (2), then *R*; or,
        when the dirty victim is read later, its read behind two items in the
        data stage (3 *Q_t*): 2 + max(*T* + *D* + 2, 3 *Q_t*) + *R*
-     - 65,719
-     - 111
+     - 82,103
+     - 127
    * - Way held, *H*
      - The longest hold of a way by a tracker (*A_m*), an operation in
        flight (*A_h*) or a flushed line (*T* + *D* + 4): max of the three
-     - 65,719
-     - 111
+     - 82,103
+     - 127
    * - Park round, *W*
      - A way or slot freed, the two event registers (2), and one retry of
        every eligible entry ahead of it, three cycles each (3 *P*):
        *H* + 2 + 3 *P*
-     - 65,769
-     - 137
+     - 82,153
+     - 153
 
 A miss parked for a way retries at least once per park round. It parks again
 at most *K* times before it claims its set, and in the round after the claim no
@@ -1174,7 +1176,7 @@ last. The bound *B* is the longest of these paths:
 
 *B* = 2 + (*K* + 1) *W* + *W* + *A_m* + (*P* - 1) *W*
 
-which is 1,315,332 cycles (2.3 ms) at full size with *D* = 115 and 1,620
+which is 1,643,012 cycles (2.9 ms) at full size with *D* = 115 and 1,812
 cycles at the proof size. The terms are upper bounds, each taken at its worst, and a single
 operation meets far fewer of them. The bound of an operation that neither
 misses nor parks is *A_h*, and of a miss that is not parked *A_m*. The

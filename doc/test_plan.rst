@@ -1240,9 +1240,11 @@ listed below.
        with dirty lines.
      - 2 sets, 2 ways, 2 trackers, 6 records.
    * - ``nfm_rcache_order`` response, response_cover
-     - An operation reaches ``nfm_exec`` at most 26 cycles after the
-       arbiter while DRAM answers within three cycles (fails).
-     - Bounded, 30 cycles, operations taken by step 3.
+     - An operation reaches ``nfm_exec`` at most 70 cycles after the
+       arbiter while DRAM answers within three cycles and an operation is
+       offered in every cycle (RESPONSE_VERDICT). An arrival of 26 cycles is
+       reached (response_cover).
+     - Bounded, 74 cycles, operations taken by step 3.
      - As bmc.
    * - ``nfm_cmd_visibility`` bmc, reach
      - A rule stays visible with its action through every table write until
@@ -1339,50 +1341,32 @@ that parks behind the write-back of its own record and then reaches
 
 An arrival bound is checked by two tasks of their own, in which DRAM answers
 every read and write one to three cycles after its address was taken. One
-cycle is the shortest that AXI allows. The ``response`` task asserts that the
-first marked operation reaches ``nfm_exec`` at most 26 cycles after it passed
-the arbiter, to a depth of 30 cycles. Only an operation taken by step 3 can
-fail within that depth, so the harness marks no later one. The task leaves
-out the order properties, which the ``bmc`` task proves, because with them
-``abc bmc3`` took over a minute for step 14 alone. The ``response_cover``
-task reaches an arrival that takes exactly 26 cycles.
+cycle is the shortest that AXI allows. The harness offers an operation in
+every cycle, because the lookup path can deliver one record update per cycle
+from a backlog, and timeout checks and command operations on any record. The
+microarchitecture bounds the arrival at this size at 1,812 cycles (section
+10.7 there, with *D* = 3). The ``response`` task asserts a tighter figure, that
+the first marked operation reaches ``nfm_exec`` at most 70 cycles after it
+passed the arbiter, to a depth of 74 cycles. Only an operation taken by step
+3 can fail within that depth, so the harness marks no later one. The task
+leaves out the order properties, which the ``bmc`` task proves, because with
+them ``abc bmc3`` took over a minute for step 14 alone. The
+``response_cover`` task reaches an arrival that takes exactly 26 cycles.
 
-The ``response`` task fails at step 28, and no bound holds for this harness.
-Neither the interface specification nor the microarchitecture bounds the
-time from the arbiter to ``nfm_exec``, and two waits of the record cache last
-as long as other traffic keeps them going:
+RESPONSE_RESULT
 
-- A tracker whose fill has returned waits in the ready FIFO until the chain
-  being replayed ends. Operations on the record of that chain can join it
-  as fast as it replays, at one per cycle, or more slowly while ``nfm_exec``
-  holds operations behind timeout checks and export-and-resets of the same
-  line.
-- A miss parked because every way of its set is held between tag check and
-  data write retries once in three cycles. It parks again while hits on the
-  other records of its set, which pass it, keep the ways held.
+Before the replay port served the chains in fill order with the closure, and
+before the turns and the set claim, the task failed with every bound tried
+(26, 40 and 56 cycles, at steps 28, 42 and 58). A returned fill waited in the
+ready FIFO while updates of one record joined the chain being replayed in
+every cycle, and a miss parked for a way retried and parked again while hits
+on the other records of its set kept both ways in flight. On the RTL with
+closure at once and strict turns, runs with bounds of 30 and 40 cycles failed
+at steps 33 and 43, where parked entries retried one at a time behind a
+claimed set, so the longest arrival at this size is above 40 cycles.
 
-The counterexample shows the first wait. A timeout check of record 2 is
-taken in step 2 and three of record 4 in steps 3 to 5, all in set 0. The
-first check of each record misses, and the other checks of record 4 join its
-chain. The fill of record 4 returns in step 7 and that of record 2 in step 8.
-Each timeout check holds the next operation of its line in E0 for two cycles,
-so the chain of record 4 replays slowly, and updates of record 4 join it
-until step 25. The chain ends in step 27, so the check of record 2 leaves the
-ready FIFO only in step 28 and has not reached ``nfm_exec`` 26 cycles after
-the arbiter took it. Runs of the same task with bounds of 40 and 56 cycles,
-44 and 60 cycles deep, failed at steps 42 and 58, with updates of one record
-joining its chain in every cycle. A run with DRAM answering after exactly one cycle, without
-timeout checks and flushes, and with operations on the records of one set
-only, showed the second wait. Its marked operation, an export that missed,
-retried seven times between steps 14 and 41 and found no free way each time.
-The harness offers an operation in every cycle, above the packet rate of the
-requirements, and timeout checks and command operations on any record, more
-freely than ``nfm_export`` and ``nfm_cmd`` do. The proof therefore does not
-show that the full design meets these waits at its own rates. The task stays
-in ``make formal-long`` and is listed as a known failure. The record cache
-checker still asserts a 26-cycle bound while DRAM has answered within three
-cycles since reset, and ``test_prompt_dram_response`` checks it with packet
-updates alone, at a quarter of the cycle rate.
+The record cache unit tests ``test_hot_chain_beside_waiting_fill`` and
+``test_hot_set_miss_waits`` come from these two counterexamples (section 6.4).
 
 6.2 Rule Visibility
 -------------------
@@ -1733,7 +1717,7 @@ out in the test from the same formula and the longest DRAM answer seen, and
 report it. At full size they saw 303 cycles (the other fill waited 278
 cycles, the closure delay of 256 and the closed chain) and 54 cycles, and at
 the small size (4 ways, 16 trackers) 111 and 84 cycles, where the miss
-claimed its set for 8 cycles. Their bounds are 1,313,452 and 83,692 cycles for
+claimed its set for 8 cycles. Their bounds are 1,313,452 and 83,812 cycles for
 the DRAM answer of 21 cycles that they saw. ``nfm_cmd_visibility_checker`` keeps a shadow of every slot written since
 reset and checks each table write as the proof does, for all keys at full
 size, including ``a_no_dup_after_write`` at the last write of each command.

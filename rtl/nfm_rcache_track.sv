@@ -388,7 +388,7 @@ module nfm_rcache_track
   // of the ready FIFO has waited CLOSE_DELAY cycles, until it is served. A
   // hot chain under packet traffic drains well within the delay, so its
   // updates keep joining, and one joined as fast as it replays is cut off.
-  localparam int unsigned CLOSE_DELAY = 2 * CHAIN_COUNT;
+  localparam int unsigned CLOSE_DELAY = 4 * CHAIN_COUNT;
   localparam int unsigned CLOSE_W = $clog2(CLOSE_DELAY + 1);
 
   logic [CLOSE_W-1:0] close_count_q;

@@ -167,7 +167,7 @@ module nfm_rcache_checker
     replay_turn = 2 * 3;
     data_turn = 5 * 3;
     hit = 3 + 3 * data_turn + replay_turn;
-    drain = trackers * 2 * trackers * (2 + replay_turn);
+    drain = trackers * 2 * trackers * (4 + replay_turn);
     miss        = 2 + ((trackers + answer + 2 > 3 * data_turn) ? trackers + answer + 2
                                                                : 3 * data_turn) + drain;
     hold = (miss > hit) ? miss : hit;
