@@ -1617,12 +1617,12 @@ checks of a record that has counted no packet since its last reset (section
 
 Every record operation reaches the record execution stage within a bounded
 time after the record arbiter takes it, while DRAM takes every request at once
-and answers within *D* cycles. At the full size the bound is 1,643,012 cycles
-(2.9 ms) for *D* = 115, and it grows by 20 cycles for each further cycle of
+and answers within *D* cycles. At the full size the bound is 2,298,372 cycles
+(4.0 ms) for *D* = 115, and it grows by 20 cycles for each further cycle of
 *D*. A command's completion, an export and a timeout check are late by at most
 that bound behind the record arbiter, whatever the packet traffic. An
-operation that hits without being parked waits at most 54 cycles, and a miss
-that is not parked at most 82,103 cycles for *D* = 115. The long waits need
+operation that hits without being parked waits at most 36 cycles, and a miss
+that is not parked at most 114,871 cycles for *D* = 115. The long waits need
 chains joined faster than packets arrive or misses parked for the ways of a
 full set (section 13.12).
 

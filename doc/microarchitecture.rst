@@ -821,7 +821,7 @@ for the replay register. An operation that reaches the tag stage in the cycle
 the chain ends joins it or follows it, and never passes it. Operations on
 other records pass (hit under miss).
 
-Once the tracker at the head of the ready FIFO has waited 512 cycles (four
+Once the tracker at the head of the ready FIFO has waited 1,024 cycles (eight
 times the chain entries), every chain whose fill has returned is closed to joins,
 until that tracker is served. An operation that would join a closed chain is
 parked until its tracker is freed, and every later operation of its record
@@ -829,17 +829,17 @@ parks behind it (section 10.6). It then finds its record as a hit. While the
 chains are closed, the operations ahead of the waiting tracker at the replay
 port are fixed, and they are at most the chain entries in use. A hot record
 whose chain is joined as fast as it replays therefore holds a returned fill
-back by at most 512 cycles and the length of its chain. A chain joined by
-packet updates drains by at least 0.28 operations per cycle, because updates
-come at most 0.5176 per cycle and the replay port keeps at least four of
-every five takes of ``nfm_exec`` while T3 is busy (with command operations
+back by at most 1,024 cycles and the length of its chain. A chain joined by
+packet updates drains by at least 0.149 operations per cycle, because updates
+come at most 0.5176 per cycle and the replay port keeps at least two of
+every three takes of ``nfm_exec`` while T3 is busy (with command operations
 or timeout checks beside the updates, for example). A chain holds the updates
 joined during one DRAM round trip, about 0.5176 (*D* + 3), and ends within
-about 1.85 (*D* + 3) cycles of its fill, inside the delay for a DRAM answer
-time *D* of up to 270 cycles (60 updates and about 215 cycles at 115), so
+about 3.5 (*D* + 3) cycles of its fill, inside the delay for a DRAM answer
+time *D* of up to 290 cycles (60 updates and about 410 cycles at 115), so
 its record is not parked by the closure.
 
-The replay port and T3 take turns at the input of ``nfm_exec``. After four
+The replay port and T3 take turns at the input of ``nfm_exec``. After two
 replays taken while T3 has an operation waiting, the replay port holds its
 next operation back until ``nfm_exec`` takes the one from T3, or until T3 has
 none to offer. Two operations of one chain are therefore separated by at most
@@ -880,7 +880,7 @@ its beat 115 cycles after the handshake.
 A tracker is therefore busy for 119 cycles, the round trip plus 4, against
 the 123 cycles that 64 trackers allow at 0.5176 misses per cycle, and 64
 trackers serve 0.538 misses per cycle. Each further operation in the chain
-adds one cycle, and one more for every four while T3 also has operations for
+adds one cycle, and one more for every two while T3 also has operations for
 ``nfm_exec``. A read goes through the read FIFO only while the AR register
 still holds an earlier read. The replay register holds the line of its
 operation until ``nfm_exec`` takes it, and the tag stage counts that line as
@@ -1113,13 +1113,13 @@ uses the terms listed below.
      - 6
    * - *Q_t*
      - Cycles from one take of T3 to its next while it has an operation, at
-       most four replay takes between them: 5 x 3
-     - 15
-     - 15
+       most two replay takes between them: 3 x 3
+     - 9
+     - 9
 
 *Q* and *Q_t* hold because an operation stays in E0 for at most three cycles
 (one, and two more behind a reset of its line in E1 or E2), and the replay
-port gives T3 a turn after four replays. The bound is built from the waits below, each counted cycle by cycle
+port gives T3 a turn after two replays. The bound is built from the waits below, each counted cycle by cycle
 from the stage plans of sections 10.1 to 10.3.
 
 .. list-table::
@@ -1134,32 +1134,32 @@ from the stage plans of sections 10.1 to 10.3.
      - T0 and T1 (2), the data stage entry (1), the two items ahead in T2 and
        T3 and its own turn (3 *Q_t*), and a chain end that it follows (*Q*):
        3 + 3 *Q_t* + *Q*
-     - 54
-     - 54
+     - 36
+     - 36
    * - Replay, *R*
      - For each tracker ahead of a returned fill in the ready FIFO and for
-       its own, the closure delay (4 *C*) and then a closed chain of at most
-       *C* operations, *Q* each: *T* x *C* x (4 + *Q*)
-     - 81,920
-     - 80
+       its own, the closure delay (8 *C*) and then a closed chain of at most
+       *C* operations, *Q* each: *T* x *C* x (8 + *Q*)
+     - 114,688
+     - 112
    * - Miss, *A_m*
      - T0 and T1 (2), the read FIFO (*T* - 1), the AR handshake (1), *D*,
        the ready FIFO and the current tracker register (2), then *R*; or,
        when the dirty victim is read later, its read behind two items in the
        data stage (3 *Q_t*): 2 + max(*T* + *D* + 2, 3 *Q_t*) + *R*
-     - 82,103
-     - 127
+     - 114,871
+     - 141
    * - Way held, *H*
      - The longest hold of a way by a tracker (*A_m*), an operation in
        flight (*A_h*) or a flushed line (*T* + *D* + 4): max of the three
-     - 82,103
-     - 127
+     - 114,871
+     - 141
    * - Park round, *W*
      - A way or slot freed, the two event registers (2), and one retry of
        every eligible entry ahead of it, three cycles each (3 *P*):
        *H* + 2 + 3 *P*
-     - 82,153
-     - 153
+     - 114,921
+     - 167
 
 A miss parked for a way retries at least once per park round. It parks again
 at most *K* times before it claims its set, and in the round after the claim no
@@ -1176,7 +1176,7 @@ last. The bound *B* is the longest of these paths:
 
 *B* = 2 + (*K* + 1) *W* + *W* + *A_m* + (*P* - 1) *W*
 
-which is 1,643,012 cycles (2.9 ms) at full size with *D* = 115 and 1,812
+which is 2,298,372 cycles (4.0 ms) at full size with *D* = 115 and 1,980
 cycles at the proof size. The terms are upper bounds, each taken at its worst, and a single
 operation meets far fewer of them. The bound of an operation that neither
 misses nor parks is *A_h*, and of a miss that is not parked *A_m*. The

@@ -1344,7 +1344,7 @@ every read and write one to three cycles after its address was taken. One
 cycle is the shortest that AXI allows. The harness offers an operation in
 every cycle, because the lookup path can deliver one record update per cycle
 from a backlog, and timeout checks and command operations on any record. The
-microarchitecture bounds the arrival at this size at 1,812 cycles (section
+microarchitecture bounds the arrival at this size at 1,980 cycles (section
 10.7 there, with *D* = 3). The ``response`` task asserts a tighter figure, that
 the first marked operation reaches ``nfm_exec`` at most 70 cycles after it
 passed the arbiter, to a depth of 74 cycles. Only an operation taken by step

@@ -13,7 +13,7 @@
 # response: bounded model check, 74 cycles deep, that an operation taken by
 # the arbiter reaches nfm_exec within 70 cycles while DRAM answers every
 # request 1 to 3 cycles after its address and an operation is offered in
-# every cycle. The microarchitecture bounds it at 1,812 cycles at this size.
+# every cycle. The microarchitecture bounds it at 1,980 cycles at this size.
 # Only an operation taken by step 3 can fail within the depth, so the harness
 # marks no later one. Order and single arrival are left to the bmc task,
 # because with them abc bmc3 took over a minute for step 14 alone.

@@ -337,8 +337,8 @@ module nfm_rcache_track
   // until nfm_exec takes the T3 operation or T3 stops offering it. A chain's
   // next operation then enters nfm_exec at most one operation behind the one
   // before it, still within the forwarding of nfm_exec, and the replay port
-  // keeps four turns in five, so a hot chain drains beside a busy T3.
-  localparam int unsigned REPLAY_RUN = 4;
+  // keeps two turns in three, so a hot chain drains beside a busy T3.
+  localparam int unsigned REPLAY_RUN = 2;
   localparam int unsigned RUN_W = $clog2(REPLAY_RUN);
 
   logic [RUN_W-1:0] run_q;
@@ -388,7 +388,7 @@ module nfm_rcache_track
   // of the ready FIFO has waited CLOSE_DELAY cycles, until it is served. A
   // hot chain under packet traffic drains well within the delay, so its
   // updates keep joining, and one joined as fast as it replays is cut off.
-  localparam int unsigned CLOSE_DELAY = 4 * CHAIN_COUNT;
+  localparam int unsigned CLOSE_DELAY = 8 * CHAIN_COUNT;
   localparam int unsigned CLOSE_W = $clog2(CLOSE_DELAY + 1);
 
   logic [CLOSE_W-1:0] close_count_q;

@@ -154,7 +154,7 @@ module nfm_rcache_checker
   // Terms of the bound, in cycles: a hit, the replay ahead of a fill, a
   // miss, the longest hold of a way and one park round. An operation holds
   // E0 for at most three cycles, a replay waits for at most one T3 take and
-  // a T3 operation for at most four replay takes.
+  // a T3 operation for at most two replay takes.
   function automatic int unsigned arrival_bound(input int unsigned trackers,
                                                 input int unsigned park, input int unsigned answer);
     int unsigned replay_turn;
@@ -165,9 +165,9 @@ module nfm_rcache_checker
     int unsigned hold;
     int unsigned round;
     replay_turn = 2 * 3;
-    data_turn = 5 * 3;
+    data_turn = 3 * 3;
     hit = 3 + 3 * data_turn + replay_turn;
-    drain = trackers * 2 * trackers * (4 + replay_turn);
+    drain = trackers * 2 * trackers * (8 + replay_turn);
     miss        = 2 + ((trackers + answer + 2 > 3 * data_turn) ? trackers + answer + 2
                                                                : 3 * data_turn) + drain;
     hold = (miss > hit) ? miss : hit;
@@ -300,7 +300,7 @@ module nfm_rcache_checker
   assert property (tag_track_join_valid |-> !track_closed[tag_track_join_id])
   else $error("join of a closed chain");
 
-  // While T3 offers an operation, the replay port takes at most four in a row
+  // While T3 offers an operation, the replay port takes at most two in a row
   logic [3:0] replay_run_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -313,8 +313,8 @@ module nfm_rcache_checker
     end
   end
 
-  assert property (replay_run_q <= 4'd4)
-  else $error("replay port took more than four turns while T3 waited");
+  assert property (replay_run_q <= 4'd2)
+  else $error("replay port took more than two turns while T3 waited");
 
   // A line evicted by a miss is read out before its fill writes it
   assert property (exec_write_valid && skid_valid && skid_item.victim_of_miss |->

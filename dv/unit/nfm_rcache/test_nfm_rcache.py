@@ -539,11 +539,11 @@ async def test_prompt_dram_response(dut):
 # Arrival bound
 # =============================================================================
 
-def arrival_bound(trackers, park, answer, retries=2, replay_turn=6, data_turn=15):
+def arrival_bound(trackers, park, answer, retries=2, replay_turn=6, data_turn=9):
     """The arrival bound of the microarchitecture, from the arbiter's take to
     nfm_exec, for a DRAM that answers within *answer* cycles."""
     hit = 3 + 3 * data_turn + replay_turn
-    drain = trackers * 2 * trackers * (4 + replay_turn)
+    drain = trackers * 2 * trackers * (8 + replay_turn)
     miss = 2 + max(trackers + answer + 2, 3 * data_turn) + drain
     hold = max(miss, hit, trackers + answer + 4)
     round_ = hold + 2 + 3 * park
