@@ -680,11 +680,11 @@ the microarchitecture. The findings are listed below.
        one per three cycles against 0.5176 offered, so the flow would stay
        in the park and frames would be dropped for overload.
      - Chains close only once the fill at the head of the ready FIFO has
-       waited 4 x C cycles (512), until it is served. A chain joined by
-       packet updates drains by at least 0.28 operations per cycle (see
+       waited 8 x C cycles (1,024), until it is served. A chain joined by
+       packet updates drains by at least 0.149 operations per cycle (see
        replay-turns-drain) and ends inside the delay for DRAM answer times
-       up to 270 cycles (see closure-delay-dram). The replay term of the
-       bound grows to T x C x (4 + Q).
+       up to 290 cycles (see closure-delay-dram). The replay term of the
+       bound grows to T x C x (8 + Q).
      - Record cache ``test_hot_chain_beside_waiting_fill``, and the
        20,000-cycle ``HeavyFlows``, ``HotSetMixed`` and ``FullSetFlows``
        (``make targets``).
@@ -695,13 +695,15 @@ the microarchitecture. The findings are listed below.
        replay port drained the flow's chain at 0.1 per cycle, the closure
        cut it after 256 cycles and the flow stayed in the park at one update
        per three cycles, dropping frames for overload.
-     - The replay port gives T3 a turn only after four replays taken while
-       T3 waits, so it keeps at least four takes in five and a chain of
-       packet updates drains by at least 0.28 per cycle. At most one T3
+     - The replay port gives T3 a turn only after two replays taken while
+       T3 waits, so it keeps at least two takes in three and a chain of
+       packet updates drains by at least 0.149 per cycle. At most one T3
        operation still comes between two of a chain. A T3 operation waits
-       for at most four replays (*Q_t* = 15), and the hit bound becomes 54
-       cycles.
-     - Checker assertion that the replay port takes at most four operations
+       for at most two replays (*Q_t* = 9), and the hit bound becomes 36
+       cycles. A first fix with four replays per turn kept hits of a full
+       set waiting longer in T3, and ``FullSetFlows`` dropped 6,868 frames
+       against its 6,789, so two were taken (6,658 in a run of that form).
+     - Checker assertion that the replay port takes at most two operations
        in a row while T3 waits, record cache unit tests, and the
        20,000-cycle runs of ``make targets``. No test runs a range beside a
        hot flow.
@@ -713,10 +715,10 @@ the microarchitecture. The findings are listed below.
        when the waiting fill reaches the delay, so the flow is parked as in
        closed-chain-parks-flow. The margin of the delay depended on the DRAM
        answer time, which the text did not say.
-     - The delay is 4 x C (512) cycles, which covers DRAM answer times up
-       to 270 cycles, above the 255 cycles that the checker allows. The
+     - The delay is 8 x C (1,024) cycles, which covers DRAM answer times up
+       to 290 cycles, above the 255 cycles that the checker allows. The
        microarchitecture states the limit. The replay term becomes
-       T x C x (4 + Q) and B 1,643,012 cycles at full size.
+       T x C x (8 + Q) and B 2,298,372 cycles at full size.
      - Reading of the microarchitecture. No test runs a slow DRAM with a
        range beside a hot flow.
    * - park-free-waits-in-spec

@@ -1714,11 +1714,11 @@ it. The record cache unit tests ``test_hot_chain_beside_waiting_fill`` and
 ``test_hot_set_miss_waits`` time every operation from the arbiter to
 ``nfm_exec`` at the ports, compare the longest arrival with the bound written
 out in the test from the same formula and the longest DRAM answer seen, and
-report it. At full size they saw 303 cycles (the other fill waited 278
-cycles, the closure delay of 256 and the closed chain) and 54 cycles, and at
-the small size (4 ways, 16 trackers) 111 and 84 cycles, where the miss
-claimed its set for 8 cycles. Their bounds are 1,313,452 and 83,812 cycles for
-the DRAM answer of 21 cycles that they saw. ``nfm_cmd_visibility_checker`` keeps a shadow of every slot written since
+report it. At full size they saw 1,071 cycles (the other fill waited 1,046
+cycles, the closure delay of 1,024 and the closed chain) and 54 cycles, and
+at the small size (4 ways, 16 trackers) 303 and 84 cycles, where the miss
+claimed its set for 8 cycles. Their bounds are 2,296,492 and 145,132 cycles
+for the DRAM answer of 21 cycles that they saw. ``nfm_cmd_visibility_checker`` keeps a shadow of every slot written since
 reset and checks each table write as the proof does, for all keys at full
 size, including ``a_no_dup_after_write`` at the last write of each command.
 It also keeps the open commands in dispatch order and requires that no exact

@@ -137,7 +137,7 @@ Every unit below is in `nfm_top` and runs in the top-level tests.
 | `nfm_pbuf` | 2,048 cells of 256 bytes in eight 1R1W banks, writers kept in different banks by a choice searched on flops, one cell link RAM, chained reads at one beat per cycle, trimming, frees from four sources into per-bank bitmaps |
 | `nfm_exact`, `nfm_wild` | Lookup arbiter with packets first and a 32-slot age limit, four H3-hashed ways of 10,240 entries, 8-entry stash, 64 ternary rules, one read point that also reports the newest rule mark, dispatch |
 | `nfm_cmd` | Command ring fetch after the exact table clear, every opcode, a rule mark request per fetched command with every table write held until its mark has passed the read point, duplicate check, four parallel cuckoo walks up to the depth setting, candidate reads brought up to date from a log of the last 16 writes, re-plan check of each search set against the writes made after its own read, rule commands committed by rule (ring order per rule), adds into a full candidate set placed in the stash at once and moved into the ways in the background, two moves at a time, each giving up its slot to a waiting command, move count in add completions, record ranges and flushes issued beside rule commands and paced while packet updates back up, fence |
-| `nfm_rcache`, `nfm_exec` | Record FIFO and arbiter (packet updates take trackers without a reserve, other sources wait while fewer than four are free, with one aged operation passed every 256 cycles), 1,024 x 8 tags in a two-stage tag pipeline (set state formed in T0, tag compare and a short action choice in T1, which never waits), 8,192-line 1R1W data array, 64 miss trackers with wait chains and a replay port (DRAM read issued from the tag stage, its address added a cycle ahead and held per tracker, tracker free at the pop of its last chained operation, 119 cycles for a chain of one), 16 parked operations for stalled sets, busy resources and records, write-back buffer, flush walker, DRAM master; NetFlow, NetFlow Extended, TCP flag counters and inter-arrival times with forwarding, export, export-and-reset, invalidate and timeouts that skip records with no packet since their reset |
+| `nfm_rcache`, `nfm_exec` | Record FIFO and arbiter (packet updates take trackers without a reserve, other sources wait while fewer than four are free, with one aged operation passed every 256 cycles), 1,024 x 8 tags in a two-stage tag pipeline (set state formed in T0, tag compare and a short action choice in T1, which never waits), 8,192-line 1R1W data array, 64 miss trackers with wait chains and a replay port (DRAM read issued from the tag stage, its address added a cycle ahead and held per tracker, tracker free at the pop of its last chained operation, 119 cycles for a chain of one, fills served in the order they return, chains closed to joins once a waiting fill has waited 1,024 cycles, a turn for the data stage after two replays), 16 parked operations for stalled sets, busy resources and records, with a set claimed by a miss that has retried twice without a way, write-back buffer, flush walker, DRAM master; NetFlow, NetFlow Extended, TCP flag counters and inter-arrival times with forwarding, export, export-and-reset, invalidate and timeouts that skip records with no packet since their reset |
 | `nfm_export` | Timeout scan over the configured record range, each check issued with an entry queue slot reserved |
 | `nfm_out` | Register slice on the buffer read data, 17 rings, entries packed on 16-byte boundaries through assembly registers, a 128-entry queue whose export slots are reserved at issue, so that export claims never wait and are refused only by a full or disabled ring, four queue slots kept from deliveries, a frame read queue as deep as the delivery slots, ring-full drops, bursts within 4 KB with completion bursts queued apart and written ahead of ring bursts, tails and interrupts on B responses |
 | `nfm_csr` | AXI4-Lite registers, shadow settings and commit, 64 counters of 64 bits, ring and command-ring registers, interrupts and errors |
@@ -556,10 +556,17 @@ reason, and a listed test that passes as an XPASS.
     of 369,955 cycles held 9,589 cycles of that wait. From a doorbell after
     the clear it takes 360,380 cycles, within the 368,136 cycles of the run
     before the export reservations.
-23. The record cache checker asserts an arrival bound of 26 cycles from the
-    arbiter to `nfm_exec` in simulation, a bound that known issue 11 shows
-    the design does not have under offers in every cycle. No test has fired
-    it. The specification gives no bound for that path.
+23. The record cache checker asserts the arrival bound of the
+    microarchitecture (2,301,172 cycles at full size for its DRAM answer
+    limit of 255 cycles) from the arbiter to `nfm_exec`, in every simulation
+    in which DRAM takes every request at once and answers within 255 cycles.
+    No test has fired it. The bound is far above what the tests see: the
+    longest arrival in the record cache unit tests is 1,071 cycles
+    (`test_hot_chain_beside_waiting_fill`, where a chain joined in every
+    cycle keeps another fill waiting until the 1,024-cycle closure delay
+    ends it). No test runs a record range beside a hot flow, or a DRAM
+    slower than 115 cycles with one, where the closure delay is meant to
+    keep the flow out of the park.
 24. The testbench DRAM model answers reads in order and never holds its
     ready signals low, except in `DramFillsOutOfOrder`, which reorders read
     data in its own file. The unit testbenches read and write ports through
