@@ -274,7 +274,7 @@ The pipeline model also leaves out the following:
 - the two 32-bit halves of nfm_exec,
 - the hold of an operation in the first nfm_exec stage behind an export-and-reset or timeout check of its line, because the model applies every result in E1 and has no late reset decision,
 - the forwarding of nfm_exec stages E1 to E4 of the RTL, for which the data array read of a chain's later operations stands here,
-- the four replays that the RTL replay port takes before X's turn. The model gives X a turn after every replay, which puts the same single operation from X between two operations of a chain,
+- the two replays that the RTL replay port takes before X's turn. The model gives X a turn after every replay, which puts the same single operation from X between two operations of a chain,
 - the closure of chains whose fills have returned, which needs a second tracker, and its delay,
 - progress. The turns at E1, the closure and the set claim bound the waits of the record path, which the models do not check, because their properties are safety properties and the deadlock check lets the sources stop. The models check that these rules keep order and data. The bound is proved by the arrival task of the record order proof and asserted by the record cache checker.
 
