@@ -752,7 +752,9 @@ the same set, which read the old state in T0. The victim is chosen by
 pseudo-LRU among ways with no tracker and no operation between tag check and
 data write.
 
-T0 and T1 advance in every cycle, and T1 never waits. The T1 decision uses
+The line state and the T0 view of the set are held in ``nfm_rcache_tag_view``,
+and the T0 load, the tag RAM and the T1 decision in ``nfm_rcache_tag``. T0 and
+T1 advance in every cycle, and T1 never waits. The T1 decision uses
 the tag RAM word and registers loaded in T0, so its logic is the tag compare,
 the victim choice and a short choice of action. Everything that does not
 depend on the tag compare is formed in T0 from flops and registered: the valid

@@ -998,7 +998,7 @@ release are listed below.
      - 9,768 frames, every entry checked, no overload drop.
      - No overload drop.
    * - ``FullSetFlows``, 20,000 cycles
-     - 10,350 frames on 16 records of one set, 3,561 aggregated, 6,789
+     - 10,350 frames on 16 records of one set, 3,692 aggregated, 6,658
        overload drops, every record consistent, fence and flush complete.
      - No stop of the record path. The rate is not a target.
    * - ``HotSetMixed``, 20,000 cycles

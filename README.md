@@ -165,7 +165,7 @@ The requirement figures are listed below.
 | Whole delivery of 64-byte and 69-byte wire frames on both ports | no drop | 0 drops at 20,000 cycles, 10,350 and 9,768 frames, every entry checked | final | `make test` (`WholeDelivery64`, `WholeDelivery69`), `make targets` |
 | Sixteen heavy flows at line rate | no drop | 10,350 frames on 16 records, 0 drops | final | `make targets` (`HeavyFlows`) |
 | Sixteen flows on one cache set at a tenth of line rate among all-miss traffic | no drop of other flows | 0 of 10,350 frames dropped, 0 records differing (`HotSetMixed`) | final | `make targets` |
-| Sixteen flows on one cache set at line rate | no drop | **missed**: 6,789 of 10,350 frames dropped for overload, records correct (`FullSetFlows`, known issue 8) | final | `make targets` |
+| Sixteen flows on one cache set at line rate | no drop | **missed**: 6,658 of 10,350 frames dropped for overload, records correct (`FullSetFlows`, known issue 8) | final | `make targets` |
 | Slow host during exports: host takes one write beat in four, all-miss traffic, timeout burst over 4,096 records and an export-and-reset of 1,024, 20,000 cycles | 0 drops, every export checked | 0 of 10,350 frames dropped, 4,096 timeout exports done by cycle 46,285 with 4,735 retries, the export-and-reset completed with ring full after 407 and its second pass sent all 1,024 (`SlowHostExports`) | final | `make targets` |
 | Host write channel stalled for 1,000 cycles during a timeout burst and a command export, all-miss traffic | 0 drops | 0 of 2,070 frames dropped (`HostWriteStall`) | final | `make test` |
 | Adds and deletes every 16 cycles at 85 % load with the stash full at the start, 20,000 cycles | every completion in its bound, failures under 1 % | `StashChurn`: 34,620 rules (84.5 %), the eight opening adds in the stash, 1,250 updates at one per 16.0 cycles, 527 adds, 0 insertion failures, 0 overload drops, 395 stash placements and 263 keys moved out, latency at most 43 cycles, worst margin 21, 0 late. `StashChurnBounds`: 34,596 rules, all eight stash entries shown held by two completions (the last 197 cycles into the churn), 1,250 updates at one per 16.0 cycles, 515 adds, 0 insertion failures, 388 stash placements and 257 keys moved out, 1,254 rule completions after the fill checked against their bounds, worst margin 21, 0 late; at most 4 entries shown held from 1,000 to 18,000 cycles, 6 after that | final | `make targets` (`StashChurn`, `StashChurnBounds`) |
@@ -416,7 +416,7 @@ reason, and a listed test that passes as an XPASS.
    2.53), and in the 20,000-cycle `StashChurn` run 0 to 4 entries are
    known held after the first 2,000 cycles.
 8. Sixteen flows on one cache set at line rate lose frames for overload
-   (`FullSetFlows`, 6,789 of 10,350 frames), because misses on the set wait
+   (`FullSetFlows`, 6,658 of 10,350 frames), because misses on the set wait
    for its ways. Records stay correct.
 9. While trackers or write-back slots are short (fewer than four free),
    command operations, timeout checks and flush steps pass the record
