@@ -1651,23 +1651,23 @@ and 788 s of wall time, and one of ``response`` 17 s and 20 s.
    * - ``nfm_rcache_order`` bmc
      - 16 cycles
      - PASS
-     - 291 s
-     - 372 s
+     - 149 s
+     - 171 s
    * - ``nfm_rcache_order`` cover
      - 16 cycles
      - PASS, 6 covers
-     - 36 s
-     - 40 s
+     - 17 s
+     - 17 s
    * - ``nfm_rcache_order`` cover_writeback
      - 20 cycles
      - PASS, reached in step 13
-     - 9 s
-     - 17 s
+     - 4 s
+     - 5 s
    * - ``nfm_rcache_order`` response_cover
      - 31 cycles
-     - PASS, bound of 26 cycles reached in step 28
-     - 37 s
-     - 40 s
+     - PASS, an arrival of 26 cycles reached in step 28
+     - 21 s
+     - 27 s
    * - ``nfm_rcache_order`` response (``make formal-long``)
      - 30 cycles
      - FAIL at step 28 (known failure)
