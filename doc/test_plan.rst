@@ -867,7 +867,7 @@ would reach them.
    * - ``nfm_out_writer.sv:307``
      - A beat of an assembly register that neither ends an entry nor emits
        a write.
-   * - ``nfm_rcache_tag.sv:414``
+   * - ``nfm_rcache_tag.sv:411``
      - A flush step that finds lines still to flush but none ready, because
        every candidate line is held by a tracker or an operation in flight.
    * - ``nfm_csr_settings.sv:186``
