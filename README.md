@@ -181,7 +181,7 @@ Coverage, proofs and mutants are listed below.
 | Re-plan write log (`nfm_cmd_write_log`) | proof | unbounded (k-induction, 20 steps), pass | `make formal` |
 | Rule visibility against an abstract table (`nfm_cmd_visibility`), 2 stash entries, 2 to 4 slots per way, 3- and 4-bit keys | proof | bounded, pass: 10 cycles for the first table writes of any exact command, 18 cycles for every write of a one-move path from a full stash, 12 cycles for a background stash move into a free slot, 24 cycles for every write of a two-move path (cuckoo depth 2, table without stalls; 4 slots per way and 4-bit keys in `make formal-long`, pass in 647 s and 742 s of processor time in two runs) | `make formal`, `make formal-long` |
 | Per-record order into `nfm_exec` (`nfm_rcache_order`), 2 sets x 2 ways x 2 trackers, from any cache contents with dirty lines | proof | bounded, 16 cycles, pass (337 s of processor time in the four-core CI run of the final RTL); order and at most one arrival per operation through write-backs; a miss parked behind the write-back of its own record reaches `nfm_exec` in a 14-step trace (`cover_writeback`); an arrival of exactly 26 cycles is reached (`response_cover`); the 26-cycle arrival bound **fails** at step 28 of 30 (`response`, 17 s and 23 s of processor time in two runs of the previous RTL and 20 s on the final RTL, known issue 11), and no bound holds at this size while other traffic goes on | `make formal`, `make formal-long` |
-| Mutants | 60 drawn, each caught or proved equivalent, at most two waived | 59 caught, 1 proved equivalent (row 30), on the final RTL. Rows 17, 18, 26, 44 to 49, 51, 53 and 55 were moved to the lines that this release's changes of the record cache and `nfm_out` gave their text, and each is caught there. Rows 22, 26, 34, 44 and 48 name the test case that catches them, so each runs that case alone | `make mutants` |
+| Mutants | 60 drawn, each caught or proved equivalent, at most two waived | 59 caught, 1 proved equivalent (row 30), on the final RTL. Rows 17, 18, 26, 44 to 49, 51, 53 and 55 were moved to the lines that this release's changes of the record cache and `nfm_out` gave their text, and each is caught there. Rows 22, 26, 34, 44 and 48 name the test case that catches them, so each runs that case alone. With the record cache arrival change, rows 27 to 30, 42, 43 and 45 to 50 moved with their text, rows 47 to 49 into `nfm_rcache_tag_view.sv`; the 16 rows of `nfm_rcache` and `nfm_exec` were run again on its final RTL (15 caught, row 30 proved equivalent again with 14,598 equivalence cells), and the rows of the other units were not run again | `make mutants` |
 
 The coverage, proof and mutant figures come from runs of `make test`,
 `make coverage`, `make formal` and `make mutants` on the final RTL of this
