@@ -1184,8 +1184,9 @@ operation meets far fewer of them. The bound of an operation that neither
 misses nor parks is *A_h*, and of a miss that is not parked *A_m*. The
 record cache checker asserts *B* in every simulation, with *D* the longest
 answer time that DRAM may take before the check is switched off (255 cycles),
-and the arrival task of the record order proof checks a tighter figure at the
-proof size, given with its depth in the test plan.
+and the arrival task of the record order proof asserts a tighter figure at
+the proof size. The test plan gives its depth and its result, which was not
+decided on this RTL.
 
 
 11 Record Execution

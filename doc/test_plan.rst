@@ -1242,7 +1242,7 @@ listed below.
    * - ``nfm_rcache_order`` response, response_cover
      - An operation reaches ``nfm_exec`` at most 70 cycles after the
        arbiter while DRAM answers within three cycles and an operation is
-       offered in every cycle (RESPONSE_VERDICT). An arrival of 26 cycles is
+       offered in every cycle (undecided). An arrival of 26 cycles is
        reached (response_cover).
      - Bounded, 74 cycles, operations taken by step 3.
      - As bmc.
@@ -1353,7 +1353,14 @@ leaves out the order properties, which the ``bmc`` task proves, because with
 them ``abc bmc3`` took over a minute for step 14 alone. The
 ``response_cover`` task reaches an arrival that takes exactly 26 cycles.
 
-RESPONSE_RESULT
+The ``response`` task was not decided on the final RTL. Its ``abc bmc3``
+run found no failure in steps 0 to 72 and was stopped after 47 minutes, 46 of
+them on step 73, at a machine load of 8 to 24. An ``abc pdr`` run of the same
+property was stopped after 28 minutes at frame 23. An undecided task is a
+failure, so the task stays in ``make formal-long`` and is listed as a known
+failure, and the bound of the microarchitecture is not proved at this size.
+The unit tests and the checker assertion of section 6.4 check it in
+simulation only.
 
 Before the replay port served the chains in fill order with the closure, and
 before the turns and the set claim, the task failed with every bound tried
@@ -1568,11 +1575,11 @@ SymbiYosys command of ``formal/run.sh``. The wall limit of ``make formal`` is
 now 30 minutes, and a task is placed in ``make formal-long`` by its processor
 time. The processor time is the one SymbiYosys reports. The rows of the
 two long tasks come from ``make formal-long JOBS=2`` on the final RTL at a
-load of 13 to 25, and the other four rows of ``nfm_rcache_order`` from runs
-of each task alone with the SymbiYosys command of ``formal/run.sh`` on the
-same machine, after the arrival tasks of the record order harness were
-changed. An earlier run of ``path_wide`` alone took 647 s of processor time
-and 788 s of wall time, and one of ``response`` 17 s and 20 s.
+load of 13 to 25, except ``response``, and the five rows of
+``nfm_rcache_order`` from runs of each task alone with the SymbiYosys command
+of ``formal/run.sh`` on the final RTL of the record cache, at a machine load of
+8 to 24. An earlier run of ``path_wide`` alone took 647 s of processor time
+and 788 s of wall time.
 
 .. list-table::
    :header-rows: 1
@@ -1669,10 +1676,10 @@ and 788 s of wall time, and one of ``response`` 17 s and 20 s.
      - 21 s
      - 27 s
    * - ``nfm_rcache_order`` response (``make formal-long``)
-     - 30 cycles
-     - FAIL at step 28 (known failure)
-     - 23 s
-     - 40 s
+     - 74 cycles
+     - undecided, stopped on step 73 (known failure)
+     - 2,762 s
+     - 2,837 s
 
 The earlier version of the visibility proof was run on the merged engine
 before the rework. Its 9-cycle ``bmc`` task passed in 136 s but holds no

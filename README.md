@@ -180,7 +180,7 @@ Coverage, proofs and mutants are listed below.
 | Cuckoo path (`nfm_cmd_path`) | proof | bounded, 12 cycles, pass | `make formal` |
 | Re-plan write log (`nfm_cmd_write_log`) | proof | unbounded (k-induction, 20 steps), pass | `make formal` |
 | Rule visibility against an abstract table (`nfm_cmd_visibility`), 2 stash entries, 2 to 4 slots per way, 3- and 4-bit keys | proof | bounded, pass: 10 cycles for the first table writes of any exact command, 18 cycles for every write of a one-move path from a full stash, 12 cycles for a background stash move into a free slot, 24 cycles for every write of a two-move path (cuckoo depth 2, table without stalls; 4 slots per way and 4-bit keys in `make formal-long`, pass in 647 s and 742 s of processor time in two runs) | `make formal`, `make formal-long` |
-| Per-record order into `nfm_exec` (`nfm_rcache_order`), 2 sets x 2 ways x 2 trackers, from any cache contents with dirty lines | proof | bounded, 16 cycles, pass (337 s of processor time in the four-core CI run of the final RTL); order and at most one arrival per operation through write-backs; a miss parked behind the write-back of its own record reaches `nfm_exec` in a 14-step trace (`cover_writeback`); an arrival of exactly 26 cycles is reached (`response_cover`); the 26-cycle arrival bound **fails** at step 28 of 30 (`response`, 17 s and 23 s of processor time in two runs of the previous RTL and 20 s on the final RTL, known issue 11), and no bound holds at this size while other traffic goes on | `make formal`, `make formal-long` |
+| Per-record order into `nfm_exec` (`nfm_rcache_order`), 2 sets x 2 ways x 2 trackers, from any cache contents with dirty lines | proof | bounded, 16 cycles, pass (149 s of processor time on the final RTL, run alone); order and at most one arrival per operation through write-backs; a miss parked behind the write-back of its own record reaches `nfm_exec` in a 14-step trace (`cover_writeback`); an arrival of exactly 26 cycles is reached (`response_cover`); the arrival task (`response`, 70 cycles against the bound of 1,980 cycles at this size, 74 cycles deep, an operation offered in every cycle) is **undecided**: no failure in steps 0 to 72, stopped after 47 minutes on step 73 (known issue 11) | `make formal`, `make formal-long` |
 | Mutants | 60 drawn, each caught or proved equivalent, at most two waived | 59 caught, 1 proved equivalent (row 30), on the final RTL. Rows 17, 18, 26, 44 to 49, 51, 53 and 55 were moved to the lines that this release's changes of the record cache and `nfm_out` gave their text, and each is caught there. Rows 22, 26, 34, 44 and 48 name the test case that catches them, so each runs that case alone. With the record cache arrival change, rows 27 to 30, 42, 43 and 45 to 50 moved with their text, rows 47 to 49 into `nfm_rcache_tag_view.sv`; the 16 rows of `nfm_rcache` and `nfm_exec` were run again on its final RTL (15 caught, row 30 proved equivalent again with 14,598 equivalence cells), and the rows of the other units were not run again | `make mutants` |
 
 The coverage, proof and mutant figures come from runs of `make test`,
@@ -442,30 +442,25 @@ reason, and a listed test that passes as an XPASS.
     that needs a path, and no two overlapping commands beyond one command
     beside a stash move are proved. The visibility task `reach` took 572 s
     at a machine load of about 10, but about 33 minutes at a load of 24,
-    past the 30-minute task limit of `make formal`. The record
-    arrival bound (26 cycles, task `response` of `nfm_rcache_order`, 30
-    cycles deep, DRAM answering 1 to 3 cycles after each address) fails at
-    step 28, and neither the specification nor the microarchitecture gives
-    a bound for that harness. A tracker whose fill has returned waits while
-    operations join the chain being replayed as fast as it replays, and a
-    miss parked for a way is held off while hits on the other records of
-    its set keep every way in flight. Runs with bounds of 40 and 56 cycles
-    (44 and 60 cycles deep) failed as well, at steps 42 and 58. In the counterexample, a timeout check of
-    record 2 is taken in step 2 and three of record 4 in steps 3 to 5 (all
-    in set 0), and the first check of each record misses. The fill of
-    record 4 returns first, its timeout checks slow its replay, and updates
-    of record 4 join its chain until step 25. The check of record 2 should
-    reach `nfm_exec` by step 28, but its fill, back in step 8, waits in the
-    ready FIFO until step 28. The harness offers an operation in every
-    cycle, above the packet rate of the requirements, and timeout checks and
-    command operations on any record, more freely than `nfm_export` and
-    `nfm_cmd` do, so the proof does not show that the full design meets
-    these waits at its own rates.
-    The task runs in `make formal-long` and is listed as a known failure,
-    and its cover reaches the bound. The record cache checker still asserts
-    a 26-cycle bound for a DRAM that answers within three cycles, and
-    `test_prompt_dram_response` checks it with packet updates alone, at a
-    quarter of the cycle rate, so that test does not show a bound either.
+    past the 30-minute task limit of `make formal`. The record arrival
+    bound of the microarchitecture is 1,980 cycles at the size of the
+    record order proof, where task `response` of `nfm_rcache_order` asserts
+    a tighter 70 cycles, 74 cycles deep, with an operation offered in every
+    cycle and DRAM answering 1 to 3 cycles after each address. On the final
+    RTL the task was not decided: `abc bmc3` found no failure in steps 0 to
+    72 and was stopped after 47 minutes on step 73, and an `abc pdr` run
+    after 28 minutes, so it stays in `make formal-long` and is listed as a
+    known failure, and the bound is checked in simulation only (known issue
+    23). Before this release the task failed at any bound (26, 40 and 56 cycles, at steps
+    28, 42 and 58), because a returned fill waited while the chain ahead of
+    it was joined as fast as it replayed, and a miss parked for a way was
+    held off while hits kept every way of its set in flight. Fills are now
+    served in the order they return with chains closed after a delay, the
+    replay port gives the data stage a turn after two replays, and a miss
+    that has retried twice claims its set. The harness offers timeout
+    checks and command operations on any record, more freely than
+    `nfm_export` and `nfm_cmd` do. The order proof (`bmc`, 16 cycles) does
+    not reach the closure, whose delay is 32 cycles at that size.
 12. Four branch arms are not reached by any test: in the record cache tag
     stage a flush step whose candidate lines are all busy (it parks and
     retries, and its line is the one line not reached), one arm in the
