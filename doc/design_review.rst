@@ -652,3 +652,89 @@ showed when it was checked against it.
      - Figures made consistent (119 cycles, about two trackers to spare)
        and the fill RAM added.
      - Reading of the microarchitecture.
+
+
+6 Review of the Record Arrival Bound
+====================================
+
+The arrival bound of the record path (fill-order replay with closed chains,
+turns at the input of ``nfm_exec``, the set claim of a parked miss) was
+reviewed by a reviewer who had only the requirements, the specification and
+the microarchitecture. The findings are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 8 30 30 20
+
+   * - Name
+     - Severity
+     - Failing case
+     - Fix or reason for none
+     - Test or run
+   * - closed-chain-parks-flow
+     - major
+     - One flow at line rate on both ports with a miss of another record
+       close to its first miss. The second fill returns while the flow's
+       chain is served, the chain was closed at once, and every later
+       update of the flow parked by record match. Parked entries leave at
+       one per three cycles against 0.5176 offered, so the flow would stay
+       in the park and frames would be dropped for overload.
+     - Chains close only once the fill at the head of the ready FIFO has
+       waited 8 x C cycles (1,024), until it is served. A chain joined by
+       packet updates drains by at least 0.149 operations per cycle (see
+       replay-turns-drain) and ends inside the delay for DRAM answer times
+       up to 290 cycles (see closure-delay-dram). The replay term of the
+       bound grows to T x C x (8 + Q).
+     - Record cache ``test_hot_chain_beside_waiting_fill``, and the
+       20,000-cycle ``HeavyFlows``, ``HotSetMixed`` and ``FullSetFlows``
+       (``make targets``).
+   * - replay-turns-drain
+     - major
+     - A flow at 0.40 updates per cycle beside a record range whose
+       operations hit. With strict turns T3 took every other operation, the
+       replay port drained the flow's chain at 0.1 per cycle, the closure
+       cut it after 256 cycles and the flow stayed in the park at one update
+       per three cycles, dropping frames for overload.
+     - The replay port gives T3 a turn only after two replays taken while
+       T3 waits, so it keeps at least two takes in three and a chain of
+       packet updates drains by at least 0.149 per cycle. At most one T3
+       operation still comes between two of a chain. A T3 operation waits
+       for at most two replays (*Q_t* = 9), and the hit bound becomes 36
+       cycles. A first fix with four replays per turn kept hits of a full
+       set waiting longer in T3, and ``FullSetFlows`` dropped 6,868 frames
+       against its 6,789, so two were taken (6,658 in a run of that form).
+     - Checker assertion that the replay port takes at most two operations
+       in a row while T3 waits, record cache unit tests, and the
+       20,000-cycle runs of ``make targets``. No test runs a range beside a
+       hot flow.
+   * - closure-delay-dram
+     - major
+     - With a 256-cycle delay, a flow at 0.5176 updates per cycle beside a
+       range that keeps T3 busy joins about 74 updates during a 140-cycle
+       DRAM answer, its chain drains at 0.28 per cycle and is still open
+       when the waiting fill reaches the delay, so the flow is parked as in
+       closed-chain-parks-flow. The margin of the delay depended on the DRAM
+       answer time, which the text did not say.
+     - The delay is 8 x C (1,024) cycles, which covers DRAM answer times up
+       to 290 cycles, above the 255 cycles that the checker allows. The
+       microarchitecture states the limit. The replay term becomes
+       T x C x (8 + Q) and B 2,298,372 cycles at full size.
+     - Reading of the microarchitecture. No test runs a slow DRAM with a
+       range beside a hot flow.
+   * - park-free-waits-in-spec
+     - minor
+     - The specification gave 27 cycles for a hit and 951 for a miss with a
+       free tracker, but a hit parked behind a claim or a record match, or
+       a miss parked for a slot, waits longer.
+     - The specification and the microarchitecture give these figures for
+       operations that are not parked.
+     - Reading of the specification.
+   * - bound-term-per-record
+     - minor
+     - The last term of the bound counted the older parked entries of the
+       operation's record, while eligibility and the claim are per set.
+     - The term now counts every older entry of the set, each leaving
+       within one park round of the one before, because only these entries
+       can take the ways of the set.
+     - Reading of the microarchitecture, and the arrival task of
+       ``nfm_rcache_order`` at its size (``make formal-long``).

@@ -1626,6 +1626,17 @@ misses or for an entry queue reservation (section 9.6), does not slow the
 range. Without packet traffic a range of records that all miss therefore runs
 at the rate that 60 miss trackers allow, each held for one DRAM read.
 
+Every record operation reaches the record execution stage within a bounded
+time after the record arbiter takes it, while DRAM takes every request at once
+and answers within *D* cycles. At the full size the bound is 2,298,372 cycles
+(4.0 ms) for *D* = 115, and it grows by 20 cycles for each further cycle of
+*D*. A command's completion, an export and a timeout check are late by at most
+that bound behind the record arbiter, whatever the packet traffic. An
+operation that hits without being parked waits at most 36 cycles, and a miss
+that is not parked at most 114,871 cycles for *D* = 115. The long waits need
+chains joined faster than packets arrive or misses parked for the ways of a
+full set (section 13.12).
+
 9.6 Export Credits
 ------------------
 
@@ -2338,7 +2349,10 @@ response has not returned. A miss can also meet the write-back of its own
 record before the B response. Such a miss is parked beside the tag stage, and
 operations on other sets pass it. Every later operation on a parked record,
 and every later miss of a set with a parked operation, is parked behind it.
-Hits and chain joins on other records of the set are not held. The parked
+Hits and chain joins on other records of the set are not held, until a miss
+of the set has been retried twice and found no way. From then on every new
+operation on the set is parked behind it until it has taken its way, so that
+hits on other records cannot keep the set full for ever. The parked
 operations of one set are retried in arrival order, so the order of each
 record (section 13.4) is kept. A parked operation is counted in ``CACHE_HIT``
 or ``CACHE_MISS`` once, when it leaves the park.

@@ -867,7 +867,7 @@ would reach them.
    * - ``nfm_out_writer.sv:307``
      - A beat of an assembly register that neither ends an entry nor emits
        a write.
-   * - ``nfm_rcache_tag.sv:408``
+   * - ``nfm_rcache_tag.sv:411``
      - A flush step that finds lines still to flush but none ready, because
        every candidate line is held by a tracker or an operation in flight.
    * - ``nfm_csr_settings.sv:186``
@@ -998,7 +998,7 @@ release are listed below.
      - 9,768 frames, every entry checked, no overload drop.
      - No overload drop.
    * - ``FullSetFlows``, 20,000 cycles
-     - 10,350 frames on 16 records of one set, 3,561 aggregated, 6,789
+     - 10,350 frames on 16 records of one set, 3,692 aggregated, 6,658
        overload drops, every record consistent, fence and flush complete.
      - No stop of the record path. The rate is not a target.
    * - ``HotSetMixed``, 20,000 cycles
@@ -1240,9 +1240,11 @@ listed below.
        with dirty lines.
      - 2 sets, 2 ways, 2 trackers, 6 records.
    * - ``nfm_rcache_order`` response, response_cover
-     - An operation reaches ``nfm_exec`` at most 26 cycles after the
-       arbiter while DRAM answers within three cycles (fails).
-     - Bounded, 30 cycles, operations taken by step 3.
+     - An operation reaches ``nfm_exec`` at most 70 cycles after the
+       arbiter while DRAM answers within three cycles and an operation is
+       offered in every cycle (undecided). An arrival of 26 cycles is
+       reached (response_cover).
+     - Bounded, 74 cycles, operations taken by step 3.
      - As bmc.
    * - ``nfm_cmd_visibility`` bmc, reach
      - A rule stays visible with its action through every table write until
@@ -1339,50 +1341,39 @@ that parks behind the write-back of its own record and then reaches
 
 An arrival bound is checked by two tasks of their own, in which DRAM answers
 every read and write one to three cycles after its address was taken. One
-cycle is the shortest that AXI allows. The ``response`` task asserts that the
-first marked operation reaches ``nfm_exec`` at most 26 cycles after it passed
-the arbiter, to a depth of 30 cycles. Only an operation taken by step 3 can
-fail within that depth, so the harness marks no later one. The task leaves
-out the order properties, which the ``bmc`` task proves, because with them
-``abc bmc3`` took over a minute for step 14 alone. The ``response_cover``
-task reaches an arrival that takes exactly 26 cycles.
+cycle is the shortest that AXI allows. The harness offers an operation in
+every cycle, because the lookup path can deliver one record update per cycle
+from a backlog, and timeout checks and command operations on any record. The
+microarchitecture bounds the arrival at this size at 1,980 cycles (section
+10.7 there, with *D* = 3). The ``response`` task asserts a tighter figure, that
+the first marked operation reaches ``nfm_exec`` at most 70 cycles after it
+passed the arbiter, to a depth of 74 cycles. Only an operation taken by step
+3 can fail within that depth, so the harness marks no later one. The task
+leaves out the order properties, which the ``bmc`` task proves, because with
+them ``abc bmc3`` took over a minute for step 14 alone. The
+``response_cover`` task reaches an arrival that takes exactly 26 cycles.
 
-The ``response`` task fails at step 28, and no bound holds for this harness.
-Neither the interface specification nor the microarchitecture bounds the
-time from the arbiter to ``nfm_exec``, and two waits of the record cache last
-as long as other traffic keeps them going:
+The ``response`` task was not decided on the final RTL. Its ``abc bmc3``
+run found no failure in steps 0 to 72 and was stopped after 47 minutes, 46 of
+them on step 73, at a machine load of 8 to 24. An ``abc pdr`` run of the same
+property was stopped after 28 minutes at frame 23. An undecided task is a
+failure, so the task stays in ``make formal-long`` and is listed as a known
+failure, and the bound of the microarchitecture is not proved at this size.
+The unit tests and the checker assertion of section 6.4 check it in
+simulation only.
 
-- A tracker whose fill has returned waits in the ready FIFO until the chain
-  being replayed ends. Operations on the record of that chain can join it
-  as fast as it replays, at one per cycle, or more slowly while ``nfm_exec``
-  holds operations behind timeout checks and export-and-resets of the same
-  line.
-- A miss parked because every way of its set is held between tag check and
-  data write retries once in three cycles. It parks again while hits on the
-  other records of its set, which pass it, keep the ways held.
+Before the replay port served the chains in fill order with the closure, and
+before the turns and the set claim, the task failed with every bound tried
+(26, 40 and 56 cycles, at steps 28, 42 and 58). A returned fill waited in the
+ready FIFO while updates of one record joined the chain being replayed in
+every cycle, and a miss parked for a way retried and parked again while hits
+on the other records of its set kept both ways in flight. On the RTL with
+closure at once and strict turns, runs with bounds of 30 and 40 cycles failed
+at steps 33 and 43, where parked entries retried one at a time behind a
+claimed set, so the longest arrival at this size is above 40 cycles.
 
-The counterexample shows the first wait. A timeout check of record 2 is
-taken in step 2 and three of record 4 in steps 3 to 5, all in set 0. The
-first check of each record misses, and the other checks of record 4 join its
-chain. The fill of record 4 returns in step 7 and that of record 2 in step 8.
-Each timeout check holds the next operation of its line in E0 for two cycles,
-so the chain of record 4 replays slowly, and updates of record 4 join it
-until step 25. The chain ends in step 27, so the check of record 2 leaves the
-ready FIFO only in step 28 and has not reached ``nfm_exec`` 26 cycles after
-the arbiter took it. Runs of the same task with bounds of 40 and 56 cycles,
-44 and 60 cycles deep, failed at steps 42 and 58, with updates of one record
-joining its chain in every cycle. A run with DRAM answering after exactly one cycle, without
-timeout checks and flushes, and with operations on the records of one set
-only, showed the second wait. Its marked operation, an export that missed,
-retried seven times between steps 14 and 41 and found no free way each time.
-The harness offers an operation in every cycle, above the packet rate of the
-requirements, and timeout checks and command operations on any record, more
-freely than ``nfm_export`` and ``nfm_cmd`` do. The proof therefore does not
-show that the full design meets these waits at its own rates. The task stays
-in ``make formal-long`` and is listed as a known failure. The record cache
-checker still asserts a 26-cycle bound while DRAM has answered within three
-cycles since reset, and ``test_prompt_dram_response`` checks it with packet
-updates alone, at a quarter of the cycle rate.
+The record cache unit tests ``test_hot_chain_beside_waiting_fill`` and
+``test_hot_set_miss_waits`` come from these two counterexamples (section 6.4).
 
 6.2 Rule Visibility
 -------------------
@@ -1584,11 +1575,11 @@ SymbiYosys command of ``formal/run.sh``. The wall limit of ``make formal`` is
 now 30 minutes, and a task is placed in ``make formal-long`` by its processor
 time. The processor time is the one SymbiYosys reports. The rows of the
 two long tasks come from ``make formal-long JOBS=2`` on the final RTL at a
-load of 13 to 25, and the other four rows of ``nfm_rcache_order`` from runs
-of each task alone with the SymbiYosys command of ``formal/run.sh`` on the
-same machine, after the arrival tasks of the record order harness were
-changed. An earlier run of ``path_wide`` alone took 647 s of processor time
-and 788 s of wall time, and one of ``response`` 17 s and 20 s.
+load of 13 to 25, except ``response``, and the five rows of
+``nfm_rcache_order`` from runs of each task alone with the SymbiYosys command
+of ``formal/run.sh`` on the final RTL of the record cache, at a machine load of
+8 to 24. An earlier run of ``path_wide`` alone took 647 s of processor time
+and 788 s of wall time.
 
 .. list-table::
    :header-rows: 1
@@ -1667,28 +1658,28 @@ and 788 s of wall time, and one of ``response`` 17 s and 20 s.
    * - ``nfm_rcache_order`` bmc
      - 16 cycles
      - PASS
-     - 291 s
-     - 372 s
+     - 149 s
+     - 171 s
    * - ``nfm_rcache_order`` cover
      - 16 cycles
      - PASS, 6 covers
-     - 36 s
-     - 40 s
+     - 17 s
+     - 17 s
    * - ``nfm_rcache_order`` cover_writeback
      - 20 cycles
      - PASS, reached in step 13
-     - 9 s
-     - 17 s
+     - 4 s
+     - 5 s
    * - ``nfm_rcache_order`` response_cover
      - 31 cycles
-     - PASS, bound of 26 cycles reached in step 28
-     - 37 s
-     - 40 s
+     - PASS, an arrival of 26 cycles reached in step 28
+     - 21 s
+     - 27 s
    * - ``nfm_rcache_order`` response (``make formal-long``)
-     - 30 cycles
-     - FAIL at step 28 (known failure)
-     - 23 s
-     - 40 s
+     - 74 cycles
+     - undecided, stopped on step 73 (known failure)
+     - 2,762 s
+     - 2,837 s
 
 The earlier version of the visibility proof was run on the merged engine
 before the rework. Its 9-cycle ``bmc`` task passed in 136 s but holds no
@@ -1719,9 +1710,22 @@ one of its record, and every queued operation to arrive within 8,192 cycles.
 The record cache checker also requires every DRAM read and write address to
 equal the DRAM base plus 64 times the record of its tracker or write-back
 slot, because the addresses are added ahead and held per tracker and slot.
-Its arrival bound for a prompt DRAM was taken out with the bound of the proof
-(section 6.1). It never applied in the unit tests, whose DRAM answers after
-115 cycles. ``nfm_cmd_visibility_checker`` keeps a shadow of every slot written since
+It asserts the arrival bound of the microarchitecture (section 10.7 there)
+for one watched operation at a time, from the arbiter to ``nfm_exec``, with
+the sizes of its build and a DRAM answer time of 255 cycles, for as long as
+DRAM has taken every request at once and answered every read and write
+within 255 cycles since reset. The testbench DRAM answers reads after 115
+cycles and writes after 20 to 90, so the assertion is live in every top-level
+test and in the unit tests whose ready signals stay high. No test has fired
+it. The record cache unit tests ``test_hot_chain_beside_waiting_fill`` and
+``test_hot_set_miss_waits`` time every operation from the arbiter to
+``nfm_exec`` at the ports, compare the longest arrival with the bound written
+out in the test from the same formula and the longest DRAM answer seen, and
+report it. At full size they saw 1,071 cycles (the other fill waited 1,046
+cycles, the closure delay of 1,024 and the closed chain) and 54 cycles, and
+at the small size (4 ways, 16 trackers) 303 and 84 cycles, where the miss
+claimed its set for 8 cycles. Their bounds are 2,296,492 and 145,132 cycles
+for the DRAM answer of 21 cycles that they saw. ``nfm_cmd_visibility_checker`` keeps a shadow of every slot written since
 reset and checks each table write as the proof does, for all keys at full
 size, including ``a_no_dup_after_write`` at the last write of each command.
 It also keeps the open commands in dispatch order and requires that no exact

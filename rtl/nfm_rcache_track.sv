@@ -22,6 +22,7 @@ module nfm_rcache_track
     output logic       [  TRACKER_COUNT-1:0][CHAIN_COUNT_W-1:0] track_tag_count,
     output logic                                                track_tag_current_valid,
     output logic       [TRACKER_INDEX_W-1:0]                    track_tag_current_id,
+    output logic       [  TRACKER_COUNT-1:0]                    track_tag_closed,
     output logic                                                track_tag_free_valid,
     output logic       [  TRACKER_INDEX_W:0]                    track_tag_free_count,
     output logic       [TRACKER_INDEX_W-1:0]                    track_tag_free_id,
@@ -55,16 +56,20 @@ module nfm_rcache_track
     input logic [TRACKER_INDEX_W-1:0] data_track_victim_id,
 
 
-    // Replay port into nfm_exec
+    // Replay port into nfm_exec, which gives T3 a turn after each replay
     output logic                  track_exec_valid,
     output exec_op_t              track_exec_op,
     output logic                  track_exec_first,
     output logic     [DATA_W-1:0] track_exec_data,
     input  logic                  exec_track_ready,
+    input  logic                  data_track_wait,
 
-    // The chain being replayed, which a following hit may not pass
+    // The chain being replayed and the replay register, which a following
+    // hit may not pass
     output logic              track_data_block_valid,
-    output logic [LINE_W-1:0] track_data_block_line
+    output logic [LINE_W-1:0] track_data_block_line,
+    output logic              track_data_replay_valid,
+    output logic [LINE_W-1:0] track_data_replay_line
 );
 
   localparam int unsigned CHAIN_COUNT = 2 * TRACKER_COUNT;
@@ -82,6 +87,7 @@ module nfm_rcache_track
   logic [  TRACKER_COUNT-1:0][      CHAIN_W-1:0] tail_q;
   logic [  TRACKER_COUNT-1:0]                    started_q;
   logic [  TRACKER_COUNT-1:0]                    victim_pending_q;
+  logic [  TRACKER_COUNT-1:0]                    returned_q;
 
   logic [TRACKER_INDEX_W-1:0]                    free_id;
   logic                                          free_valid;
@@ -133,11 +139,12 @@ module nfm_rcache_track
   logic                       r1_first_q;
   logic [         LINE_W-1:0] r1_line_q;
   logic                       r1_take;
+  logic                       yield_q;
   logic                       pop;
   logic                       pop_last;
   logic [        CHAIN_W-1:0] pop_entry;
 
-  assign r1_take = r1_valid_q && exec_track_ready;
+  assign r1_take = track_exec_valid && exec_track_ready;
   // The fill may not overwrite its way before the dirty victim has been read
   // out, which a long run of replays ahead of the data stage could delay.
   assign pop = current_valid_q && (count_q[current_q] != '0) && (!r1_valid_q || r1_take)
@@ -180,6 +187,7 @@ module nfm_rcache_track
       count_q          <= '0;
       started_q        <= '0;
       victim_pending_q <= '0;
+      returned_q       <= '0;
       chain_free_q     <= '1;
     end else begin
       if (pop) begin
@@ -195,9 +203,13 @@ module nfm_rcache_track
       if (data_track_victim_done) begin
         victim_pending_q[data_track_victim_id] <= 1'b0;
       end
+      if (dram_track_fill_valid) begin
+        returned_q[dram_track_fill_id] <= 1'b1;
+      end
       if (tag_track_alloc_valid) begin
         valid_q[free_id]          <= 1'b1;
         victim_pending_q[free_id] <= tag_track_alloc_victim;
+        returned_q[free_id]       <= 1'b0;
         count_q[free_id]          <= CHAIN_COUNT_W'(1);
         started_q[free_id]        <= 1'b0;
       end
@@ -321,6 +333,30 @@ module nfm_rcache_track
     end
   end
 
+  // After REPLAY_RUN replays taken while T3 waits, the replay register holds
+  // until nfm_exec takes the T3 operation or T3 stops offering it. A chain's
+  // next operation then enters nfm_exec at most one operation behind the one
+  // before it, still within the forwarding of nfm_exec, and the replay port
+  // keeps two turns in three, so a hot chain drains beside a busy T3.
+  localparam int unsigned REPLAY_RUN = 2;
+  localparam int unsigned RUN_W = $clog2(REPLAY_RUN);
+
+  logic [RUN_W-1:0] run_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      yield_q <= 1'b0;
+      run_q   <= '0;
+    end else begin
+      yield_q <= data_track_wait && (yield_q || (r1_take && (run_q == RUN_W'(REPLAY_RUN - 1))));
+      if (!data_track_wait || yield_q) begin
+        run_q <= '0;
+      end else if (r1_take) begin
+        run_q <= run_q + 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (pop) begin
       r1_first_q <= !started_q[current_q];
@@ -328,12 +364,14 @@ module nfm_rcache_track
     end
   end
 
-  assign track_exec_valid        = r1_valid_q;
+  assign track_exec_valid        = r1_valid_q && !yield_q;
   assign track_exec_first        = r1_first_q;
   assign track_exec_op.line      = r1_line_q;
 
   assign track_data_block_valid  = current_valid_q && (count_q[current_q] != '0);
   assign track_data_block_line   = line_q[current_q];
+  assign track_data_replay_valid = r1_valid_q;
+  assign track_data_replay_line  = r1_line_q;
 
   // ===========================================================================
   // Tag stage view
@@ -345,9 +383,36 @@ module nfm_rcache_track
   assign track_tag_count         = count_q;
   assign track_tag_current_valid = current_valid_q;
   assign track_tag_current_id    = current_q;
-  assign track_tag_free_valid    = free_valid;
-  assign track_tag_free_id       = free_id;
-  assign track_tag_chain_free    = chain_slot_valid;
+
+  // Chains whose fills have returned take no joins once the fill at the head
+  // of the ready FIFO has waited CLOSE_DELAY cycles, until it is served. A
+  // hot chain under packet traffic drains well within the delay, so its
+  // updates keep joining, and one joined as fast as it replays is cut off.
+  localparam int unsigned CLOSE_DELAY = 8 * CHAIN_COUNT;
+  localparam int unsigned CLOSE_W = $clog2(CLOSE_DELAY + 1);
+
+  logic [CLOSE_W-1:0] close_count_q;
+  logic               close_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      close_count_q <= '0;
+      close_q       <= 1'b0;
+    end else begin
+      if (ready_pop || !ready_pop_valid) begin
+        close_count_q <= '0;
+        close_q       <= 1'b0;
+      end else if (!close_q) begin
+        close_count_q <= close_count_q + 1'b1;
+        close_q       <= close_count_q == CLOSE_W'(CLOSE_DELAY - 1);
+      end
+    end
+  end
+
+  assign track_tag_closed     = close_q ? returned_q : '0;
+  assign track_tag_free_valid = free_valid;
+  assign track_tag_free_id    = free_id;
+  assign track_tag_chain_free = chain_slot_valid;
 
   // Free trackers and chain entries, for the room check of the arbiter
   always_comb begin

@@ -137,7 +137,7 @@ Every unit below is in `nfm_top` and runs in the top-level tests.
 | `nfm_pbuf` | 2,048 cells of 256 bytes in eight 1R1W banks, writers kept in different banks by a choice searched on flops, one cell link RAM, chained reads at one beat per cycle, trimming, frees from four sources into per-bank bitmaps |
 | `nfm_exact`, `nfm_wild` | Lookup arbiter with packets first and a 32-slot age limit, four H3-hashed ways of 10,240 entries, 8-entry stash, 64 ternary rules, one read point that also reports the newest rule mark, dispatch |
 | `nfm_cmd` | Command ring fetch after the exact table clear, every opcode, a rule mark request per fetched command with every table write held until its mark has passed the read point, duplicate check, four parallel cuckoo walks up to the depth setting, candidate reads brought up to date from a log of the last 16 writes, re-plan check of each search set against the writes made after its own read, rule commands committed by rule (ring order per rule), adds into a full candidate set placed in the stash at once and moved into the ways in the background, two moves at a time, each giving up its slot to a waiting command, move count in add completions, record ranges and flushes issued beside rule commands and paced while packet updates back up, fence |
-| `nfm_rcache`, `nfm_exec` | Record FIFO and arbiter (packet updates take trackers without a reserve, other sources wait while fewer than four are free, with one aged operation passed every 256 cycles), 1,024 x 8 tags in a two-stage tag pipeline (set state formed in T0, tag compare and a short action choice in T1, which never waits), 8,192-line 1R1W data array, 64 miss trackers with wait chains and a replay port (DRAM read issued from the tag stage, its address added a cycle ahead and held per tracker, tracker free at the pop of its last chained operation, 119 cycles for a chain of one), 16 parked operations for stalled sets, busy resources and records, write-back buffer, flush walker, DRAM master; NetFlow, NetFlow Extended, TCP flag counters and inter-arrival times with forwarding, export, export-and-reset, invalidate and timeouts that skip records with no packet since their reset |
+| `nfm_rcache`, `nfm_exec` | Record FIFO and arbiter (packet updates take trackers without a reserve, other sources wait while fewer than four are free, with one aged operation passed every 256 cycles), 1,024 x 8 tags in a two-stage tag pipeline (set state formed in T0, tag compare and a short action choice in T1, which never waits), 8,192-line 1R1W data array, 64 miss trackers with wait chains and a replay port (DRAM read issued from the tag stage, its address added a cycle ahead and held per tracker, tracker free at the pop of its last chained operation, 119 cycles for a chain of one, fills served in the order they return, chains closed to joins once a waiting fill has waited 1,024 cycles, a turn for the data stage after two replays), 16 parked operations for stalled sets, busy resources and records, with a set claimed by a miss that has retried twice without a way, write-back buffer, flush walker, DRAM master; NetFlow, NetFlow Extended, TCP flag counters and inter-arrival times with forwarding, export, export-and-reset, invalidate and timeouts that skip records with no packet since their reset |
 | `nfm_export` | Timeout scan over the configured record range, each check issued with an entry queue slot reserved |
 | `nfm_out` | Register slice on the buffer read data, 17 rings, entries packed on 16-byte boundaries through assembly registers, a 128-entry queue whose export slots are reserved at issue, so that export claims never wait and are refused only by a full or disabled ring, four queue slots kept from deliveries, a frame read queue as deep as the delivery slots, ring-full drops, bursts within 4 KB with completion bursts queued apart and written ahead of ring bursts, tails and interrupts on B responses |
 | `nfm_csr` | AXI4-Lite registers, shadow settings and commit, 64 counters of 64 bits, ring and command-ring registers, interrupts and errors |
@@ -165,7 +165,7 @@ The requirement figures are listed below.
 | Whole delivery of 64-byte and 69-byte wire frames on both ports | no drop | 0 drops at 20,000 cycles, 10,350 and 9,768 frames, every entry checked | final | `make test` (`WholeDelivery64`, `WholeDelivery69`), `make targets` |
 | Sixteen heavy flows at line rate | no drop | 10,350 frames on 16 records, 0 drops | final | `make targets` (`HeavyFlows`) |
 | Sixteen flows on one cache set at a tenth of line rate among all-miss traffic | no drop of other flows | 0 of 10,350 frames dropped, 0 records differing (`HotSetMixed`) | final | `make targets` |
-| Sixteen flows on one cache set at line rate | no drop | **missed**: 6,789 of 10,350 frames dropped for overload, records correct (`FullSetFlows`, known issue 8) | final | `make targets` |
+| Sixteen flows on one cache set at line rate | no drop | **missed**: 6,658 of 10,350 frames dropped for overload, records correct (`FullSetFlows`, known issue 8) | final | `make targets` |
 | Slow host during exports: host takes one write beat in four, all-miss traffic, timeout burst over 4,096 records and an export-and-reset of 1,024, 20,000 cycles | 0 drops, every export checked | 0 of 10,350 frames dropped, 4,096 timeout exports done by cycle 46,285 with 4,735 retries, the export-and-reset completed with ring full after 407 and its second pass sent all 1,024 (`SlowHostExports`) | final | `make targets` |
 | Host write channel stalled for 1,000 cycles during a timeout burst and a command export, all-miss traffic | 0 drops | 0 of 2,070 frames dropped (`HostWriteStall`) | final | `make test` |
 | Adds and deletes every 16 cycles at 85 % load with the stash full at the start, 20,000 cycles | every completion in its bound, failures under 1 % | `StashChurn`: 34,620 rules (84.5 %), the eight opening adds in the stash, 1,250 updates at one per 16.0 cycles, 527 adds, 0 insertion failures, 0 overload drops, 395 stash placements and 263 keys moved out, latency at most 43 cycles, worst margin 21, 0 late. `StashChurnBounds`: 34,596 rules, all eight stash entries shown held by two completions (the last 197 cycles into the churn), 1,250 updates at one per 16.0 cycles, 515 adds, 0 insertion failures, 388 stash placements and 257 keys moved out, 1,254 rule completions after the fill checked against their bounds, worst margin 21, 0 late; at most 4 entries shown held from 1,000 to 18,000 cycles, 6 after that | final | `make targets` (`StashChurn`, `StashChurnBounds`) |
@@ -180,8 +180,8 @@ Coverage, proofs and mutants are listed below.
 | Cuckoo path (`nfm_cmd_path`) | proof | bounded, 12 cycles, pass | `make formal` |
 | Re-plan write log (`nfm_cmd_write_log`) | proof | unbounded (k-induction, 20 steps), pass | `make formal` |
 | Rule visibility against an abstract table (`nfm_cmd_visibility`), 2 stash entries, 2 to 4 slots per way, 3- and 4-bit keys | proof | bounded, pass: 10 cycles for the first table writes of any exact command, 18 cycles for every write of a one-move path from a full stash, 12 cycles for a background stash move into a free slot, 24 cycles for every write of a two-move path (cuckoo depth 2, table without stalls; 4 slots per way and 4-bit keys in `make formal-long`, pass in 647 s and 742 s of processor time in two runs) | `make formal`, `make formal-long` |
-| Per-record order into `nfm_exec` (`nfm_rcache_order`), 2 sets x 2 ways x 2 trackers, from any cache contents with dirty lines | proof | bounded, 16 cycles, pass (337 s of processor time in the four-core CI run of the final RTL); order and at most one arrival per operation through write-backs; a miss parked behind the write-back of its own record reaches `nfm_exec` in a 14-step trace (`cover_writeback`); an arrival of exactly 26 cycles is reached (`response_cover`); the 26-cycle arrival bound **fails** at step 28 of 30 (`response`, 17 s and 23 s of processor time in two runs of the previous RTL and 20 s on the final RTL, known issue 11), and no bound holds at this size while other traffic goes on | `make formal`, `make formal-long` |
-| Mutants | 60 drawn, each caught or proved equivalent, at most two waived | 59 caught, 1 proved equivalent (row 30), on the final RTL. Rows 17, 18, 26, 44 to 49, 51, 53 and 55 were moved to the lines that this release's changes of the record cache and `nfm_out` gave their text, and each is caught there. Rows 22, 26, 34, 44 and 48 name the test case that catches them, so each runs that case alone | `make mutants` |
+| Per-record order into `nfm_exec` (`nfm_rcache_order`), 2 sets x 2 ways x 2 trackers, from any cache contents with dirty lines | proof | bounded, 16 cycles, pass (149 s of processor time on the final RTL, run alone); order and at most one arrival per operation through write-backs; a miss parked behind the write-back of its own record reaches `nfm_exec` in a 14-step trace (`cover_writeback`); an arrival of exactly 26 cycles is reached (`response_cover`); the arrival task (`response`, 70 cycles against the bound of 1,980 cycles at this size, 74 cycles deep, an operation offered in every cycle) is **undecided**: no failure in steps 0 to 72, stopped after 47 minutes on step 73 (known issue 11) | `make formal`, `make formal-long` |
+| Mutants | 60 drawn, each caught or proved equivalent, at most two waived | 59 caught, 1 proved equivalent (row 30), on the final RTL. Rows 17, 18, 26, 44 to 49, 51, 53 and 55 were moved to the lines that this release's changes of the record cache and `nfm_out` gave their text, and each is caught there. Rows 22, 26, 34, 44 and 48 name the test case that catches them, so each runs that case alone. With the record cache arrival change, rows 27 to 30, 42, 43 and 45 to 50 moved with their text, rows 47 to 49 into `nfm_rcache_tag_view.sv`; the 16 rows of `nfm_rcache` and `nfm_exec` were run again on its final RTL (15 caught, row 30 proved equivalent again with 14,598 equivalence cells), and the rows of the other units were not run again | `make mutants` |
 
 The coverage, proof and mutant figures come from runs of `make test`,
 `make coverage`, `make formal` and `make mutants` on the final RTL of this
@@ -417,7 +417,7 @@ reason, and a listed test that passes as an XPASS.
    2.53), and in the 20,000-cycle `StashChurn` run 0 to 4 entries are
    known held after the first 2,000 cycles.
 8. Sixteen flows on one cache set at line rate lose frames for overload
-   (`FullSetFlows`, 6,789 of 10,350 frames), because misses on the set wait
+   (`FullSetFlows`, 6,658 of 10,350 frames), because misses on the set wait
    for its ways. Records stay correct.
 9. While trackers or write-back slots are short (fewer than four free),
    command operations, timeout checks and flush steps pass the record
@@ -428,7 +428,12 @@ reason, and a listed test that passes as an XPASS.
    affected.
 10. A miss parked for a tracker, chain entry or write-back slot retries once
     in three cycles, one retry at a time, so a burst of misses that finds
-    the trackers all busy drains slowly. The 64 write-back slots hold a mean
+    the trackers all busy drains slowly. Every later operation of a parked
+    record parks behind it, also when it was parked behind a closed chain or
+    a claimed set, so a record offered faster than one operation per three
+    cycles leaves the park only once its offers slow down. The closure delay
+    keeps this off hot chains under packet traffic, and no target run showed
+    it. The 64 write-back slots hold a mean
     DRAM write response time of up to 118 cycles, a figure the
     specification does not give. The testbench DRAM answers writes after 20
     to 90 cycles.
@@ -438,30 +443,25 @@ reason, and a listed test that passes as an XPASS.
     that needs a path, and no two overlapping commands beyond one command
     beside a stash move are proved. The visibility task `reach` took 572 s
     at a machine load of about 10, but about 33 minutes at a load of 24,
-    past the 30-minute task limit of `make formal`. The record
-    arrival bound (26 cycles, task `response` of `nfm_rcache_order`, 30
-    cycles deep, DRAM answering 1 to 3 cycles after each address) fails at
-    step 28, and neither the specification nor the microarchitecture gives
-    a bound for that harness. A tracker whose fill has returned waits while
-    operations join the chain being replayed as fast as it replays, and a
-    miss parked for a way is held off while hits on the other records of
-    its set keep every way in flight. Runs with bounds of 40 and 56 cycles
-    (44 and 60 cycles deep) failed as well, at steps 42 and 58. In the counterexample, a timeout check of
-    record 2 is taken in step 2 and three of record 4 in steps 3 to 5 (all
-    in set 0), and the first check of each record misses. The fill of
-    record 4 returns first, its timeout checks slow its replay, and updates
-    of record 4 join its chain until step 25. The check of record 2 should
-    reach `nfm_exec` by step 28, but its fill, back in step 8, waits in the
-    ready FIFO until step 28. The harness offers an operation in every
-    cycle, above the packet rate of the requirements, and timeout checks and
-    command operations on any record, more freely than `nfm_export` and
-    `nfm_cmd` do, so the proof does not show that the full design meets
-    these waits at its own rates.
-    The task runs in `make formal-long` and is listed as a known failure,
-    and its cover reaches the bound. The record cache checker still asserts
-    a 26-cycle bound for a DRAM that answers within three cycles, and
-    `test_prompt_dram_response` checks it with packet updates alone, at a
-    quarter of the cycle rate, so that test does not show a bound either.
+    past the 30-minute task limit of `make formal`. The record arrival
+    bound of the microarchitecture is 1,980 cycles at the size of the
+    record order proof, where task `response` of `nfm_rcache_order` asserts
+    a tighter 70 cycles, 74 cycles deep, with an operation offered in every
+    cycle and DRAM answering 1 to 3 cycles after each address. On the final
+    RTL the task was not decided: `abc bmc3` found no failure in steps 0 to
+    72 and was stopped after 47 minutes on step 73, and an `abc pdr` run
+    after 28 minutes, so it stays in `make formal-long` and is listed as a
+    known failure, and the bound is checked in simulation only (known issue
+    23). Before this release the task failed at any bound (26, 40 and 56 cycles, at steps
+    28, 42 and 58), because a returned fill waited while the chain ahead of
+    it was joined as fast as it replayed, and a miss parked for a way was
+    held off while hits kept every way of its set in flight. Fills are now
+    served in the order they return with chains closed after a delay, the
+    replay port gives the data stage a turn after two replays, and a miss
+    that has retried twice claims its set. The harness offers timeout
+    checks and command operations on any record, more freely than
+    `nfm_export` and `nfm_cmd` do. The order proof (`bmc`, 16 cycles) does
+    not reach the closure, whose delay is 32 cycles at that size.
 12. Four branch arms are not reached by any test: in the record cache tag
     stage a flush step whose candidate lines are all busy (it parks and
     retries, and its line is the one line not reached), one arm in the
@@ -480,18 +480,17 @@ reason, and a listed test that passes as an XPASS.
     and the proofs of `nfm_cmd` and `nfm_rcache`, the receive unit test
     (buffer free lists) and `RuleUpdateRate` (the engine's stash copy). A
     rename there breaks them. These tests run on RTL only.
-16. In-source lint pragmas (43, listed by `grep -rn lint_off rtl`) each carry
+16. In-source lint pragmas (47, listed by `grep -rn lint_off rtl`) each carry
     a reason, but they are not collected in the waiver file. Those in the
-    record cache hide unused bits that appear at the reduced size only (`exec_write_line`, `track_tag_release_line`,
-    `track_tag_flight_line` and `wb_tag_release_line` bits 12:9 in
-    `nfm_rcache_tag`, and the top bit of `m_dram_bid` and `m_dram_rid` in
-    `nfm_rcache_dram`).
+    record cache hide unused bits that appear at the reduced size only
+    (`track_tag_release_line` and `wb_tag_release_line` bits 12:9 in
+    `nfm_rcache_tag`, `exec_write_line` and `track_tag_flight_line` bits
+    12:9 in `nfm_rcache_tag_view`, and the top bit of `m_dram_bid` and
+    `m_dram_rid` in `nfm_rcache_dram`), and the fields of the data stage
+    item other than its way in `nfm_rcache_tag_view`.
 17. The command engine counts the exact table clear (10,240 cycles) itself
     before its first fetch, instead of taking a done signal from
-    `nfm_exact`. The port `out_exec_claim_ready` is no longer read by
-    `nfm_exec` and is tied high in `nfm_top`, but stays on `nfm_exec`,
-    `nfm_rcache`, the record cache checker, the order proof harness and the
-    record execution unit test.
+    `nfm_exact`.
 18. CI meets its 60-minute aim on two cores by about 14 minutes (45.9
     minutes with other jobs on the other cores), so the margin for added
     tests is small. The whole run was not timed on eight cores in this
@@ -553,10 +552,17 @@ reason, and a listed test that passes as an XPASS.
     of 369,955 cycles held 9,589 cycles of that wait. From a doorbell after
     the clear it takes 360,380 cycles, within the 368,136 cycles of the run
     before the export reservations.
-23. The record cache checker asserts an arrival bound of 26 cycles from the
-    arbiter to `nfm_exec` in simulation, a bound that known issue 11 shows
-    the design does not have under offers in every cycle. No test has fired
-    it. The specification gives no bound for that path.
+23. The record cache checker asserts the arrival bound of the
+    microarchitecture (2,301,172 cycles at full size for its DRAM answer
+    limit of 255 cycles) from the arbiter to `nfm_exec`, in every simulation
+    in which DRAM takes every request at once and answers within 255 cycles.
+    No test has fired it. The bound is far above what the tests see: the
+    longest arrival in the record cache unit tests is 1,071 cycles
+    (`test_hot_chain_beside_waiting_fill`, where a chain joined in every
+    cycle keeps another fill waiting until the 1,024-cycle closure delay
+    ends it). No test runs a record range beside a hot flow, or a DRAM
+    slower than 115 cycles with one, where the closure delay is meant to
+    keep the flow out of the park.
 24. The testbench DRAM model answers reads in order and never holds its
     ready signals low, except in `DramFillsOutOfOrder`, which reorders read
     data in its own file. The unit testbenches read and write ports through
