@@ -529,6 +529,32 @@ below with the design-review findings and requirements they cover.
        transaction per record at a time, and after a flush the records in
        DRAM and their exports must equal the model.
      - Sections 10 and 13.12.
+   * - ``HotRecordSetContention``
+     - One flow sends back-to-back 60-byte frames on both ports for 20,000
+       cycles, every frame a NetFlow update of one record that is not cached
+       at the start. Other records of its cache set (record index bits 9:0)
+       are used beside it. A timeout scan checks one due record every four
+       cycles and moves to the next record of the set once that one has been
+       exported. Every 1,000 cycles twelve records of the set are exported or
+       exported and reset in one doorbell, and the first doorbell also
+       exports and resets a range of 1,025 records, two of them on the set and
+       one on every other set. Every export entry and completion must equal
+       the model. A watchdog fails the test when a completion has not arrived
+       20,000 cycles after its submission plus 256 cycles for each record of
+       the command and of the record commands still open ahead of it, or a
+       timeout export 20,000 cycles after the commit that moved the scan to
+       its record. The hot record must equal its prior image folded with
+       exactly as many of its frames as the counters show aggregated, and
+       after a flush every record of the test in DRAM must equal the model.
+       Overload drops are reported, not asserted.
+     - Sections 9.4, 9.5, 13.4, 13.8 and 13.12, arrival of record operations
+       on a contended set.
+   * - ``HotFlowAfterBriefScan``
+     - The same flow for 3,000 cycles while a timeout scan checks one record
+       of another set every 16 cycles for the first 400 cycles, with both
+       timeouts 0. The record path is offered at most 0.58 operations per
+       cycle, so no frame may be dropped for overload.
+     - Sections 9.2 and 9.6, updates of one record at line rate.
    * - ``CommandFieldsAndIpv4Prefix``
      - Every opcode with random flags, reserved bytes, unused fields and
        unlisted action bits, with the outcomes and deliveries of clean
@@ -958,10 +984,11 @@ listed below.
 
 ``nfm_top`` is built with all its units and every bound checker. The tests of
 section 2 pass in ``make test`` except ``ContestedAdds``,
-``InsertFailLatency``, ``BurstFetchLatency`` and ``BacklogRuleLatency``, which
-fail on the design and are listed in ``dv/known_failures.txt`` with their
-reasons. The 20,000-cycle runs pass in ``make targets`` except
-``FullSetFlows``, whose drops are reported, not asserted. The checkers ignore
+``InsertFailLatency``, ``BurstFetchLatency``, ``BacklogRuleLatency`` and
+``HotFlowAfterBriefScan``, which fail on the design and are listed in
+``dv/known_failures.txt`` with their reasons. The 20,000-cycle runs pass in
+``make targets`` except ``FullSetFlows``, whose drops are reported, not
+asserted. The checkers ignore
 their evaluation at time zero, which sees the random initial state before any
 reset. The figures of ``make targets`` measured on the final RTL of this
 release are listed below.
@@ -1024,6 +1051,28 @@ release are listed below.
      - Add and delete 33 cycles after fetch. The export wrote 4,096 entries,
        169,251 cycles after the doorbell.
      - 64 cycles.
+
+``HotRecordSetContention`` and ``HotFlowAfterBriefScan`` were run on the
+shared build without line coverage, at 15 and 6 processor seconds, and have not
+yet run in ``make test``. In ``HotRecordSetContention`` every export, timeout
+export and completion equalled the model and arrived within its watchdog
+deadline. 4,105 of the 10,350 frames were dropped for overload, 100 to 114 in
+every 500 cycles from the second 500 on, and the hot record held exactly the
+other 6,245. It missed at the start, 28 cycles into the traffic, and not again
+during the traffic. The 241 record commands wrote 1,265 export entries and
+completed at most 26,264 cycles after their fetch. The range of 1,025 records
+took 26,345 cycles from its submission, at about one record per 256 cycles
+while the hot flow backed up, and the single-record commands queued behind it
+in ring order took up to 25,685 cycles. The 20 timeout exports came 236 to
+398 cycles after the commit that moved the scan to their record.
+``HotFlowAfterBriefScan`` dropped 511 of 1,552 frames, the first of them after
+the scan had stopped, and 105 to 111 in every 500 cycles until the traffic
+ended. Copies of the test with other stimulus, each run once and not kept,
+showed the cause more closely. The same flow without the scan, or with the
+scan enabled and a ``SCAN_COUNT`` of 0, dropped nothing. With the scan over
+the whole traffic at an interval of 1, 4 or 16 cycles, on a record of the same
+set or of another set, or with a range export of 1,025 records in place of the
+scan, the flow lost 413 to 530 of its 1,552 frames.
 
 The 15 tests of section 2 from ``DeleteWithFillHeld`` to
 ``CuckooDepthClamp`` were added in this release after an audit of the

@@ -43,6 +43,7 @@ LONG_FIRST = [
     "test_nfm_rule_race.py::test_nfm_rule_race[RuleRace2]",
     "test_nfm_rule_race.py::test_nfm_rule_race[RuleRace1]",
     "test_nfm_targets.py::test_nfm_targets_short[HotSetMixed]",
+    "test_nfm_set_contention.py::test_nfm_set_contention[HotRecordSetContention]",
     "test_nfm_parse.py::test_nfm_parse",
     "test_nfm_commands.py::test_nfm_commands[DisplacementBothPorts]",
     "test_nfm_pbuf.py::test_nfm_pbuf",

@@ -1251,7 +1251,7 @@ class RangeExport:
         else:
             env.check(status in (m.DONE, m.RING_FULL), f"export completed with status {status}")
 
-    async def submit(self):
+    async def submit(self, doorbell=True):
         env = self.env
         self.nonempty = [index for index in range(self.first, self.first + self.count)
                          if not m.record_empty(env.model.records.get(index))]
@@ -1259,7 +1259,7 @@ class RangeExport:
         opcode = m.OP_RECORD_EXPORT_RESET if self.reset else m.OP_RECORD_EXPORT
         env.model.counters[m.CNT_COMMANDS] += 1
         self.command = await env.commands.submit(m.record_command(opcode, 0, self.first, self.count),
-                                                 expect=None, check=self.completed)
+                                                 expect=None, check=self.completed, doorbell=doorbell)
         return self.command
 
     async def finish(self, timeout=200000):

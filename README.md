@@ -166,6 +166,8 @@ The requirement figures are listed below.
 | Sixteen heavy flows at line rate | no drop | 10,350 frames on 16 records, 0 drops | final | `make targets` (`HeavyFlows`) |
 | Sixteen flows on one cache set at a tenth of line rate among all-miss traffic | no drop of other flows | 0 of 10,350 frames dropped, 0 records differing (`HotSetMixed`) | final | `make targets` |
 | Sixteen flows on one cache set at line rate | no drop | **missed**: 6,789 of 10,350 frames dropped for overload, records correct (`FullSetFlows`, known issue 8) | final | `make targets` |
+| One flow at line rate on both ports on a record that misses at the start, beside a timeout scan (a check every 4 cycles), twelve exports or exports-and-reset every 1,000 cycles and an export-and-reset of 1,025 records on its cache set, 20,000 cycles | every export and completion equal to the model and within its watchdog deadline | 241 record commands, 1,265 export entries and 20 timeout exports, all equal to the model and in time; completions at most 26,264 cycles after fetch, behind the range paced at about one record per 256 cycles; timeout exports 236 to 398 cycles after the scan moved; 4,105 of 10,350 frames dropped for overload (reported, known issue 26), the hot record equal to the rest (`HotRecordSetContention`) | final | `make test` (run alone, without line coverage) |
+| One flow at line rate on both ports after a timeout scan of one record every 16 cycles for 400 cycles | no drop | **missed**: 511 of 1,552 frames dropped for overload, all after the scan had stopped (`HotFlowAfterBriefScan`, known issue 26) | final | `make test` (run alone, without line coverage) |
 | Slow host during exports: host takes one write beat in four, all-miss traffic, timeout burst over 4,096 records and an export-and-reset of 1,024, 20,000 cycles | 0 drops, every export checked | 0 of 10,350 frames dropped, 4,096 timeout exports done by cycle 46,285 with 4,735 retries, the export-and-reset completed with ring full after 407 and its second pass sent all 1,024 (`SlowHostExports`) | final | `make targets` |
 | Host write channel stalled for 1,000 cycles during a timeout burst and a command export, all-miss traffic | 0 drops | 0 of 2,070 frames dropped (`HostWriteStall`) | final | `make test` |
 | Adds and deletes every 16 cycles at 85 % load with the stash full at the start, 20,000 cycles | every completion in its bound, failures under 1 % | `StashChurn`: 34,620 rules (84.5 %), the eight opening adds in the stash, 1,250 updates at one per 16.0 cycles, 527 adds, 0 insertion failures, 0 overload drops, 395 stash placements and 263 keys moved out, latency at most 43 cycles, worst margin 21, 0 late. `StashChurnBounds`: 34,596 rules, all eight stash entries shown held by two completions (the last 197 cycles into the churn), 1,250 updates at one per 16.0 cycles, 515 adds, 0 insertion failures, 388 stash placements and 257 keys moved out, 1,254 rule completions after the fill checked against their bounds, worst margin 21, 0 late; at most 4 entries shown held from 1,000 to 18,000 cycles, 6 after that | final | `make targets` (`StashChurn`, `StashChurnBounds`) |
@@ -569,6 +571,21 @@ reason, and a listed test that passes as an XPASS.
     64) and an add with one move after 159 cycles (bound 128). The cause was
     not found. It may be the search of known issue 3, or background stash
     moves that the bound does not count.
+26. One flow at line rate on both ports, every frame an update of one cached
+    record, loses about a third of its frames for overload once anything
+    else has used the record path for a while: 511 of 1,552 frames after a
+    timeout scan of one record every 16 cycles for the first 400 cycles
+    (`HotFlowAfterBriefScan`, listed in `dv/known_failures.txt`), and 4,105
+    of 10,350 beside a timeout scan and record commands on its cache set
+    (`HotRecordSetContention`, which reports the drops). The drops begin
+    after the scan has stopped and go on at 105 to 114 frames in every 500
+    cycles until the traffic ends. In `HotFlowAfterBriefScan` the record
+    path is offered under 0.6 operations per cycle, and the same flow alone
+    drops nothing, so updates of one record that have backed up seem to run
+    at about two thirds of line rate. The cause was not found from the ports. While the
+    flow backs up, record ranges are paced at one record per 256 cycles
+    (known issue 9), so known issue 9's statement that packet updates are not
+    affected does not hold for this traffic.
 
 ## Tools and packages
 
