@@ -783,7 +783,29 @@ The long runs are enabled by ``NFM_LONG=1`` and carry the pytest marker
    * - ``test_nfm_export_rate``
      - ``ExportRateQuiet`` with an export of 65,536 records, from a doorbell
        rung after the exact table clear, which must take no more than the
-       368,136 cycles of the same export before the entry queue reservations.
+       368,136 cycles of the same export before the entry queue reservations,
+       and no more than the cycles that the trackers allow from its fetch to
+       its completion write (below).
+
+Every record of ``ExportRateQuiet`` holds data and misses, and no packet
+traffic runs, so the export is limited by the miss trackers, the host write
+port and the issue rate of the command. A miss holds its tracker for at least
+the DRAM round trip of 115 cycles. Command operations wait at the record
+arbiter while fewer than four of the 64 trackers are free, so at most 61
+trackers serve the range at once. An export entry is 80 bytes and the host
+master writes one 64-byte beat per cycle, and a record command issues at most
+one operation per cycle. The rate that these allow is
+
+``R = min(1, (64 - 3) / 115, 64 / 80) = 61 / 115 = 0.530 records per cycle``
+
+and an export of *n* records must complete within ``1.1 n / R + 64 + 115``
+cycles of its fetch, measured to the cycle in which the host takes the
+completion entry. The factor 1.1 allows for the cycles in which a tracker is
+held before its DRAM read and after its fill returns, which the specification
+does not give. The 64 cycles are the fixed part of the record command bound of
+section 7.7 of the specification, and the 115 cycles are the last fill. For
+65,536 records the limit is 136,085 cycles (0.482 records per cycle), against
+123,551 cycles at the rate *R* itself.
 
 ``HotSetMixed`` sends 60-byte frames at line rate on both ports. A tenth of
 them belong to sixteen flows whose records share cache set 7, and every other
@@ -988,7 +1010,7 @@ section 2 pass in ``make test`` except ``ContestedAdds``,
 ``HotFlowAfterBriefScan``, which fail on the design and are listed in
 ``dv/known_failures.txt`` with their reasons. The 20,000-cycle runs pass in
 ``make targets`` except ``FullSetFlows``, whose drops are reported, not
-asserted. The checkers ignore
+asserted, and ``ExportRateQuiet`` misses the rate that the trackers allow. The checkers ignore
 their evaluation at time zero, which sees the random initial state before any
 reset. The figures of ``make targets`` measured on the final RTL of this
 release are listed below.
@@ -1051,6 +1073,11 @@ release are listed below.
      - Add and delete 33 cycles after fetch. The export wrote 4,096 entries,
        169,251 cycles after the doorbell.
      - 64 cycles.
+   * - ``ExportRateQuiet``, 65,536 records
+     - 360,380 cycles from the doorbell (0.1819 records per cycle), 360,343
+       from the fetch to the completion write. Fails the tracker rate.
+     - 368,136 cycles from the doorbell, and 136,085 cycles from the fetch at
+       the rate that the trackers allow.
 
 ``HotRecordSetContention`` and ``HotFlowAfterBriefScan`` were run on the
 shared build without line coverage, at 15 and 6 processor seconds, and have not

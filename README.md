@@ -161,7 +161,7 @@ The requirement figures are listed below.
 | Completion latency under full traffic | 64 cycles from fetch, plus 64 per move of the command's own path and of the older commands it waits for by rule | `RuleUpdateRate` on seeds 20261221, 20261222 and 20261223: latency at most 44, 43 and 43 cycles, worst margin 20 cycles, 0 late; `StashChurn` (20,000 cycles) at most 43, 0 late; `StashChurnBounds` (20,000 cycles) at most 49, 1,254 rule completions after the fill checked, 0 late; command engine unit test on nine seeds with the marker return modelled: 0 late, worst margin 4 cycles; **missed** by an add that fails after an eight-level search (108 cycles in `ContestedAdds`, 75 and 73 in `InsertFailLatency`), by commands fetched 16 in one burst (`BurstFetchLatency`) and behind an overload backlog (`BacklogRuleLatency`), known issues 3 to 5 | final | `make targets`, `make test` |
 | Rule commands behind a record export | as above | an add and a delete 32 cycles after fetch behind an export over 65,536 records (4,096 entries written) (`RuleCommandsBehindExport`) | final | `make targets` |
 | Command engine update rate at 85 % load (unit test, table model) | one per 16 cycles | one per 11.3 cycles, 0 of 200 adds failed | final | `make test` (`test_update_rate`) |
-| Export of 65,536 records without traffic | no slower than before the export reservations (368,136 cycles) | 360,380 cycles from the doorbell rung after the exact table clear (0.1819 records per cycle), checked by the test (`ExportRateQuiet`); the range pacing limits the rate (known issue 22) | final | `make targets` |
+| Export of 65,536 records without traffic | no slower than before the export reservations (368,136 cycles), and from fetch to completion write within 1.1 n / R + 179 cycles, where R = min(1, 61 / 115, 64 / 80) records per cycle is the rate that trackers, DRAM and host allow (136,085 cycles, test plan section 2) | 360,380 cycles from the doorbell rung after the exact table clear (0.1819 records per cycle), met; **missed** the tracker rate with 360,343 cycles from fetch to completion write (`ExportRateQuiet`, run alone); the range pacing limits the rate (known issue 22) | final | `make targets` |
 | Whole delivery of 64-byte and 69-byte wire frames on both ports | no drop | 0 drops at 20,000 cycles, 10,350 and 9,768 frames, every entry checked | final | `make test` (`WholeDelivery64`, `WholeDelivery69`), `make targets` |
 | Sixteen heavy flows at line rate | no drop | 10,350 frames on 16 records, 0 drops | final | `make targets` (`HeavyFlows`) |
 | Sixteen flows on one cache set at a tenth of line rate among all-miss traffic | no drop of other flows | 0 of 10,350 frames dropped, 0 records differing (`HotSetMixed`) | final | `make targets` |
@@ -553,7 +553,10 @@ reason, and a listed test that passes as an XPASS.
     table clear, which every command fetch waits for, so its earlier figure
     of 369,955 cycles held 9,589 cycles of that wait. From a doorbell after
     the clear it takes 360,380 cycles, within the 368,136 cycles of the run
-    before the export reservations.
+    before the export reservations. `ExportRateQuiet` also checks the export
+    against the rate that trackers, DRAM and host allow (test plan, section
+    2), 136,085 cycles from fetch to completion write for 65,536 records, and
+    fails with 360,343 cycles. It is listed in `dv/known_failures.txt`.
 23. The record cache checker asserts an arrival bound of 26 cycles from the
     arbiter to `nfm_exec` in simulation, a bound that known issue 11 shows
     the design does not have under offers in every cycle. No test has fired
