@@ -1010,9 +1010,9 @@ section 2 pass in ``make test`` except ``ContestedAdds``,
 ``HotFlowAfterBriefScan``, which fail on the design and are listed in
 ``dv/known_failures.txt`` with their reasons. The 20,000-cycle runs pass in
 ``make targets`` except ``FullSetFlows``, whose drops are reported, not
-asserted, and ``ExportRateQuiet`` misses the rate that the trackers allow. The checkers ignore
-their evaluation at time zero, which sees the random initial state before any
-reset. The figures of ``make targets`` measured on the final RTL of this
+asserted, and ``ExportRateQuiet``, which misses the rate that the trackers
+allow. The checkers ignore their evaluation at time zero, which sees the
+random initial state before any reset. The figures of ``make targets`` measured on the final RTL of this
 release are listed below.
 
 .. list-table::
