@@ -575,7 +575,7 @@ reason, and a listed test that passes as an XPASS.
     not found. It may be the search of known issue 3, or background stash
     moves that the bound does not count.
 26. One flow at line rate on both ports, every frame an update of one cached
-    record, loses about a third of its frames for overload once anything
+    record, loses a third or more of its frames for overload once anything
     else has used the record path for a while: 511 of 1,552 frames after a
     timeout scan of one record every 16 cycles for the first 400 cycles
     (`HotFlowAfterBriefScan`, listed in `dv/known_failures.txt`), and 4,105
@@ -585,8 +585,9 @@ reason, and a listed test that passes as an XPASS.
     cycles until the traffic ends. In `HotFlowAfterBriefScan` the record
     path is offered under 0.6 operations per cycle, and the same flow alone
     drops nothing, so updates of one record that have backed up seem to run
-    at about two thirds of line rate. The cause was not found from the ports. While the
-    flow backs up, record ranges are paced at one record per 256 cycles
+    at about 0.30 per cycle (one in 3.4 cycles), little more than half of the
+    0.52 that the flow offers. The cause was not found from the ports. While
+    the flow backs up, record ranges are paced at one record per 256 cycles
     (known issue 9), so known issue 9's statement that packet updates are not
     affected does not hold for this traffic.
 
