@@ -536,9 +536,10 @@ below with the design-review findings and requirements they cover.
        are used beside it. A timeout scan checks one due record every four
        cycles and moves to the next record of the set once that one has been
        exported. Every 1,000 cycles twelve records of the set are exported or
-       exported and reset in one doorbell, and the first doorbell also
-       exports and resets a range of 1,025 records, two of them on the set and
-       one on every other set. Every export entry and completion must equal
+       exported and reset in one doorbell, and the doorbell at 10,000 cycles
+       also exports and resets a range of 1,025 records, two of them on the set
+       and one on every other set, which the later commands queue behind.
+       Every export entry and completion must equal
        the model. A watchdog fails the test when a completion has not arrived
        20,000 cycles after its submission plus 256 cycles for each record of
        the command and of the record commands still open ahead of it, or a
@@ -1083,15 +1084,17 @@ release are listed below.
 shared build without line coverage, at 15 and 6 processor seconds, and have not
 yet run in ``make test``. In ``HotRecordSetContention`` every export, timeout
 export and completion equalled the model and arrived within its watchdog
-deadline. 4,105 of the 10,350 frames were dropped for overload, 100 to 114 in
+deadline. 4,149 of the 10,350 frames were dropped for overload, 100 to 115 in
 every 500 cycles from the second 500 on, and the hot record held exactly the
-other 6,245. It missed at the start, 28 cycles into the traffic, and not again
-during the traffic. The 241 record commands wrote 1,265 export entries and
-completed at most 26,264 cycles after their fetch. The range of 1,025 records
-took 26,345 cycles from its submission, at about one record per 256 cycles
-while the hot flow backed up, and the single-record commands queued behind it
-in ring order took up to 25,685 cycles. The 20 timeout exports came 236 to
-398 cycles after the commit that moved the scan to their record.
+other 6,201. It missed at the start, 28 cycles into the traffic, and not again
+during the traffic. The 241 record commands wrote 1,265 export entries. The
+120 single-record commands ahead of the range completed at most 11,980 cycles
+after their fetch, because while the hot flow backs up record commands are
+paced to one record per 256 cycles and twelve of them come every 1,000 cycles.
+The range took 18,569 cycles from its submission, and the single-record
+commands queued behind it in ring order took up to 18,082 cycles. The 20
+timeout exports came 236 to 426 cycles after the commit that moved the scan to
+their record.
 ``HotFlowAfterBriefScan`` dropped 511 of 1,552 frames, the first of them after
 the scan had stopped, and 105 to 111 in every 500 cycles until the traffic
 ended. Copies of the test with other stimulus, each run once and not kept,

@@ -277,8 +277,8 @@ class HotRecordSetContention(HotRecordTest):
     """The hot record shares its cache set with a timeout scan, which checks one due record
     every four cycles and moves to the next record of the set once it has been exported,
     and with twelve records of the set that every round exports or exports and resets in
-    one doorbell. The first round also exports and resets a range of 1,025 records, two of
-    them on the set and one on every other set. Every export and completion must equal the
+    one doorbell. The middle round also exports and resets a range of 1,025 records, two
+    of them on the set and one on every other set, which the later rounds queue behind. Every export and completion must equal the
     model and arrive before its watchdog deadline, the hot record must hold exactly its
     aggregated frames, and after a flush every record in DRAM must equal the model.
     Overload drops are reported."""
@@ -335,7 +335,6 @@ class HotRecordSetContention(HotRecordTest):
         # Round 0 and the scan settings are written ahead, so that they start with the traffic
         await queue_round(0)
         ranged = RangeExport(env, RANGE_FIRST, RANGE_COUNT, reset=True)
-        await submit(ranged)
         settings = {m.REG_SCAN_FIRST: scans[0], m.REG_SCAN_COUNT: 1, m.REG_SCAN_INTERVAL: SCAN_INTERVAL,
                     m.REG_INACTIVE_TIMEOUT_LO: INACTIVE_NS, m.REG_ACTIVE_TIMEOUT_LO: ACTIVE_NS,
                     m.REG_SCAN_CTRL: 1}
@@ -362,6 +361,8 @@ class HotRecordSetContention(HotRecordTest):
                 await env.commit({m.REG_SCAN_FIRST: scans[scan_round]}, wait=False)
                 moved.append(move_scan(scans[scan_round]))
             await queue_round(round_number)
+            if round_number == rounds // 2:
+                await submit(ranged)
             await env.commands.doorbell()
         traffic_cycles = await self.end_traffic()
 
@@ -399,6 +400,7 @@ class HotRecordSetContention(HotRecordTest):
         commands = [collector.command for collector in collectors]
         latencies = [command.latency for command in commands]
         waits = [command.done_cycle - command.submitted for command in commands if command is not ranged.command]
+        ahead = [command.latency for command in commands if command.submitted < ranged.command.submitted]
         entries = sum(command.completion["time"] for command in commands)
         scan_waits = [scan.arrival[index] - cycle for index, cycle in zip(scans, moved)]
         env.check(min(latencies) >= 0, f"{sum(1 for value in latencies if value < 0)} completions without "
@@ -409,9 +411,10 @@ class HotRecordSetContention(HotRecordTest):
             f"{fills[:8]} cycles into the traffic",
             f"  overload drops per {DROP_STEP} cycles from the start of the traffic: {self.drops.steps()}",
             f"  {len(commands)} record commands in {rounds} rounds, {entries} export entries; latency from "
-            f"fetch at most {max(latencies)} cycles; from submission to the completion read at most "
-            f"{max(waits)} for single records and {ranged.command.done_cycle - ranged.command.submitted} "
-            f"for the range of {RANGE_COUNT}",
+            f"fetch at most {max(latencies)} cycles, at most {max(ahead)} for the {len(ahead)} single "
+            f"records ahead of the range; from submission to the completion read at most {max(waits)} for "
+            f"single records and {ranged.command.done_cycle - ranged.command.submitted} for the range of "
+            f"{RANGE_COUNT}",
             f"  {len(scan.arrival)} timeout exports at a check every {SCAN_INTERVAL} cycles, "
             f"{min(scan_waits)} to {max(scan_waits)} cycles after the commit that moved the scan, "
             f"{len(moved)} scan records in {rounds} rounds; EXPORTS {counters[m.CNT_EXPORTS]}"])

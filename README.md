@@ -166,7 +166,7 @@ The requirement figures are listed below.
 | Sixteen heavy flows at line rate | no drop | 10,350 frames on 16 records, 0 drops | final | `make targets` (`HeavyFlows`) |
 | Sixteen flows on one cache set at a tenth of line rate among all-miss traffic | no drop of other flows | 0 of 10,350 frames dropped, 0 records differing (`HotSetMixed`) | final | `make targets` |
 | Sixteen flows on one cache set at line rate | no drop | **missed**: 6,789 of 10,350 frames dropped for overload, records correct (`FullSetFlows`, known issue 8) | final | `make targets` |
-| One flow at line rate on both ports on a record that misses at the start, beside a timeout scan (a check every 4 cycles), twelve exports or exports-and-reset every 1,000 cycles and an export-and-reset of 1,025 records on its cache set, 20,000 cycles | every export and completion equal to the model and within its watchdog deadline | 241 record commands, 1,265 export entries and 20 timeout exports, all equal to the model and in time; completions at most 26,264 cycles after fetch, behind the range paced at about one record per 256 cycles; timeout exports 236 to 398 cycles after the scan moved; 4,105 of 10,350 frames dropped for overload (reported, known issue 26), the hot record equal to the rest (`HotRecordSetContention`) | final | `make test` (run alone, without line coverage) |
+| One flow at line rate on both ports on a record that misses at the start, beside a timeout scan (a check every 4 cycles), twelve exports or exports-and-reset every 1,000 cycles and an export-and-reset of 1,025 records at 10,000 cycles on its cache set, 20,000 cycles | every export and completion equal to the model and within its watchdog deadline | 241 record commands, 1,265 export entries and 20 timeout exports, all equal to the model and in time; the 120 single-record commands ahead of the range completed at most 11,980 cycles after fetch, paced at one record per 256 cycles while the flow backs up; the range 18,569 cycles after submission; timeout exports 236 to 426 cycles after the scan moved; 4,149 of 10,350 frames dropped for overload (reported, known issue 26), the hot record equal to the rest (`HotRecordSetContention`) | final | `make test` (run alone, without line coverage) |
 | One flow at line rate on both ports after a timeout scan of one record every 16 cycles for 400 cycles | no drop | **missed**: 511 of 1,552 frames dropped for overload, all after the scan had stopped (`HotFlowAfterBriefScan`, known issue 26) | final | `make test` (run alone, without line coverage) |
 | Slow host during exports: host takes one write beat in four, all-miss traffic, timeout burst over 4,096 records and an export-and-reset of 1,024, 20,000 cycles | 0 drops, every export checked | 0 of 10,350 frames dropped, 4,096 timeout exports done by cycle 46,285 with 4,735 retries, the export-and-reset completed with ring full after 407 and its second pass sent all 1,024 (`SlowHostExports`) | final | `make targets` |
 | Host write channel stalled for 1,000 cycles during a timeout burst and a command export, all-miss traffic | 0 drops | 0 of 2,070 frames dropped (`HostWriteStall`) | final | `make test` |
@@ -578,7 +578,7 @@ reason, and a listed test that passes as an XPASS.
     record, loses a third or more of its frames for overload once anything
     else has used the record path for a while: 511 of 1,552 frames after a
     timeout scan of one record every 16 cycles for the first 400 cycles
-    (`HotFlowAfterBriefScan`, listed in `dv/known_failures.txt`), and 4,105
+    (`HotFlowAfterBriefScan`, listed in `dv/known_failures.txt`), and 4,149
     of 10,350 beside a timeout scan and record commands on its cache set
     (`HotRecordSetContention`, which reports the drops). The drops begin
     after the scan has stopped and go on at 105 to 114 frames in every 500
