@@ -278,10 +278,10 @@ class HotRecordSetContention(HotRecordTest):
     every four cycles and moves to the next record of the set once it has been exported,
     and with twelve records of the set that every round exports or exports and resets in
     one doorbell. The middle round also exports and resets a range of 1,025 records, two
-    of them on the set and one on every other set, which the later rounds queue behind. Every export and completion must equal the
-    model and arrive before its watchdog deadline, the hot record must hold exactly its
-    aggregated frames, and after a flush every record in DRAM must equal the model.
-    Overload drops are reported."""
+    of them on the set and one on every other set, which the later rounds queue behind.
+    Every export and completion must equal the model and arrive before its watchdog
+    deadline, the hot record must hold exactly its aggregated frames, and after a flush
+    every record in DRAM must equal the model. Overload drops are reported."""
 
     async def body(self):
         env = self.env
