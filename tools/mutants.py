@@ -70,6 +70,7 @@ SKIP = re.compile(r"^\s*(//|`|logic\b|localparam\b|parameter\b|input\b|output\b|
 SIMULATOR_STOPPED = re.compile(r"SimFailure|simulation ended prematurely")
 ASSERTION_FIRED = re.compile(r"%Error: \S+\.sv:\d+: Assertion failed in ([^:\s]+)")
 TEST_FAILED = re.compile(r"cocotb\.regression\s+\S*?(\w+) failed$", re.MULTILINE)
+LATENCY_ONLY = re.compile(r"(\d+) check\(s\) failed, (\d+) of them completion latency")
 
 
 # =============================================================================
@@ -110,12 +111,24 @@ def read_waivers():
 
 
 def known_failures():
-    names = set()
+    """Listed names with their scope, which is empty for a whole test."""
+    names = {}
     if KNOWN_FAILURES.exists():
         for line in KNOWN_FAILURES.read_text().splitlines():
             if line.strip() and not line.startswith("#"):
-                names.add(line.split()[0])
+                name, _, scope = line.split()[0].partition(":")
+                names[name] = scope
     return names
+
+
+def within_scope(scope, message):
+    """A listed test with a latency scope is a known failure only while its
+    completion latency checks are all that failed, so another failing check
+    is still a kill."""
+    if not scope:
+        return True
+    counts = LATENCY_ONLY.search(message) if scope == "latency" else None
+    return counts is not None and counts.group(1) == counts.group(2)
 
 
 # =============================================================================
@@ -304,13 +317,16 @@ def failing_tests(build_dir, log):
             if problem is None:
                 problem = case.find("error")
             ran = problem is None or problem.get("type") not in ("RegressionTerminated", "SimFailure")
-            if case.get("name") in known and case.find("skipped") is None and ran:
-                accepted["failed" if problem is not None else "passed"].add(case.get("name"))
-            if problem is None or case.get("name") in known:
+            message = "" if problem is None else " ".join(
+                [problem.get("type") or "", problem.get("message") or "", problem.text or ""])
+            name = case.get("name")
+            listed = name in known and within_scope(known[name], message)
+            if listed and case.find("skipped") is None and ran:
+                accepted["failed" if problem is not None else "passed"].add(name)
+            if problem is None or listed:
                 continue
             if problem.get("type") == "RegressionTerminated":
                 continue
-            message = " ".join([problem.get("type") or "", problem.get("message") or "", problem.text or ""])
             if SIMULATOR_STOPPED.search(message) and not ASSERTION_FIRED.search(log):
                 crashes.append(case.get("name"))
             else:

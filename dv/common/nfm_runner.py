@@ -75,25 +75,54 @@ def read_file_list(name):
     return sources
 
 
-def known_failures():
-    names = {}
+# A listed name may carry a scope, as in "Name:latency", which accepts a failure
+# of the completion latency bounds alone. The top-level testbench counts those
+# checks in the first line of its failure message.
+LATENCY_ONLY = re.compile(r"^(\d+) check\(s\) failed, (\d+) of them completion latency", re.MULTILINE)
+
+
+def known_entries():
+    """Listed names with their scope (empty for a whole test) and reason."""
+    entries = {}
     if KNOWN_FAILURES.exists():
         for line in KNOWN_FAILURES.read_text().splitlines():
             line = line.strip()
             if line and not line.startswith("#"):
-                name, _, reason = line.partition(" ")
-                names[name] = reason.strip()
-    return names
+                listed, _, reason = line.partition(" ")
+                name, _, scope = listed.partition(":")
+                entries[name] = (scope, reason.strip())
+    return entries
 
 
-def case_outcomes(results_xml):
-    """Failed and passed test names of one results file."""
+def known_failures():
+    return {name: reason for name, (_, reason) in known_entries().items()}
+
+
+def accepted_failure(name, message, entries=None):
+    """Whether a failed case is a listed known failure, within its scope."""
+    entries = known_entries() if entries is None else entries
+    if name not in entries:
+        return False
+    scope = entries[name][0]
+    if not scope:
+        return True
+    counts = LATENCY_ONLY.search(message or "") if scope == "latency" else None
+    return counts is not None and counts.group(1) == counts.group(2)
+
+
+def case_outcomes(results_xml, messages=False):
+    """Failed and passed test names of one results file, each failure with its
+    message when asked."""
     import xml.etree.ElementTree as ElementTree
 
     failed, passed = [], []
     for case in ElementTree.parse(results_xml).getroot().iter("testcase"):
-        if case.find("failure") is not None or case.find("error") is not None:
-            failed.append(case.get("name"))
+        problem = case.find("failure")
+        if problem is None:
+            problem = case.find("error")
+        if problem is not None:
+            message = (problem.get("message") or "") + "\n" + (problem.text or "")
+            failed.append((case.get("name"), message) if messages else case.get("name"))
         elif case.find("skipped") is None:
             passed.append(case.get("name"))
     return failed, passed
@@ -212,18 +241,19 @@ def run(toplevel, test_module, sources, test_dir, parameters=None, seed=DEFAULT_
         assert total >= len(cases), f"{run_name}: {total} of {len(cases)} tests ran"
     if coverage_enabled():
         assert coverage_file.exists(), f"{run_name}: simulation wrote no coverage data"
+    entries = known_entries()
     known = known_failures()
-    failed, passed = case_outcomes(results_xml)
-    unexpected = [name for name in failed if name not in known]
+    failures, passed = case_outcomes(results_xml, messages=True)
+    unexpected = [name for name, message in failures if not accepted_failure(name, message, entries)]
     assert not unexpected, f"{test_module}: failing tests {unexpected}"
     KNOWN_PASSES.extend(f"{test_module}.{name}" for name in passed if name in known)
 
     # Every other test of the module passed, so the pytest item is an xfail
-    if failed:
+    if failures:
         import pytest
 
         pytest.xfail("; ".join(f"{test_module}.{name} ({len(passed)} other tests passed): {known[name]}"
-                               for name in failed))
+                               for name, _ in failures))
 
 
 def count_tests(module_file):

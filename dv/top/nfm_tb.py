@@ -912,37 +912,54 @@ class CommandAgent(uvm_component):
                     waits.append(older.tag)
         return m.completion_bound(command.data[0], moves) + extra, moves, waits
 
-    def check_latency(self, commands=None):
-        """Every rule command's completion against its bound of section 7.7. A command with no
-        completion or no measured latency fails. Cycles with the completion ring full are not
-        taken off, so a test that leaves ring 16 full cannot use this check. Returns the lines
-        of a report."""
+    def latency_figures(self, commands=None):
+        """Rule command completions against their bounds of section 7.7, without a verdict.
+        Record commands, flushes and fences have no bound at the ports: that of a record
+        command is measured at the command engine's record port."""
         commands = self.history if commands is None else commands
-        env = self.env
-        checked, margins, late, missing = 0, [], [], []
+        figures = {"checked": 0, "margins": [], "latencies": [], "late": [], "missing": []}
         for command in commands:
             if command.data[0] not in m.RULE_OPCODES:
                 continue
             if command.completion is None or command.latency < 0:
-                missing.append(command)
+                figures["missing"].append(command)
                 continue
             result = self.full_bound(command)
             if result is None:
                 continue
             bound, moves, waits = result
-            checked += 1
-            margins.append(bound - command.latency)
+            figures["checked"] += 1
+            figures["margins"].append(bound - command.latency)
+            figures["latencies"].append(command.latency)
             if command.latency > bound:
-                late.append(f"    {command.data[0]:#04x} tag {command.tag:#x}: status "
-                            f"{command.completion['flags']}, {command.moves} own moves, M {moves}, "
-                            f"fetched {command.fetched}, latency {command.latency} of {bound}"
-                            + (f", behind tags {[hex(tag) for tag in waits]}" if waits else ""))
-        env.check(not missing, f"{len(missing)} rule commands without a measured completion latency, "
-                               f"tags {[hex(command.tag) for command in missing[:8]]}")
-        env.check(not late, f"{len(late)} of {checked} rule completions later than 64 + 64 x M "
-                            f"from fetch:\n" + "\n".join(late[:16]))
-        return [f"  command latency: {checked} rule completions checked, worst margin "
-                f"{min(margins, default=None)}, late {len(late)}"]
+                figures["late"].append(
+                    f"    {command.data[0]:#04x} tag {command.tag:#x}: status "
+                    f"{command.completion['flags']} info {command.completion['time']:#x}, "
+                    f"{command.moves} own moves, M {moves}, "
+                    f"fetched {command.fetched}, latency {command.latency} of {bound}"
+                    + (f", behind {self.describe(waits)}" if waits else ""))
+        return figures
+
+    def describe(self, tags):
+        by_tag = {command.tag: command for command in self.history}
+        return ", ".join(f"{by_tag[tag].data[0]:#04x} tag {tag:#x} (fetched {by_tag[tag].fetched}, "
+                         f"written {by_tag[tag].written})" if tag in by_tag else f"tag {tag:#x}"
+                         for tag in tags)
+
+    def check_latency(self, commands=None):
+        """Every rule command's completion against its bound of section 7.7. A command with no
+        completion or no measured latency fails. Cycles with the completion ring full are not
+        taken off, so a test that leaves ring 16 full fails here. Returns the lines of a
+        report."""
+        figures = self.latency_figures(commands)
+        missing, late, checked = figures["missing"], figures["late"], figures["checked"]
+        self.env.check(not missing, f"{len(missing)} rule commands without a measured completion latency, "
+                                    f"tags {[hex(command.tag) for command in missing[:8]]}")
+        self.env.check(not late, f"{len(late)} of {checked} rule completions later than 64 + 64 x M "
+                                 f"from fetch:\n" + "\n".join(late[:16]), latency=True)
+        return [f"  command latency: {checked} rule completions checked, max "
+                f"{max(figures['latencies'], default=None)}, worst margin "
+                f"{min(figures['margins'], default=None)}, late {len(late)}"]
 
 # =============================================================================
 # Ring reader and scoreboard
@@ -1303,6 +1320,7 @@ class NfmEnv(uvm_env):
         self.cycle_limit = 200_000
         self.in_reset = True
         self.failures = []
+        self.latency_failures = 0
         self.rx = [RxAgent(f"rx{port}", self, port) for port in range(m.PORTS)]
         self.csr = CsrAgent("csr", self)
         self.host = HostMemory("host", self)
@@ -1342,20 +1360,23 @@ class NfmEnv(uvm_env):
     # Failures
     # -------------------------------------------------------------------------
 
-    def fail(self, message):
+    def fail(self, message, latency=False):
         self.failures.append(message)
+        self.latency_failures += latency
         if len(self.failures) <= 200:
             self.logger.error(message)
 
-    def check(self, condition, message):
+    def check(self, condition, message, latency=False):
         if not condition:
-            self.fail(message)
+            self.fail(message, latency)
         return condition
 
     def raise_failures(self):
+        # The runner reads the first line to tell a latency-only failure of a listed test
         if self.failures:
             summary = "\n".join(self.failures[:20])
-            raise CheckFailure(f"{len(self.failures)} check(s) failed:\n{summary}")
+            raise CheckFailure(f"{len(self.failures)} check(s) failed, {self.latency_failures} of them "
+                               f"completion latency:\n{summary}")
 
     # -------------------------------------------------------------------------
     # Clock, time and watchdog
@@ -1757,8 +1778,6 @@ class NfmBaseTest(uvm_test):
     cycle_limit = 200_000
     ring_size_log2 = 16
     master_ready_quiet = False
-    # Every rule completion against its bound of section 7.7 at the end of the test
-    latency_checked = False
 
     def build_phase(self):
         self.env = NfmEnv("env", self)
@@ -1780,8 +1799,8 @@ class NfmBaseTest(uvm_test):
             env.logger.info(f"initialization: {init_cycles} cycles, first ready cycles "
                             f"{dict(env.first_ready)} after release at {env.release_cycle}")
             await self.body()
-            if self.latency_checked or os.environ.get("NFM_LATENCY_AUDIT") == "1":
-                latency = env.commands.check_latency()
+            # Every rule completion of the test against its bound of section 7.7
+            latency = env.commands.check_latency()
         except CheckFailure as error:
             env.fail(str(error))
         finally:

@@ -66,8 +66,7 @@ class BacklogRuleWrites(NfmBaseTest):
     comes one cycle after a last beat on each port and the descriptor queues hold a backlog.
     Every frame whose last beat came before a command's fetch must be classified without it,
     every frame that starts after its completion with it, and no frame of a port without it
-    after one with it (section 13.1). The latency is reported here and checked by
-    BacklogRuleLatency, so that this check stands on its own."""
+    after one with it (section 13.1)."""
 
     # Frames per port in the burst, and burst cycles before the command beats are let through.
     # The longest burst still leaves room in the descriptor queues.
@@ -148,10 +147,10 @@ class BacklogRuleWrites(NfmBaseTest):
 
 @pyuvm.test()
 class BacklogRuleLatency(BacklogRuleWrites):
-    """The shorter backlog alone, with both completions held to 64 cycles from fetch. A wait
-    for the rule-change barrier gets no allowance (section 7.7)."""
+    """The shorter backlog alone. Its completions are held to 64 cycles from fetch by the
+    shared check, as in every test, and a wait for the rule-change barrier gets no allowance
+    (section 7.7)."""
 
-    latency_checked = True
     rounds = ((40, 12),)
 
 # =============================================================================
@@ -165,7 +164,6 @@ class BurstFetchLatency(NfmBaseTest):
     deletes of the same keys, without traffic. A command that waits for a command slot or the
     command FIFO gets no allowance, so each must complete within 64 cycles of its own fetch."""
 
-    latency_checked = True
     burst = 16
 
     async def body(self):
@@ -203,7 +201,6 @@ class AddBehindFence(NfmBaseTest):
     completed, which waits for its marker to pass the record arbiter. No rule command is ahead
     of the fence and nothing moves, so the add's bound is 64 cycles from its fetch."""
 
-    latency_checked = True
     flows_per_port = 192
     rounds = 4
     gap = 120
@@ -254,7 +251,6 @@ class InsertFailLatency(corners.ExactInsertFail):
     """ExactInsertFail with every completion held to its bound. An add that finds no slot,
     path or stash entry moves nothing, so its bound is 64 cycles."""
 
-    latency_checked = True
 
 # =============================================================================
 # 3. Adds and deletes every 16 cycles with the stash full at the start
@@ -337,10 +333,8 @@ class StashBounds:
 
 @pyuvm.test()
 class StashChurnBounds(stress.StashChurn):
-    """StashChurn with a stash that is shown full when the churn starts, every completion
-    after the table fill held to its bound of section 7.7 with the moves of the older commands
-    it waits for, the updates completed at one per 16 cycles, and the stash occupancy bounded
-    from the completions. The eight opening keys share one slot tuple with four rules that
+    """StashChurn with a stash that is shown full when the churn starts, the updates completed
+    at one per 16 cycles, and the stash occupancy bounded from the completions. The eight opening keys share one slot tuple with four rules that
     hold its slots, so no stash move can take them out, and only deletes free their entries.
     The fill adds go out in bursts, which BurstFetchLatency covers."""
 
@@ -387,10 +381,11 @@ class StashChurnBounds(stress.StashChurn):
         updates = [command for command in env.commands.history if command.key is not None]
         if not updates:
             raise CheckFailure("no update of the churn was issued")
-        # The closed tuple's adds come ahead of the fill and are checked with the churn
+        # Every completion is checked at the end of the test, and those after the table fill,
+        # with the closed tuple's adds ahead of it, are reported apart
         history = env.commands.history
         fill_end = self.closed_adds + stress.setting("NFM_TABLE_RULES", stress.SHORT_RULES)
-        latency = env.commands.check_latency(history[:self.closed_adds] + history[fill_end:])
+        after_fill = env.commands.latency_figures(history[:self.closed_adds] + history[fill_end:])
         start = min(command.submitted for command in updates)
         issued = max(command.submitted for command in updates) - start
         finished = max(command.written for command in updates) - start
@@ -413,7 +408,9 @@ class StashChurnBounds(stress.StashChurn):
             f"  stash shown full by {len(shown_full)} completions of the churn, the last at "
             f"{(max(shown_full) - start) if shown_full else '-'} cycles",
             "  stash entries by time from the start of the churn:"] + bounds.buckets(start, OCCUPANCY_BUCKET)
-            + [line.replace("command latency", "command latency after the fill") for line in latency])
+            + [f"  command latency after the fill: {after_fill['checked']} rule completions, max "
+               f"{max(after_fill['latencies'], default=None)}, worst margin "
+               f"{min(after_fill['margins'], default=None)}, late {len(after_fill['late'])}"])
         env.check(opening_full, "no opening add shows all stash entries held")
         env.check(len(lags) == len(updates), f"{len(updates) - len(lags)} updates without a fetch cycle")
         env.check(rate >= 1 / (stress.UPDATE_INTERVAL + 0.5),

@@ -280,7 +280,8 @@ class DisplacementBothPorts(NfmBaseTest):
         env.check(counters[m.CNT_DEFAULT_HIT] == 0 and counters[m.CNT_WILD_HIT] == 0,
                   f"{counters[m.CNT_DEFAULT_HIT]} default and {counters[m.CNT_WILD_HIT]} wildcard hits")
         late = env.commands.late([command for _, command, _ in results])
-        env.check(not late, "adds later than 64 + 64 x moves:\n" + "\n".join(latency_lines(late)))
+        env.check(not late, "adds later than 64 + 64 x moves:\n" + "\n".join(latency_lines(late)),
+                  latency=True)
         report(env, ["displacement under two-port traffic:"] + [
             f"  chain {chain.length}, target at {chain.position}: place {command.completion['time'] & 0xF}, "
             f"{command.moves} moves, latency {command.latency} of {command.bound}, {frames} frames"
@@ -383,7 +384,8 @@ class RuleCommandsBehindExport(NfmBaseTest):
                   for name, command in zip(("add", "delete"), rules)])
         env.check(window.status == m.DONE, f"export completed with status {window.status}")
         env.check(all(command.latency >= 0 for command in rules), "rule command latency not measured")
-        env.check(not late, "rule commands behind the export too late:\n" + "\n".join(latency_lines(late)))
+        env.check(not late, "rule commands behind the export too late:\n" + "\n".join(latency_lines(late)),
+                  latency=True)
 
     async def traffic(self, env, flows, rng, running):
         """60-byte frames at line rate on both ports until stopped."""

@@ -536,7 +536,8 @@ class ContestedAdds(NfmBaseTest):
         unmeasured = [command for command in issued if command.latency < 0]
         env.check(not unmeasured, f"latency not measured for tags {[hex(command.tag) for command in unmeasured]}")
         late = env.commands.late(issued)
-        env.check(not late, "completions later than their bound:\n" + "\n".join(latency_lines(late)))
+        env.check(not late, "completions later than their bound:\n" + "\n".join(latency_lines(late)),
+                  latency=True)
 
 
 @pyuvm.test()

@@ -565,7 +565,7 @@ class RuleRace1(NfmBaseTest):
         env.model.counters[m.CNT_EXPORTS] += exported
 
         late, margins = checker.late()
-        env.check(not late, "rule commands later than 64 + 64 x moves:\n" + "\n".join(late))
+        env.check(not late, "rule commands later than 64 + 64 x moves:\n" + "\n".join(late), latency=True)
         env.frame_hook = None
         env.scoreboard.delivery_hook = None
         env.scoreboard.export_hooks.remove(checker.export)
@@ -670,7 +670,7 @@ class WildcardWritesLineRate(NfmBaseTest):
         await stop_traffic(env, running, senders, 600)
         _, stats = checker.resolve_frames()
         late, margins = checker.late()
-        env.check(not late, "wildcard writes later than 64 cycles:\n" + "\n".join(late))
+        env.check(not late, "wildcard writes later than 64 cycles:\n" + "\n".join(late), latency=True)
         env.frame_hook = None
         env.scoreboard.delivery_hook = None
         await env.finish()
@@ -817,7 +817,8 @@ class AddBehindFourRecordCommands(NfmBaseTest):
                      f"latency {add.latency} of {add.bound}, first range written "
                      f"{first_done - fetch} cycles after the add's fetch"])
         env.check(0 <= add.latency <= add.bound,
-                  f"exact add behind {self.ranges} record commands: latency {add.latency}, bound {add.bound}")
+                  f"exact add behind {self.ranges} record commands: latency {add.latency}, bound {add.bound}",
+                  latency=True)
 
     async def traffic(self, env, port, flows, rng, running):
         while running[0]:

@@ -168,6 +168,8 @@ class FakeCommands:
     FENCE_LOOKBACK = tb.CommandAgent.FENCE_LOOKBACK
     _open_at = tb.CommandAgent._open_at
     full_bound = tb.CommandAgent.full_bound
+    latency_figures = tb.CommandAgent.latency_figures
+    describe = tb.CommandAgent.describe
     check_latency = tb.CommandAgent.check_latency
 
     def __init__(self, env):
@@ -190,7 +192,7 @@ class FakeCommands:
 def test_latency_bound_counts_waits_by_rule():
     env = FakeEnv()
     env.cycle = 10000
-    env.check = lambda condition, message: condition or env.fail(message)
+    env.check = lambda condition, message, latency=False: condition or env.fail(message)
     commands = FakeCommands(env)
     key = Flow(0, 1).key()
     other = Flow(0, 2).key()
@@ -224,6 +226,36 @@ def test_latency_bound_counts_waits_by_rule():
     commands.done(m.wild_command(m.OP_WILD_DELETE, 0, 4), 900, 965)
     commands.check_latency()
     assert len(env.failures) == 1 and "1 of" in env.failures[0] and "latency 65 of 64" in env.failures[0]
+
+    # A late command names the commands it waited for
+    commands.done(m.wild_command(m.OP_WILD_DELETE, 0, 3), 1000, 1001)
+    fence = commands.done(m.simple_command(m.OP_FENCE, 0), 1010, 1100)
+    commands.done(m.wild_command(m.OP_WILD_DELETE, 0, 5), 1011, 1080)
+    commands.check_latency()
+    assert len(env.failures) == 2 and f"0x30 tag {fence.tag:#x} (fetched 1010, written 1100)" in env.failures[1]
+
+
+def test_latency_scope_of_known_failures():
+    """A test listed with the latency scope is accepted only while its latency checks are all
+    that failed, as the first line of the testbench's failure message counts them."""
+    import nfm_runner
+
+    state = SimpleNamespace(failures=[], latency_failures=0, logger=SimpleNamespace(error=lambda message: None))
+    tb.NfmEnv.fail(state, "2 of 9 rule completions later than 64 + 64 x M from fetch", latency=True)
+    messages = []
+    for extra in (None, "record 7 differs from the model"):
+        if extra:
+            tb.NfmEnv.fail(state, extra)
+        try:
+            tb.NfmEnv.raise_failures(state)
+        except tb.CheckFailure as error:
+            messages.append(str(error))
+    entries = {"Whole": ("", "any failure"), "Bounds": ("latency", "latency only")}
+    assert nfm_runner.accepted_failure("Bounds", messages[0], entries)
+    assert not nfm_runner.accepted_failure("Bounds", messages[1], entries)
+    assert not nfm_runner.accepted_failure("Bounds", "timeout after 4000 cycles", entries)
+    assert nfm_runner.accepted_failure("Whole", messages[1], entries)
+    assert not nfm_runner.accepted_failure("Other", messages[0], entries)
 
 
 class FakeSubmitter:
