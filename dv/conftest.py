@@ -16,13 +16,16 @@ sys.path.insert(0, str(Path(__file__).resolve().parent / "common"))
 # the build. test_nfm_resets goes first and builds the shared top-level
 # model while the other workers run unit tests, because a top-level test that
 # starts during that build waits for it with its core idle. The Python-only
-# tests go last.
+# tests go last. In make targets, where only the long runs are selected, the
+# longest of them starts first.
 LONG_FIRST = [
+    "test_nfm_targets.py::test_nfm_targets_long[CompletionLatencyAllMiss]",
     "test_nfm_resets.py::test_nfm_resets",
     "test_nfm_cmd.py::test_nfm_cmd",
     "test_nfm_rcache.py::test_nfm_rcache",
     "test_nfm_reduced.py::test_nfm_reduced",
     "test_nfm_exact.py::test_nfm_exact_small",
+    "test_nfm_targets.py::test_nfm_targets_short[CompletionLatencyAllMiss]",
     "test_nfm_record_load.py::test_nfm_record_load[NoOverloadDirtyCache]",
     "test_nfm_rx.py::test_nfm_rx",
     "test_nfm_record_load.py::test_nfm_record_load[NoOverloadDirtyCacheExport]",

@@ -16,10 +16,10 @@ from cocotb.triggers import ClockCycles
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 import nfm_tb as tb  # noqa: E402
-from nfm_stimulus import Flow, m, record_action, spread_record  # noqa: E402
+from nfm_stimulus import Flow, m  # noqa: E402
 from nfm_tb import CheckFailure, NfmBaseTest, RangeExport, report  # noqa: E402
 from test_nfm_commands import SlotSolver, latency_lines  # noqa: E402
-from test_nfm_targets import add_rules  # noqa: E402
+from test_nfm_targets import add_rules, all_miss_traffic, check_touched_records, overload_drops  # noqa: E402
 
 SEED = 20261225
 LONG = os.environ.get("NFM_LONG") == "1"
@@ -44,11 +44,6 @@ PIPELINE_CYCLES = 300
 
 def setting(name, default):
     return int(os.environ.get(name, default))
-
-
-def overload_drops(counters):
-    return sum(counters[m.CNT_OVERLOAD_NO_CELL + port] + counters[m.CNT_OVERLOAD_FIFO + port]
-               for port in range(m.PORTS))
 
 
 def write_cycle(env, command):
@@ -285,7 +280,7 @@ class StashChurn(NfmBaseTest):
             env.cover("stash_churn.moved_out")
         env.check(not unmeasured, f"latency not measured for {len(unmeasured)} commands")
         env.check(not late, f"{len(late)} completions later than their bound:\n"
-                  + "\n".join(latency_lines(late[:12])))
+                  + "\n".join(latency_lines(late[:12])), latency=True)
         env.check(failures * 100 < len(added), f"{failures} insertion failures in {len(added)} adds")
         env.check(overload_drops(counters) == 0, f"{overload_drops(counters)} overload drops")
         violations = view.violations()
@@ -319,14 +314,6 @@ class StashChurn(NfmBaseTest):
 # =============================================================================
 
 
-def all_miss_rules(per_port):
-    """One flow per frame, each a NetFlow update of its own record spread over 65,536 indices."""
-    flows = [[Flow(port, number, kind=1) for number in range(per_port)] for port in range(m.PORTS)]
-    rules = [(flow.key(), record_action(spread_record(port * per_port + number), TRAFFIC_CHANNEL))
-             for port in range(m.PORTS) for number, flow in enumerate(flows[port])]
-    return flows, rules
-
-
 def netflow_image(index, channel, last_time):
     image = m.record_update(bytes(m.RECORD_BYTES), m.INSTR_NETFLOW, channel, 64 + index % 900,
                             last_time - 4000, 0x12)
@@ -345,16 +332,6 @@ def host_full_rate(env):
     for channel in (env.host.write_if.aw_channel, env.host.write_if.w_channel):
         channel.clear_pause_generator()
         channel.pause = False
-
-
-async def check_traffic_records(env):
-    """After a flush, every record the traffic updated equals the model in DRAM."""
-    await env.commands.run(m.simple_command(m.OP_CACHE_FLUSH, 0), timeout=400000)
-    touched = {result.action.record_index for result in env.results if result.fate == "aggregated"}
-    wrong = sorted(index for index in touched if env.dram.read_record(index) != env.model.records.get(index))
-    env.check(not wrong, f"{len(wrong)} of {len(touched)} traffic records in DRAM differ from the model "
-                         f"after a flush, first {wrong[:4]}")
-    return len(touched)
 
 
 class TimeoutExports:
@@ -418,7 +395,7 @@ class SlowHostExports(NfmBaseTest):
         await env.wait_exact_clear()
 
         per_port = int(cycles / tb.wire_cycles(60))
-        flows, rules = all_miss_rules(per_port)
+        flows, rules = all_miss_traffic(per_port, TRAFFIC_CHANNEL)
         adds = await add_rules(env, rules)
         env.check(all(command.completion["flags"] == m.DONE for command in adds), "a traffic rule failed")
 
@@ -469,7 +446,7 @@ class SlowHostExports(NfmBaseTest):
         again = RangeExport(env, RESET_FIRST, reset_count)
         await again.run(400000)
         env.check(again.info == reset_count, f"second export sent {again.info} of {reset_count} records")
-        touched = await check_traffic_records(env)
+        touched = await check_touched_records(env, 400000)
         counters = await env.finish(skip=(m.CNT_EXPORT_RETRY,))
 
         retries = counters[m.CNT_EXPORT_RETRY]
@@ -509,7 +486,7 @@ class HostWriteStall(NfmBaseTest):
         env.rings.watched.update((TIMEOUT_CHANNEL, RESET_CHANNEL))
         await env.wait_exact_clear()
         per_port = int(cycles / tb.wire_cycles(60))
-        flows, rules = all_miss_rules(per_port)
+        flows, rules = all_miss_traffic(per_port, TRAFFIC_CHANNEL)
         adds = await add_rules(env, rules)
         env.check(all(command.completion["flags"] == m.DONE for command in adds), "a traffic rule failed")
         old_time = env.ptp_value - 10 * INACTIVE_NS
@@ -556,7 +533,7 @@ class HostWriteStall(NfmBaseTest):
         env.scoreboard.export_hooks.remove(timeouts.export)
         await env.drain(100000)
         await env.fence(100000)
-        touched = await check_traffic_records(env)
+        touched = await check_touched_records(env, 400000)
         counters = await env.finish()
 
         updated = aggregated_end - aggregated_start

@@ -45,6 +45,92 @@ async def add_rules(env, keyed_actions, batch=32):
                          "rule adds", step=64)
     return commands
 
+
+async def add_rules_open(env, keyed_actions, limit=4):
+    """Exact adds with at most `limit` commands open, the command slots of section 13.9, so
+    that no add waits for a slot after its fetch. Returns the commands."""
+    commands = env.commands
+    interval = env.rings.interval
+    # Completions are read sooner, so that the next adds go out sooner
+    env.rings.interval = 16
+    submitted = []
+    while len(submitted) < len(keyed_actions):
+        room = limit - len(commands.pending)
+        if room <= 0:
+            await ClockCycles(env.dut.clk, 4)
+            continue
+        for key, action in keyed_actions[len(submitted):len(submitted) + room]:
+            submitted.append(await commands.submit(m.exact_command(m.OP_EXACT_ADD, 0, key, action),
+                                                   doorbell=False))
+        await commands.doorbell()
+    await env.wait_until(lambda: not commands.pending, 20000, "rule adds", step=16)
+    env.rings.interval = interval
+    return submitted
+
+
+def all_miss_traffic(per_port, channel, sweep=False):
+    """One flow per frame on each port, each a NetFlow update of its own record, with the
+    records spread over 65,536 indices or, in a sweep, in consecutive sets with the same
+    victim way. Returns the flows per port and their rules."""
+    flows = [[Flow(port, number, kind=1) for number in range(per_port)] for port in range(2)]
+    rules = []
+    for port in range(2):
+        for number, flow in enumerate(flows[port]):
+            record = 2 * number + port if sweep else spread_record(port * per_port + number)
+            rules.append((flow.key(), record_action(record, channel)))
+    return flows, rules
+
+
+async def check_touched_records(env, timeout=200000):
+    """A flush, then every record the traffic updated must equal the model in DRAM. Returns
+    the number of records."""
+    await env.commands.run(m.simple_command(m.OP_CACHE_FLUSH, 0), timeout=timeout)
+    touched = {result.action.record_index for result in env.results if result.fate == "aggregated"}
+    wrong = sorted(index for index in touched if env.dram.read_record(index) != env.model.records.get(index))
+    env.check(not wrong, f"{len(wrong)} of {len(touched)} records in DRAM differ from the model after "
+                         f"a flush, first {wrong[:4]}")
+    return len(touched)
+
+
+def overload_drops(counters):
+    return sum(counters[m.CNT_OVERLOAD_NO_CELL + port] + counters[m.CNT_OVERLOAD_FIFO + port]
+               for port in range(2))
+
+
+def filler_key(number):
+    return m.FlowKey(l3_type=1, ip_proto=6, src_addr=m.ipv4_mapped(0x0B000000 + number),
+                     dst_addr=m.ipv4_mapped(0x0C000000 + number), src_port=number & 0xFFFF, dst_port=7)
+
+
+async def rule_churn(env, rng, live, cycles, action, next_key):
+    """From now on for `cycles` cycles, one command every 16 cycles: an add of a new key or a
+    delete of a key taken from `live`, even odds. A key whose add completes with done joins
+    `live`. Returns the commands and the cycles they were issued over."""
+
+    def keep_live(command, status, info):
+        if status == m.DONE:
+            live.append(command.key)
+
+    start = env.cycle
+    updates = []
+    while env.cycle - start < cycles:
+        issue = start + 16 * len(updates)
+        if env.cycle < issue:
+            await ClockCycles(env.dut.clk, issue - env.cycle)
+        if rng.random() < 0.5 or not live:
+            key = m.FlowKey(l3_type=1, ip_proto=6, src_addr=m.ipv4_mapped(0x0B000000 + next_key),
+                            dst_addr=m.ipv4_mapped(0x0C000000 + next_key), dst_port=7)
+            next_key += 1
+            command = await env.commands.submit(m.exact_command(m.OP_EXACT_ADD, 0, key, action),
+                                                check=keep_live, doorbell="posted")
+            command.key = key
+        else:
+            key = live.pop(rng.randrange(len(live)))
+            command = await env.commands.submit(m.exact_command(m.OP_EXACT_DELETE, 0, key),
+                                                doorbell="posted")
+        updates.append(command)
+    return updates, env.cycle - start
+
 # =============================================================================
 # 4. No overload drop with every record access a miss
 # =============================================================================
@@ -67,14 +153,7 @@ class NoOverloadAllMiss(NfmBaseTest):
         export_channel = 3
 
         # One flow per frame, each with its own record
-        flows = [[Flow(port, number, kind=1) for number in range(per_port)] for port in range(2)]
-        rules = []
-        for port in range(2):
-            for number, flow in enumerate(flows[port]):
-                number_all = port * per_port + number
-                # A sweep puts consecutive frames in consecutive sets, all with the same victim way
-                record = 2 * number + port if self.sweep else spread_record(number_all)
-                rules.append((flow.key(), record_action(record, export_channel)))
+        flows, rules = all_miss_traffic(per_port, export_channel, self.sweep)
         adds = await add_rules(env, rules)
         failed = sum(1 for command in adds if command.completion["flags"] != m.DONE)
         env.check(failed == 0, f"{failed} of {len(adds)} rule adds failed at low load")
@@ -98,18 +177,11 @@ class NoOverloadAllMiss(NfmBaseTest):
         await env.drain(100000)
         await env.fence(100000)
 
-        # Flush, then every touched record in DRAM must equal the model
-        await env.commands.run(m.simple_command(m.OP_CACHE_FLUSH, 0), timeout=200000)
-        touched = [result.action.record_index for result in env.results if result.fate == "aggregated"]
-        wrong = [index for index in touched
-                 if env.dram.read_record(index) != env.model.records.get(index)]
-        env.check(not wrong, f"{len(wrong)} records in DRAM differ from the model after a flush, "
-                             f"first {wrong[:4]}")
+        await check_touched_records(env)
         for first in (0, 16384, 40000, 65536 - 256):
             await env.export_records(first, 256)
         counters = await env.finish()
-        overload = sum(counters[m.CNT_OVERLOAD_NO_CELL + port] + counters[m.CNT_OVERLOAD_FIFO + port]
-                       for port in range(2))
+        overload = overload_drops(counters)
         report(env, [
             f"no-overload target{' (sequential sweep)' if self.sweep else ''}: {2 * per_port} frames of 60 bytes in {last_sent - start} cycles, "
             f"overload drops {overload}, CACHE_MISS {counters[m.CNT_CACHE_MISS]}, "
@@ -386,9 +458,7 @@ class RuleUpdateRate(NfmBaseTest):
 
         # Fill: stable rules that traffic hits, and churn rules that are added and deleted
         stable = [Flow(0, number, kind=1) for number in range(512)]
-        filler = [m.FlowKey(l3_type=1, ip_proto=6, src_addr=m.ipv4_mapped(0x0B000000 + number),
-                            dst_addr=m.ipv4_mapped(0x0C000000 + number), src_port=number & 0xFFFF,
-                            dst_port=7) for number in range(max(load - len(stable), 0))]
+        filler = [filler_key(number) for number in range(max(load - len(stable), 0))]
         adds = await add_rules(env, [(flow.key(), drop) for flow in stable]
                                + [(key, drop) for key in filler])
         fill_failures = sum(1 for command in adds if command.completion["flags"] == m.INSERT_FAIL)
@@ -407,29 +477,7 @@ class RuleUpdateRate(NfmBaseTest):
         # Report only: stash entries in use, read from the command engine's copy of the stash
         stash_peak = [0]
         stash_probe = cocotb.start_soon(self.stash_use(env, stash_peak))
-        updates, next_key = [], len(filler)
-
-        def keep_live(command, status, info):
-            if status == m.DONE:
-                live.append(command.key)
-
-        while env.cycle - start < cycles:
-            issue = start + 16 * len(updates)
-            if env.cycle < issue:
-                await ClockCycles(env.dut.clk, issue - env.cycle)
-            if rng.random() < 0.5 or not live:
-                key = m.FlowKey(l3_type=1, ip_proto=6, src_addr=m.ipv4_mapped(0x0B000000 + next_key),
-                                dst_addr=m.ipv4_mapped(0x0C000000 + next_key), dst_port=7)
-                next_key += 1
-                command = await env.commands.submit(m.exact_command(m.OP_EXACT_ADD, 0, key, drop),
-                                                    check=keep_live, doorbell="posted")
-                command.key = key
-            else:
-                key = live.pop(rng.randrange(len(live)))
-                command = await env.commands.submit(m.exact_command(m.OP_EXACT_DELETE, 0, key),
-                                                    doorbell="posted")
-            updates.append(command)
-        update_cycles = env.cycle - start
+        updates, update_cycles = await rule_churn(env, rng, live, cycles, drop, len(filler))
         for sender in senders:
             await sender
         stash_probe.cancel()
@@ -440,8 +488,7 @@ class RuleUpdateRate(NfmBaseTest):
 
         added = [command for command in updates if command.data[0] == m.OP_EXACT_ADD]
         failures = sum(1 for command in added if command.completion["flags"] == m.INSERT_FAIL)
-        overload = sum(counters[m.CNT_OVERLOAD_NO_CELL + port] + counters[m.CNT_OVERLOAD_FIFO + port]
-                       for port in range(2))
+        overload = overload_drops(counters)
         latencies = [command.latency for command in updates if command.latency >= 0]
         late = env.commands.late(updates)
         margin = min((command.bound - command.latency for command in updates if command.latency >= 0),
@@ -467,7 +514,7 @@ class RuleUpdateRate(NfmBaseTest):
         env.check(overload == 0, f"{overload} overload drops during rule updates")
         env.check(not late, "completions later than 64 + 64 x moves: "
                             + ", ".join(f"{command.data[0]:#04x} {command.latency} > {command.bound}"
-                                        for command in late[:8]))
+                                        for command in late[:8]), latency=True)
         env.check(len(latencies) == len(updates), "completion latency not measured for every update")
         env.check(rate >= 1 / 16.5, f"updates issued at one per {1 / rate:.1f} cycles")
 
@@ -477,6 +524,86 @@ class RuleUpdateRate(NfmBaseTest):
         while True:
             await RisingEdge(env.dut.clk)
             peak[0] = max(peak[0], bin(int(valid.value)).count("1"))
+
+# =============================================================================
+# 7. Completion latency under full traffic
+# =============================================================================
+
+
+@pyuvm.test()
+class CompletionLatencyAllMiss(NfmBaseTest):
+    """Exact adds and deletes every 16 cycles at the table load of the rule update target,
+    while both ports carry the all-miss traffic of the no-overload target. Every completion
+    of the test is held to its bound of section 7.7 by the shared check, fewer than 1 % of
+    the adds may fail, no frame may be dropped for overload, and every completion and
+    record must equal the model. The fill keeps at most four commands open, so that no fill
+    add waits for a command slot, a wait that BurstFetchLatency covers."""
+
+    async def body(self):
+        env = self.env
+        cycles = target_cycles()
+        load = int(os.environ.get("NFM_TABLE_RULES", SHORT_RULES))
+        rng = random.Random(SEED + 8)
+        env.cycle_limit = 40_000_000
+        channel = 3
+        await env.configure(size_log2=20)
+        await env.commands.configure(size_log2=12)
+        drop = m.Action(kind=m.ACT_DROP)
+
+        # Fill: one rule per frame of the traffic, and filler rules for the churn to delete
+        per_port = int(cycles / tb.wire_cycles(60))
+        flows, traffic_rules = all_miss_traffic(per_port, channel)
+        filler = [filler_key(number) for number in range(max(load - len(traffic_rules), 0))]
+        fill = await add_rules_open(env, traffic_rules + [(key, drop) for key in filler])
+        env.check(all(command.completion["flags"] == m.DONE for command in fill[:len(traffic_rules)]),
+                  "a traffic rule could not be added")
+        fill_failures = sum(1 for command in fill if command.completion["flags"] == m.INSERT_FAIL)
+        live = [key for key, command in zip(filler, fill[len(traffic_rules):])
+                if command.completion["flags"] == m.DONE]
+        table = len(traffic_rules) + len(live)
+
+        # Churn during the traffic
+        frames = [[flow.sent(60, 0x18) for flow in flows[port]] for port in range(2)]
+        start = env.cycle
+        senders = [cocotb.start_soon(env.rx[port].send_paced(frames[port], env)) for port in range(2)]
+        updates, update_cycles = await rule_churn(env, rng, live, cycles, drop, len(filler))
+        for sender in senders:
+            await sender
+        traffic_cycles = env.cycle - start
+        await env.wait_until(lambda: not env.commands.pending, 50000, "update completions")
+        await env.drain(100000)
+        await env.fence(100000)
+        touched = await check_touched_records(env, 400000)
+        counters = await env.finish()
+
+        added = [command for command in updates if command.data[0] == m.OP_EXACT_ADD]
+        failures = sum(1 for command in added if command.completion["flags"] == m.INSERT_FAIL)
+        overload = overload_drops(counters)
+        window = env.commands.latency_figures(updates)
+        fill_figures = env.commands.latency_figures(fill)
+        moves = defaultdict(int)
+        for command in added:
+            if command.completion["flags"] == m.DONE:
+                moves[command.moves] += 1
+        latencies = window["latencies"]
+        rate = len(updates) / max(update_cycles, 1)
+        report(env, [
+            f"completion latency target: {2 * per_port} frames of 60 bytes in {traffic_cycles} cycles on "
+            f"{touched} records, overload drops {overload}, CACHE_MISS {counters[m.CNT_CACHE_MISS]}, "
+            f"CACHE_HIT {counters[m.CNT_CACHE_HIT]}",
+            f"  table {table} rules ({100 * table / 40960:.1f} % of 40,960 slots), fill failures "
+            f"{fill_failures}, fill latency max {max(fill_figures['latencies'], default=None)}, late "
+            f"{len(fill_figures['late'])}",
+            f"  {len(updates)} updates in {update_cycles} cycles (one per {1 / rate:.1f} cycles), "
+            f"{len(added)} adds, insertion failures {failures}, adds by moves {dict(sorted(moves.items()))}",
+            f"  update latency from fetch: max {max(latencies, default=None)}, mean "
+            f"{sum(latencies) / max(len(latencies), 1):.1f}, worst margin "
+            f"{min(window['margins'], default=None)}, late {len(window['late'])} of {window['checked']}"])
+        env.check(failures * 100 < len(added), f"{failures} insertion failures in {len(added)} adds")
+        env.check(overload == 0, f"{overload} overload drops during rule updates")
+        env.check(window["checked"] == len(updates), f"{window['checked']} of {len(updates)} update "
+                                                     f"latencies measured")
+        env.check(rate >= 1 / 16.5, f"updates issued at one per {1 / rate:.1f} cycles")
 
 # =============================================================================
 # pytest entries
