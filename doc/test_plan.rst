@@ -70,9 +70,16 @@ The parts of the testbench are listed below.
      - Writes commands into the command ring, rings the doorbell and matches
        each completion by tag against the model, including the place of an
        exact add. It measures completion latency from the cycle in which the
-       command beat is taken on R to the write of the completion on W, and
-       holds each rule command to its own bound of 64 cycles plus 64 per
-       move, with the moves taken from the completion info. It checks the
+       command beat is taken on R to the write of the completion on W. At the
+       end of every test, every rule command is held to its bound of section
+       7.7, 64 cycles plus 64 per move, where the moves are those of its own
+       completion info and of every older command it waited for: an older
+       command on its rule and, behind a fence, every rule command ahead of
+       the fence, with the time of a record command or flush ahead of such a
+       fence added. Record commands, flushes and fences are not held to a
+       bound, because the bound of a record command is measured at the
+       command engine's record port. Cycles with the completion ring full
+       are not taken off. It checks the
        completion order of section 13.9 against every command still open
        ahead of it in the ring. An exact add that was open together with
        adds or deletes of other keys may take a place other than the one the
@@ -246,6 +253,19 @@ below with the design-review findings and requirements they cover.
        so that a rule moved by a displacement is hit from both ports.
      - table-op-starvation, stale-cuckoo-path, cuckoo-path-revisit,
        completion-latency, rule update target.
+   * - ``CompletionLatencyAllMiss``
+     - The traffic of ``NoOverloadAllMiss`` (60-byte frames on both ports at
+       line rate, each a NetFlow update of its own record spread over
+       65,536 indices, 115-cycle DRAM) for 3,000 cycles, with one exact add
+       or delete every 16 cycles at 2,000 rules. The rules of the traffic and
+       filler rules are added first with at most four commands open, so that
+       no add waits for a command slot. Every completion status is checked
+       against the model and every completion against its bound by the
+       shared check, fewer than 1 % of the adds may fail, no frame may be
+       dropped for overload, and after a fence and a flush every record the
+       traffic updated must equal the model in DRAM. The long run has
+       20,000 cycles at 34,816 rules (85 %).
+     - Section 7.7, completion latency target, no-overload target.
    * - ``DisplacementBothPorts``
      - Rule sets built from the hash matrices so that one add has a single
        displacement path, of one to eight moves at ``CUCKOO_DEPTH`` 8, with
@@ -442,9 +462,10 @@ below with the design-review findings and requirements they cover.
    * - ``BacklogRuleWrites``, ``BacklogRuleLatency``
      - A wildcard add and an exact add fetched on consecutive beats, each one
        cycle after a frame's last beat on both ports, behind at least 13 and
-       41 queued descriptors. The frame before the fetch is classified
+       41 queued descriptors. The one-beat frames of the bursts arrive
+       faster than line rate. The frame before the fetch is classified
        without them and the frames after with them. ``BacklogRuleLatency``
-       also checks each completion against its bound.
+       runs the first round alone.
      - Sections 7.7 and 13.1, backlog-barrier-latency.
    * - ``BurstFetchLatency``, ``AddBehindFence``, ``InsertFailLatency``
      - Sixteen adds and then sixteen deletes fetched in one burst, a fence
@@ -454,10 +475,10 @@ below with the design-review findings and requirements they cover.
      - Section 7.7, burst-fetch-latency, failed-search-latency.
    * - ``StashChurnBounds``
      - ``StashChurn`` with its checks, an opening in which the stash is
-       shown full, every command after the table fill, and the four adds
-       that close a slot tuple on the empty table before the fill, checked
-       against its bound, and the stash occupancy bounded from the
-       completions.
+       shown full, the four adds that close a slot tuple on the empty table
+       before the fill, and the stash occupancy bounded from the
+       completions. The latency of the commands after the table fill is
+       reported apart.
      - Rule update target, section 6.4.
    * - ``DeleteWithFillHeld``
      - A record rule hit from both ports, whose record's only fill is held
@@ -956,12 +977,28 @@ listed below.
 5 Results
 =========
 
-``nfm_top`` is built with all its units and every bound checker. The tests of
-section 2 pass in ``make test`` except ``ContestedAdds``,
-``InsertFailLatency``, ``BurstFetchLatency`` and ``BacklogRuleLatency``, which
-fail on the design and are listed in ``dv/known_failures.txt`` with their
-reasons. The 20,000-cycle runs pass in ``make targets`` except
-``FullSetFlows``, whose drops are reported, not asserted. The checkers ignore
+``nfm_top`` is built with all its units and every bound checker. With the
+shared latency check on in every test, ``python3 -m pytest -n 2 dv/top`` on the
+shared build without line coverage passed 66 tests and ended 26 as listed known
+failures, each of which failed its completion latency checks alone. These 26
+are listed in ``dv/known_failures.txt`` with the latency scope and their
+reasons. Fourteen of them write 16 or 32 set-up adds to one doorbell, and the
+adds wait for command slots after their fetch. ``ContestedAdds``,
+``InsertFailLatency``, ``ExactInsertFail`` and ``CuckooDepthClamp`` have adds
+that fail after an eight-level search, ``BacklogRuleWrites``,
+``BacklogRuleLatency`` and ``WritesBehindBacklog`` have adds fetched behind
+descriptors queued by bursts above line rate, and ``BurstFetchLatency`` and
+``FrameChecksAndCommandErrors`` have commands fetched faster than the command
+slots free. The completions of ``CompletionAheadOfBursts`` and
+``CompletionRingFull`` wait while the host write channels are held and while
+the completion ring is disabled, waits that section 7.7 does not exclude. In
+``RuleRace1`` an exact add completes 68 cycles after its fetch behind two
+fences under traffic. The 20,000-cycle runs pass in ``make targets`` except
+``FullSetFlows``, whose drops are reported, not asserted, and the runs whose
+names are listed in ``dv/known_failures.txt``. In the long runs of
+``RuleUpdateRate``, ``StashChurn`` and ``StashChurnBounds`` the table fill, 32
+adds to a doorbell, has 34,812 adds complete up to 606 cycles after their
+fetch, and the latency figures below are those of the updates under traffic. The checkers ignore
 their evaluation at time zero, which sees the random initial state before any
 reset. The figures of ``make targets`` measured on the final RTL of this
 release are listed below.
@@ -1024,6 +1061,15 @@ release are listed below.
      - Add and delete 33 cycles after fetch. The export wrote 4,096 entries,
        169,251 cycles after the doorbell.
      - 64 cycles.
+   * - ``CompletionLatencyAllMiss``, 20,000 cycles
+     - 34,816 rules (85.0 %), 10,350 frames on 10,350 records, every one a
+       miss, no overload drop. 1,251 updates at one per 16.0 cycles, 657
+       adds, no insertion failure, every add placed without a move. Update
+       latency from fetch at most 57 cycles, mean 31.7, worst margin 7, none
+       late. Every record and completion equal to the model. Of the 34,816
+       fill adds before the traffic, four placed in the stash complete 67
+       to 151 cycles after their fetch, so the run fails its latency check.
+     - Under 1 % failures, 64 cycles plus 64 per move, no overload drop.
 
 The 15 tests of section 2 from ``DeleteWithFillHeld`` to
 ``CuckooDepthClamp`` were added in this release after an audit of the

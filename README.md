@@ -93,7 +93,9 @@ cheaper, and a mutant stops at its first failing test. Each mutant's copy of
 mutants` needs under 1 GB of disk beside the logs. A listed known failure
 that fails is reported as an xfail with its reason, one that passes as an
 XPASS, and `make coverage`, `make formal` and `make mutants` print a line for
-each listed item they accept.
+each listed item they accept. A test listed as `Name:latency` is accepted
+only while the completion latency checks are all that failed, so a failure
+of any other check of that test still fails the run and kills a mutant.
 
 The CI times of this release are listed below. Processor time is user plus
 system time.
@@ -148,8 +150,13 @@ Each figure below was measured by the make target named beside it, in simulated
 cycles at the 575 MHz clock. The targets are the customer's figures. The long
 runs of `make targets` take one to six minutes of processor time each. All 14
 were run on the final RTL in one run with three jobs, and all 14 passed (25
-minutes, 2,423 processor seconds, at a machine load of about 11). The column
-"RTL" says which design each figure comes from.
+minutes, 2,423 processor seconds, at a machine load of about 11). With the
+shared completion latency check on in every test, the 15 runs of `make
+targets` (with `CompletionLatencyAllMiss`) were run again on the final RTL
+with two jobs (14.8 minutes, 1,169 processor seconds): three passed, and
+twelve failed their completion latency checks alone and are listed known
+failures (known issues 4, 6 and 25). The column "RTL" says which design each
+figure comes from.
 
 The requirement figures are listed below.
 
@@ -158,7 +165,7 @@ The requirement figures are listed below.
 | No overload drop, both ports of back-to-back 64-byte wire frames, every frame a NetFlow update, 65,536 records so every access misses, 115-cycle DRAM, 20,000 cycles | 0 drops | 0 of 10,350 frames dropped, with an export issued at cycle 6,666 (done at 16,095) and a flush (`NoOverloadAllMiss`); 0 drops with a sequential record sweep (`NoOverloadSweep`) | final | `make targets` |
 | The same traffic for 3,000 cycles on a cache whose 8,192 lines are all valid and dirty (filled by an invalidate range), so every miss writes back | 0 drops | 0 of 1,552 frames dropped; at the DRAM port 0.517 reads per cycle, outstanding reads peak 61 and mean 60.0 against 64 trackers, read lifetime 115 to 116 cycles, outstanding writes peak 37; with an export of 64 records and a flush beside it also 0 drops (outstanding reads peak 63) | final | `make test` (`NoOverloadDirtyCache`, `NoOverloadDirtyCacheExport`) |
 | Rule updates at 85 % table load with lookups at full rate | one add or delete every 16 cycles, insertion failures under 1 % of adds | seeds 20261221, 20261222 and 20261223: 34,783, 34,801 and 34,809 rules (85 %), one update per 16.0 cycles, 0 insertion failures of 609, 618 and 622 adds, 0 overload drops, at most 4, 5 and 5 of 8 stash entries in use | final | `make targets` (`RuleUpdateRate`) |
-| Completion latency under full traffic | 64 cycles from fetch, plus 64 per move of the command's own path and of the older commands it waits for by rule | `RuleUpdateRate` on seeds 20261221, 20261222 and 20261223: latency at most 44, 43 and 43 cycles, worst margin 20 cycles, 0 late; `StashChurn` (20,000 cycles) at most 43, 0 late; `StashChurnBounds` (20,000 cycles) at most 49, 1,254 rule completions after the fill checked, 0 late; command engine unit test on nine seeds with the marker return modelled: 0 late, worst margin 4 cycles; **missed** by an add that fails after an eight-level search (108 cycles in `ContestedAdds`, 75 and 73 in `InsertFailLatency`), by commands fetched 16 in one burst (`BurstFetchLatency`) and behind an overload backlog (`BacklogRuleLatency`), known issues 3 to 5 | final | `make targets`, `make test` |
+| Completion latency under full traffic | 64 cycles from fetch, plus 64 per move of the command's own path and of the older commands it waits for by rule | `CompletionLatencyAllMiss` (the traffic of the first row for 20,000 cycles, 34,816 rules, 85.0 %): 1,251 adds and deletes at one per 16.0 cycles, 657 adds, 0 insertion failures, 0 overload drops, latency at most 57 cycles, mean 31.7, worst margin 7, 0 late, every completion and record equal to the model; the run fails its check of every command on four adds of the table fill before the traffic (67 to 151 cycles, known issue 25), and its 3,000-cycle run in `make test` passes (at most 32 cycles). Under the lookup traffic of `RuleUpdateRate` on seeds 20261221, 20261222 and 20261223: at most 44, 43 and 43 cycles, worst margin 20 cycles, 0 late; `StashChurn` (20,000 cycles) at most 43, 0 late; `StashChurnBounds` (20,000 cycles) at most 49 over the 1,254 rule completions after the fill, 0 late; in these runs the table fill, 32 adds to a doorbell, has 34,812 adds late by up to 606 cycles (known issue 4). Command engine unit test on nine seeds with the marker return modelled: 0 late, worst margin 4 cycles; **missed** by an add that fails after an eight-level search (107 cycles in `ContestedAdds`, 74 and 72 in `InsertFailLatency`, 105 in `CuckooDepthClamp`), by commands fetched 16 in one burst (`BurstFetchLatency`), behind an overload backlog (`BacklogRuleLatency`) and behind two fences under traffic (68 cycles in `RuleRace1`), known issues 3 to 6 | final | `make targets`, `make test` |
 | Rule commands behind a record export | as above | an add and a delete 32 cycles after fetch behind an export over 65,536 records (4,096 entries written) (`RuleCommandsBehindExport`) | final | `make targets` |
 | Command engine update rate at 85 % load (unit test, table model) | one per 16 cycles | one per 11.3 cycles, 0 of 200 adds failed | final | `make test` (`test_update_rate`) |
 | Export of 65,536 records without traffic | no slower than before the export reservations (368,136 cycles) | 360,380 cycles from the doorbell rung after the exact table clear (0.1819 records per cycle), checked by the test (`ExportRateQuiet`); the range pacing limits the rate (known issue 22) | final | `make targets` |
@@ -384,32 +391,49 @@ reason, and a listed test that passes as an XPASS.
    reached.
 3. An exact add that finds no slot, path or stash entry searches eight
    levels, one set read after another, and completes with insertion failed
-   73 to 108 cycles after its fetch (`InsertFailLatency`, `ContestedAdds`),
-   where a failure counts no move and its bound is 64 cycles. Re-plans now
+   72 to 107 cycles after its fetch (`InsertFailLatency` and
+   `ExactInsertFail` 72 and 74, `CuckooDepthClamp` 105, `ContestedAdds`
+   107), where a failure counts no move and its bound is 64 cycles. Re-plans now
    follow only writes made to a set after its own read, which took the
    contested add from 202 to 108 cycles. Meeting the bound needs the bound
    to count search levels or a lower search depth, which the requirements
    leave open. Re-plans are fewer but their number has no limit.
 4. Sixteen commands fetched in one burst without traffic wait for command
-   slots, and the last eight complete 66 to 85 cycles after their fetch
+   slots, and the last eight complete 65 to 84 cycles after their fetch
    (`BurstFetchLatency`). The fetch takes up to 16 commands while the engine
-   holds four.
+   holds four. The same wait makes the set-up adds of 14 other top-level
+   tests late, which write 16 or 32 adds to one doorbell: up to 184 cycles
+   after their fetch, for 1,548 of 1,552 adds in `NoOverloadAllMiss` and
+   1,996 fill adds in `RuleUpdateRate`, `StashChurn` and
+   `StashChurnBounds`. In `FrameChecksAndCommandErrors` twenty commands
+   rung in one after another leave an exact add 74 cycles after its fetch.
 5. A table write waits for the rule mark of its fetch, which waits behind
    every descriptor queued at the fetch, and then for a slot at the lookup
    arbiter. Behind 13 to 41 queued descriptors a wildcard add and an exact
-   add complete 76 to 97 cycles after fetch (93 in the listed
-   `BacklogRuleLatency`, 93 and 97 in `BacklogRuleWrites`, 76 to 95 in
-   `WritesBehindBacklog`, which checks the classification order and
-   reports the latency without a bound). The wait is the ordering rule of section 13.1 of
-   the specification, and the engine cannot shorten it.
-6. The latency checks of `RuleRace1` to `RuleRace3` restart the 64-cycle
-   clock at the completion of an older command or fence, which is looser
-   than section 7.7 of the specification. The shared latency check of the
-   testbench is on in `test_nfm_command_bounds.py` only. Turned on for the
-   other command tests, it finds the known misses above, the 32-command
-   fill bursts of `StashChurn` and `RuleUpdateRate` (up to 184 cycles, where
-   the fill is not the measured window), and one exact add of `RuleRace1` at
-   69 against 64 behind two open fences.
+   add complete 75 to 97 cycles after fetch (92 in `BacklogRuleLatency`,
+   92 and 97 in `BacklogRuleWrites`, 75 to 94 in `WritesBehindBacklog`).
+   The descriptors queue because the bursts of these tests are one-beat
+   frames sent back to back, faster than line rate. The wait is the
+   ordering rule of section 13.1 of the specification, and the engine
+   cannot shorten it.
+6. The shared latency check of the testbench is on in every top-level test.
+   At the end of a test it holds every rule command to 64 + 64 x M cycles
+   from its fetch, with M the moves of its own path and of the older
+   commands it waited for by section 13.9, and with the time of a record
+   command or flush ahead of a fence it waited behind added. It does not
+   check record commands, whose bound is measured at the command engine's
+   record port, which the testbench does not see, and it does not take off
+   the cycles in which the completion ring is full. It fails 26 tests of
+   `make test` and the long run of `CompletionLatencyAllMiss`, each listed
+   with the latency scope: the misses of known issues 3 to 5 and 25,
+   `CompletionAheadOfBursts` and `CompletionRingFull`, whose completions
+   wait while the test holds the host write channels (506 to 521 cycles)
+   or disables the completion ring (up to 3,089 cycles), waits that
+   section 7.7 of the specification does not exclude, and one exact add of
+   `RuleRace1` 68 cycles after its fetch, behind two fences under traffic,
+   whose bound is 64. The own checks of `RuleRace1` to `RuleRace3` restart
+   the 64-cycle clock at the completion of an older command or fence, which
+   is looser than section 7.7.
 7. Stash moves can be dropped and restarted by waiting commands without a
    limit on how often. Under one add or delete every 16 cycles at 85 % load
    the stash now drains (unit test `test_stash_drain`: least 0 entries, mean
@@ -568,7 +592,11 @@ reason, and a listed test that passes as an XPASS.
     an add placed in the stash with no move 75 cycles after its fetch (bound
     64) and an add with one move after 159 cycles (bound 128). The cause was
     not found. It may be the search of known issue 3, or background stash
-    moves that the bound does not count.
+    moves that the bound does not count. The table fill of the long run of
+    `CompletionLatencyAllMiss` shows the same without traffic and with at
+    most four commands open: at about 84 % load four adds placed in stash
+    entries 0 and 1 with no move complete 67 to 151 cycles after their
+    fetch (bound 64), the same in two runs.
 
 ## Tools and packages
 
