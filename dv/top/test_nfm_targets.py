@@ -543,7 +543,8 @@ class CompletionLatencyAllMiss(NfmBaseTest):
         env = self.env
         cycles = target_cycles()
         load = int(os.environ.get("NFM_TABLE_RULES", SHORT_RULES))
-        rng = random.Random(SEED + 8)
+        seed = int(os.environ.get("NFM_RULE_SEED", SEED + 8))
+        rng = random.Random(seed)
         env.cycle_limit = 40_000_000
         channel = 3
         await env.configure(size_log2=20)
@@ -588,9 +589,9 @@ class CompletionLatencyAllMiss(NfmBaseTest):
         latencies = window["latencies"]
         rate = len(updates) / max(update_cycles, 1)
         report(env, [
-            f"completion latency target: {2 * per_port} frames of 60 bytes in {traffic_cycles} cycles on "
-            f"{touched} records, overload drops {overload}, CACHE_MISS {counters[m.CNT_CACHE_MISS]}, "
-            f"CACHE_HIT {counters[m.CNT_CACHE_HIT]}",
+            f"completion latency target, seed {seed}: {2 * per_port} frames of 60 bytes in {traffic_cycles} "
+            f"cycles on {touched} records, overload drops {overload}, CACHE_MISS "
+            f"{counters[m.CNT_CACHE_MISS]}, CACHE_HIT {counters[m.CNT_CACHE_HIT]}",
             f"  table {table} rules ({100 * table / 40960:.1f} % of 40,960 slots), fill failures "
             f"{fill_failures}, fill latency max {max(fill_figures['latencies'], default=None)}, late "
             f"{len(fill_figures['late'])}",

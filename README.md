@@ -165,7 +165,7 @@ The requirement figures are listed below.
 | No overload drop, both ports of back-to-back 64-byte wire frames, every frame a NetFlow update, 65,536 records so every access misses, 115-cycle DRAM, 20,000 cycles | 0 drops | 0 of 10,350 frames dropped, with an export issued at cycle 6,666 (done at 16,095) and a flush (`NoOverloadAllMiss`); 0 drops with a sequential record sweep (`NoOverloadSweep`) | final | `make targets` |
 | The same traffic for 3,000 cycles on a cache whose 8,192 lines are all valid and dirty (filled by an invalidate range), so every miss writes back | 0 drops | 0 of 1,552 frames dropped; at the DRAM port 0.517 reads per cycle, outstanding reads peak 61 and mean 60.0 against 64 trackers, read lifetime 115 to 116 cycles, outstanding writes peak 37; with an export of 64 records and a flush beside it also 0 drops (outstanding reads peak 63) | final | `make test` (`NoOverloadDirtyCache`, `NoOverloadDirtyCacheExport`) |
 | Rule updates at 85 % table load with lookups at full rate | one add or delete every 16 cycles, insertion failures under 1 % of adds | seeds 20261221, 20261222 and 20261223: 34,783, 34,801 and 34,809 rules (85 %), one update per 16.0 cycles, 0 insertion failures of 609, 618 and 622 adds, 0 overload drops, at most 4, 5 and 5 of 8 stash entries in use | final | `make targets` (`RuleUpdateRate`) |
-| Completion latency under full traffic | 64 cycles from fetch, plus 64 per move of the command's own path and of the older commands it waits for by rule | `CompletionLatencyAllMiss` (the traffic of the first row for 20,000 cycles, 34,816 rules, 85.0 %): 1,251 adds and deletes at one per 16.0 cycles, 657 adds, 0 insertion failures, 0 overload drops, latency at most 57 cycles, mean 31.7, worst margin 7, 0 late, every completion and record equal to the model; the run fails its check of every command on four adds of the table fill before the traffic (67 to 151 cycles, known issue 25), and its 3,000-cycle run in `make test` passes (at most 32 cycles). Under the lookup traffic of `RuleUpdateRate` on seeds 20261221, 20261222 and 20261223: at most 44, 43 and 43 cycles, worst margin 20 cycles, 0 late; `StashChurn` (20,000 cycles) at most 43, 0 late; `StashChurnBounds` (20,000 cycles) at most 49 over the 1,254 rule completions after the fill, 0 late; in these runs the table fill, 32 adds to a doorbell, has 34,812 adds late by up to 606 cycles (known issue 4). Command engine unit test on nine seeds with the marker return modelled: 0 late, worst margin 4 cycles; **missed** by an add that fails after an eight-level search (107 cycles in `ContestedAdds`, 74 and 72 in `InsertFailLatency`, 105 in `CuckooDepthClamp`), by commands fetched 16 in one burst (`BurstFetchLatency`), behind an overload backlog (`BacklogRuleLatency`) and behind two fences under traffic (68 cycles in `RuleRace1`), known issues 3 to 6 | final | `make targets`, `make test` |
+| Completion latency under full traffic | 64 cycles from fetch, plus 64 per move of the command's own path and of the older commands it waits for by rule | `CompletionLatencyAllMiss` (the traffic of the first row for 20,000 cycles, 34,816 rules, 85.0 %): 1,251 adds and deletes at one per 16.0 cycles, 657 adds, 0 insertion failures, 0 overload drops, latency at most 57 cycles, mean 31.7, worst margin 7, 0 late, every completion and record equal to the model; with `NFM_RULE_SEED` 20261231 and 20261232 on the same run, 634 and 633 adds, 0 failures, 0 drops, at most 51 and 44 cycles, worst margins 13 and 20, 0 late; the run fails its check of every command on four adds of the table fill before the traffic (67 to 151 cycles, known issue 25), and its 3,000-cycle run in `make test` passes (at most 32 cycles). Under the lookup traffic of `RuleUpdateRate` on seeds 20261221, 20261222 and 20261223: at most 44, 43 and 43 cycles, worst margin 20 cycles, 0 late; `StashChurn` (20,000 cycles) at most 43, 0 late; `StashChurnBounds` (20,000 cycles) at most 49 over the 1,254 rule completions after the fill, 0 late; in these runs the table fill, 32 adds to a doorbell, has 34,812 adds late by up to 606 cycles (known issue 4). Command engine unit test on nine seeds with the marker return modelled: 0 late, worst margin 4 cycles; **missed** by an add that fails after an eight-level search (107 cycles in `ContestedAdds`, 74 and 72 in `InsertFailLatency`, 105 in `CuckooDepthClamp`), by commands fetched 16 in one burst (`BurstFetchLatency`), behind an overload backlog (`BacklogRuleLatency`) and behind two fences under traffic (68 cycles in `RuleRace1`), known issues 3 to 6 | final | `make targets`, `make test` |
 | Rule commands behind a record export | as above | an add and a delete 32 cycles after fetch behind an export over 65,536 records (4,096 entries written) (`RuleCommandsBehindExport`) | final | `make targets` |
 | Command engine update rate at 85 % load (unit test, table model) | one per 16 cycles | one per 11.3 cycles, 0 of 200 adds failed | final | `make test` (`test_update_rate`) |
 | Export of 65,536 records without traffic | no slower than before the export reservations (368,136 cycles) | 360,380 cycles from the doorbell rung after the exact table clear (0.1819 records per cycle), checked by the test (`ExportRateQuiet`); the range pacing limits the rate (known issue 22) | final | `make targets` |
