@@ -473,6 +473,14 @@ below with the design-review findings and requirements they cover.
        adds of ``ExactInsertFail``, each completion checked against its
        bound by the shared latency check of the testbench.
      - Section 7.7, burst-fetch-latency, failed-search-latency.
+   * - ``MovesOfWaitedCommands``
+     - Three rounds, with the stash full, of an exact add whose only path
+       has two moves, followed in one doorbell by a modify of its key, a
+       fence and an add of another key. The bound of the modify counts the
+       add's moves because it waits for the add by its key, and the bound of
+       the add behind the fence counts them because the add is ahead of the
+       fence. Each must be counted, and each completion must meet its bound.
+     - Section 7.7, the moves of waited commands.
    * - ``StashChurnBounds``
      - ``StashChurn`` with its checks, an opening in which the stash is
        shown full, the four adds that close a slot tuple on the empty table
@@ -950,6 +958,11 @@ each of its values. The points are listed below.
      - A fence completed while updates waited on a held DRAM fill.
    * - ``completion_ring.{full,disabled}``
      - Commands waited behind a full and a disabled completion ring.
+   * - ``latency.{older_moves,behind_fence,record_time}``
+     - The bound of a rule command in the shared latency check counted the
+       moves of an older command it waited for, the command waited behind a
+       fence, and the time of a record command or flush ahead of that fence
+       was added.
 
 
 4 Running

@@ -917,7 +917,8 @@ class CommandAgent(uvm_component):
         Record commands, flushes and fences have no bound at the ports: that of a record
         command is measured at the command engine's record port."""
         commands = self.history if commands is None else commands
-        figures = {"checked": 0, "margins": [], "latencies": [], "late": [], "missing": []}
+        figures = {"checked": 0, "margins": [], "latencies": [], "late": [], "missing": [],
+                   "waits": defaultdict(int)}
         for command in commands:
             if command.data[0] not in m.RULE_OPCODES:
                 continue
@@ -928,6 +929,14 @@ class CommandAgent(uvm_component):
             if result is None:
                 continue
             bound, moves, waits = result
+            # Which terms of the bound were in use, for the cover points
+            fence_tags = {fence.tag for fence in self.by_rule.get("fence", ())}
+            if moves > command.moves:
+                figures["waits"]["older_moves"] += 1
+            if fence_tags & set(waits):
+                figures["waits"]["behind_fence"] += 1
+            if bound > m.completion_bound(command.data[0], moves):
+                figures["waits"]["record_time"] += 1
             figures["checked"] += 1
             figures["margins"].append(bound - command.latency)
             figures["latencies"].append(command.latency)
@@ -953,6 +962,8 @@ class CommandAgent(uvm_component):
         report."""
         figures = self.latency_figures(commands)
         missing, late, checked = figures["missing"], figures["late"], figures["checked"]
+        for name, count in figures["waits"].items():
+            self.env.coverage[f"latency.{name}"] += count
         self.env.check(not missing, f"{len(missing)} rule commands without a measured completion latency, "
                                     f"tags {[hex(command.tag) for command in missing[:8]]}")
         self.env.check(not late, f"{len(late)} of {checked} rule completions later than 64 + 64 x M "

@@ -3,6 +3,7 @@
 # =============================================================================
 
 import os
+import random
 import sys
 from collections import defaultdict
 from pathlib import Path
@@ -18,10 +19,11 @@ import test_nfm_corners as corners  # noqa: E402
 import test_nfm_stress as stress  # noqa: E402
 from nfm_stimulus import Flow, m, record_action, spread_record  # noqa: E402
 from nfm_tb import CheckFailure, NfmBaseTest, report  # noqa: E402
-from test_nfm_commands import SlotSolver  # noqa: E402
+from test_nfm_commands import DisplacementChain, SlotPool, SlotSolver, target_flows  # noqa: E402
 from test_nfm_rule_race import BACKLOG_MINIMUM, STAMP_SLACK, BacklogScenario  # noqa: E402
 
 LONG = os.environ.get("NFM_LONG") == "1"
+SEED = 20261226
 AFTER_FRAMES = 12
 OLD_CHANNEL = 1
 OCCUPANCY_BUCKET = 1000
@@ -251,6 +253,68 @@ class InsertFailLatency(corners.ExactInsertFail):
     """ExactInsertFail with every completion held to its bound. An add that finds no slot,
     path or stash entry moves nothing, so its bound is 64 cycles."""
 
+
+@pyuvm.test()
+class MovesOfWaitedCommands(NfmBaseTest):
+    """Rounds of an add whose only path has two moves, then in the same doorbell a modify of
+    its key, a fence and an add of another key. The modify waits for the add by its key, and
+    the add behind the fence for every rule command ahead of the fence, so the bound of each
+    counts the two moves of the first add (section 7.7). The shared check holds them to it,
+    and every such wait must have been counted."""
+
+    chain_length = 2
+    rounds = 3
+
+    async def body(self):
+        env = self.env
+        rng = random.Random(SEED)
+        drop = m.Action(kind=m.ACT_DROP)
+        await env.configure(commit={m.REG_KEY_CTRL: 1})
+        await env.wait_exact_clear()
+
+        # Stash full with no way out, so that each add takes its only path
+        solver, pool = SlotSolver(rng), SlotPool(rng)
+        flows = target_flows(solver, self.rounds, 4600)
+        for flow in flows:
+            for way, index in enumerate(solver.hash.indices(flow.key().pack())):
+                pool.claim(way, index)
+        chains = [DisplacementChain(solver, pool, flow.key(), self.chain_length, 1) for flow in flows]
+        closed = tuple(pool.fresh(way) for way in range(m.EXACT_WAYS))
+        for _ in range(m.EXACT_WAYS + m.STASH_ENTRIES):
+            await env.add_exact(solver.key(closed), drop)
+        for chain in chains:
+            for key in chain.setup_order():
+                await env.add_exact(key, drop)
+            for step, key in enumerate(chain.chain, start=1):
+                where = env.model.exact.where.get(key.pack())
+                if where != chain.planned(step):
+                    raise CheckFailure(f"chain rule {step} at {where}, planned {chain.planned(step)}")
+
+        waiting = []
+        for number, chain in enumerate(chains):
+            fresh = m.FlowKey(l3_type=1, ip_proto=6, src_addr=m.ipv4_mapped(0x0D200000 + number),
+                              dst_addr=m.ipv4_mapped(0x0E200000 + number), dst_port=11)
+            batch = [m.exact_command(m.OP_EXACT_ADD, 0, chain.new_key, drop),
+                     m.exact_command(m.OP_EXACT_MODIFY, 0, chain.new_key, m.Action(kind=m.ACT_WHOLE, channel=1)),
+                     m.simple_command(m.OP_FENCE, 0),
+                     m.exact_command(m.OP_EXACT_ADD, 0, fresh, drop)]
+            commands = [await env.commands.submit(data, doorbell=index == len(batch) - 1)
+                        for index, data in enumerate(batch)]
+            for command in commands:
+                await env.commands.wait(command)
+            env.check(commands[0].moves == self.chain_length,
+                      f"round {number}: add completed after {commands[0].moves} moves, planned "
+                      f"{self.chain_length}")
+            waiting += [commands[1], commands[3]]
+            await ClockCycles(env.dut.clk, 100)
+        await env.finish()
+
+        bounds = [env.commands.full_bound(command) for command in waiting]
+        counted = [result[1] for result in bounds if result is not None]
+        report(env, [f"moves of waited commands: latency and bound of the modify and the add behind "
+                     f"the fence per round {[(command.latency, result and result[0]) for command, result in zip(waiting, bounds)]}"])
+        env.check(counted == [self.chain_length] * len(waiting),
+                  f"moves counted for the waiting commands {counted}, expected {self.chain_length} each")
 
 # =============================================================================
 # 3. Adds and deletes every 16 cycles with the stash full at the start

@@ -193,6 +193,7 @@ def test_latency_bound_counts_waits_by_rule():
     env = FakeEnv()
     env.cycle = 10000
     env.check = lambda condition, message, latency=False: condition or env.fail(message)
+    env.coverage = defaultdict(int)
     commands = FakeCommands(env)
     key = Flow(0, 1).key()
     other = Flow(0, 2).key()
@@ -223,6 +224,8 @@ def test_latency_bound_counts_waits_by_rule():
     assert env.failures == []
     commands.check_latency()
     assert env.failures == []
+    assert {name: env.coverage[f"latency.{name}"] for name in ("older_moves", "behind_fence", "record_time")} \
+        == {"older_moves": 2, "behind_fence": 1, "record_time": 1}
     commands.done(m.wild_command(m.OP_WILD_DELETE, 0, 4), 900, 965)
     commands.check_latency()
     assert len(env.failures) == 1 and "1 of" in env.failures[0] and "latency 65 of 64" in env.failures[0]
