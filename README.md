@@ -431,9 +431,12 @@ reason, and a listed test that passes as an XPASS.
    or disables the completion ring (up to 3,089 cycles), waits that
    section 7.7 of the specification does not exclude, and one exact add of
    `RuleRace1` 68 cycles after its fetch, behind two fences under traffic,
-   whose bound is 64. The own checks of `RuleRace1` to `RuleRace3` restart
-   the 64-cycle clock at the completion of an older command or fence, which
-   is looser than section 7.7.
+   whose bound is 64. The moves that an older command adds to the bound of
+   a command waiting for it are exercised by `MovesOfWaitedCommands`, which
+   passes (a modify behind a two-move add of its key 68 cycles and an add
+   behind a fence 96 cycles after fetch, each against 192). The own checks of
+   `RuleRace1` to `RuleRace3` restart the 64-cycle clock at the completion
+   of an older command or fence, which is looser than section 7.7.
 7. Stash moves can be dropped and restarted by waiting commands without a
    limit on how often. Under one add or delete every 16 cycles at 85 % load
    the stash now drains (unit test `test_stash_drain`: least 0 entries, mean
