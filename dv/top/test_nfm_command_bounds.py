@@ -3,6 +3,7 @@
 # =============================================================================
 
 import os
+import random
 import sys
 from collections import defaultdict
 from pathlib import Path
@@ -18,10 +19,11 @@ import test_nfm_corners as corners  # noqa: E402
 import test_nfm_stress as stress  # noqa: E402
 from nfm_stimulus import Flow, m, record_action, spread_record  # noqa: E402
 from nfm_tb import CheckFailure, NfmBaseTest, report  # noqa: E402
-from test_nfm_commands import SlotSolver  # noqa: E402
+from test_nfm_commands import DisplacementChain, SlotPool, SlotSolver, target_flows  # noqa: E402
 from test_nfm_rule_race import BACKLOG_MINIMUM, STAMP_SLACK, BacklogScenario  # noqa: E402
 
 LONG = os.environ.get("NFM_LONG") == "1"
+SEED = 20261226
 AFTER_FRAMES = 12
 OLD_CHANNEL = 1
 OCCUPANCY_BUCKET = 1000
@@ -66,8 +68,7 @@ class BacklogRuleWrites(NfmBaseTest):
     comes one cycle after a last beat on each port and the descriptor queues hold a backlog.
     Every frame whose last beat came before a command's fetch must be classified without it,
     every frame that starts after its completion with it, and no frame of a port without it
-    after one with it (section 13.1). The latency is reported here and checked by
-    BacklogRuleLatency, so that this check stands on its own."""
+    after one with it (section 13.1)."""
 
     # Frames per port in the burst, and burst cycles before the command beats are let through.
     # The longest burst still leaves room in the descriptor queues.
@@ -148,10 +149,10 @@ class BacklogRuleWrites(NfmBaseTest):
 
 @pyuvm.test()
 class BacklogRuleLatency(BacklogRuleWrites):
-    """The shorter backlog alone, with both completions held to 64 cycles from fetch. A wait
-    for the rule-change barrier gets no allowance (section 7.7)."""
+    """The shorter backlog alone. Its completions are held to 64 cycles from fetch by the
+    shared check, as in every test, and a wait for the rule-change barrier gets no allowance
+    (section 7.7)."""
 
-    latency_checked = True
     rounds = ((40, 12),)
 
 # =============================================================================
@@ -165,7 +166,6 @@ class BurstFetchLatency(NfmBaseTest):
     deletes of the same keys, without traffic. A command that waits for a command slot or the
     command FIFO gets no allowance, so each must complete within 64 cycles of its own fetch."""
 
-    latency_checked = True
     burst = 16
 
     async def body(self):
@@ -203,7 +203,6 @@ class AddBehindFence(NfmBaseTest):
     completed, which waits for its marker to pass the record arbiter. No rule command is ahead
     of the fence and nothing moves, so the add's bound is 64 cycles from its fetch."""
 
-    latency_checked = True
     flows_per_port = 192
     rounds = 4
     gap = 120
@@ -254,7 +253,68 @@ class InsertFailLatency(corners.ExactInsertFail):
     """ExactInsertFail with every completion held to its bound. An add that finds no slot,
     path or stash entry moves nothing, so its bound is 64 cycles."""
 
-    latency_checked = True
+
+@pyuvm.test()
+class MovesOfWaitedCommands(NfmBaseTest):
+    """Rounds of an add whose only path has two moves, then in the same doorbell a modify of
+    its key, a fence and an add of another key. The modify waits for the add by its key, and
+    the add behind the fence for every rule command ahead of the fence, so the bound of each
+    counts the two moves of the first add (section 7.7). The shared check holds them to it,
+    and every such wait must have been counted."""
+
+    chain_length = 2
+    rounds = 3
+
+    async def body(self):
+        env = self.env
+        rng = random.Random(SEED)
+        drop = m.Action(kind=m.ACT_DROP)
+        await env.configure(commit={m.REG_KEY_CTRL: 1})
+        await env.wait_exact_clear()
+
+        # Stash full with no way out, so that each add takes its only path
+        solver, pool = SlotSolver(rng), SlotPool(rng)
+        flows = target_flows(solver, self.rounds, 4600)
+        for flow in flows:
+            for way, index in enumerate(solver.hash.indices(flow.key().pack())):
+                pool.claim(way, index)
+        chains = [DisplacementChain(solver, pool, flow.key(), self.chain_length, 1) for flow in flows]
+        closed = tuple(pool.fresh(way) for way in range(m.EXACT_WAYS))
+        for _ in range(m.EXACT_WAYS + m.STASH_ENTRIES):
+            await env.add_exact(solver.key(closed), drop)
+        for chain in chains:
+            for key in chain.setup_order():
+                await env.add_exact(key, drop)
+            for step, key in enumerate(chain.chain, start=1):
+                where = env.model.exact.where.get(key.pack())
+                if where != chain.planned(step):
+                    raise CheckFailure(f"chain rule {step} at {where}, planned {chain.planned(step)}")
+
+        waiting = []
+        for number, chain in enumerate(chains):
+            fresh = m.FlowKey(l3_type=1, ip_proto=6, src_addr=m.ipv4_mapped(0x0D200000 + number),
+                              dst_addr=m.ipv4_mapped(0x0E200000 + number), dst_port=11)
+            batch = [m.exact_command(m.OP_EXACT_ADD, 0, chain.new_key, drop),
+                     m.exact_command(m.OP_EXACT_MODIFY, 0, chain.new_key, m.Action(kind=m.ACT_WHOLE, channel=1)),
+                     m.simple_command(m.OP_FENCE, 0),
+                     m.exact_command(m.OP_EXACT_ADD, 0, fresh, drop)]
+            commands = [await env.commands.submit(data, doorbell=index == len(batch) - 1)
+                        for index, data in enumerate(batch)]
+            for command in commands:
+                await env.commands.wait(command)
+            env.check(commands[0].moves == self.chain_length,
+                      f"round {number}: add completed after {commands[0].moves} moves, planned "
+                      f"{self.chain_length}")
+            waiting += [commands[1], commands[3]]
+            await ClockCycles(env.dut.clk, 100)
+        await env.finish()
+
+        bounds = [env.commands.full_bound(command) for command in waiting]
+        counted = [result[1] for result in bounds if result is not None]
+        report(env, [f"moves of waited commands: latency and bound of the modify and the add behind "
+                     f"the fence per round {[(command.latency, result and result[0]) for command, result in zip(waiting, bounds)]}"])
+        env.check(counted == [self.chain_length] * len(waiting),
+                  f"moves counted for the waiting commands {counted}, expected {self.chain_length} each")
 
 # =============================================================================
 # 3. Adds and deletes every 16 cycles with the stash full at the start
@@ -337,10 +397,8 @@ class StashBounds:
 
 @pyuvm.test()
 class StashChurnBounds(stress.StashChurn):
-    """StashChurn with a stash that is shown full when the churn starts, every completion
-    after the table fill held to its bound of section 7.7 with the moves of the older commands
-    it waits for, the updates completed at one per 16 cycles, and the stash occupancy bounded
-    from the completions. The eight opening keys share one slot tuple with four rules that
+    """StashChurn with a stash that is shown full when the churn starts, the updates completed
+    at one per 16 cycles, and the stash occupancy bounded from the completions. The eight opening keys share one slot tuple with four rules that
     hold its slots, so no stash move can take them out, and only deletes free their entries.
     The fill adds go out in bursts, which BurstFetchLatency covers."""
 
@@ -387,10 +445,11 @@ class StashChurnBounds(stress.StashChurn):
         updates = [command for command in env.commands.history if command.key is not None]
         if not updates:
             raise CheckFailure("no update of the churn was issued")
-        # The closed tuple's adds come ahead of the fill and are checked with the churn
+        # Every completion is checked at the end of the test, and those after the table fill,
+        # with the closed tuple's adds ahead of it, are reported apart
         history = env.commands.history
         fill_end = self.closed_adds + stress.setting("NFM_TABLE_RULES", stress.SHORT_RULES)
-        latency = env.commands.check_latency(history[:self.closed_adds] + history[fill_end:])
+        after_fill = env.commands.latency_figures(history[:self.closed_adds] + history[fill_end:])
         start = min(command.submitted for command in updates)
         issued = max(command.submitted for command in updates) - start
         finished = max(command.written for command in updates) - start
@@ -413,7 +472,9 @@ class StashChurnBounds(stress.StashChurn):
             f"  stash shown full by {len(shown_full)} completions of the churn, the last at "
             f"{(max(shown_full) - start) if shown_full else '-'} cycles",
             "  stash entries by time from the start of the churn:"] + bounds.buckets(start, OCCUPANCY_BUCKET)
-            + [line.replace("command latency", "command latency after the fill") for line in latency])
+            + [f"  command latency after the fill: {after_fill['checked']} rule completions, max "
+               f"{max(after_fill['latencies'], default=None)}, worst margin "
+               f"{min(after_fill['margins'], default=None)}, late {len(after_fill['late'])}"])
         env.check(opening_full, "no opening add shows all stash entries held")
         env.check(len(lags) == len(updates), f"{len(updates) - len(lags)} updates without a fetch cycle")
         env.check(rate >= 1 / (stress.UPDATE_INTERVAL + 0.5),
