@@ -19,6 +19,42 @@ fail() {
   exit 1
 }
 
+# -----------------------------------------------------------------------------
+# Whole block
+# -----------------------------------------------------------------------------
+
+# nfm_top becomes one flat netlist of Yosys generic gates at the size of the
+# top-level tests, with the RAM wrappers kept as their RTL models, and runs in
+# Verilator. CHECKS=reset-icarus runs the reset check in Icarus as well.
+if [[ $unit == nfm_top ]]; then
+  for tool in yosys verilator; do
+    command -v $tool > /dev/null || fail "$tool not found"
+  done
+  netlist=$build/nfm_top_gates.v
+  mkdir -p "$build"
+  if [[ ${SKIP_SYNTH:-0} != 1 ]]; then
+    rm -f "$netlist"
+    TIMEFORMAT="gates.sh nfm_top synthesis: %0R s wall, %0U s user, %0S s sys"
+    time NFM_GATES_BUILD=$build/syn NFM_GATES_NETLIST=$netlist \
+      yosys -q -l "$build/syn.log" -c "$root/syn/gates_top.tcl"
+  fi
+  [[ -s $netlist ]] || fail "missing netlist $netlist"
+
+  failed=()
+  for check in ${CHECKS:-reset tests}; do
+    arguments=(--check "${check%-icarus}" --netlist "$netlist" --build "$build/sim")
+    [[ $check == *-icarus ]] && arguments+=(--simulator icarus)
+    TIMEFORMAT="gates.sh nfm_top $check: %0R s wall, %0U s user, %0S s sys"
+    time "$python" "$root/dv/gates/run_gates_top.py" "${arguments[@]}" \
+      2>&1 | tee "$build/$check.log" || true
+    name=${check%-icarus}
+    grep -qx "GATES ${name^^} PASS" "$build/$check.log" || failed+=("$check")
+  done
+  ((${#failed[@]} == 0)) || fail "nfm_top failed: ${failed[*]}"
+  echo "gates.sh: nfm_top reset check and top-level test pass"
+  exit 0
+fi
+
 for tool in iverilog vvp; do
   command -v $tool > /dev/null || fail "$tool not found"
 done

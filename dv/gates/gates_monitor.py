@@ -6,7 +6,7 @@ import os
 
 from cocotb.triggers import RisingEdge
 
-from gates_ports import port_classes
+from gates_ports import HANDSHAKES, port_classes
 
 
 def unknown_bits(text):
@@ -23,6 +23,9 @@ class OutputMonitor:
         self.control = [(name, getattr(dut, name)) for name in control]
         self.payload = [(name, getattr(dut, name), valid, getattr(dut, valid))
                         for name, valid in payload.items()]
+        self.handshakes = [(f"{valid} and {ready}", getattr(dut, valid), getattr(dut, ready))
+                           for valid, ready in HANDSHAKES.get(unit, [])]
+        self.handshake_cycles = {name: 0 for name, _, _ in self.handshakes}
         self.cycles = 0
         self.releases = 0
         self.valid_cycles = {valid: 0 for _, _, valid, _ in self.payload}
@@ -86,6 +89,10 @@ class OutputMonitor:
                     self.fail(label, cycle, element[::-1])
         for valid_name in high:
             self.valid_cycles[valid_name] += 1
+        for name, valid, ready in self.handshakes:
+            if valid.value.is_resolvable and ready.value.is_resolvable \
+                    and int(valid.value) and int(ready.value):
+                self.handshake_cycles[name] += 1
 
     def report(self, log):
         """Logs the sample counts and every failure, and returns the failure lines."""
@@ -93,6 +100,8 @@ class OutputMonitor:
                  f"{len(self.control)} control, {len(self.payload)} payload")
         for valid, count in self.valid_cycles.items():
             log.info(f"payload of {valid} checked in {count} cycles")
+        for name, count in self.handshake_cycles.items():
+            log.info(f"handshakes of {name} in {count} cycles")
         lines = []
         for name, failure in self.failures.items():
             kind = "control" if any(name == control for control, _ in self.control) else "payload"

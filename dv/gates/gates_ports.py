@@ -101,6 +101,18 @@ NFM_RX = {
     "rx_pbuf_free":  "rx_pbuf_free_valid",
 }
 
+# -----------------------------------------------------------------------------
+# Whole block
+# -----------------------------------------------------------------------------
+
+NFM_TOP = {
+    "s_csr_bresp": "s_csr_bvalid",
+    "s_csr_rdata": "s_csr_rvalid",
+    "s_csr_rresp": "s_csr_rvalid",
+    **axi_master("m_host", ["aw", "w", "ar"]),
+    **axi_master("m_dram", ["aw", "w", "ar"]),
+}
+
 QUALIFIED = {
     "nfm_exec":   NFM_EXEC,
     "nfm_export": NFM_EXPORT,
@@ -109,6 +121,25 @@ QUALIFIED = {
     "nfm_out":    NFM_OUT,
     "nfm_rcache": NFM_RCACHE,
     "nfm_rx":     NFM_RX,
+    "nfm_top":    NFM_TOP,
+}
+
+
+# Valid and ready pairs whose handshakes are counted, to show the traffic that
+# a netlist test carried through the ports
+
+HANDSHAKES = {
+    "nfm_top": [
+        ("mac0_rx_tvalid", "rx_mac0_tready"),
+        ("mac1_rx_tvalid", "rx_mac1_tready"),
+        ("m_host_awvalid", "m_host_awready"),
+        ("m_host_wvalid", "m_host_wready"),
+        ("m_host_arvalid", "m_host_arready"),
+        ("m_dram_awvalid", "m_dram_awready"),
+        ("m_dram_wvalid", "m_dram_wready"),
+        ("m_dram_arvalid", "m_dram_arready"),
+        ("m_dram_rvalid", "m_dram_rready"),
+    ],
 }
 
 

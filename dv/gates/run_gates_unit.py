@@ -26,18 +26,13 @@ import nfm_runner  # noqa: E402
 # A netlist runs the unit's tests that drive and read ports only.
 # NFM_GATES_MODULE names another port-only module of the unit, and
 # NFM_GATES_CASES (comma separated) a subset of its tests. nfm_exec and
-# nfm_csr have a port-only test module beside the RTL-only one. nfm_top runs at
-# the layout size of syn/config.mk. nfm_rcache runs at the small size of its
-# own test module, because the full cache does not fit a four-state
-# simulation here. The settings under "env" select the longer runs of a
-# port-only module that only a netlist run takes. The unit tests of nfm_rx
-# drive it through nfm_pbuf, so it has a reset check only.
+# nfm_csr have a port-only test module beside the RTL-only one. nfm_rcache
+# runs at the small size of its own test module, because the full cache does
+# not fit a four-state simulation here. The settings under "env" select the
+# longer runs of a port-only module that only a netlist run takes. The unit
+# tests of nfm_rx drive it through nfm_pbuf, so it has a reset check only.
+# nfm_top has a flow of its own in run_gates_top.py.
 RUNS = {
-    "nfm_top": {
-        "size": "reduced",
-        "test_dir": REPO / "dv" / "top",
-        "test_module": "test_nfm_reduced",
-    },
     "nfm_exec": {
         "test_module": "test_nfm_exec_ports",
         "env": {"NFM_PORTS_FULL": "1"},
