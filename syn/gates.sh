@@ -51,7 +51,7 @@ if [[ $unit == nfm_top ]]; then
     grep -qx "GATES ${name^^} PASS" "$build/$check.log" || failed+=("$check")
   done
   ((${#failed[@]} == 0)) || fail "nfm_top failed: ${failed[*]}"
-  echo "gates.sh: nfm_top reset check and top-level test pass"
+  echo "gates.sh: nfm_top ${CHECKS:-reset tests} pass"
   exit 0
 fi
 

@@ -166,6 +166,9 @@ def run_tests(netlist, build_dir, cases):
 # -----------------------------------------------------------------------------
 
 def run_reset(simulator, netlist, build_dir, seeds, cycles):
+    # Icarus starts from the unknown state, which no seed changes
+    if simulator == "icarus":
+        seeds = seeds[:1]
     runner = build(simulator, netlist, build_dir)
     traces = {}
     passed = True
