@@ -1743,7 +1743,8 @@ cache copy with the tag-stage fault of section 6.3 stops
 of its own tests, with ABC's area script, and simulates the netlist in Icarus
 with the ASAP7 cell models and the macro models. The cell models start every
 flip-flop and RAM word unknown (X). Two checks run on the netlist, and a check
-that cannot run, or a declared test that does not run, fails.
+that cannot run, or a declared test that does not run, fails. The whole block
+has a flow of its own, described in section 7.4.
 
 7.1 Reset Check
 ---------------
@@ -1856,3 +1857,47 @@ replaced as listed below.
        such order per record must also give the completions per slot and
        the refused checks counted. A packet update is never held to pass
        the arbiter before a later command (Nectarine-FMU Interface Specification, section 13.9).
+
+7.4 Block Netlist
+-----------------
+
+``make gates UNIT=nfm_top`` checks the whole block at gate level. Yosys reads
+the RTL with slang at the default sizes, which are the sizes of the top-level
+tests, and synthesizes one flat netlist of its generic gates
+(``synth -flatten -noabc``, so neither ABC nor a cell library is used). The
+RAM wrappers ``nfm_ram_1rw`` and ``nfm_ram_1r1w`` stay black boxes with their
+parameters, and the simulation links their RTL models to them.
+``nfm_reset_sync`` is synthesized with the rest. The netlist runs in
+Verilator, with only the ports of ``nfm_top`` visible to the testbench. A flat
+netlist has no unit for a checker to bind into, so these runs have no bound
+checker modules and no concurrent assertions.
+
+Verilator has two states and cannot show an unknown value. The reset check
+therefore runs from five random initial states (``--x-initial unique`` with
+``+verilator+rand+reset+2`` and seeds 1 to 5) and requires the same outputs
+in every cycle of every run. Each run holds the inputs at 0, holds ``rst_n``
+and ``por_n`` low for 16 cycles and releases them. For 400 cycles after the
+release it records every control output, and every payload output while its
+valid is high, with the classes of section 7.2 and the AXI channels of the
+top. ``rx_mac0_tready`` must rise within the 400 cycles. An output that
+differs between two runs depends on the initial value of a register or RAM
+word, and fails the check. Note that five random states can miss a
+dependence that a start from the unknown state would show.
+``CHECKS=reset-icarus`` runs the same check in Icarus, four-state from the
+unknown state, with the output monitor of section 7.2. Icarus did not finish
+compiling the netlist within 45 minutes on the project's machine, so the check
+that was run is the one in Verilator.
+
+The top-level test ``AxiErrorResponses`` then runs unchanged on the netlist,
+with the output monitor beside it. In two states the monitor cannot see an
+unknown output, so it only counts the cycles in which each valid is high and
+the handshakes of the receive ports and the AXI channels. The test carries
+whole deliveries, a record with its updates, flush and export, and rule add,
+cache flush and rule delete commands through the ports, with error
+responses on both AXI masters, and checks every result against the reference
+model. ``NFM_GATES_CASES`` names other tests of ``test_nfm_top``.
+
+``nfm_rx`` has no port-only test of its own (section 7.3). Its ports are run
+at gate level inside the block netlist only, where they are no longer
+visible. The receive port handshakes and the frames that the test checks
+through the counters and the host rings show what passed through them.

@@ -79,7 +79,7 @@ cache. The tools expected on the path are Verilator 5.052, slang, Yosys with
 | `make model` | The Murphi models (outside CI) |
 | `make synth UNIT=...` | Synthesis of one unit, or of `nfm_top` without `UNIT`, with timing at the WC and BC corners (outside CI) |
 | `make pnr UNIT=...` | Layout of one unit at the reduced size through the stock OpenROAD flow, with a summary of the final reports (outside CI) |
-| `make gates UNIT=...` | One unit synthesized by `syn/gates.sh` at the size of its tests (ABC's area script), in Icarus: a reset check from all-X state and the unit's own tests (outside CI) |
+| `make gates UNIT=...` | One unit synthesized by `syn/gates.sh` at the size of its tests (ABC's area script), in Icarus: a reset check from all-X state and the unit's own tests. `UNIT=nfm_top` makes one flat netlist of Yosys generic gates of the whole block instead and runs a reset check and one top-level test on it in Verilator (outside CI) |
 
 Each stage prints its wall and processor time, and `.ci/run` closes with the
 wall time, the processor time of the whole run and the load. Format, lint and
@@ -285,7 +285,7 @@ The runs of this release are listed below.
 | nfm_csr | final | 44,839 cells, 7,318 flip-flops, 7,144 of them with a reset | pass: the 7,144 known, 174 data flip-flops X, 12 control outputs known for 200 cycles | `test_nfm_csr_ports` (counters), 1 of 1 pass; 1,072 cycles checked, read data in 239 with `s_csr_rvalid` high, write response in 4; no unknown output; 570 s wall for synthesis and both checks. On the netlist of the previous release's RTL (45,430 cells, before the host error count was added), run by name as well, 10 of the 11 other tests of `test_nfm_csr` pass (all but `test_counters`, which is RTL only, and `test_walking_patterns`), with 15,068 cycles checked and no unknown output. `test_walking_patterns` ran by name on a second netlist of that RTL with the same cell and flip-flop counts, after its reset check passed with the same counts: 1 of 1 pass; 31,614 cycles checked, read data in 3,577 with `s_csr_rvalid` high, write response in 3,432; no unknown output; 2,150 processor seconds with the reset check |
 | nfm_out | final | 137,531 cells, 24,505 flip-flops, 4,796 of them with a reset, 24 macros | pass: the 4,796 known, 19,709 data flip-flops X, 15 control outputs known for 200 cycles | `test_nfm_out_ports` with `NFM_PORTS_FULL=1`, 2 of 2 pass at 2,500 cycles of traffic each, the length of the matching RTL tests; 5,654 cycles checked, with `m_host_awvalid` high in 3,482, `m_host_wvalid` in 3,713, `out_pbuf_read_valid` in 1,006 and `out_pbuf_free_valid` in 2,203; no unknown output; about 2,080 processor seconds for synthesis and both checks |
 | nfm_rcache, small size | final | 110,387 cells, 20,088 flip-flops, 1,038 of them with a reset, 40 macros | pass: the 1,038 known, 18,319 data flip-flops X at the release and 18,267 after 200 cycles, 18 control outputs known for 200 cycles | `test_nfm_rcache_ports`, 3 of 3 pass; 5,562 cycles checked, with `m_dram_awvalid` high in 278, `m_dram_wvalid` in 296, `m_dram_arvalid` in 191, `exec_out_claim_valid` in 127, `exec_out_export_valid` in 97 and `rcache_cmd_done_valid` in 85; no unknown output. Of these, `test_ports_streams_race` (three streams at once) checked 3,236 cycles, with 600 packet updates, 73 record commands and 60 timeout checks taken, 66 exports and 92 write-backs; the whole run (synthesis and both checks) took 2,130 s wall beside other jobs |
-| nfm_rx | final | 50,626 cells, 11,016 flip-flops, 202 of them with a reset, 96 macros | pass: the 202 known, 10,814 data flip-flops X, 11 control outputs known for 200 cycles; 25 processor seconds, 171 for synthesis | none: no port-only test (known issue 19) |
+| nfm_rx | final | 50,626 cells, 11,016 flip-flops, 202 of them with a reset, 96 macros | pass: the 202 known, 10,814 data flip-flops X, 11 control outputs known for 200 cycles; 25 processor seconds, 171 for synthesis | none of its own (known issue 19). Its logic ran inside the `nfm_top` netlist below, where five top-level tests took 1,795 beats on receive port 0 and 709 on port 1 |
 
 The netlists of `nfm_export`, `nfm_parse`, `nfm_exec` and `nfm_rx` come from
 earlier releases whose RTL of those units is the final RTL. The `nfm_out`,
@@ -303,6 +303,35 @@ high. A copy of the
 `nfm_export` netlist with `export_out_reserve` driven from an undriven net
 fails the reset check on that output from the first cycle after the release,
 which shows that the check can fail.
+
+`make gates UNIT=nfm_top` checks the whole block on one netlist (test plan,
+section 7.4). Yosys reads the RTL with slang at the default sizes of the
+top-level tests and synthesizes it flat into its own generic gates
+(`synth -flatten -noabc`, no ABC and no cell library). The 33 RAM wrapper
+instances (28 `nfm_ram_1r1w`, 5 `nfm_ram_1rw`) stay black boxes and are
+simulated with their RTL models, and `nfm_reset_sync` is synthesized with the
+rest. The netlist runs in Verilator with only the ports of `nfm_top` visible.
+It runs without the bound checker modules, because a flat netlist has no unit
+for them to bind into. Verilator has two states, so the reset check compares
+five random initial states instead of starting from X. The netlist and the
+runs of this release are listed below.
+
+| Netlist | Check | Result |
+|---|---|---|
+| `nfm_top`, final RTL, default sizes: 768,052 cells, of which 579,604 generic gates (280,586 `$_MUX_`, 106,751 `$_AND_`, 95,411 `$_OR_`, 60,464 `$_XOR_`, 36,392 `$_NOT_`), 188,415 flip-flops (33,317 with an asynchronous reset, 5,280 with a synchronous reset or clear that Yosys found in the logic, 149,818 without a reset) and 33 RAM wrappers | synthesis | 584 processor seconds (831 s wall), 3.5 GB peak |
+| | Verilator model | 352 processor seconds to verilate (4.9 GB), 879 C++ files compiled at -O0, 1,231 processor seconds for the model and the test together. An earlier build with every net public took 6.6 GB to verilate, and one of its files compiled at -O1 took gcc past 13 GB, so both were dropped |
+| | reset check, seeds 1 to 5, 400 cycles after release each | pass: the 18 control outputs, and the 41 payload outputs while their valid was high, were the same in every cycle of the five runs; `rx_mac0_tready` rose 3 cycles after the release; 10 processor seconds |
+| | `AxiErrorResponses` of `test_nfm_top` with the output monitor | pass in 13,095 cycles, with the test's own checks against the reference model. In two states the monitor cannot see an unknown output and only counts. It counted the receive handshakes in 13 cycles on port 0 and 8 on port 1, `m_host_awvalid` in 16, `m_host_wvalid` in 22, `m_host_arvalid` in 6, each DRAM channel in 1, `s_csr_rvalid` in 745 and `s_csr_bvalid` in 115 |
+| | `FrameChecksAndCommandErrors` and `WholeDelivery64`, run by name with `NFM_GATES_CASES` | both pass: every frame check on both ports and the bad commands in 11,400 cycles, with receive handshakes in 62 cycles on port 0 and 151 on port 1; 1,034 frames of 60 bytes at line rate on both ports in 1,993 cycles with no overload drop and 1,034 ring entries checked, with receive handshakes in 517 cycles on each port; 27 processor seconds for both |
+| | `OnePortEndToEnd` and `ResetMidTraffic`, run by name | both pass: 32 rule adds, 400 frames on port 0 with record updates and the export of 48 records in 19,039 cycles, with receive handshakes in 1,170 cycles; `rst_n` in the middle of a frame on each port in 3,899 cycles over 3 reset releases, with `ERR_RESET_CUT` counted once per port; 42 processor seconds for both |
+| | reset check in Icarus (`CHECKS=reset-icarus`) | not run: `iverilog` was still compiling the netlist, at 2.8 GB and 55 to 70 % of one core on the loaded machine, when the 45-minute limit of the run stopped it, so the reset check ran in Verilator only. An earlier attempt, on the same logic before its nets were split into bits, was stopped after 13 minutes of compiling to keep memory for the Verilator build |
+
+A stand-in netlist with the ports of `nfm_top`, in which `rx_mac1_tready` is
+gated by a flip-flop without a reset, fails the Verilator reset check (seeds 1
+and 2 differ from the first cycle after the release), and the same stand-in
+without that flip-flop passes, which shows that the check can fail. The probe
+ran on the stand-in only and not on a changed copy of the block netlist,
+whose second model build would have taken another 5 GB.
 
 The outputs of each unit are classed as listed below, from the port names, the
 stream table of the microarchitecture and the AXI channels of the
@@ -340,6 +369,15 @@ specification. An output that no valid qualifies is a control output.
 | nfm_rx | payload of `rx_pbuf_write_valid`, by port | `rx_pbuf_write` |
 | nfm_rx | payload of `rx_pbuf_link_valid`, by port | `rx_pbuf_link` |
 | nfm_rx | payload of `rx_pbuf_free_valid`, by port | `rx_pbuf_free` |
+| nfm_top | control | `rx_mac0_tready`, `rx_mac1_tready`, `s_csr_awready`, `s_csr_wready`, `s_csr_bvalid`, `s_csr_arready`, `s_csr_rvalid`, `m_host_awvalid`, `m_host_wvalid`, `m_host_bready`, `m_host_arvalid`, `m_host_rready`, `m_dram_awvalid`, `m_dram_wvalid`, `m_dram_bready`, `m_dram_arvalid`, `m_dram_rready`, `irq` |
+| nfm_top | payload of `s_csr_bvalid` | `s_csr_bresp` |
+| nfm_top | payload of `s_csr_rvalid` | `s_csr_rdata`, `s_csr_rresp` |
+| nfm_top | payload of `m_host_awvalid` | `m_host_awid`, `m_host_awaddr`, `m_host_awlen`, `m_host_awsize`, `m_host_awburst`, `m_host_awlock`, `m_host_awcache`, `m_host_awprot` |
+| nfm_top | payload of `m_host_wvalid` | `m_host_wdata`, `m_host_wstrb`, `m_host_wlast` |
+| nfm_top | payload of `m_host_arvalid` | `m_host_arid`, `m_host_araddr`, `m_host_arlen`, `m_host_arsize`, `m_host_arburst`, `m_host_arlock`, `m_host_arcache`, `m_host_arprot` |
+| nfm_top | payload of `m_dram_awvalid` | `m_dram_awid`, `m_dram_awaddr`, `m_dram_awlen`, `m_dram_awsize`, `m_dram_awburst`, `m_dram_awlock`, `m_dram_awcache`, `m_dram_awprot` |
+| nfm_top | payload of `m_dram_wvalid` | `m_dram_wdata`, `m_dram_wstrb`, `m_dram_wlast` |
+| nfm_top | payload of `m_dram_arvalid` | `m_dram_arid`, `m_dram_araddr`, `m_dram_arlen`, `m_dram_arsize`, `m_dram_arburst`, `m_dram_arlock`, `m_dram_arcache`, `m_dram_arprot` |
 
 
 ## Known issues
@@ -518,9 +556,22 @@ reason, and a listed test that passes as an XPASS.
     reset check on its netlist but no port-only test, because its unit
     tests drive it together with `nfm_pbuf` and the specification does not
     define the `rx_pbuf_*` cell handshake well enough for a model at the
-    ports, so `make gates UNIT=nfm_rx` fails at its tests step. Flip-flops
-    without a reset are not checked, so a data flip-flop that reaches a
-    control output is found only when a test drives it there.
+    ports, so `make gates UNIT=nfm_rx` fails at its tests step. Its logic
+    runs at gate level only inside the flat block netlist of `make gates
+    UNIT=nfm_top`, where its own ports are gone. There five top-level
+    tests, among them `FrameChecksAndCommandErrors` (every frame check on
+    both ports), `WholeDelivery64` (line rate on both ports) and
+    `ResetMidTraffic` (reset in mid-frame on each port), took 1,795 beats on
+    receive port 0 and 709 on port 1 and checked the frames through the
+    counters and the host rings. This covers less than the `nfm_rx` unit
+    tests, for example no overload drop. Flip-flops without a reset are
+    not checked in the unit netlists, so a data flip-flop that reaches a
+    control output is found only when a test drives it there. The block
+    netlist runs one top-level test by default and four more by name, in
+    two-state Verilator and without the bound checker modules, and its
+    reset check compares five random initial states for 400 cycles rather
+    than starting from X, because Icarus did not finish compiling the
+    netlist within 45 minutes.
 20. The 20,000-cycle run of `StashChurnBounds` had never finished before this
     release, because the test searched the model table for a free slot in a
     way that the fill at full load leaves full, in a Python loop that never
