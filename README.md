@@ -50,7 +50,7 @@ in one clock domain at 575 MHz.
 | `dv/` | cocotb testbenches, the reference model, the mutant table, gate-level testbench |
 | `model/` | Murphi models (`make model`) |
 | `formal/` | SymbiYosys proofs (`make formal`) |
-| `syn/` | Elaboration checks, the ASAP7 synthesis and layout set-up and their report scripts |
+| `syn/` | Elaboration checks, the ASAP7 synthesis and layout set-up and their report scripts, and the gate-level scripts |
 | `tools/` | Hash table generator, the mutant script and the coverage script |
 
 ## Running
