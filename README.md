@@ -332,6 +332,11 @@ and 2 differ from the first cycle after the release), and the same stand-in
 without that flip-flop passes, which shows that the check can fail. The probe
 ran on the stand-in only and not on a changed copy of the block netlist,
 whose second model build would have taken another 5 GB.
+A second run of the whole `make gates UNIT=nfm_top` in a new build folder
+made the same netlist, byte for byte, and passed both checks by default, with
+the same 13,095 cycles of `AxiErrorResponses`. It took 588 processor seconds
+for synthesis, 947 for the model build and the reset check (with the compiler
+cache of the first build) and 24 for the test.
 
 The outputs of each unit are classed as listed below, from the port names, the
 stream table of the microarchitecture and the AXI channels of the
