@@ -360,7 +360,7 @@ commands. Its signals are listed below.
    * - ``m_host_arlen``
      - out
      - 8
-     - Commands minus 1, 0 to 15.
+     - Commands minus 1, 0 to 3.
    * - ``m_host_arsize``, ``m_host_arburst``
      - out
      - 3, 2
@@ -874,7 +874,7 @@ An exact add runs the steps below. All the reads come before any write.
 6. Without a path, the add completes with insertion failed, the table is
    unchanged and ``INSERT_FAIL`` is incremented.
 
-``CUCKOO_DEPTH`` values of 0 act as 1 and values above 8 act as 8.
+``CUCKOO_DEPTH`` values of 0 act as 1 and values above 3 act as 3.
 
 The block moves rules out of the stash on its own, in the background. A stash
 move is started only while no command waits to start and no command in
@@ -944,8 +944,12 @@ Commands are 64 bytes each and sit in a ring of 2^SIZE entries in host memory
 at ``CMD_BASE``. Software writes commands at its producer index and then writes
 the new index to ``CMD_TAIL``, which is the doorbell. While ``CMD_CTRL.enable``
 is set and ``CMD_HEAD`` differs from ``CMD_TAIL``, the block reads commands
-from ``CMD_BASE`` + 64 x ``CMD_HEAD`` onward with read ID 17, in bursts of at
-most 16 commands that do not cross a 4 KB boundary or the ring end.
+from ``CMD_BASE`` + 64 x ``CMD_HEAD`` onward with read ID 17, in bursts that
+do not cross a 4 KB boundary or the ring end. A read brings in no more
+commands than the block has free command slots for (section 13.9), counting
+the commands already requested, so a burst holds at most four commands and
+every fetched command can start at once. Commands that do not fit wait in the
+ring.
 ``CMD_HEAD`` advances by one, modulo the ring size, as each command beat is
 received. Software may reuse an entry once ``CMD_HEAD`` has passed it. The ring
 is empty when the two indices are equal, and software keeps at least one entry
@@ -1803,7 +1807,7 @@ copy has the same reset values.
    * - 0x0110
      - ``CUCKOO_DEPTH``
      - RW
-     - 8
+     - 3
      - Bits 3:0, displacement depth (section 6.4).
    * - 0x0114
      - ``DRAM_BASE_LO``
@@ -2260,6 +2264,10 @@ commands behind it. The orders listed below are kept.
   that of section 6.4 applied to the table as it stands when the add takes
   effect, after every rule command that took effect before it. Of the paths
   its search finds, the add takes one with the fewest moves.
+* An exact add whose search rests on a slot set that another command or a
+  stash move has written since the set was read searches again. From then
+  on no younger rule command and no stash move takes effect before it, so
+  younger commands make it search again at most once.
 * Rule commands complete in the order in which they take effect. When a
   completion is written, every rule command that completed before it has taken
   effect as well.

@@ -502,26 +502,40 @@ A fence marker is passed to the record FIFO behind every earlier packet.
 9.1 Fetch and Overlap
 ---------------------
 
-``nfm_cmd`` reads the command ring in bursts of up to 16 commands into its
-command FIFO (32 entries of 64 bytes). The read data is registered before the
-FIFO RAM, whose hold time a path straight from the port cannot meet at the fast
-corner. The ring check (entries available), the FIFO space check and the mark
-check (section 9.4) are registered flags, so the ring settings reach no state
-flop in the cycle they change. A flag taken in the cycle of a request still
-sees the old request index, and the plan step tests it again one cycle later,
-which costs no cycle after fetch. The burst limits of the ring (entries
-available, ring end and 4 KB page) are registered in the idle step, which
-always comes just before the plan step, so the plan step takes the least of
-three registers and the FIFO space. The flag and the limits come from the same
-cycle, so a burst is never empty. A counter holds the fetch for the 10,240
-cycles of the exact table clear after reset. Up to four commands are in flight, one
-per command slot (``cmd_slot``). A command takes the lowest free slot, and an
-age matrix of the slots keeps their ring order. The fetch, decode and table
-reads of all slots overlap the writes of the one that commits.
+``nfm_cmd`` reads the command ring in bursts into its command FIFO (32 entries
+of 64 bytes). A credit counter in the fetch holds the number of command slots
+(``cmd_slot``) that no fetched command holds or has been promised. It starts
+at four, a burst request takes its length from it, and the engine returns one
+credit whenever a command leaves its slot, at completion or at hand-over to
+record issue. Stash moves hold no credit, because a command drops a move that
+has made no write. A burst is therefore never longer than the free slots, every
+fetched command finds a slot when it reaches dispatch, and commands that do
+not fit wait in the host ring. The FIFO keeps its depth, but holds at most four
+commands.
+
+The read data is registered before the FIFO RAM, whose hold time a path
+straight from the port cannot meet at the fast corner. While the FIFO and its
+output register are empty, the registered beat goes straight to the output
+register, so a command reaches decode two cycles after its fetch. The ring
+check (entries available), the credit check and the mark check (section 9.4)
+are registered flags, so the ring settings reach no state flop in the cycle
+they change. A flag taken in the cycle of a request still sees the old request
+index, and the plan step tests it again one cycle later, which costs no cycle
+after fetch. The burst limits of the ring (entries available, ring end and 4 KB
+page) are registered in the idle step, which always comes just before the plan
+step, so the plan step takes the least of three registers and the credits. The
+flag and the limits come from the same cycle, so a burst is never empty. The
+fetch waits for ``exact_cmd_clear_done`` from ``nfm_exact`` after reset, so no
+command is fetched during the table clear. Up to four commands are in flight,
+one per command slot. A command takes the lowest free slot, and an age matrix
+of the slots keeps their ring order. The fetch, decode and table reads of all
+slots overlap the writes of the one that commits.
 
 The table result is registered at the engine's input, which leaves the victim
-choice and the node write a whole cycle. An add first reads its key's slot
-set. When all four slots and the stash are full it starts one walk per way, and walk *n* leaves through way *n*. Each walk reads one slot
+choice and the node write a whole cycle. A walk step that goes on loads its
+next read into the output register in that same cycle when the register is
+free, so a walk level takes one round trip through the lookup pipeline (nine
+cycles without packets). An add first reads its key's slot set. When all four slots and the stash are full it starts one walk per way, and walk *n* leaves through way *n*. Each walk reads one slot
 set per step and runs ahead on its own. A later step of a walk takes the
 lowest-numbered way whose slot is not already on that walk's path, so no path
 visits a slot twice. The shortest path wins, and a tie goes to the lowest
@@ -535,6 +549,15 @@ held in a 128 x 355-bit 1R1W RAM, read one cycle ahead of each move. The node
 write is registered, because the victim choice of the step selects its data.
 When a path is chosen the writes go from the free end back, one table
 operation each.
+
+The largest accepted depth is 3, set by the budget of an add that fails. Such
+an add makes one candidate read and three levels of walk reads, four round
+trips of about ten cycles once packets take their share of the lookup slots.
+With about seven cycles from fetch to the candidate read, four to the
+completion entry and up to twelve in ``nfm_out`` to the last write beat, that
+fills the 64 cycles of its bound. A depth of 3 keeps insertion failures of
+adds at 85 % load under 1 % (``RuleUpdateRate``), where a table model with
+these walks at a depth of 2 fails about 2.5 % of adds.
 
 The commit stage handles one command at a time and picks the oldest slot that
 is ready. An exact command is ready once its reads are planned, and a wildcard
@@ -635,6 +658,19 @@ since the read.
 A command reads only after every older command on the same key has
 committed, so no other command can write its key while it waits, except a
 path or stash move that carries the rule along, which the replay follows.
+
+The number of re-plans of one command is bounded. A command that re-plans
+sets a priority flag in its slot. While a slot with the flag set has not
+committed, the commit stage takes no younger command and no stash move, so
+after its first re-plan only older commands can write the sets it reads
+again. The flag is set while the commit stage holds the command itself, so
+no other write sequence is under way. Slots enter in ring order, so at most
+three older commands remain, and each commits once. A command therefore
+re-plans at most four times: once after a younger command or a stash move
+and once after each older command. The write log cannot overflow after the
+flag is set, because three older commands make at most 3 x (``CUCKOO_DEPTH``
++ 1) = 12 writes. A younger command then waits for the flagged one, and
+that wait is not among the moves its bound counts.
 
 9.3 Fence, Flush and Completions
 --------------------------------
