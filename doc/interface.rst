@@ -2266,7 +2266,7 @@ commands behind it. The orders listed below are kept.
   its search finds, the add takes one with the fewest moves.
 * An exact add whose search rests on a slot set that another command or a
   stash move has written since the set was read searches again. From then
-  on no younger rule command and no stash move takes effect before it, so
+  on no younger exact command and no stash move takes effect before it, so
   younger commands make it search again at most once.
 * Rule commands complete in the order in which they take effect. When a
   completion is written, every rule command that completed before it has taken

@@ -514,9 +514,7 @@ not fit wait in the host ring. The FIFO keeps its depth, but holds at most four
 commands.
 
 The read data is registered before the FIFO RAM, whose hold time a path
-straight from the port cannot meet at the fast corner. While the FIFO and its
-output register are empty, the registered beat goes straight to the output
-register, so a command reaches decode two cycles after its fetch. The ring
+straight from the port cannot meet at the fast corner. The ring
 check (entries available), the credit check and the mark check (section 9.4)
 are registered flags, so the ring settings reach no state flop in the cycle
 they change. A flag taken in the cycle of a request still sees the old request
@@ -661,7 +659,7 @@ path or stash move that carries the rule along, which the replay follows.
 
 The number of re-plans of one command is bounded. A command that re-plans
 sets a priority flag in its slot. While a slot with the flag set has not
-committed, the commit stage takes no younger command and no stash move, so
+committed, the commit stage takes no younger exact command and no stash move, so
 after its first re-plan only older commands can write the sets it reads
 again. The flag is set while the commit stage holds the command itself, so
 no other write sequence is under way. Slots enter in ring order, so at most

@@ -18,6 +18,8 @@ module nfm_cmd_path_harness
     input logic start_request,
     input logic issue_request,
     input logic result_release,
+    input logic fast_request,
+    input logic [EXACT_WAY_W-1:0] victim_start,
 
     // Contents of the slots the harness does not keep
     input exact_entry_t [EXACT_WAYS-1:0]                    other_way_entry,
@@ -141,6 +143,9 @@ module nfm_cmd_path_harness
   logic         [       WALK_W-1:0]                                       path_result_walk;
   logic         [   EXACT_WAYS-1:0][EXACT_INDEX_W-1:0]                    path_result_index;
   exact_entry_t [   EXACT_WAYS-1:0]                                       path_result_entry;
+  logic                                                                   path_result_issue;
+  logic                                                                   path_result_next;
+  flow_key_t                                                              path_result_key;
   logic         [ CUCKOO_WALKS-1:0]                                       path_read_need;
   logic         [ CUCKOO_WALKS-1:0]                                       path_read_pending;
   flow_key_t    [ CUCKOO_WALKS-1:0]                                       path_victim_key;
@@ -166,6 +171,7 @@ module nfm_cmd_path_harness
       .clk                  (clk),
       .rst_n                (rst_n),
       .path_depth_limit     (depth_limit),
+      .path_victim_start    (victim_start),
       .path_clear           (1'b0),
       .path_candidate       (path_candidate),
       .path_start           (path_start),
@@ -176,6 +182,9 @@ module nfm_cmd_path_harness
       .path_result_walk     (path_result_walk),
       .path_result_index    (path_result_index),
       .path_result_entry    (path_result_entry),
+      .path_result_issue    (path_result_issue),
+      .path_result_next     (path_result_next),
+      .path_result_key      (path_result_key),
       .path_read_need       (path_read_need),
       .path_read_pending    (path_read_pending),
       .path_victim_key      (path_victim_key),
@@ -202,7 +211,7 @@ module nfm_cmd_path_harness
   // Node RAM as the engine has it, for one slot
   nfm_ram_1r1w #(
       .WIDTH(EXACT_ENTRY_W),
-      .DEPTH(CUCKOO_WALKS * CUCKOO_DEPTH_MAX)
+      .DEPTH(CUCKOO_WALKS * (1 << NODE_W))
   ) u_nodes (
       .clk          (clk),
       .write_enable (path_node_write),
@@ -265,10 +274,13 @@ module nfm_cmd_path_harness
     end
   end
 
-  assign path_issue = phase_q == PHASE_SEARCH && issue_request && path_read_need != '0
-      && queue_count_q != (QUEUE_W + 1)'(QUEUE_DEPTH);
+  // A walk step that goes on may send its next read in the cycle of its
+  // result, in the place its result leaves
   assign queue_pop = phase_q == PHASE_SEARCH && result_release && queue_count_q != '0;
   assign path_result = queue_pop;
+  assign path_result_issue = path_result_next && fast_request;
+  assign path_issue = phase_q == PHASE_SEARCH && issue_request && path_read_need != '0
+      && queue_count_q != (QUEUE_W + 1)'(QUEUE_DEPTH) && !path_result_issue;
   assign path_result_walk = queue_walk_q[queue_head_q];
   assign result_key = queue_key_q[queue_head_q];
 
@@ -287,15 +299,17 @@ module nfm_cmd_path_harness
       queue_tail_q  <= '0;
       queue_count_q <= '0;
     end else begin
-      if (path_issue) begin
-        queue_walk_q[queue_tail_q] <= issue_walk;
-        queue_key_q[queue_tail_q]  <= path_victim_key[issue_walk];
+      if (path_issue || path_result_issue) begin
+        queue_walk_q[queue_tail_q] <= path_result_issue ? path_result_walk : issue_walk;
+        queue_key_q[queue_tail_q]  <= path_result_issue ? path_result_key
+            : path_victim_key[issue_walk];
         queue_tail_q               <= queue_tail_q + 1'b1;
       end
       if (queue_pop) begin
         queue_head_q <= queue_head_q + 1'b1;
       end
-      queue_count_q <= queue_count_q + (QUEUE_W + 1)'(path_issue) - (QUEUE_W + 1)'(queue_pop);
+      queue_count_q <= queue_count_q + (QUEUE_W + 1)'(path_issue || path_result_issue)
+          - (QUEUE_W + 1)'(queue_pop);
     end
   end
 

@@ -42,6 +42,9 @@ module nfm_cmd
     input  logic          exact_cmd_result_valid,
     input  table_result_t exact_cmd_result,
 
+    // Table clear after reset
+    input logic exact_cmd_clear_done,
+
     // Rule-change markers
     output logic           cmd_rx_mark_request,
     output mark_sequence_t cmd_rx_mark_sequence,
@@ -65,16 +68,15 @@ module nfm_cmd
     output completion_t cmd_out_completion
 );
 
-  logic         fetch_decode_valid;
-  logic         fetch_decode_ready;
-  cmd_beat_t    fetch_decode_beat;
-  logic         decode_engine_valid;
-  logic         decode_engine_ready;
-  cmd_decoded_t decode_engine_cmd;
+  logic               fetch_decode_valid;
+  logic               fetch_decode_ready;
+  cmd_beat_t          fetch_decode_beat;
+  logic               decode_engine_valid;
+  logic               decode_engine_ready;
+  cmd_decoded_t       decode_engine_cmd;
+  logic         [1:0] engine_fetch_slot_free;
 
-  nfm_cmd_fetch #(
-      .EXACT_WAY_DEPTH(EXACT_WAY_DEPTH)
-  ) u_fetch (
+  nfm_cmd_fetch u_fetch (
       .clk                    (clk),
       .rst_n                  (rst_n),
       .csr_cmd_ring           (csr_cmd_ring),
@@ -96,6 +98,8 @@ module nfm_cmd
       .fetch_decode_valid     (fetch_decode_valid),
       .fetch_decode_ready     (fetch_decode_ready),
       .fetch_decode_beat      (fetch_decode_beat),
+      .engine_fetch_slot_free (engine_fetch_slot_free),
+      .exact_cmd_clear_done   (exact_cmd_clear_done),
       .cmd_rx_mark_request    (cmd_rx_mark_request),
       .cmd_rx_mark_sequence   (cmd_rx_mark_sequence),
       .exact_cmd_mark_sequence(exact_cmd_mark_sequence)
@@ -125,6 +129,7 @@ module nfm_cmd
       .decode_engine_valid      (decode_engine_valid),
       .decode_engine_ready      (decode_engine_ready),
       .decode_engine_cmd        (decode_engine_cmd),
+      .engine_fetch_slot_free   (engine_fetch_slot_free),
       .cmd_exact_op_valid       (cmd_exact_op_valid),
       .cmd_exact_op_ready       (cmd_exact_op_ready),
       .cmd_exact_op             (cmd_exact_op),

@@ -19,9 +19,10 @@ module nfm_cmd_engine
 
     input logic [3:0] csr_cmd_cuckoo_depth,
 
-    input  logic         decode_engine_valid,
-    output logic         decode_engine_ready,
-    input  cmd_decoded_t decode_engine_cmd,
+    input  logic               decode_engine_valid,
+    output logic               decode_engine_ready,
+    input  cmd_decoded_t       decode_engine_cmd,
+    output logic         [1:0] engine_fetch_slot_free,
 
     output logic      cmd_exact_op_valid,
     input  logic      cmd_exact_op_ready,
@@ -81,6 +82,7 @@ module nfm_cmd_engine
   slot_read_t    [     SLOTS-1:0]                    slot_read_q;
   logic          [     SLOTS-1:0][WRITE_COUNT_W-1:0] slot_writes_q;
   logic          [     SLOTS-1:0]                    slot_issued_q;
+  logic          [     SLOTS-1:0]                    slot_priority_q;
   cmd_status_e   [     SLOTS-1:0]                    slot_status_q;
   logic          [     SLOTS-1:0][       INFO_W-1:0] slot_info_q;
 
@@ -142,6 +144,9 @@ module nfm_cmd_engine
   logic          [     SLOTS-1:0]                    path_searching;
   /* verilator lint_on UNUSEDSIGNAL */
   logic          [     SLOTS-1:0]                    path_done;
+  logic          [     SLOTS-1:0]                    path_result_issue;
+  logic          [     SLOTS-1:0]                    path_result_next;
+  flow_key_t     [     SLOTS-1:0]                    path_result_key;
   logic          [     SLOTS-1:0]                    path_node_write;
   logic          [     SLOTS-1:0][  EXACT_WAY_W-1:0] path_node_way;
   logic          [     SLOTS-1:0][       NODE_W-1:0] path_node_write_index;
@@ -315,7 +320,9 @@ module nfm_cmd_engine
   logic                                     tag_free;
   logic        [CMD_SLOT_W-1:0]             tag_next;
   logic                                     read_load;
+  logic                                     fast_load;
   table_op_t                                read_op;
+  table_op_t                                fast_op;
   logic        [     SLOTS-1:0]             slot_walk_want;
   logic        [     SLOTS-1:0]             slot_read_want;
   logic        [     SLOTS-1:0]             slot_candidate_want;
@@ -397,19 +404,21 @@ module nfm_cmd_engine
   assign commit_op_open  = slot_mark_passed_q[commit_op.cmd_slot] || commit_op.kind == TOP_READ;
   assign op_load         = !op_valid_q || cmd_exact_op_ready;
   assign commit_op_taken = op_load && commit_op_pending && commit_op_open;
-  assign read_load       = op_load && !commit_op_taken && read_request && tag_free;
+  assign read_load       = op_load && !commit_op_taken && !fast_load && read_request && tag_free;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       op_valid_q <= 1'b0;
     end else if (op_load) begin
-      op_valid_q <= commit_op_taken || read_load;
+      op_valid_q <= commit_op_taken || fast_load || read_load;
     end
   end
 
   always_ff @(posedge clk) begin
     if (commit_op_taken) begin
       op_q <= commit_op;
+    end else if (fast_load) begin
+      op_q <= fast_op;
     end else if (read_load) begin
       op_q <= read_op;
     end
@@ -449,17 +458,31 @@ module nfm_cmd_engine
     end
   end
 
-  assign result_valid      = result_valid_q;
-  assign result            = result_q;
+  assign result_valid = result_valid_q;
+  assign result = result_q;
 
-  assign result_tag        = result.cmd_slot;
-  assign result_slot       = tag_slot_q[result_tag];
-  assign result_walk       = tag_walk_q[result_tag];
+  assign result_tag = result.cmd_slot;
+  assign result_slot = tag_slot_q[result_tag];
+  assign result_walk = tag_walk_q[result_tag];
   assign result_read_valid = result_valid && !result.fence && tag_busy_q[result_tag];
-  assign result_dropped    = tag_drop_q[result_tag] || (move_drop && result_slot == move_drop_slot);
-  assign result_store      = result_read_valid && tag_candidate_q[result_tag] && !result_dropped;
-  assign result_step       = result_read_valid && !tag_candidate_q[result_tag] && !result_dropped;
-  assign result_key        = slot_cmd_q[result_slot].key;
+  assign result_dropped = tag_drop_q[result_tag] || (move_drop && result_slot == move_drop_slot);
+  assign result_store = result_read_valid && tag_candidate_q[result_tag] && !result_dropped;
+  assign result_step = result_read_valid && !tag_candidate_q[result_tag] && !result_dropped;
+  assign result_key = slot_cmd_q[result_slot].key;
+
+  // A walk step that goes on sends its next read at once under its own tag,
+  // when no commit write and no candidate read wants the output register. A
+  // stash move also lets every command walk read go first.
+  assign fast_load = op_load && !commit_op_taken && slot_candidate_want == '0 && result_step
+      && path_result_next[result_slot] && (!slot_move[result_slot]
+      || (slot_command_walk == '0 && !(decode_engine_valid && !alloc_valid)));
+
+  always_comb begin
+    fast_op           = '0;
+    fast_op.kind      = TOP_READ;
+    fast_op.cmd_slot  = result_tag;
+    fast_op.entry.key = path_result_key[result_slot];
+  end
 
   // A walk read still in flight when its search ends is dropped on return,
   // and so is every read of a dropped stash move
@@ -469,7 +492,7 @@ module nfm_cmd_engine
       tag_drop_q <= '0;
     end else begin
       for (int t = 0; t < READ_TAGS; t++) begin
-        if (read_load && tag_next == CMD_SLOT_W'(t)) begin
+        if ((read_load && tag_next == CMD_SLOT_W'(t)) || (fast_load && result_tag == CMD_SLOT_W'(t))) begin
           tag_busy_q[t] <= 1'b1;
           tag_drop_q[t] <= 1'b0;
         end else if (result_read_valid && result_tag == CMD_SLOT_W'(t)) begin
@@ -532,13 +555,29 @@ module nfm_cmd_engine
            && result_read.stash_free == '0)
           || (slot_cmd_q[result_slot].kind == KIND_STASH_MOVE && result_read.stash_hit));
 
+  // Victim start way of walks 2 and 3, from a free-running Galois LFSR
+  localparam int unsigned VICTIM_LFSR_W = 16;
+  localparam logic [VICTIM_LFSR_W-1:0] VICTIM_LFSR_TAPS = 16'hB400;
+  localparam logic [VICTIM_LFSR_W-1:0] VICTIM_LFSR_SEED = 16'hACE1;
+
+  logic [VICTIM_LFSR_W-1:0] victim_lfsr_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      victim_lfsr_q <= VICTIM_LFSR_SEED;
+    end else begin
+      victim_lfsr_q <= (victim_lfsr_q >> 1) ^ (victim_lfsr_q[0] ? VICTIM_LFSR_TAPS : '0);
+    end
+  end
+
   for (genvar s = 0; s < SLOTS; s++) begin : g_path
-    assign path_candidate[s] = result_store && result_slot == CMD_SLOT_W'(s);
-    assign path_start[s]     = path_candidate[s] && result_needs_path;
-    assign path_clear[s]     = move_drop && move_drop_slot == CMD_SLOT_W'(s);
-    assign path_issue[s]     = read_load && !read_candidate && read_slot == CMD_SLOT_W'(s);
-    assign path_result[s]    = result_step && result_slot == CMD_SLOT_W'(s);
-    assign path_move_next[s] = commit_move_next && commit_pointer == CMD_SLOT_W'(s);
+    assign path_candidate[s]    = result_store && result_slot == CMD_SLOT_W'(s);
+    assign path_start[s]        = path_candidate[s] && result_needs_path;
+    assign path_clear[s]        = move_drop && move_drop_slot == CMD_SLOT_W'(s);
+    assign path_issue[s]        = read_load && !read_candidate && read_slot == CMD_SLOT_W'(s);
+    assign path_result[s]       = result_step && result_slot == CMD_SLOT_W'(s);
+    assign path_result_issue[s] = fast_load && result_slot == CMD_SLOT_W'(s);
+    assign path_move_next[s]    = commit_move_next && commit_pointer == CMD_SLOT_W'(s);
 
     nfm_cmd_path #(
         .EXACT_WAY_DEPTH(EXACT_WAY_DEPTH)
@@ -546,6 +585,7 @@ module nfm_cmd_engine
         .clk                  (clk),
         .rst_n                (rst_n),
         .path_depth_limit     (depth_limit),
+        .path_victim_start    (victim_lfsr_q[EXACT_WAY_W-1:0]),
         .path_clear           (path_clear[s]),
         .path_candidate       (path_candidate[s]),
         .path_start           (path_start[s]),
@@ -556,6 +596,9 @@ module nfm_cmd_engine
         .path_result_walk     (result_walk),
         .path_result_index    (result_index),
         .path_result_entry    (result.way_entry),
+        .path_result_issue    (path_result_issue[s]),
+        .path_result_next     (path_result_next[s]),
+        .path_result_key      (path_result_key[s]),
         .path_read_need       (path_read_need[s]),
         .path_read_pending    (path_read_pending[s]),
         .path_victim_key      (path_victim_key[s]),
@@ -583,7 +626,7 @@ module nfm_cmd_engine
 
   // Rules met by the walks, past the first node of each. Results arrive one
   // per cycle and only the committing slot reads, so one RAM serves all slots.
-  localparam int unsigned NODE_WORDS = SLOTS * CUCKOO_WALKS * CUCKOO_DEPTH_MAX;
+  localparam int unsigned NODE_WORDS = SLOTS * CUCKOO_WALKS * (1 << NODE_W);
   localparam int unsigned NODE_ADDRESS_W = $clog2(NODE_WORDS);
 
   logic                              node_write_q;
@@ -707,6 +750,10 @@ module nfm_cmd_engine
 
   assign move_end = commit_finish && slot_move[commit_pointer];
 
+  // A command slot goes back to the fetch when its command completes or is
+  // handed to record issue. Stash moves hold no fetch credit.
+  assign engine_fetch_slot_free = 2'(retire_load) + 2'(commit_records_range || commit_records_flush);
+
   nfm_cmd_stash #(
       .EXACT_STASH_DEPTH(EXACT_STASH_DEPTH)
   ) u_stash (
@@ -737,6 +784,7 @@ module nfm_cmd_engine
       .order_valid            (slot_valid_q),
       .order_issued           (slot_issued_q),
       .order_have_result      (slot_have_result_q),
+      .order_priority         (slot_priority_q),
       .order_cmd              (slot_cmd_q),
       .order_new_cmd          (dispatch_cmd),
       .order_new_conflict     (new_conflict),
@@ -773,6 +821,7 @@ module nfm_cmd_engine
       slot_have_result_q  <= '0;
       slot_writes_q       <= '0;
       slot_issued_q       <= '0;
+      slot_priority_q     <= '0;
     end else begin
       for (int s = 0; s < SLOTS; s++) begin
         if (dispatch_fire && alloc_slot == CMD_SLOT_W'(s)) begin
@@ -782,6 +831,7 @@ module nfm_cmd_engine
           slot_read_pending_q[s] <= 1'b0;
           slot_have_result_q[s] <= 1'b0;
           slot_issued_q[s] <= 1'b0;
+          slot_priority_q[s] <= 1'b0;
         end else begin
           // A stash move leaves its slot when it ends, with no completion, and
           // a record command or flush when it is handed over
@@ -798,6 +848,7 @@ module nfm_cmd_engine
           end else if (commit_stale && commit_pointer == CMD_SLOT_W'(s)) begin
             slot_need_read_q[s]   <= 1'b1;
             slot_have_result_q[s] <= 1'b0;
+            slot_priority_q[s]    <= !slot_move[s];
           end else if (path_candidate[s]) begin
             slot_read_pending_q[s] <= 1'b0;
             slot_have_result_q[s]  <= !path_start[s];

@@ -5,9 +5,7 @@
 module nfm_cmd_fetch
   import nfm_pkg::*;
   import nfm_cmd_pkg::*;
-#(
-    parameter int unsigned EXACT_WAY_DEPTH = EXACT_WAY_ENTRIES
-) (
+(
     input logic clk,
     input logic rst_n,
 
@@ -38,6 +36,10 @@ module nfm_cmd_fetch
     input  logic      fetch_decode_ready,
     output cmd_beat_t fetch_decode_beat,
 
+    // Command slots given back, and the end of the table clear
+    input logic [1:0] engine_fetch_slot_free,
+    input logic       exact_cmd_clear_done,
+
     // Rule-change markers
     output logic           cmd_rx_mark_request,
     output mark_sequence_t cmd_rx_mark_sequence,
@@ -65,7 +67,7 @@ module nfm_cmd_fetch
   fetch_state_e                      fetch_state_q;
   logic           [RING_INDEX_W-1:0] request_index_q;
   logic           [RING_INDEX_W-1:0] head_index_q;
-  logic           [    CMD_FIFO_W:0] space_q;
+  logic           [    CMD_FIFO_W:0] credits_q;
   logic           [    CMD_FIFO_W:0] outstanding_q;
   logic           [     BURST_W-1:0] burst_beats_q;
   logic           [    LOW_ADDR_W:0] low_sum_q;
@@ -100,7 +102,7 @@ module nfm_cmd_fetch
   logic [BURST_W-1:0] limit_available_s0;
   logic [BURST_W-1:0] limit_end_s0;
   logic [BURST_W-1:0] limit_page_s0;
-  logic [BURST_W-1:0] limit_space_s0;
+  logic [BURST_W-1:0] limit_credits_s0;
   logic [BURST_W-1:0] limit_available_q;
   logic [BURST_W-1:0] limit_end_q;
   logic [BURST_W-1:0] limit_page_q;
@@ -113,8 +115,7 @@ module nfm_cmd_fetch
       ? BURST_W'(MAX_BURST_BEATS) : BURST_W'(to_end_s0);
   assign limit_page_s0 = (to_page_end_s0 > 7'(MAX_BURST_BEATS))
       ? BURST_W'(MAX_BURST_BEATS) : BURST_W'(to_page_end_s0);
-  assign limit_space_s0 = (space_q > (CMD_FIFO_W + 1)'(MAX_BURST_BEATS))
-      ? BURST_W'(MAX_BURST_BEATS) : BURST_W'(space_q);
+  assign limit_credits_s0 = BURST_W'(credits_q);
 
   always_ff @(posedge clk) begin
     if (fetch_state_q == FETCH_IDLE) begin
@@ -125,7 +126,7 @@ module nfm_cmd_fetch
   end
 
   assign min_ring_s0    = (limit_available_q < limit_end_q) ? limit_available_q : limit_end_q;
-  assign min_room_s0    = (limit_page_q < limit_space_s0) ? limit_page_q : limit_space_s0;
+  assign min_room_s0    = (limit_page_q < limit_credits_s0) ? limit_page_q : limit_credits_s0;
   assign burst_beats_s0 = (min_ring_s0 < min_room_s0) ? min_ring_s0 : min_room_s0;
 
   assign request_fire   = m_host_arvalid && m_host_arready;
@@ -140,19 +141,12 @@ module nfm_cmd_fetch
   assign marks_pending = mark_sequence_q - exact_cmd_mark_sequence;
 
   // No command is fetched before the exact table's clear after reset has
-  // ended, so that the clear counts in no command's latency. The clear takes
-  // one cycle per way entry.
-  localparam int unsigned CLEAR_COUNT_W = $clog2(EXACT_WAY_DEPTH + 1);
-
-  logic [CLEAR_COUNT_W-1:0] clear_count_q;
-
+  // ended, so that the clear counts in no command's latency
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      clear_count_q <= '0;
-      clear_done_q  <= 1'b0;
-    end else if (!clear_done_q) begin
-      clear_count_q <= clear_count_q + 1'b1;
-      clear_done_q  <= clear_count_q == CLEAR_COUNT_W'(EXACT_WAY_DEPTH - 1);
+      clear_done_q <= 1'b0;
+    end else if (exact_cmd_clear_done) begin
+      clear_done_q <= 1'b1;
     end
   end
 
@@ -178,7 +172,7 @@ module nfm_cmd_fetch
           end
         end
         FETCH_PLAN: begin
-          if (csr_cmd_ring.enable && available_q && space_q != '0 && mark_room_q) begin
+          if (csr_cmd_ring.enable && available_q && credits_q != '0 && mark_room_q) begin
             fetch_state_q <= FETCH_ADDRESS;
           end else begin
             fetch_state_q <= FETCH_IDLE;
@@ -253,12 +247,14 @@ module nfm_cmd_fetch
     end
   end
 
+  // One credit per command slot that no fetched command holds or has been
+  // promised, so a fetched command always finds a slot at dispatch
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      space_q <= (CMD_FIFO_W + 1)'(CMD_FIFO_DEPTH);
-    end else if (request_fire || fifo_pop) begin
-      space_q <= space_q - (request_fire ? (CMD_FIFO_W + 1)'(burst_beats_q) : '0)
-          + (CMD_FIFO_W + 1)'(fifo_pop);
+      credits_q <= (CMD_FIFO_W + 1)'(CMD_OVERLAP);
+    end else if (request_fire || engine_fetch_slot_free != '0) begin
+      credits_q <= credits_q - (request_fire ? (CMD_FIFO_W + 1)'(burst_beats_q) : '0)
+          + (CMD_FIFO_W + 1)'(engine_fetch_slot_free);
     end
   end
 
@@ -271,8 +267,8 @@ module nfm_cmd_fetch
   assign m_host_arburst = BURST_INCR;
   assign m_host_arvalid = fetch_state_q == FETCH_REQUEST;
 
-  // Space is reserved at the request, so read data is always taken once out
-  // of reset
+  // Slots are reserved at the request, so read data is always taken once
+  // out of reset
   logic read_ready_q;
 
   always_ff @(posedge clk or negedge rst_n) begin

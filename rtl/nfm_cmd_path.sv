@@ -14,6 +14,9 @@ module nfm_cmd_path
 
     input logic [PATH_W-1:0] path_depth_limit,
 
+    // First way that walks 2 and 3 try for a victim
+    input logic [EXACT_WAY_W-1:0] path_victim_start,
+
     // Stash move dropped from the slot, which ends its search
     input logic path_clear,
 
@@ -29,6 +32,9 @@ module nfm_cmd_path
     input  logic         [       WALK_W-1:0]              path_result_walk,
     input  logic         [   EXACT_WAYS-1:0][INDEX_W-1:0] path_result_index,
     input  exact_entry_t [   EXACT_WAYS-1:0]              path_result_entry,
+    input  logic                                          path_result_issue,
+    output logic                                          path_result_next,
+    output flow_key_t                                     path_result_key,
     output logic         [ CUCKOO_WALKS-1:0]              path_read_need,
     output logic         [ CUCKOO_WALKS-1:0]              path_read_pending,
     output flow_key_t    [ CUCKOO_WALKS-1:0]              path_victim_key,
@@ -115,9 +121,16 @@ module nfm_cmd_path
     end
   end
 
-  // Lowest free way, else the lowest way off the path. Rules are placed in
-  // the lowest free way, so the high ways hold most free slots, and a victim
-  // from a low way has them among its own slots.
+  // Lowest free way, else a way off the path. Walks 0 and 1 take the lowest
+  // way off the path. Rules are placed in the lowest free way, so the high
+  // ways hold most free slots, and a victim from a low way has them among its
+  // own slots. Walks 2 and 3 start from a pseudo-random way instead, because
+  // walks that all take low ways keep meeting the same full sets, and the
+  // stash then fills at 85 % load.
+  logic [EXACT_WAY_W-1:0] victim_start;
+
+  assign victim_start = (path_result_walk >= WALK_W'(2)) ? path_victim_start : '0;
+
   always_comb begin
     free_found   = 1'b0;
     free_way     = '0;
@@ -129,10 +142,12 @@ module nfm_cmd_path
         free_way   = EXACT_WAY_W'(w);
       end
     end
-    for (int w = EXACT_WAYS - 1; w >= 0; w--) begin
-      if (path_result_entry[w].valid && !on_path[w]) begin
+    for (int k = EXACT_WAYS - 1; k >= 0; k--) begin
+      logic [EXACT_WAY_W-1:0] way;
+      way = victim_start + EXACT_WAY_W'(k);
+      if (path_result_entry[way].valid && !on_path[way]) begin
         victim_found = 1'b1;
-        victim_way   = EXACT_WAY_W'(w);
+        victim_way   = way;
       end
     end
   end
@@ -225,8 +240,8 @@ module nfm_cmd_path
           pending_q[n] <= 1'b1;
         end
         if (path_result && path_result_walk == WALK_W'(n)) begin
-          pending_q[n] <= 1'b0;
-          need_q[n]    <= result_extend;
+          pending_q[n] <= result_extend && path_result_issue;
+          need_q[n]    <= result_extend && !path_result_issue;
           ended_q[n]   <= !result_extend;
           free_q[n]    <= free_found;
           length_q[n]  <= result_extend ? result_length + 1'b1 : result_length;
@@ -284,7 +299,8 @@ module nfm_cmd_path
 
   always_ff @(posedge clk) begin
     for (int n = 0; n < CUCKOO_WALKS; n++) begin
-      if (path_issue && path_issue_walk == WALK_W'(n)) begin
+      if ((path_issue && path_issue_walk == WALK_W'(n))
+          || (path_result_issue && path_result_walk == WALK_W'(n))) begin
         issue_writes_q[n] <= path_issue_writes;
       end
     end
@@ -326,6 +342,11 @@ module nfm_cmd_path
   // ===========================================================================
   // Outputs
   // ===========================================================================
+
+  // A walk that goes on can send its next read in the cycle of its result,
+  // as long as no path has been found, which leaves every walk unsettled
+  assign path_result_next      = path_result && result_extend && !decide && !best_found;
+  assign path_result_key       = path_result_entry[victim_way].key;
 
   // A walk settled for the decision needs no further reads
   assign path_read_need        = decide ? '0 : best_found ? need_q & ~walk_settled : need_q;

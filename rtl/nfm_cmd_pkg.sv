@@ -10,7 +10,7 @@ package nfm_cmd_pkg;
   // Sizes
   // ===========================================================================
 
-  localparam int unsigned CMD_FIFO_DEPTH = 32;
+  localparam int unsigned CMD_FIFO_DEPTH = CMD_OVERLAP;
   localparam int unsigned CMD_FIFO_W = $clog2(CMD_FIFO_DEPTH);
   localparam int unsigned CMD_W = CMD_BYTES * 8;
   localparam int unsigned RING_INDEX_W = 16;

@@ -44,8 +44,9 @@ module nfm_exact
     output logic                exact_csr_commit_done,
     output logic [COUNTERS-1:0] exact_csr_count,
 
-    // Rule marks
-    output mark_sequence_t exact_cmd_mark_sequence
+    // Rule marks and the end of the table clear
+    output mark_sequence_t exact_cmd_mark_sequence,
+    output logic           exact_cmd_clear_done
 );
 
   localparam int unsigned WAY_ADDR_W = $clog2(EXACT_WAY_DEPTH);
@@ -323,6 +324,7 @@ module nfm_exact
   end
 
   assign exact_cmd_mark_sequence = mark_sequence_q;
+  assign exact_cmd_clear_done    = !clear_active_q;
 
   // ===========================================================================
   // Stage 4: way read data

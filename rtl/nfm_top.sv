@@ -274,6 +274,7 @@ module nfm_top
   logic                                                   cmd_rx_mark_request;
   mark_sequence_t                                         cmd_rx_mark_sequence;
   mark_sequence_t                                         exact_cmd_mark_sequence;
+  logic                                                   exact_cmd_clear_done;
   logic                     [  NFM_PORTS-1:0]             rx_pbuf_cell_request;
   logic                     [  NFM_PORTS-1:0]             rx_pbuf_cell_open;
   logic                     [  NFM_PORTS-1:0]             pbuf_rx_cell_valid;
@@ -431,7 +432,8 @@ module nfm_top
       .csr_exact_default_action(csr_settings_snapshot.default_action),
       .exact_csr_commit_done   (exact_csr_commit_done),
       .exact_csr_count         (exact_csr_counter_inc),
-      .exact_cmd_mark_sequence (exact_cmd_mark_sequence)
+      .exact_cmd_mark_sequence (exact_cmd_mark_sequence),
+      .exact_cmd_clear_done    (exact_cmd_clear_done)
   );
 
   // ===========================================================================
@@ -489,6 +491,7 @@ module nfm_top
       .cmd_rx_mark_request      (cmd_rx_mark_request),
       .cmd_rx_mark_sequence     (cmd_rx_mark_sequence),
       .exact_cmd_mark_sequence  (exact_cmd_mark_sequence),
+      .exact_cmd_clear_done     (exact_cmd_clear_done),
       .cmd_rcache_op_valid      (cmd_reserve_op_valid),
       .cmd_rcache_op_ready      (cmd_reserve_op_ready),
       .cmd_rcache_op            (cmd_rcache_op),

@@ -67,7 +67,8 @@ module nfm_cmd_checker
     input logic                                             record_flush_wait,
     input logic         [CMD_OVERLAP-1:0]                   record_entry_valid,
     input logic         [CMD_OVERLAP-1:0][     COUNT_W-1:0] record_remaining,
-    input logic         [   CMD_FIFO_W:0]                   fifo_space,
+    input logic         [   CMD_FIFO_W:0]                   fifo_credits,
+    input logic                                             decode_valid,
     input logic         [   CMD_FIFO_W:0]                   fifo_outstanding,
     input logic         [   CMD_FIFO_W:0]                   fifo_stored,
     input logic                                             fifo_push_pending,
@@ -123,7 +124,7 @@ module nfm_cmd_checker
   // ===========================================================================
 
   a_burst_length :
-  assert property (m_host_arvalid |-> m_host_arlen < 8'(MAX_BURST_BEATS));
+  assert property (m_host_arvalid |-> m_host_arlen < 8'(CMD_OVERLAP));
 
   a_burst_in_page :
   assert property (m_host_arvalid |-> 13'(m_host_araddr[11:0]) + 13'({m_host_arlen, 6'b0}) < 13'd4096);
@@ -134,12 +135,23 @@ module nfm_cmd_checker
   a_read_taken :
   assert property (m_host_rvalid |-> m_host_rready);
 
-  // Every FIFO place is free, requested, being written, stored, being read or
-  // in the output
-  a_fifo_places :
-  assert property (32'(fifo_space) + 32'(fifo_outstanding) + 32'(fifo_push_pending)
-                   + 32'(fifo_stored)
-                   + 32'(fifo_read_pending) + 32'(fifo_out_valid) == CMD_FIFO_DEPTH);
+  // Every command slot is a fetch credit, or holds a command that is
+  // requested, being written, stored, being read, in the FIFO output, in
+  // decode or in the slot itself. Stash moves hold no credit.
+  logic [CMD_OVERLAP-1:0] command_slots;
+
+  always_comb begin
+    for (int s = 0; s < CMD_OVERLAP; s++) begin
+      command_slots[s] = slot_valid[s] && slot_cmd[s].kind != KIND_STASH_MOVE;
+    end
+  end
+
+  a_credit_places :
+  assert property (32'(fifo_credits) + 32'(fifo_outstanding) + 32'(fifo_push_pending)
+                   + 32'(fifo_stored) + 32'(fifo_read_pending) + 32'(fifo_out_valid)
+                   + 32'(decode_valid) + $countones(
+      command_slots
+  ) == CMD_OVERLAP);
 
   // ===========================================================================
   // Slots
@@ -368,7 +380,8 @@ bind nfm_cmd nfm_cmd_checker #(
     .record_flush_wait       (u_engine.u_records.flush_wait_q),
     .record_entry_valid      (u_engine.u_records.entry_valid_q),
     .record_remaining        (u_engine.u_records.entry_remaining_q),
-    .fifo_space              (u_fetch.space_q),
+    .fifo_credits            (u_fetch.credits_q),
+    .decode_valid            (u_decode.out_valid_q),
     .fifo_outstanding        (u_fetch.outstanding_q),
     .fifo_stored             (u_fetch.stored_q),
     .fifo_push_pending       (u_fetch.push_valid_q),

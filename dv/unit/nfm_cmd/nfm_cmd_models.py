@@ -107,6 +107,7 @@ STASH = int(os.environ.get("NFM_EXACT_STASH_DEPTH", 8))
 RECORDS = int(os.environ.get("NFM_RECORD_COUNT", 1 << 20))
 
 WAYS = 4
+DEPTH_MAX = 3
 WILD_RULES = 64
 INFO_MOVES_LSB = 8
 CNT_INSERT_FAIL = 55
@@ -215,10 +216,10 @@ class FakeHash:
 class RuleTableModel:
     """Applies commands in the order they take effect and gives each its completion and writes."""
 
-    def __init__(self, fake_hash, depth_setting=8):
+    def __init__(self, fake_hash, depth_setting=DEPTH_MAX):
         self.hash = fake_hash
         # A depth setting of 0 reads as 1 and one past the maximum as the maximum
-        self.depth = min(max(depth_setting, 1), 8)
+        self.depth = min(max(depth_setting, 1), DEPTH_MAX)
         self.ways = {}
         self.stash = [None] * STASH
         self.wild = [None] * WILD_RULES

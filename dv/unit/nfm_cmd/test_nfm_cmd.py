@@ -24,10 +24,13 @@ from nfm_cmd_models import (  # noqa: E402
     OP_EXACT_MODIFY, OP_FENCE, OP_RECORD_EXPORT, OP_RECORD_EXPORT_RESET, OP_RECORD_INVALIDATE,
     OP_WILD_ADD, OP_WILD_DELETE, OP_WILD_MODIFY, RECORD_KIND, RECORD_OP, RING_FULL, ROP_INVALIDATE,
     RECORDS, STASH, TABLE_OP, TABLE_RESULT, TOP_FENCE, TOP_READ, TOP_WRITE_SLOT, TOP_WRITE_STASH,
-    TOP_WRITE_WILD, INFO_MOVES_LSB, WAY_DEPTH, WAYS, Command, FakeHash, RuleTableModel, action_word, key_int)
+    TOP_WRITE_WILD, INFO_MOVES_LSB, WAY_DEPTH, WAYS, DEPTH_MAX, Command, FakeHash, RuleTableModel,
+    action_word, key_int)
 
 CLOCK_NS = 2
 HOST_ID_CMD_READ = 17
+CMD_SLOTS = 4
+
 MEMORY_BYTES = 1 << 20
 
 # Entry fields of the table model
@@ -205,7 +208,10 @@ class ExactModel:
         if env.in_reset:
             drive["cmd_exact_op_ready"].set(0)
             drive["exact_cmd_result_valid"].set(0)
+            drive["exact_cmd_clear_done"].set(0)
             return
+        # The table clear takes one cycle per way entry after reset
+        drive["exact_cmd_clear_done"].set(int(env.cycle - env.released_at >= WAY_DEPTH))
         if read["cmd_exact_op_valid"]() and read["cmd_exact_op_ready"]():
             self.accept(TABLE_OP.unpack(read["cmd_exact_op"]()))
         drive["cmd_exact_op_ready"].set(int(self.rng.random() < self.ready_chance))
@@ -405,7 +411,7 @@ class ErrorHost:
 
 class Env:
     def __init__(self, dut, seed, ring_base=0x10000, size_log2=6, index_choices=(5, 10239, 4100),
-                 depth=8):
+                 depth=DEPTH_MAX):
         self.dut = dut
         self.depth = depth
         self.rng = random.Random(seed)
@@ -711,7 +717,7 @@ class Env:
                 self.fail("wrong read ID")
             if read["m_host_arsize"]() != 6 or read["m_host_arburst"]() != 1:
                 self.fail("read burst is not INCR of 64-byte beats")
-            if beats > 16 or (address % 4096) + 64 * beats > 4096:
+            if beats > CMD_SLOTS or (address % 4096) + 64 * beats > 4096:
                 self.fail(f"read burst of {beats} beats at {address:#x} breaks a limit")
             end = self.ring_base + 64 * (1 << self.size_log2)
             if address < self.ring_base or address + 64 * beats > end or address % 64:
@@ -1119,6 +1125,7 @@ class PathRows:
     def __init__(self, env):
         self.env = env
         self.mapping = {}
+        self.placed = []
         fixed = env.hash.index
         env.hash.index = lambda key, way: self.mapping.get((key, way)) or fixed(key, way)
 
@@ -1136,6 +1143,7 @@ class PathRows:
 
     def place(self, key, slot):
         self.env.model.ways[slot], self.env.exact.ways[slot] = self.entry(key)
+        self.placed.append((key, slot))
 
     def build(self, base, moves, stash_full):
         """Rows of full sets, one per move, then a row with only way 3 free.
@@ -1177,7 +1185,8 @@ async def test_cuckoo_depth_limit(dut):
     cases = [(1, 2, False, "stash", False), (8, 2, False, "stash", True),
              (0, 2, False, "stash", False), (2, 2, True, "path", False),
              (2, 3, True, "fail", False), (8, 3, True, "path", False),
-             (3, 3, False, "stash", True), (1, 3, False, "stash", False)]
+             (3, 3, False, "stash", True), (1, 3, False, "stash", False),
+             (8, 4, True, "fail", False), (15, 4, False, "stash", False)]
     for number, (depth, moves, stash_full, outcome, drained) in enumerate(cases):
         env.depth = depth
         dut.csr_cmd_cuckoo_depth.value = depth
@@ -1205,6 +1214,57 @@ async def test_cuckoo_depth_limit(dut):
         stash_moved = env.exact.stash_moves - stash_moves_before
         assert stash_moved == int(drained) and (env.model.stash[0] is None) == drained, \
             f"depth {depth}: {stash_moved} stash moves for a path of {moves}"
+
+
+@cocotb.test()
+async def test_replan_bound(dut):
+    """An add with a two-move path while younger modifies keep writing the sets of its
+    search and a stash move writes one of them. After its first re-plan no younger
+    command or move writes before it, so it completes within 64 cycles of fetch plus 64
+    per move, with table operations getting 48 % of lookup slots."""
+    env = Env(dut, seed=67)
+    env.exact.ready_chance = 0.48
+    env.exact.delay = (8, 12)
+    env.completion_ready_chance = 1.0
+    stim = Stimulus(env.rng, keys=0)
+    rows = PathRows(env)
+    await env.start()
+    cocotb.start_soon(env.producer(burst=(4, 4), gap=(0, 0)))
+    late_adds = []
+    for number in range(6):
+        base = 2000 + 256 * number
+        new_key = rows.build(base, 2, True)
+        middle, last = base + 16, base + 32
+        # The last row gets a second free slot, so that a stash move can take one and
+        # leave the add its path
+        del env.model.ways[(2, last)]
+        del env.exact.ways[(2, last)]
+        writers = [key for key, (way, row) in rows.placed if row in (middle, last)]
+        # The mover's set is the middle row, so its only way out is a one-move path into
+        # the last row. It enters the stash entry freed for it.
+        mover = rows.rule(0, middle, middle)
+        env.model.stash[STASH - 1] = None
+        env.exact.stash[STASH - 1] = 0
+        enter = stim.exact(OP_EXACT_ADD, mover)
+        add = stim.exact(OP_EXACT_ADD, new_key)
+        younger = [stim.exact(OP_EXACT_MODIFY, env.rng.choice(writers)) for _ in range(16)]
+        replans, stash_moves = env.replans, env.stash_moves
+        env.add_commands([enter, add] + younger)
+        await env.wait_all(20000)
+        assert enter.result[0] == DONE, enter.result
+        # The two adds take effect in either order, and the add can find the stash entry
+        # free when it goes first
+        assert add.result[0] == DONE, add.result
+        late, worst = late_completions(env, [add])
+        dut._log.info(f"round {number}: {add.result[1] >> INFO_MOVES_LSB} moves, "
+                      f"{env.replans - replans} plans made again, "
+                      f"{env.stash_moves - stash_moves} stash moves, add latency margin "
+                      f"{-worst} cycles")
+        late_adds += late
+    env.final_checks()
+    assert env.replans > 0, "no plan went stale"
+    assert env.stash_moves > 0, "no stash move ran beside the adds"
+    assert not late_adds, f"late adds (index, cycles, moves): {late_adds}"
 
 
 async def loaded_bench(dut, seed):
@@ -1335,8 +1395,8 @@ async def test_stash_drain(dut):
 
 @cocotb.test()
 async def test_stash_add_latency(dut):
-    """Adds whose slots are taken and whose only path is longer than depth 8 go to the stash
-    within 64 cycles, and stay there."""
+    """Adds whose slots are taken and whose only path is longer than the largest depth go to
+    the stash within 64 cycles, and stay there."""
     env = Env(dut, seed=66)
     env.exact.ready_chance = 0.48
     env.exact.delay = (8, 12)
