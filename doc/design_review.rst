@@ -652,3 +652,84 @@ showed when it was checked against it.
      - Figures made consistent (119 cycles, about two trackers to spare)
        and the fill RAM added.
      - Reading of the microarchitecture.
+
+
+6 Review of the Command Fetch, Search Depth and Re-Plans
+========================================================
+
+The fetch limit, the lower largest search depth and the bound on re-plans
+change the command engine, so they were reviewed in the same way, by a
+reviewer who had only the requirements, the specification and the
+microarchitecture. The findings are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 8 30 30 20
+
+   * - Name
+     - Severity
+     - Failing case
+     - Fix
+     - Test or run
+   * - failed-add-line-rate
+     - major
+     - An add whose four walks fail at depth 3 while both ports run at line
+       rate. The four reads of a level leave one per free lookup slot, and
+       the last walk decides a failure, so by the budget of the
+       microarchitecture the completion comes 68 to 70 cycles after fetch.
+     - Walk reads go out in the cycle of their result, and walks 2 and 3
+       no longer follow walks 0 and 1, so depth 3 keeps failures low. The
+       bound is still not shown under line-rate traffic. Counting search
+       levels in the bound or giving search reads a share of the lookup
+       slots needs a change of the requirements or the architecture, and
+       is listed in the known issues.
+     - ``InsertFailLatency`` and ``ContestedAdds`` without traffic (``make
+       test``). The full-traffic completion run of the test plan.
+   * - depth-3-failure-rate
+     - major
+     - A table model of the specification with the index (h x 5) >> 3 and
+       four walks that all take the lowest way off the path fails about
+       4 % of adds at depth 3 and 85 % load.
+     - Walks 2 and 3 take their victims from a start way given by the low
+       bits of the set's way 0 index. A throwaway Python model of the same
+       walks, with the index (h x 5) >> 3 and one stash move tried per
+       command, failed 3 and 0 of 10,000 adds on two seeds at depth 3 (295
+       and 263 with four lowest-way walks). The unit table model follows
+       the new rule.
+     - ``RuleUpdateRate`` on three seeds (``make targets``), command engine
+       ``test_stash_drain`` (``make test``).
+   * - flag-holds-younger
+     - major
+     - A command that re-plans holds every younger exact command until it
+       commits, so a younger delete with no move waits for a whole search
+       and completes 68 cycles after its fetch.
+     - No fix in the design. Releasing younger commands whose writes touch
+       none of the flagged command's read sets needs their write addresses
+       checked against those sets before commit. The wait is listed in the
+       known issues. Wildcard writes do not enter the write log, so the
+       overflow count after the flag holds.
+     - ``test_replan_bound`` of the command engine (``make test``) checks
+       the flagged add only.
+   * - credits-host-latency
+     - major
+     - With four credits, commands in flight are at most four from burst
+       request to completion, so a host that answers command reads after
+       64 cycles limits updates to one per 24 to 28 cycles.
+     - No fix in the design. The specification does not state the host
+       read latency at which the update rate holds. Listed in the known
+       issues.
+     - ``RuleUpdateRate`` with the testbench host (``make targets``).
+   * - moves-take-promised-slots
+     - minor
+     - Two stash moves take the slots that credits have promised to
+       commands still on their way from host memory, and a command then
+       waits for the writes of the move being committed.
+     - A move takes a slot only while the free slots outnumber the commands
+       already requested. A command requested later can still wait for the
+       writes of one move, as section 6.4 of the specification states.
+     - Command engine unit tests (``make test``).
+   * - move-count-range
+     - minor
+     - Section 7.3 gave the move count as 0 to 8.
+     - Corrected to 0 to 3.
+     - Reading of the specification.

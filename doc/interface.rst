@@ -1092,7 +1092,7 @@ The rule commands behave as follows.
 
 * Exact add places the rule by the steps of section 6.4. Its completion info
   gives the place in bits 3:0 (0 to 3 for a way, 4 + entry for a stash
-  entry) and the number of rules moved for it in bits 11:8 (0 to 8).
+  entry) and the number of rules moved for it in bits 11:8 (0 to 3).
 * Exact delete clears the slot or stash entry that holds the key, or
   completes with not found.
 * Exact modify replaces the action of the key in place, or completes with not

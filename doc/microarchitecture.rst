@@ -507,9 +507,12 @@ of 64 bytes). A credit counter in the fetch holds the number of command slots
 (``cmd_slot``) that no fetched command holds or has been promised. It starts
 at four, a burst request takes its length from it, and the engine returns one
 credit whenever a command leaves its slot, at completion or at hand-over to
-record issue. Stash moves hold no credit, because a command drops a move that
-has made no write. A burst is therefore never longer than the free slots, every
-fetched command finds a slot when it reaches dispatch, and commands that do
+record issue. Stash moves hold no credit. A move takes a slot only while the
+free slots outnumber the commands already requested, counted from the
+credits, so a requested command finds a slot when it reaches dispatch. A
+command requested after a move took its slot drops a move that has made no
+write, or waits for the writes of the one move that the commit stage holds.
+A burst is therefore never longer than the free slots, and commands that do
 not fit wait in the host ring. The FIFO keeps its depth, but holds at most four
 commands.
 
@@ -534,9 +537,12 @@ choice and the node write a whole cycle. A walk step that goes on loads its
 next read into the output register in that same cycle when the register is
 free, so a walk level takes one round trip through the lookup pipeline (nine
 cycles without packets). An add first reads its key's slot set. When all four slots and the stash are full it starts one walk per way, and walk *n* leaves through way *n*. Each walk reads one slot
-set per step and runs ahead on its own. A later step of a walk takes the
-lowest-numbered way whose slot is not already on that walk's path, so no path
-visits a slot twice. The shortest path wins, and a tie goes to the lowest
+set per step and runs ahead on its own. A later step of walks 0 and 1 takes
+the lowest-numbered way whose slot is not already on that walk's path. Walks
+2 and 3 take the first such way counted from the way given by the low two
+bits of the set's way 0 index, because four walks that all take low ways keep meeting the same full
+sets, and at 85 % load the stash then stays full. No path visits a slot
+twice. The shortest path wins, and a tie goes to the lowest
 walk. The decision is taken as soon as it is certain, and reads still in flight
 then are dropped when they return. Candidate reads go ahead of walk reads, and
 the oldest slot goes first within each kind, so a short command is not held
@@ -557,6 +563,12 @@ fills the 64 cycles of its bound. A depth of 3 keeps insertion failures of
 adds at 85 % load under 1 % (``RuleUpdateRate``), where a table model with
 these walks at a depth of 2 fails about 2.5 % of adds.
 
+The engine (``nfm_cmd_engine``) holds the slots, dispatch and completions.
+``nfm_cmd_reads`` holds the table operation register, the read tags and the
+registered results, ``nfm_cmd_search`` the walks of every slot
+(``nfm_cmd_path``) and their node RAM, and ``nfm_cmd_commit`` the commit
+stage.
+
 The commit stage handles one command at a time and picks the oldest slot that
 is ready. An exact command is ready once its reads are planned, and a wildcard
 command at once. A command is held while an older one that has not yet
@@ -573,11 +585,19 @@ entry. In a cycle where the decode stage offers no command, a slot is free, no
 fence is held and no slot holds a command on the key, the engine places a move
 of the lowest-numbered entry that is neither tried nor moving in the free
 slot. Up to two moves run at a time, so that the stash drains under a steady
-command stream. The entry choice is registered, so a move can name a rule that
+command stream, and a second move starts only while it leaves one more slot
+free. The entry choice is registered, so a move can name a rule that
 has just left the stash and then ends without a write. The move reads and
 searches like an add whose stash is full. Its reads go after every command
 read, and the moves keep at most three reads in flight between them, so a
-command always finds a free read tag. The commit stage takes
+command always finds a free read tag. While an add reads its candidates with
+the stash full, so that it will search, no move read goes out, not even a walk
+step in the cycle of its result. The move reads in flight then return before
+the add's result, its four walks find four free tags, and they keep them by
+sending each next read in the cycle of the result. Without this a move kept
+one tag, and the last walk of a failing add waited a round trip for it (nine
+cycles in ``InsertFailLatency``). The price is move progress while the stash
+is full. The commit stage takes
 the move in a cycle in which no command is ready to commit, and a move that is
 still in its plan cycle when a command becomes ready steps back and keeps its
 read, which the re-plan check covers later. Under a steady command stream the

@@ -19,7 +19,6 @@ module nfm_cmd_path_harness
     input logic issue_request,
     input logic result_release,
     input logic fast_request,
-    input logic [EXACT_WAY_W-1:0] victim_start,
 
     // Contents of the slots the harness does not keep
     input exact_entry_t [EXACT_WAYS-1:0]                    other_way_entry,
@@ -171,7 +170,6 @@ module nfm_cmd_path_harness
       .clk                  (clk),
       .rst_n                (rst_n),
       .path_depth_limit     (depth_limit),
-      .path_victim_start    (victim_start),
       .path_clear           (1'b0),
       .path_candidate       (path_candidate),
       .path_start           (path_start),

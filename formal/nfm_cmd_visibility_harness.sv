@@ -278,6 +278,8 @@ module nfm_cmd_visibility_harness
       .decode_engine_valid      (decode_engine_valid),
       .decode_engine_ready      (decode_engine_ready),
       .decode_engine_cmd        (decode_engine_cmd),
+      .engine_fetch_slot_free   (),
+      .fetch_engine_credits     ((CMD_FIFO_W + 1)'(CMD_OVERLAP)),
       .cmd_exact_op_valid       (cmd_exact_op_valid),
       .cmd_exact_op_ready       (table_ready),
       .cmd_exact_op             (cmd_exact_op),

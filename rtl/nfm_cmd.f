@@ -8,6 +8,8 @@ nfm_cmd_decode.sv
 nfm_cmd_write_log.sv
 nfm_cmd_replay.sv
 nfm_cmd_path.sv
+nfm_cmd_search.sv
+nfm_cmd_reads.sv
 nfm_cmd_commit.sv
 nfm_cmd_records.sv
 nfm_cmd_stash.sv

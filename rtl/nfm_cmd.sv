@@ -68,13 +68,14 @@ module nfm_cmd
     output completion_t cmd_out_completion
 );
 
-  logic               fetch_decode_valid;
-  logic               fetch_decode_ready;
-  cmd_beat_t          fetch_decode_beat;
-  logic               decode_engine_valid;
-  logic               decode_engine_ready;
-  cmd_decoded_t       decode_engine_cmd;
-  logic         [1:0] engine_fetch_slot_free;
+  logic                        fetch_decode_valid;
+  logic                        fetch_decode_ready;
+  cmd_beat_t                   fetch_decode_beat;
+  logic                        decode_engine_valid;
+  logic                        decode_engine_ready;
+  cmd_decoded_t                decode_engine_cmd;
+  logic         [         1:0] engine_fetch_slot_free;
+  logic         [CMD_FIFO_W:0] fetch_engine_credits;
 
   nfm_cmd_fetch u_fetch (
       .clk                    (clk),
@@ -99,6 +100,7 @@ module nfm_cmd
       .fetch_decode_ready     (fetch_decode_ready),
       .fetch_decode_beat      (fetch_decode_beat),
       .engine_fetch_slot_free (engine_fetch_slot_free),
+      .fetch_engine_credits   (fetch_engine_credits),
       .exact_cmd_clear_done   (exact_cmd_clear_done),
       .cmd_rx_mark_request    (cmd_rx_mark_request),
       .cmd_rx_mark_sequence   (cmd_rx_mark_sequence),
@@ -130,6 +132,7 @@ module nfm_cmd
       .decode_engine_ready      (decode_engine_ready),
       .decode_engine_cmd        (decode_engine_cmd),
       .engine_fetch_slot_free   (engine_fetch_slot_free),
+      .fetch_engine_credits     (fetch_engine_credits),
       .cmd_exact_op_valid       (cmd_exact_op_valid),
       .cmd_exact_op_ready       (cmd_exact_op_ready),
       .cmd_exact_op             (cmd_exact_op),

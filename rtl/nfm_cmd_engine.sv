@@ -19,10 +19,11 @@ module nfm_cmd_engine
 
     input logic [3:0] csr_cmd_cuckoo_depth,
 
-    input  logic               decode_engine_valid,
-    output logic               decode_engine_ready,
-    input  cmd_decoded_t       decode_engine_cmd,
-    output logic         [1:0] engine_fetch_slot_free,
+    input  logic                        decode_engine_valid,
+    output logic                        decode_engine_ready,
+    input  cmd_decoded_t                decode_engine_cmd,
+    output logic         [         1:0] engine_fetch_slot_free,
+    input  logic         [CMD_FIFO_W:0] fetch_engine_credits,
 
     output logic      cmd_exact_op_valid,
     input  logic      cmd_exact_op_ready,
@@ -74,10 +75,7 @@ module nfm_cmd_engine
   logic          [     SLOTS-1:0]                    slot_valid_q;
   cmd_decoded_t  [     SLOTS-1:0]                    slot_cmd_q;
   logic          [     SLOTS-1:0]                    slot_need_read_q;
-  // Read pending flags, read by the bound checker
-  /* verilator lint_off UNUSEDSIGNAL */
   logic          [     SLOTS-1:0]                    slot_read_pending_q;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic          [     SLOTS-1:0]                    slot_have_result_q;
   slot_read_t    [     SLOTS-1:0]                    slot_read_q;
   logic          [     SLOTS-1:0][WRITE_COUNT_W-1:0] slot_writes_q;
@@ -98,12 +96,11 @@ module nfm_cmd_engine
   logic                                              records_done_take;
   completion_t                                       records_done;
 
-  logic                                              op_valid_q;
-  table_op_t                                         op_q;
-  logic                                              result_valid_q;
-  table_result_t                                     result_q;
   logic                                              result_valid;
+  // The read tag of a result is used in the read block only
+  /* verilator lint_off UNUSEDSIGNAL */
   table_result_t                                     result;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                              completion_valid_q;
   completion_t                                       completion_q;
 
@@ -124,13 +121,6 @@ module nfm_cmd_engine
   table_op_t                                         commit_op;
   logic                                              write_load;
 
-  // Read tags, one per table read in flight
-  logic          [ READ_TAGS-1:0]                    tag_busy_q;
-  logic          [ READ_TAGS-1:0][   CMD_SLOT_W-1:0] tag_slot_q;
-  logic          [ READ_TAGS-1:0][       WALK_W-1:0] tag_walk_q;
-  logic          [ READ_TAGS-1:0]                    tag_candidate_q;
-  logic          [ READ_TAGS-1:0]                    tag_drop_q;
-
   // Paths, one per slot
   logic          [     SLOTS-1:0]                    path_candidate;
   logic          [     SLOTS-1:0]                    path_start;
@@ -147,12 +137,6 @@ module nfm_cmd_engine
   logic          [     SLOTS-1:0]                    path_result_issue;
   logic          [     SLOTS-1:0]                    path_result_next;
   flow_key_t     [     SLOTS-1:0]                    path_result_key;
-  logic          [     SLOTS-1:0]                    path_node_write;
-  logic          [     SLOTS-1:0][  EXACT_WAY_W-1:0] path_node_way;
-  logic          [     SLOTS-1:0][       NODE_W-1:0] path_node_write_index;
-  logic          [     SLOTS-1:0][       WALK_W-1:0] path_node_walk;
-  logic          [     SLOTS-1:0][       NODE_W-1:0] path_node_read_index;
-  exact_entry_t                                      node_read_entry;
   logic          [     SLOTS-1:0]                    path_found;
   set_index_t    [     SLOTS-1:0][  SEARCH_SETS-1:0] path_set_index;
   logic          [     SLOTS-1:0][  SEARCH_SETS-1:0] path_set_valid;
@@ -164,7 +148,6 @@ module nfm_cmd_engine
   logic          [     SLOTS-1:0]                    path_move_last;
   logic          [     SLOTS-1:0][       PATH_W-1:0] path_move_count;
   logic                                              commit_move_next;
-  logic          [    PATH_W-1:0]                    depth_limit;
 
   assign commit_cmd  = slot_cmd_q[commit_pointer];
   assign commit_read = slot_read_q[commit_pointer];
@@ -193,6 +176,8 @@ module nfm_cmd_engine
   logic                     move_end;
   logic                     move_busy;
   logic         [SLOTS-1:0] slot_move;
+  logic         [SLOTS-1:0] slot_add;
+  logic                     stash_full;
   action_t                  move_action;
 
   // Nothing after a fence enters until the fence has completed
@@ -213,13 +198,15 @@ module nfm_cmd_engine
   logic        [   CMD_SLOT_W-1:0]                    move_drop_slot;
   logic                                               commit_idle;
   int unsigned                                        slots_free;
+  int unsigned                                        commands_held;
+  logic                                               move_room;
 
   // A stash move enters a free slot only while no command waits, and never
   // beside a command on the same key
   assign decode_engine_ready = alloc_valid && !fence_held;
   assign decode_fire = decode_engine_valid && decode_engine_ready;
   assign move_dispatch       = !decode_engine_valid && alloc_valid && !fence_held && move_request
-      && !new_conflict && (!move_busy || slots_free > 1);
+      && !new_conflict && move_room;
   assign dispatch_fire = decode_fire || move_dispatch;
   assign dispatch_cmd = decode_engine_valid ? decode_engine_cmd : move_cmd;
 
@@ -255,15 +242,22 @@ module nfm_cmd_engine
     end
   end
 
-  // A second move starts only while it leaves a slot free for a command
+  // A move takes only a slot that no command fetched or requested will need,
+  // and a second move only while it leaves one more slot free
   always_comb begin
-    slots_free = 0;
+    slots_free    = 0;
+    commands_held = 0;
     for (int s = 0; s < SLOTS; s++) begin
       if (!slot_valid_q[s]) begin
         slots_free++;
+      end else if (!slot_move[s]) begin
+        commands_held++;
       end
     end
   end
+
+  assign move_room = slots_free + 32'(fetch_engine_credits) + commands_held
+      > SLOTS + (move_busy ? 1 : 0);
 
   assign move_drop = decode_engine_valid && !alloc_valid && !fence_held && slot_evictable != '0;
 
@@ -303,218 +297,74 @@ module nfm_cmd_engine
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
       slot_move[s] = slot_cmd_q[s].kind == KIND_STASH_MOVE;
+      slot_add[s]  = slot_cmd_q[s].kind == KIND_EXACT_ADD;
     end
   end
 
   // ===========================================================================
-  // Table operation output
+  // Table operations and results
   // ===========================================================================
 
-  logic                                     op_load;
-  logic                                     commit_op_open;
-  logic                                     commit_op_taken;
-  logic                                     read_request;
-  logic        [CMD_SLOT_W-1:0]             read_slot;
-  logic                                     read_candidate;
-  logic        [    WALK_W-1:0]             read_walk;
-  logic                                     tag_free;
-  logic        [CMD_SLOT_W-1:0]             tag_next;
-  logic                                     read_load;
-  logic                                     fast_load;
-  table_op_t                                read_op;
-  table_op_t                                fast_op;
-  logic        [     SLOTS-1:0]             slot_walk_want;
-  logic        [     SLOTS-1:0]             slot_read_want;
-  logic        [     SLOTS-1:0]             slot_candidate_want;
-  logic        [     SLOTS-1:0]             slot_command_walk;
-  logic        [     SLOTS-1:0]             slot_move_want;
-  logic        [     SLOTS-1:0]             slot_blocked;
-  logic        [     SLOTS-1:0][WALK_W-1:0] slot_read_walk;
-  logic                                     move_read_open;
-  int unsigned                              move_tags;
-
-  // Lowest walk of each slot that needs a read
-  always_comb begin
-    for (int s = 0; s < SLOTS; s++) begin
-      slot_walk_want[s] = path_read_need[s] != '0;
-      slot_read_walk[s] = '0;
-      for (int n = CUCKOO_WALKS - 1; n >= 0; n--) begin
-        if (path_read_need[s][n]) begin
-          slot_read_walk[s] = WALK_W'(n);
-        end
-      end
-    end
-  end
-
-  // A stash move reads after every command read and keeps one read tag free,
-  // so that a command finds a tag at once instead of waiting for a round trip
-  localparam int unsigned MOVE_TAGS = READ_TAGS - 1;
-
-  always_comb begin
-    move_tags = 0;
-    for (int t = 0; t < READ_TAGS; t++) begin
-      if (tag_busy_q[t] && slot_move[tag_slot_q[t]]) begin
-        move_tags++;
-      end
-    end
-  end
-
-  // No move read goes out while a command waits for a slot, so that a move
-  // dropped in that cycle has no read to lose
-  assign move_read_open = move_tags < MOVE_TAGS && !(decode_engine_valid && !alloc_valid);
-
-  // Oldest slot first among those waiting to read. A slot has either its
-  // candidate read or walk reads to make, never both. Candidate reads go
-  // ahead of walk reads, so a short command is not held behind a long search.
-  // A command reads only once every older command on its rule has committed.
-  assign slot_candidate_want = slot_need_read_q & ~slot_blocked & ~slot_move;
-  assign slot_command_walk = slot_walk_want & ~slot_move;
-  assign slot_move_want = ((slot_need_read_q & ~slot_blocked) | slot_walk_want) & slot_move
-      & {SLOTS{move_read_open}};
-  assign slot_read_want      = (slot_candidate_want != '0) ? slot_candidate_want
-      : (slot_command_walk != '0) ? slot_command_walk : slot_move_want;
-  assign read_request = slot_read_want != '0;
-
-
-  assign read_candidate = slot_need_read_q[read_slot];
-  assign read_walk = slot_read_walk[read_slot];
-
-  // Lowest free read tag
-  always_comb begin
-    tag_free = 1'b0;
-    tag_next = '0;
-    for (int t = READ_TAGS - 1; t >= 0; t--) begin
-      if (!tag_busy_q[t]) begin
-        tag_free = 1'b1;
-        tag_next = CMD_SLOT_W'(t);
-      end
-    end
-  end
-
-  always_comb begin
-    read_op = '0;
-    read_op.kind = TOP_READ;
-    read_op.cmd_slot = tag_next;
-    read_op.entry.key = read_candidate ? slot_cmd_q[read_slot].key
-        : path_victim_key[read_slot][read_walk];
-  end
-
-  // A table write or fence marker waits until the marker of its command's
-  // fetch has passed the lookup read point, and reads go out meanwhile
-  assign commit_op_open  = slot_mark_passed_q[commit_op.cmd_slot] || commit_op.kind == TOP_READ;
-  assign op_load         = !op_valid_q || cmd_exact_op_ready;
-  assign commit_op_taken = op_load && commit_op_pending && commit_op_open;
-  assign read_load       = op_load && !commit_op_taken && !fast_load && read_request && tag_free;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      op_valid_q <= 1'b0;
-    end else if (op_load) begin
-      op_valid_q <= commit_op_taken || fast_load || read_load;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (commit_op_taken) begin
-      op_q <= commit_op;
-    end else if (fast_load) begin
-      op_q <= fast_op;
-    end else if (read_load) begin
-      op_q <= read_op;
-    end
-  end
-
-  assign cmd_exact_op_valid = op_valid_q;
-  assign cmd_exact_op       = op_q;
-
-  // ===========================================================================
-  // Read results
-  // ===========================================================================
-
-  slot_read_t                  result_read;
-  set_index_t                  result_index;
-  logic       [CMD_SLOT_W-1:0] result_tag;
-  logic       [CMD_SLOT_W-1:0] result_slot;
-  logic       [    WALK_W-1:0] result_walk;
-  logic                        result_read_valid;
+  logic                        read_load;
+  logic                        fast_load;
+  logic                        read_candidate;
+  logic       [    WALK_W-1:0] read_walk;
+  logic       [CMD_SLOT_W-1:0] read_slot;
+  logic       [     SLOTS-1:0] slot_read_want;
+  logic       [     SLOTS-1:0] slot_blocked;
+  logic                        commit_op_taken;
+  logic                        write_pending;
   logic                        result_store;
   logic                        result_step;
-  logic                        result_dropped;
+  logic       [CMD_SLOT_W-1:0] result_slot;
+  logic       [    WALK_W-1:0] result_walk;
+  slot_read_t                  result_read;
+  set_index_t                  result_index;
   flow_key_t                   result_key;
 
-  // The result is registered on entry, because the victim choice and the
-  // node write behind it do not fit in the cycle after the port's budget.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      result_valid_q <= 1'b0;
-    end else begin
-      result_valid_q <= exact_cmd_result_valid;
-    end
-  end
+  nfm_cmd_reads u_reads (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .slot_need_read        (slot_need_read_q),
+      .slot_blocked          (slot_blocked),
+      .slot_move             (slot_move),
+      .slot_keys             (slot_keys),
+      .slot_wait             (decode_engine_valid && !alloc_valid),
+      .slot_read_want        (slot_read_want),
+      .read_slot             (read_slot),
+      .read_load             (read_load),
+      .read_candidate        (read_candidate),
+      .read_walk             (read_walk),
+      .fast_load             (fast_load),
+      .path_read_need        (path_read_need),
+      .path_victim_key       (path_victim_key),
+      .path_result_next      (path_result_next),
+      .path_result_key       (path_result_key),
+      .path_done             (path_done),
+      .slot_read_pending     (slot_read_pending_q),
+      .slot_add              (slot_add),
+      .stash_full            (stash_full),
+      .commit_op_pending     (commit_op_pending),
+      .commit_op             (commit_op),
+      .slot_mark_passed      (slot_mark_passed_q),
+      .commit_op_taken       (commit_op_taken),
+      .write_pending         (write_pending),
+      .move_drop             (move_drop),
+      .move_drop_slot        (move_drop_slot),
+      .cmd_exact_op_valid    (cmd_exact_op_valid),
+      .cmd_exact_op_ready    (cmd_exact_op_ready),
+      .cmd_exact_op          (cmd_exact_op),
+      .exact_cmd_result_valid(exact_cmd_result_valid),
+      .exact_cmd_result      (exact_cmd_result),
+      .result_valid          (result_valid),
+      .result                (result),
+      .result_slot           (result_slot),
+      .result_walk           (result_walk),
+      .result_store          (result_store),
+      .result_step           (result_step)
+  );
 
-  always_ff @(posedge clk) begin
-    if (exact_cmd_result_valid) begin
-      result_q <= exact_cmd_result;
-    end
-  end
-
-  assign result_valid = result_valid_q;
-  assign result = result_q;
-
-  assign result_tag = result.cmd_slot;
-  assign result_slot = tag_slot_q[result_tag];
-  assign result_walk = tag_walk_q[result_tag];
-  assign result_read_valid = result_valid && !result.fence && tag_busy_q[result_tag];
-  assign result_dropped = tag_drop_q[result_tag] || (move_drop && result_slot == move_drop_slot);
-  assign result_store = result_read_valid && tag_candidate_q[result_tag] && !result_dropped;
-  assign result_step = result_read_valid && !tag_candidate_q[result_tag] && !result_dropped;
   assign result_key = slot_cmd_q[result_slot].key;
-
-  // A walk step that goes on sends its next read at once under its own tag,
-  // when no commit write and no candidate read wants the output register. A
-  // stash move also lets every command walk read go first.
-  assign fast_load = op_load && !commit_op_taken && slot_candidate_want == '0 && result_step
-      && path_result_next[result_slot] && (!slot_move[result_slot]
-      || (slot_command_walk == '0 && !(decode_engine_valid && !alloc_valid)));
-
-  always_comb begin
-    fast_op           = '0;
-    fast_op.kind      = TOP_READ;
-    fast_op.cmd_slot  = result_tag;
-    fast_op.entry.key = path_result_key[result_slot];
-  end
-
-  // A walk read still in flight when its search ends is dropped on return,
-  // and so is every read of a dropped stash move
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tag_busy_q <= '0;
-      tag_drop_q <= '0;
-    end else begin
-      for (int t = 0; t < READ_TAGS; t++) begin
-        if ((read_load && tag_next == CMD_SLOT_W'(t)) || (fast_load && result_tag == CMD_SLOT_W'(t))) begin
-          tag_busy_q[t] <= 1'b1;
-          tag_drop_q[t] <= 1'b0;
-        end else if (result_read_valid && result_tag == CMD_SLOT_W'(t)) begin
-          tag_busy_q[t] <= 1'b0;
-          tag_drop_q[t] <= 1'b0;
-        end else if (tag_busy_q[t] && ((move_drop && tag_slot_q[t] == move_drop_slot)
-                                       || (!tag_candidate_q[t] && path_done[tag_slot_q[t]]))) begin
-          tag_drop_q[t] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int t = 0; t < READ_TAGS; t++) begin
-      if (read_load && tag_next == CMD_SLOT_W'(t)) begin
-        tag_slot_q[t]      <= read_slot;
-        tag_walk_q[t]      <= read_walk;
-        tag_candidate_q[t] <= read_candidate;
-      end
-    end
-  end
 
   // Index and stash bits above the configured sizes are zero
   always_comb begin
@@ -538,37 +388,12 @@ module nfm_cmd_engine
   logic                                                 result_needs_path;
   logic [SLOTS-1:0][SEARCH_SETS-1:0][WRITE_COUNT_W-1:0] path_set_writes;
 
-  // Depth 0 reads as 1 and anything past the maximum as the maximum
-  always_comb begin
-    depth_limit = PATH_W'(csr_cmd_cuckoo_depth);
-    if (csr_cmd_cuckoo_depth == '0) begin
-      depth_limit = PATH_W'(1);
-    end else if (csr_cmd_cuckoo_depth > 4'(CUCKOO_DEPTH_MAX)) begin
-      depth_limit = PATH_W'(CUCKOO_DEPTH_MAX);
-    end
-  end
-
   // An add whose candidates and stash are all taken searches for a path
   // before commit, and so does a stash move whose candidates are all taken
   assign result_needs_path = (result_read.way_match == '0) && (result_read.way_valid == '1)
       && ((slot_cmd_q[result_slot].kind == KIND_EXACT_ADD && !result_read.stash_hit
            && result_read.stash_free == '0)
           || (slot_cmd_q[result_slot].kind == KIND_STASH_MOVE && result_read.stash_hit));
-
-  // Victim start way of walks 2 and 3, from a free-running Galois LFSR
-  localparam int unsigned VICTIM_LFSR_W = 16;
-  localparam logic [VICTIM_LFSR_W-1:0] VICTIM_LFSR_TAPS = 16'hB400;
-  localparam logic [VICTIM_LFSR_W-1:0] VICTIM_LFSR_SEED = 16'hACE1;
-
-  logic [VICTIM_LFSR_W-1:0] victim_lfsr_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      victim_lfsr_q <= VICTIM_LFSR_SEED;
-    end else begin
-      victim_lfsr_q <= (victim_lfsr_q >> 1) ^ (victim_lfsr_q[0] ? VICTIM_LFSR_TAPS : '0);
-    end
-  end
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_path
     assign path_candidate[s]    = result_store && result_slot == CMD_SLOT_W'(s);
@@ -577,92 +402,49 @@ module nfm_cmd_engine
     assign path_issue[s]        = read_load && !read_candidate && read_slot == CMD_SLOT_W'(s);
     assign path_result[s]       = result_step && result_slot == CMD_SLOT_W'(s);
     assign path_result_issue[s] = fast_load && result_slot == CMD_SLOT_W'(s);
-    assign path_move_next[s]    = commit_move_next && commit_pointer == CMD_SLOT_W'(s);
-
-    nfm_cmd_path #(
-        .EXACT_WAY_DEPTH(EXACT_WAY_DEPTH)
-    ) u_path (
-        .clk                  (clk),
-        .rst_n                (rst_n),
-        .path_depth_limit     (depth_limit),
-        .path_victim_start    (victim_lfsr_q[EXACT_WAY_W-1:0]),
-        .path_clear           (path_clear[s]),
-        .path_candidate       (path_candidate[s]),
-        .path_start           (path_start[s]),
-        .path_issue           (path_issue[s]),
-        .path_issue_walk      (read_walk),
-        .path_issue_writes    (slot_writes_q[s]),
-        .path_result          (path_result[s]),
-        .path_result_walk     (result_walk),
-        .path_result_index    (result_index),
-        .path_result_entry    (result.way_entry),
-        .path_result_issue    (path_result_issue[s]),
-        .path_result_next     (path_result_next[s]),
-        .path_result_key      (path_result_key[s]),
-        .path_read_need       (path_read_need[s]),
-        .path_read_pending    (path_read_pending[s]),
-        .path_victim_key      (path_victim_key[s]),
-        .path_node_write      (path_node_write[s]),
-        .path_node_way        (path_node_way[s]),
-        .path_node_write_index(path_node_write_index[s]),
-        .path_node_walk       (path_node_walk[s]),
-        .path_node_read_index (path_node_read_index[s]),
-        .path_node_entry      (node_read_entry),
-        .path_searching       (path_searching[s]),
-        .path_done            (path_done[s]),
-        .path_found           (path_found[s]),
-        .path_set_index       (path_set_index[s]),
-        .path_set_valid       (path_set_valid[s]),
-        .path_set_writes      (path_set_writes[s]),
-        .path_move_next       (path_move_next[s]),
-        .path_move_way        (path_move_way[s]),
-        .path_move_index      (path_move_index[s]),
-        .path_move_new_rule   (path_move_new_rule[s]),
-        .path_move_entry      (path_move_entry[s]),
-        .path_move_last       (path_move_last[s]),
-        .path_move_count      (path_move_count[s])
-    );
   end
 
-  // Rules met by the walks, past the first node of each. Results arrive one
-  // per cycle and only the committing slot reads, so one RAM serves all slots.
-  localparam int unsigned NODE_WORDS = SLOTS * CUCKOO_WALKS * (1 << NODE_W);
-  localparam int unsigned NODE_ADDRESS_W = $clog2(NODE_WORDS);
-
-  logic                              node_write_q;
-  logic         [NODE_ADDRESS_W-1:0] node_address_q;
-  exact_entry_t                      node_entry_q;
-
-  // The victim choice feeds the write data, so the RAM write is registered. A
-  // node is read no earlier than three cycles after its result, at the moves.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      node_write_q <= 1'b0;
-    end else begin
-      node_write_q <= path_node_write[result_slot];
-    end
+  for (genvar s = 0; s < SLOTS; s++) begin : g_move
+    assign path_move_next[s] = commit_move_next && commit_pointer == CMD_SLOT_W'(s);
   end
 
-  always_ff @(posedge clk) begin
-    if (path_node_write[result_slot]) begin
-      node_address_q <= {result_slot, result_walk, path_node_write_index[result_slot]};
-      node_entry_q   <= result.way_entry[path_node_way[result_slot]];
-    end
-  end
-
-  nfm_ram_1r1w #(
-      .WIDTH(EXACT_ENTRY_W),
-      .DEPTH(NODE_WORDS)
-  ) u_nodes (
-      .clk(clk),
-      .write_enable(node_write_q),
-      .write_address(node_address_q),
-      .write_data(node_entry_q),
-      .read_enable(1'b1),
-      .read_address({
-        commit_pointer, path_node_walk[commit_pointer], path_node_read_index[commit_pointer]
-      }),
-      .read_data(node_read_entry)
+  nfm_cmd_search #(
+      .EXACT_WAY_DEPTH(EXACT_WAY_DEPTH)
+  ) u_search (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .csr_cmd_cuckoo_depth(csr_cmd_cuckoo_depth),
+      .path_candidate      (path_candidate),
+      .path_start          (path_start),
+      .path_clear          (path_clear),
+      .path_issue          (path_issue),
+      .path_result         (path_result),
+      .path_result_issue   (path_result_issue),
+      .path_move_next      (path_move_next),
+      .path_issue_writes   (slot_writes_q),
+      .path_issue_walk     (read_walk),
+      .result_slot         (result_slot),
+      .result_walk         (result_walk),
+      .result_index        (result_index),
+      .result_entry        (result.way_entry),
+      .commit_pointer      (commit_pointer),
+      .path_result_next    (path_result_next),
+      .path_result_key     (path_result_key),
+      .path_read_need      (path_read_need),
+      .path_read_pending   (path_read_pending),
+      .path_victim_key     (path_victim_key),
+      .path_searching      (path_searching),
+      .path_done           (path_done),
+      .path_found          (path_found),
+      .path_set_index      (path_set_index),
+      .path_set_valid      (path_set_valid),
+      .path_set_writes     (path_set_writes),
+      .path_move_way       (path_move_way),
+      .path_move_index     (path_move_index),
+      .path_move_new_rule  (path_move_new_rule),
+      .path_move_entry     (path_move_entry),
+      .path_move_last      (path_move_last),
+      .path_move_count     (path_move_count)
   );
 
   // ===========================================================================
@@ -770,6 +552,7 @@ module nfm_cmd_engine
       .stash_move_drop      (move_drop),
       .stash_move_drop_index(slot_move_index_q[move_drop_slot]),
       .stash_move_busy      (move_busy),
+      .stash_full           (stash_full),
       .stash_action_index   (commit_read.stash_hit_index),
       .stash_action         (move_action)
   );
@@ -897,12 +680,10 @@ module nfm_cmd_engine
 
   logic completion_fire;
   logic completion_free;
-  logic write_pending;
 
   // A completion waits until the table has taken the command's last write, so
   // that no packet behind the completion can miss the change. Record commands
   // and flushes have no table write and go when no rule command retires.
-  assign write_pending     = op_valid_q && (op_q.kind != TOP_READ);
   assign completion_free   = !completion_valid_q || cmd_out_completion_ready;
   assign retire_load       = retire_ready && !write_pending && completion_free;
   assign records_done_take = records_done_valid && completion_free && !retire_load;

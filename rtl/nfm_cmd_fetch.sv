@@ -37,8 +37,9 @@ module nfm_cmd_fetch
     output cmd_beat_t fetch_decode_beat,
 
     // Command slots given back, and the end of the table clear
-    input logic [1:0] engine_fetch_slot_free,
-    input logic       exact_cmd_clear_done,
+    input  logic [         1:0] engine_fetch_slot_free,
+    output logic [CMD_FIFO_W:0] fetch_engine_credits,
+    input  logic                exact_cmd_clear_done,
 
     // Rule-change markers
     output logic           cmd_rx_mark_request,
@@ -258,14 +259,15 @@ module nfm_cmd_fetch
     end
   end
 
-  assign cmd_csr_head   = 32'(head_index_q);
+  assign cmd_csr_head         = 32'(head_index_q);
+  assign fetch_engine_credits = credits_q;
 
-  assign m_host_arid    = HOST_ID_CMD_READ;
-  assign m_host_araddr  = request_address_q;
-  assign m_host_arlen   = 8'(burst_beats_q - 1'b1);
-  assign m_host_arsize  = SIZE_64_BYTES;
-  assign m_host_arburst = BURST_INCR;
-  assign m_host_arvalid = fetch_state_q == FETCH_REQUEST;
+  assign m_host_arid          = HOST_ID_CMD_READ;
+  assign m_host_araddr        = request_address_q;
+  assign m_host_arlen         = 8'(burst_beats_q - 1'b1);
+  assign m_host_arsize        = SIZE_64_BYTES;
+  assign m_host_arburst       = BURST_INCR;
+  assign m_host_arvalid       = fetch_state_q == FETCH_REQUEST;
 
   // Slots are reserved at the request, so read data is always taken once
   // out of reset

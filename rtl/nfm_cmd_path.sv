@@ -14,8 +14,6 @@ module nfm_cmd_path
 
     input logic [PATH_W-1:0] path_depth_limit,
 
-    // First way that walks 2 and 3 try for a victim
-    input logic [EXACT_WAY_W-1:0] path_victim_start,
 
     // Stash move dropped from the slot, which ends its search
     input logic path_clear,
@@ -124,12 +122,13 @@ module nfm_cmd_path
   // Lowest free way, else a way off the path. Walks 0 and 1 take the lowest
   // way off the path. Rules are placed in the lowest free way, so the high
   // ways hold most free slots, and a victim from a low way has them among its
-  // own slots. Walks 2 and 3 start from a pseudo-random way instead, because
-  // walks that all take low ways keep meeting the same full sets, and the
-  // stash then fills at 85 % load.
+  // own slots. Walks 2 and 3 start from the way given by the low bits of the
+  // set's way 0 index instead, because walks that all take low ways keep
+  // meeting the same full sets, and the stash then fills at 85 % load.
   logic [EXACT_WAY_W-1:0] victim_start;
 
-  assign victim_start = (path_result_walk >= WALK_W'(2)) ? path_victim_start : '0;
+  assign victim_start = (path_result_walk >= WALK_W'(2))
+      ? path_result_index[0][EXACT_WAY_W-1:0] : '0;
 
   always_comb begin
     free_found   = 1'b0;

@@ -360,8 +360,8 @@ bind nfm_cmd nfm_cmd_checker #(
     .slot_search             (u_engine.path_searching),
     .walk_need               (u_engine.path_read_need),
     .walk_pending            (u_engine.path_read_pending),
-    .tag_busy                (u_engine.tag_busy_q),
-    .tag_drop                (u_engine.tag_drop_q),
+    .tag_busy                (u_engine.u_reads.tag_busy_q),
+    .tag_drop                (u_engine.u_reads.tag_drop_q),
     .slot_valid              (u_engine.slot_valid_q),
     .slot_issued             (u_engine.slot_issued_q),
     .slot_cmd                (u_engine.slot_cmd_q),
@@ -396,5 +396,5 @@ bind nfm_cmd nfm_cmd_checker #(
     .move_drop               (u_engine.move_drop),
     .move_drop_slot          (u_engine.move_drop_slot),
     .commit_idle             (u_engine.commit_idle),
-    .tag_slot                (u_engine.tag_slot_q)
+    .tag_slot                (u_engine.u_reads.tag_slot_q)
 );

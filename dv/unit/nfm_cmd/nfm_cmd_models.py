@@ -299,8 +299,9 @@ class RuleTableModel:
         """Cuckoo path by four walks from the rule's own candidate set, run level by level.
 
         Walk n leaves through way n of the rule's candidates. Each later step of
-        a walk takes the lowest way of the moved rule's candidates that is not on
-        that walk's path. After each level the shortest path wins, ties going to
+        walks 0 and 1 takes the lowest way of the moved rule's candidates that is
+        not on that walk's path, and walks 2 and 3 take the first such way from
+        the low bits of the set's way 0 index on. After each level the shortest path wins, ties going to
         the lowest walk, and the free slot is the lowest free way of the set. No
         walk moves more rules than the depth setting.
         """
@@ -342,6 +343,10 @@ class RuleTableModel:
                     continue
                 on_path = {slot for slot, _ in walks[n]}
                 choices = [slot for slot in candidates if slot not in on_path]
+                if n >= 2:
+                    # Walks 2 and 3 start from the way given by the low bits of the way 0 index
+                    start = candidates[0][1] % WAYS
+                    choices.sort(key=lambda slot: (slot[0] - start) % WAYS)
                 walks[n] = walks[n] + [(choices[0], self.ways[choices[0]])] if choices else None
             if all(path is None for path in walks):
                 return None

@@ -1009,11 +1009,16 @@ async def test_random_backpressure(dut):
 
 @cocotb.test()
 async def test_overlap_stale(dut):
-    """Overlapped commands on one candidate set, so that younger reads go stale."""
+    """Overlapped commands on one candidate set, so that younger reads go stale. The stash
+    starts full, so an add into the full set searches, and a write to the set after the
+    search read it makes the add plan again."""
     env = Env(dut, seed=21, index_choices=(77,))
     stress(env, 2)
     env.completion_ready_chance = 1.0
     await env.start()
+    rows = PathRows(env)
+    for i in range(STASH):
+        env.model.stash[i], env.exact.stash[i] = rows.entry(random_key(env.rng))
     cocotb.start_soon(env.producer(burst=(8, 16), gap=(0, 2)))
     stim = Stimulus(env.rng, keys=6)
     commands = []

@@ -136,7 +136,7 @@ Every unit below is in `nfm_top` and runs in the top-level tests.
 | `nfm_parse` | Header walk at one packet per cycle: Ethernet, two VLAN tags, four MPLS labels, IPv4 with options, IPv6 with four extension headers, fragments, TCP, UDP, ICMP, ICMPv6; flow key and the 48-byte parsed-header record |
 | `nfm_pbuf` | 2,048 cells of 256 bytes in eight 1R1W banks, writers kept in different banks by a choice searched on flops, one cell link RAM, chained reads at one beat per cycle, trimming, frees from four sources into per-bank bitmaps |
 | `nfm_exact`, `nfm_wild` | Lookup arbiter with packets first and a 32-slot age limit, four H3-hashed ways of 10,240 entries, 8-entry stash, 64 ternary rules, one read point that also reports the newest rule mark, dispatch |
-| `nfm_cmd` | Command ring fetch after the exact table clear, every opcode, a rule mark request per fetched command with every table write held until its mark has passed the read point, duplicate check, four parallel cuckoo walks up to the depth setting, candidate reads brought up to date from a log of the last 16 writes, re-plan check of each search set against the writes made after its own read, rule commands committed by rule (ring order per rule), adds into a full candidate set placed in the stash at once and moved into the ways in the background, two moves at a time, each giving up its slot to a waiting command, move count in add completions, record ranges and flushes issued beside rule commands and paced while packet updates back up, fence |
+| `nfm_cmd` | Command ring fetch of no more commands than there are free command slots, started by the end of the exact table clear, every opcode, a rule mark request per fetched command with every table write held until its mark has passed the read point, duplicate check, four parallel cuckoo walks up to the depth setting (at most 3), two of them taking victims from a start way given by index bits, each walk read sent in the cycle of its result, candidate reads brought up to date from a log of the last 16 writes, re-plan check of each search set against the writes made after its own read, at most four re-plans (a command that re-plans holds back younger exact commands and stash moves), rule commands committed by rule (ring order per rule), adds into a full candidate set placed in the stash at once and moved into the ways in the background, two moves at a time, each giving up its slot to a waiting command, move count in add completions, record ranges and flushes issued beside rule commands and paced while packet updates back up, fence |
 | `nfm_rcache`, `nfm_exec` | Record FIFO and arbiter (packet updates take trackers without a reserve, other sources wait while fewer than four are free, with one aged operation passed every 256 cycles), 1,024 x 8 tags in a two-stage tag pipeline (set state formed in T0, tag compare and a short action choice in T1, which never waits), 8,192-line 1R1W data array, 64 miss trackers with wait chains and a replay port (DRAM read issued from the tag stage, its address added a cycle ahead and held per tracker, tracker free at the pop of its last chained operation, 119 cycles for a chain of one), 16 parked operations for stalled sets, busy resources and records, write-back buffer, flush walker, DRAM master; NetFlow, NetFlow Extended, TCP flag counters and inter-arrival times with forwarding, export, export-and-reset, invalidate and timeouts that skip records with no packet since their reset |
 | `nfm_export` | Timeout scan over the configured record range, each check issued with an entry queue slot reserved |
 | `nfm_out` | Register slice on the buffer read data, 17 rings, entries packed on 16-byte boundaries through assembly registers, a 128-entry queue whose export slots are reserved at issue, so that export claims never wait and are refused only by a full or disabled ring, four queue slots kept from deliveries, a frame read queue as deep as the delivery slots, ring-full drops, bursts within 4 KB with completion bursts queued apart and written ahead of ring bursts, tails and interrupts on B responses |
@@ -382,18 +382,29 @@ reason, and a listed test that passes as an XPASS.
    stopped. The congestion report names the read data of the receive
    window RAMs and the descriptor output among its sources. So `make pnr` sign-off, and with it a release, is not
    reached.
-3. An exact add that finds no slot, path or stash entry searches eight
-   levels, one set read after another, and completes with insertion failed
-   73 to 108 cycles after its fetch (`InsertFailLatency`, `ContestedAdds`),
-   where a failure counts no move and its bound is 64 cycles. Re-plans now
-   follow only writes made to a set after its own read, which took the
-   contested add from 202 to 108 cycles. Meeting the bound needs the bound
-   to count search levels or a lower search depth, which the requirements
-   leave open. Re-plans are fewer but their number has no limit.
-4. Sixteen commands fetched in one burst without traffic wait for command
-   slots, and the last eight complete 66 to 85 cycles after their fetch
-   (`BurstFetchLatency`). The fetch takes up to 16 commands while the engine
-   holds four.
+3. The largest accepted `CUCKOO_DEPTH` is 3 (reset value 3), so that an add
+   whose search fails completes within its 64-cycle bound. Without traffic
+   `InsertFailLatency` fails its adds 56 and 57 cycles after fetch and
+   `ContestedAdds` its losing add after 57 cycles, one re-plan included.
+   Under line-rate traffic of record updates (a probe run, not one of the
+   product's tests) failed adds took 64 to 66 cycles, so the bound is missed
+   by up to 2 cycles there. A failure takes a candidate read and three walk
+   levels, one lookup round trip each, and the four walks of a level leave
+   one per free lookup slot. Meeting the bound under traffic needs search
+   reads to get lookup slots ahead of packets or the bound to count search
+   levels, which the architecture and the requirements rule out. Re-plans
+   are bounded at four, but a command that re-plans holds back every younger
+   exact command until it commits, and that wait is not counted in the
+   younger command's bound.
+4. The fetch requests no more commands than there are free command slots
+   (section 7.1 of the specification), so sixteen commands in one doorbell
+   complete 28 to 34 cycles after their fetch (`BurstFetchLatency`). With
+   four slots, at most four commands are in flight from the read request to
+   their completion, so the update rate of one command per 16 cycles holds
+   only while the host answers command reads within about 20 cycles. The
+   specification does not state a host read latency. Commands fetched in
+   one burst behind a fence still wait for its marker trip (`RuleRace1`, 68
+   cycles against 64 behind two fences).
 5. A table write waits for the rule mark of its fetch, which waits behind
    every descriptor queued at the fetch, and then for a slot at the lookup
    arbiter. Behind 13 to 41 queued descriptors a wildcard add and an exact
@@ -411,10 +422,12 @@ reason, and a listed test that passes as an XPASS.
    the fill is not the measured window), and one exact add of `RuleRace1` at
    69 against 64 behind two open fences.
 7. Stash moves can be dropped and restarted by waiting commands without a
-   limit on how often. Under one add or delete every 16 cycles at 85 % load
-   the stash now drains (unit test `test_stash_drain`: least 0 entries, mean
-   2.53), and in the 20,000-cycle `StashChurn` run 0 to 4 entries are
-   known held after the first 2,000 cycles.
+   limit on how often, and they send no read while an add with the stash
+   full reads its candidates, so that the add's walks find their read tags
+   free. Under one add or delete every 16 cycles at 85 % load the command
+   engine unit test `test_stash_drain` holds 3 to 8 entries in the second
+   half (mean 5.86), and its check that the stash empties fails (listed).
+   Before that hold and the lower search depth it emptied (mean 2.53).
 8. Sixteen flows on one cache set at line rate lose frames for overload
    (`FullSetFlows`, 6,789 of 10,350 frames), because misses on the set wait
    for its ways. Records stay correct.
@@ -485,9 +498,7 @@ reason, and a listed test that passes as an XPASS.
     `track_tag_flight_line` and `wb_tag_release_line` bits 12:9 in
     `nfm_rcache_tag`, and the top bit of `m_dram_bid` and `m_dram_rid` in
     `nfm_rcache_dram`).
-17. The command engine counts the exact table clear (10,240 cycles) itself
-    before its first fetch, instead of taking a done signal from
-    `nfm_exact`. The port `out_exec_claim_ready` is no longer read by
+17. The port `out_exec_claim_ready` is no longer read by
     `nfm_exec` and is tied high in `nfm_top`, but stays on `nfm_exec`,
     `nfm_rcache`, the record cache checker, the order proof harness and the
     record execution unit test.
