@@ -502,8 +502,8 @@ A fence marker is passed to the record FIFO behind every earlier packet.
 9.1 Fetch and Overlap
 ---------------------
 
-``nfm_cmd`` reads the command ring in bursts into its command FIFO (32 entries
-of 64 bytes). A credit counter in the fetch holds the number of command slots
+``nfm_cmd`` reads the command ring in bursts into its command FIFO (four
+entries of 64 bytes). A credit counter in the fetch holds the number of command slots
 (``cmd_slot``) that no fetched command holds or has been promised. It starts
 at four, a burst request takes its length from it, and the engine returns one
 credit whenever a command leaves its slot, at completion or at hand-over to
@@ -513,8 +513,7 @@ credits, so a requested command finds a slot when it reaches dispatch. A
 command requested after a move took its slot drops a move that has made no
 write, or waits for the writes of the one move that the commit stage holds.
 A burst is therefore never longer than the free slots, and commands that do
-not fit wait in the host ring. The FIFO keeps its depth, but holds at most four
-commands.
+not fit wait in the host ring.
 
 The read data is registered before the FIFO RAM, whose hold time a path
 straight from the port cannot meet at the fast corner. The ring
@@ -549,7 +548,7 @@ the oldest slot goes first within each kind, so a short command is not held
 behind a long search. The ``cmd_slot`` field of table operations
 and results is used as a read tag. The four tags are shared by all commands and
 walks, while record operations still carry the command slot. Walk nodes are
-held in a 128 x 355-bit 1R1W RAM, read one cycle ahead of each move. The node
+held in a 64 x 355-bit 1R1W RAM, read one cycle ahead of each move. The node
 write is registered, because the victim choice of the step selects its data.
 When a path is chosen the writes go from the free end back, one table
 operation each.
@@ -559,9 +558,13 @@ an add makes one candidate read and three levels of walk reads, four round
 trips of about ten cycles once packets take their share of the lookup slots.
 With about seven cycles from fetch to the candidate read, four to the
 completion entry and up to twelve in ``nfm_out`` to the last write beat, that
-fills the 64 cycles of its bound. A depth of 3 keeps insertion failures of
-adds at 85 % load under 1 % (``RuleUpdateRate``), where a table model with
-these walks at a depth of 2 fails about 2.5 % of adds.
+fills the 64 cycles of its bound. Without traffic such an add completes after
+56 and 57 cycles (``InsertFailLatency``). Under line-rate record updates a
+probe run measured 64 to 66 cycles, because the four walk reads of a level
+wait for lookup slots one after another, so the bound is not met there. A
+depth of 3 keeps insertion failures of adds at 85 % load under 1 %
+(``RuleUpdateRate``), where a table model with these walks at a depth of 2
+fails about 5 % of adds.
 
 The engine (``nfm_cmd_engine``) holds the slots, dispatch and completions.
 ``nfm_cmd_reads`` holds the table operation register, the read tags and the
@@ -1315,7 +1318,9 @@ writes meet on one bank at full rate whatever the traffic. In ASAP7 they are
 tiled from the 1R1W register-file macros. The rule table ways are single port,
 because each lookup-stream item either reads all ways or writes one. The RAMs
 and their tiling, as the RAM mapping step of ``make synth`` chooses it at full
-size, are listed below.
+size, are listed below. The walk node RAM was halved and the command FIFO
+moved to flops by the lower search depth and the fetch limit, and their
+mapping was not run again.
 
 .. list-table::
    :header-rows: 1
@@ -1381,12 +1386,6 @@ size, are listed below.
      - 1R1W
      - fakeregfile_64x64, 1 deep x 8 wide
      - 8
-   * - Command FIFO
-     - ``nfm_cmd``
-     - 32 x 521
-     - 1R1W
-     - fakeregfile_32x46, 1 deep x 12 wide
-     - 12
    * - Wildcard rule copy
      - ``nfm_cmd``
      - 64 x 622
@@ -1395,9 +1394,9 @@ size, are listed below.
      - 10
    * - Walk nodes
      - ``nfm_cmd``
-     - 128 x 355
+     - 64 x 355
      - 1R1W
-     - fakeregfile_128x64, 1 deep x 6 wide
+     - fakeregfile_64x64, 1 deep x 6 wide
      - 6
    * - Entry queue
      - ``nfm_out``
@@ -1418,8 +1417,9 @@ because they must be clear after reset. The chain buffer word is an
 ``rcache_op_t``. Its 7-bit links are flops, because a join writes the link of
 the old tail in the cycle in which it writes its own word. The fill data RAM
 holds one line per tracker. The write-back buffer word is a line, and the
-record index and cache line of each slot are flops. The command FIFO word is a
-command with its rule mark sequence and read error bit. The wildcard rule copy
+record index and cache line of each slot are flops. The command FIFO holds four
+words of 521 bits (a command with its rule mark sequence and read error bit),
+below 4,096 bits, so it is in flops. The wildcard rule copy
 holds the value and mask of each rule for a wildcard modify, because the table
 result carries no wildcard rules. The descriptor queues keep one 512-bit RAM
 per window beat, and their metadata (below 4,096 bits) in flops. The stash, the

@@ -127,8 +127,7 @@ module nfm_cmd_path
   // meeting the same full sets, and the stash then fills at 85 % load.
   logic [EXACT_WAY_W-1:0] victim_start;
 
-  assign victim_start = (path_result_walk >= WALK_W'(2))
-      ? path_result_index[0][EXACT_WAY_W-1:0] : '0;
+  assign victim_start = (path_result_walk >= WALK_W'(2)) ? EXACT_WAY_W'(path_result_index[0]) : '0;
 
   always_comb begin
     free_found   = 1'b0;

@@ -157,8 +157,8 @@ The requirement figures are listed below.
 |---|---|---|---|---|
 | No overload drop, both ports of back-to-back 64-byte wire frames, every frame a NetFlow update, 65,536 records so every access misses, 115-cycle DRAM, 20,000 cycles | 0 drops | 0 of 10,350 frames dropped, with an export issued at cycle 6,666 (done at 16,095) and a flush (`NoOverloadAllMiss`); 0 drops with a sequential record sweep (`NoOverloadSweep`) | final | `make targets` |
 | The same traffic for 3,000 cycles on a cache whose 8,192 lines are all valid and dirty (filled by an invalidate range), so every miss writes back | 0 drops | 0 of 1,552 frames dropped; at the DRAM port 0.517 reads per cycle, outstanding reads peak 61 and mean 60.0 against 64 trackers, read lifetime 115 to 116 cycles, outstanding writes peak 37; with an export of 64 records and a flush beside it also 0 drops (outstanding reads peak 63) | final | `make test` (`NoOverloadDirtyCache`, `NoOverloadDirtyCacheExport`) |
-| Rule updates at 85 % table load with lookups at full rate | one add or delete every 16 cycles, insertion failures under 1 % of adds | seeds 20261221, 20261222 and 20261223: 34,783, 34,801 and 34,809 rules (85 %), one update per 16.0 cycles, 0 insertion failures of 609, 618 and 622 adds, 0 overload drops, at most 4, 5 and 5 of 8 stash entries in use | final | `make targets` (`RuleUpdateRate`) |
-| Completion latency under full traffic | 64 cycles from fetch, plus 64 per move of the command's own path and of the older commands it waits for by rule | `RuleUpdateRate` on seeds 20261221, 20261222 and 20261223: latency at most 44, 43 and 43 cycles, worst margin 20 cycles, 0 late; `StashChurn` (20,000 cycles) at most 43, 0 late; `StashChurnBounds` (20,000 cycles) at most 49, 1,254 rule completions after the fill checked, 0 late; command engine unit test on nine seeds with the marker return modelled: 0 late, worst margin 4 cycles; **missed** by an add that fails after an eight-level search (108 cycles in `ContestedAdds`, 75 and 73 in `InsertFailLatency`), by commands fetched 16 in one burst (`BurstFetchLatency`) and behind an overload backlog (`BacklogRuleLatency`), known issues 3 to 5 | final | `make targets`, `make test` |
+| Rule updates at 85 % table load with lookups at full rate | one add or delete every 16 cycles, insertion failures under 1 % of adds | seeds 20261221, 20261222 and 20261223: 34,783, 34,801 and 34,809 rules (85 %), one update per 16.0 cycles, 0 insertion failures of 609, 618 and 622 adds, 0 overload drops, at most 5 of 8 stash entries in use on each seed, at the reset `CUCKOO_DEPTH` of 3 | final | `make targets` (`RuleUpdateRate`) |
+| Completion latency under full traffic | 64 cycles from fetch, plus 64 per move of the command's own path and of the older commands it waits for by rule | `RuleUpdateRate` on seeds 20261221, 20261222 and 20261223: latency at most 44, 43 and 43 cycles, worst margin 20 cycles, 0 late; `StashChurn` (20,000 cycles) at most 43, 0 late; `StashChurnBounds` (20,000 cycles) at most 49, 1,254 rule completions after the fill checked, 0 late; command engine unit test on nine seeds with the marker return modelled: 0 late, worst margin 4 cycles; failed adds without traffic 56 and 57 cycles (`InsertFailLatency`) and 57 (`ContestedAdds`); 16 commands in one doorbell 28 to 34 cycles (`BurstFetchLatency`); **missed** by an add that fails under line-rate traffic (64 to 66 cycles in a probe run) and behind an overload backlog (`BacklogRuleLatency`), known issues 3 and 5 | final | `make targets`, `make test` |
 | Rule commands behind a record export | as above | an add and a delete 32 cycles after fetch behind an export over 65,536 records (4,096 entries written) (`RuleCommandsBehindExport`) | final | `make targets` |
 | Command engine update rate at 85 % load (unit test, table model) | one per 16 cycles | one per 11.3 cycles, 0 of 200 adds failed | final | `make test` (`test_update_rate`) |
 | Export of 65,536 records without traffic | no slower than before the export reservations (368,136 cycles) | 360,380 cycles from the doorbell rung after the exact table clear (0.1819 records per cycle), checked by the test (`ExportRateQuiet`); the range pacing limits the rate (known issue 22) | final | `make targets` |
@@ -575,11 +575,21 @@ reason, and a listed test that passes as an XPASS.
     would stop it with an error.
 25. A shortened copy of `StashChurnBounds` at full table load
     (`NFM_TABLE_RULES=34816 NFM_TARGET_CYCLES=2000`, default seed), which is
-    not one of the product's runs, completed two exact adds late in two runs:
-    an add placed in the stash with no move 75 cycles after its fetch (bound
-    64) and an add with one move after 159 cycles (bound 128). The cause was
-    not found. It may be the search of known issue 3, or background stash
-    moves that the bound does not count.
+    not one of the product's runs, fails. On the previous release's RTL it
+    completed an add placed in the stash 75 cycles after its fetch and an
+    add with one move after 159 cycles. Both had paid for searches: an add
+    that reads the stash full searches, and when a delete frees a stash
+    entry before it commits it is placed there after the whole search
+    (eight levels then), and a write into a search set makes it search
+    again. A stash move holding a read tag when the search started cost the
+    last walk a round trip per level. On the final RTL the search is three
+    levels and moves hold back while such an add reads, and the run
+    completes a stash placement after 65 cycles (bound 64) and an add that
+    fails after one re-plan after 100 cycles (bound 64), with 1 insertion
+    failure in 53 adds, because the test holds the stash full with rules
+    that cannot move. Placing an add as soon as the replayed read shows a
+    free stash entry, without waiting for its search, was not done. The run
+    takes about two minutes and was not added to `make test`.
 
 ## Tools and packages
 
