@@ -1263,13 +1263,13 @@ listed below.
        2 slots, 2 stash entries, 3-bit keys.
    * - ``nfm_cmd_visibility`` path, path_cover
      - The same properties through every write of a two-move path.
-     - Bounded, 24 cycles, which hold the three writes of a two-move path.
+     - Bounded, 26 cycles, which hold the three writes of a two-move path.
      - One add into a full candidate set with a full stash and a cuckoo
        depth of 2, from cycle 1, against a table without stalls, 4 ways of
        2 slots, 2 stash entries, 3-bit keys.
    * - ``nfm_cmd_visibility`` path_wide
      - The same as path.
-     - Bounded, 24 cycles.
+     - Bounded, 26 cycles.
      - As path, with 4 ways of 4 slots and 4-bit keys.
 
 6.1 Record Order
@@ -1481,7 +1481,7 @@ task therefore starts with both stash entries taken. A displacement needs a
 candidate read and a round of walk reads before its first move. The first
 move write comes in cycle 15 and the last write of a one-move path in cycle
 17, so the 18-cycle ``move`` task holds every write of a one-move path, and
-an insert failure when no path is found. A two-move path writes from cycle 19
+an insert failure when no path is found. A two-move path writes from cycle 21
 on, past this depth, and is held by the ``path`` task. A second add that
 plans again after the first one moved a rule commits past the depth, so the
 ``move`` task has one command. The task constrains the
@@ -1500,9 +1500,11 @@ design in three ways:
 With a cuckoo depth of 2, an add whose four walks find no free slot at the
 first level moves two rules, a candidate rule into the slot of a second rule
 and the second rule into a free slot. The second rule is written to the free
-slot in cycle 19, the candidate rule over the old slot of the second rule in
-cycle 21, and the new rule over the old slot of the candidate rule in cycle
-23, so the 24-cycle ``path`` task holds every write of a two-move path. A table of 2 slots per way with 3-bit keys can hold such
+slot in cycle 21, the candidate rule over the old slot of the second rule in
+cycle 23, and the new rule over the old slot of the candidate rule in cycle
+25, so the 26-cycle ``path`` task holds every write of a two-move path. The
+writes came two cycles earlier before walks 2 and 3 took their victims from
+index bits, which keeps the search open until those walks are settled. A table of 2 slots per way with 3-bit keys can hold such
 a path, because the new rule, the two stash rules, the four candidate rules
 and one rule outside the candidate set take all eight keys. The properties
 are checked at every write, and the table changes only at writes, so a rule
@@ -1526,7 +1528,7 @@ within hours. The task therefore differs from ``move`` in three ways:
   was taken,
 - the cuckoo depth is 2.
 
-A stall in either handshake moves the last write of a two-move path past 24
+A stall in either handshake moves the last write of a two-move path past 26
 cycles, so free timing would only have added paths cut short by the depth.
 Stalls between the writes of a one-move path are covered by ``move``, and
 stalls between the writes of a longer path are not proved. The
@@ -1560,7 +1562,7 @@ its moves lie past this depth.
 The ``cover`` task reaches the first move write, a moved watched rule held
 twice and the last write of a path within 18 cycles. The ``path_cover``
 task reaches the same covers and the three writes of a two-move path in
-cycles 19, 21 and 23 (``c_path_first`` and ``c_path_second``, each with the
+cycles 21, 23 and 25 (``c_path_first`` and ``c_path_second``, each with the
 moved watched rule held twice, and ``c_path_last``, the new rule written
 last). The ``stash_cover``
 task reaches the slot write with the rule held twice and the stash clear
@@ -1589,6 +1591,15 @@ of each task alone with the SymbiYosys command of ``formal/run.sh`` on the
 same machine, after the arrival tasks of the record order harness were
 changed. An earlier run of ``path_wide`` alone took 647 s of processor time
 and 788 s of wall time, and one of ``response`` 17 s and 20 s.
+
+After the command engine changes of this release (fetch limit, search depth
+of at most 3, victim choice of walks 2 and 3, bounded re-plans) every task of
+``nfm_cmd_path``, ``nfm_cmd_write_log`` and ``nfm_cmd_visibility`` except
+``path_wide`` was run again, each alone with the SymbiYosys command of
+``formal/run.sh``, and passed. The two-move path now writes two cycles later,
+so ``path``, ``path_cover`` and ``path_wide`` are 26 cycles deep instead of
+24. The ``path_wide`` row below comes from the earlier RTL at 24 cycles, and
+the task was not run at 26 cycles.
 
 .. list-table::
    :header-rows: 1
@@ -1640,17 +1651,17 @@ and 788 s of wall time, and one of ``response`` 17 s and 20 s.
      - 81 s
      - 185 s
    * - ``nfm_cmd_visibility`` path
-     - 24 cycles
+     - 26 cycles
      - PASS (run again alone)
      - 215 s
      - 341 s
    * - ``nfm_cmd_visibility`` path_cover
-     - 24 cycles
+     - 26 cycles
      - PASS, 6 covers
      - 153 s
      - 370 s
    * - ``nfm_cmd_visibility`` path_wide (``make formal-long``)
-     - 24 cycles
+     - 24 cycles (earlier RTL)
      - PASS
      - 742 s
      - 818 s

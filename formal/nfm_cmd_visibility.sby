@@ -20,10 +20,10 @@
 # path: one add into a full candidate set with a full stash and a cuckoo
 # depth of 2, offered from cycle 1, against a table that takes every
 # operation and answers every read one cycle after it was taken. 2 slots per
-# way, 3-bit keys, 24 cycles. A two-move path writes in cycles 19, 21 and 23.
+# way, 3-bit keys, 26 cycles. A two-move path writes in cycles 21, 23 and 25.
 # With free table timing the check reached step 17 or 18 after 4 to 6
 # minutes, and each further step took about twice as long as the one before.
-# path_cover: the three writes of a two-move path within 24 cycles.
+# path_cover: the three writes of a two-move path within 26 cycles.
 # path_wide: the path task with 4 slots per way and 4-bit keys.
 # The small tasks give every register without reset a zero start value, let
 # Yosys remove the bits that then stay constant, and take the start value off
@@ -55,11 +55,11 @@ stash: depth 12
 stash_cover: mode cover
 stash_cover: depth 12
 path: mode bmc
-path: depth 24
+path: depth 26
 path_wide: mode bmc
-path_wide: depth 24
+path_wide: depth 26
 path_cover: mode cover
-path_cover: depth 24
+path_cover: depth 26
 
 [engines]
 bmc: abc bmc3

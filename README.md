@@ -158,7 +158,7 @@ The requirement figures are listed below.
 | No overload drop, both ports of back-to-back 64-byte wire frames, every frame a NetFlow update, 65,536 records so every access misses, 115-cycle DRAM, 20,000 cycles | 0 drops | 0 of 10,350 frames dropped, with an export issued at cycle 6,666 (done at 16,095) and a flush (`NoOverloadAllMiss`); 0 drops with a sequential record sweep (`NoOverloadSweep`) | final | `make targets` |
 | The same traffic for 3,000 cycles on a cache whose 8,192 lines are all valid and dirty (filled by an invalidate range), so every miss writes back | 0 drops | 0 of 1,552 frames dropped; at the DRAM port 0.517 reads per cycle, outstanding reads peak 61 and mean 60.0 against 64 trackers, read lifetime 115 to 116 cycles, outstanding writes peak 37; with an export of 64 records and a flush beside it also 0 drops (outstanding reads peak 63) | final | `make test` (`NoOverloadDirtyCache`, `NoOverloadDirtyCacheExport`) |
 | Rule updates at 85 % table load with lookups at full rate | one add or delete every 16 cycles, insertion failures under 1 % of adds | seeds 20261221, 20261222 and 20261223: 34,783, 34,801 and 34,809 rules (85 %), one update per 16.0 cycles, 0 insertion failures of 609, 618 and 622 adds, 0 overload drops, at most 5 of 8 stash entries in use on each seed, at the reset `CUCKOO_DEPTH` of 3 | final | `make targets` (`RuleUpdateRate`) |
-| Completion latency under full traffic | 64 cycles from fetch, plus 64 per move of the command's own path and of the older commands it waits for by rule | `RuleUpdateRate` on seeds 20261221, 20261222 and 20261223: latency at most 44, 43 and 43 cycles, worst margin 20 cycles, 0 late; `StashChurn` (20,000 cycles) at most 43, 0 late; `StashChurnBounds` (20,000 cycles) at most 49, 1,254 rule completions after the fill checked, 0 late; command engine unit test on nine seeds with the marker return modelled: 0 late, worst margin 4 cycles; failed adds without traffic 56 and 57 cycles (`InsertFailLatency`) and 57 (`ContestedAdds`); 16 commands in one doorbell 28 to 34 cycles (`BurstFetchLatency`); **missed** by an add that fails under line-rate traffic (64 to 66 cycles in a probe run) and behind an overload backlog (`BacklogRuleLatency`), known issues 3 and 5 | final | `make targets`, `make test` |
+| Completion latency under full traffic | 64 cycles from fetch, plus 64 per move of the command's own path and of the older commands it waits for by rule | `RuleUpdateRate` on seeds 20261221, 20261222 and 20261223: latency at most 44, 43 and 43 cycles, worst margin 20 cycles, 0 late; `StashChurn` (20,000 cycles) at most 43, 0 late; `StashChurnBounds` (20,000 cycles) 1,254 rule completions after the fill checked, 3 late (165, 93 and 85 cycles, known issue 25); command engine unit test on nine seeds with the marker return modelled: 0 late, worst margin 4 cycles; failed adds without traffic 56 and 57 cycles (`InsertFailLatency`) and 57 (`ContestedAdds`); 16 commands in one doorbell 28 to 34 cycles (`BurstFetchLatency`); **missed** by an add that fails under line-rate traffic (64 to 66 cycles in a probe run) and behind an overload backlog (`BacklogRuleLatency`), known issues 3 and 5 | final | `make targets`, `make test` |
 | Rule commands behind a record export | as above | an add and a delete 32 cycles after fetch behind an export over 65,536 records (4,096 entries written) (`RuleCommandsBehindExport`) | final | `make targets` |
 | Command engine update rate at 85 % load (unit test, table model) | one per 16 cycles | one per 11.3 cycles, 0 of 200 adds failed | final | `make test` (`test_update_rate`) |
 | Export of 65,536 records without traffic | no slower than before the export reservations (368,136 cycles) | 360,380 cycles from the doorbell rung after the exact table clear (0.1819 records per cycle), checked by the test (`ExportRateQuiet`); the range pacing limits the rate (known issue 22) | final | `make targets` |
@@ -168,7 +168,7 @@ The requirement figures are listed below.
 | Sixteen flows on one cache set at line rate | no drop | **missed**: 6,789 of 10,350 frames dropped for overload, records correct (`FullSetFlows`, known issue 8) | final | `make targets` |
 | Slow host during exports: host takes one write beat in four, all-miss traffic, timeout burst over 4,096 records and an export-and-reset of 1,024, 20,000 cycles | 0 drops, every export checked | 0 of 10,350 frames dropped, 4,096 timeout exports done by cycle 46,285 with 4,735 retries, the export-and-reset completed with ring full after 407 and its second pass sent all 1,024 (`SlowHostExports`) | final | `make targets` |
 | Host write channel stalled for 1,000 cycles during a timeout burst and a command export, all-miss traffic | 0 drops | 0 of 2,070 frames dropped (`HostWriteStall`) | final | `make test` |
-| Adds and deletes every 16 cycles at 85 % load with the stash full at the start, 20,000 cycles | every completion in its bound, failures under 1 % | `StashChurn`: 34,620 rules (84.5 %), the eight opening adds in the stash, 1,250 updates at one per 16.0 cycles, 527 adds, 0 insertion failures, 0 overload drops, 395 stash placements and 263 keys moved out, latency at most 43 cycles, worst margin 21, 0 late. `StashChurnBounds`: 34,596 rules, all eight stash entries shown held by two completions (the last 197 cycles into the churn), 1,250 updates at one per 16.0 cycles, 515 adds, 0 insertion failures, 388 stash placements and 257 keys moved out, 1,254 rule completions after the fill checked against their bounds, worst margin 21, 0 late; at most 4 entries shown held from 1,000 to 18,000 cycles, 6 after that | final | `make targets` (`StashChurn`, `StashChurnBounds`) |
+| Adds and deletes every 16 cycles at 85 % load with the stash full at the start, 20,000 cycles | every completion in its bound, failures under 1 % | `StashChurn`: 34,590 rules (84.4 %), the eight opening adds in the stash, 1,250 updates at one per 16.0 cycles, 512 adds, 0 insertion failures, 0 overload drops, 379 stash placements and 258 keys moved out, latency at most 43 cycles, worst margin 21, 0 late. `StashChurnBounds`: 34,655 rules, all eight stash entries shown held by one completion (286 cycles into the churn), 1,250 updates at one per 16.0 cycles, 545 adds, 1 insertion failure (0.18 %), 404 stash placements and 276 keys moved out; **missed**: 3 of 1,254 rule completions after the fill late, the failed add after 165 cycles and two younger commands held behind its re-plans after 93 and 85 (known issue 25); at most 3 to 5 entries shown held from 2,000 cycles on | final | `make targets` (`StashChurn`, `StashChurnBounds`) |
 
 Coverage, proofs and mutants are listed below.
 
@@ -179,7 +179,7 @@ Coverage, proofs and mutants are listed below.
 | Test plan cover points | every point hit | every point hit, by 87 top-level tests | `make coverage` |
 | Cuckoo path (`nfm_cmd_path`) | proof | bounded, 12 cycles, pass | `make formal` |
 | Re-plan write log (`nfm_cmd_write_log`) | proof | unbounded (k-induction, 20 steps), pass | `make formal` |
-| Rule visibility against an abstract table (`nfm_cmd_visibility`), 2 stash entries, 2 to 4 slots per way, 3- and 4-bit keys | proof | bounded, pass: 10 cycles for the first table writes of any exact command, 18 cycles for every write of a one-move path from a full stash, 12 cycles for a background stash move into a free slot, 24 cycles for every write of a two-move path (cuckoo depth 2, table without stalls; 4 slots per way and 4-bit keys in `make formal-long`, pass in 647 s and 742 s of processor time in two runs) | `make formal`, `make formal-long` |
+| Rule visibility against an abstract table (`nfm_cmd_visibility`), 2 stash entries, 2 to 4 slots per way, 3- and 4-bit keys | proof | bounded, pass: 10 cycles for the first table writes of any exact command, 18 cycles for every write of a one-move path from a full stash, 12 cycles for a background stash move into a free slot, 26 cycles for every write of a two-move path (cuckoo depth 2, table without stalls; 4 slots per way and 4-bit keys in `make formal-long`, passed at 24 cycles on the RTL before the command engine changes of this release, in 647 s and 742 s of processor time in two runs, and not run at 26 cycles) | `make formal`, `make formal-long` |
 | Per-record order into `nfm_exec` (`nfm_rcache_order`), 2 sets x 2 ways x 2 trackers, from any cache contents with dirty lines | proof | bounded, 16 cycles, pass (337 s of processor time in the four-core CI run of the final RTL); order and at most one arrival per operation through write-backs; a miss parked behind the write-back of its own record reaches `nfm_exec` in a 14-step trace (`cover_writeback`); an arrival of exactly 26 cycles is reached (`response_cover`); the 26-cycle arrival bound **fails** at step 28 of 30 (`response`, 17 s and 23 s of processor time in two runs of the previous RTL and 20 s on the final RTL, known issue 11), and no bound holds at this size while other traffic goes on | `make formal`, `make formal-long` |
 | Mutants | 60 drawn, each caught or proved equivalent, at most two waived | 59 caught, 1 proved equivalent (row 30), on the final RTL. Rows 17, 18, 26, 44 to 49, 51, 53 and 55 were moved to the lines that this release's changes of the record cache and `nfm_out` gave their text, and each is caught there. Rows 22, 26, 34, 44 and 48 name the test case that catches them, so each runs that case alone | `make mutants` |
 
@@ -573,23 +573,23 @@ reason, and a listed test that passes as an XPASS.
     `dv/unit/bench_signals.py`, which uses internals of cocotb 2.1.0 (the
     version that `dv/requirements.txt` pins), so another cocotb version
     would stop it with an error.
-25. A shortened copy of `StashChurnBounds` at full table load
-    (`NFM_TABLE_RULES=34816 NFM_TARGET_CYCLES=2000`, default seed), which is
-    not one of the product's runs, fails. On the previous release's RTL it
-    completed an add placed in the stash 75 cycles after its fetch and an
-    add with one move after 159 cycles. Both had paid for searches: an add
-    that reads the stash full searches, and when a delete frees a stash
-    entry before it commits it is placed there after the whole search
-    (eight levels then), and a write into a search set makes it search
-    again. A stash move holding a read tag when the search started cost the
-    last walk a round trip per level. On the final RTL the search is three
-    levels and moves hold back while such an add reads, and the run
-    completes a stash placement after 65 cycles (bound 64) and an add that
-    fails after one re-plan after 100 cycles (bound 64), with 1 insertion
-    failure in 53 adds, because the test holds the stash full with rules
-    that cannot move. Placing an add as soon as the replayed read shows a
-    free stash entry, without waiting for its search, was not done. The run
-    takes about two minutes and was not added to `make test`.
+25. `StashChurnBounds` at full table load fails in its 20,000-cycle run and
+    in a shortened copy (`NFM_TABLE_RULES=34816 NFM_TARGET_CYCLES=2000`,
+    default seed, about two minutes, not added to `make test`). At the start
+    of the churn the test holds the stash full with rules that cannot move,
+    one add needs a path, finds none at the depth of 3 and fails (1 of 545
+    adds), plans again twice because other commands write its search sets,
+    and completes after 165 cycles (bound 64). From its first re-plan it
+    holds back the younger exact commands, and a delete and an add complete
+    after 93 and 85 cycles (bound 64). The shortened copy also completes a
+    stash placement after 65 cycles: the add read the stash full, searched,
+    and was placed in a stash entry freed meanwhile. On the previous
+    release's RTL the shortened copy completed a stash placement after 75
+    cycles and a one-move add after 159 for the same reasons, with an
+    eight-level search, and a stash move holding a read tag cost the last
+    walk a round trip per level (now fixed). Placing an add as soon as a
+    stash entry comes free, and releasing younger commands whose writes miss
+    the re-planning command's read sets, were not done.
 
 ## Tools and packages
 
