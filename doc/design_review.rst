@@ -689,15 +689,16 @@ microarchitecture. The findings are listed below.
      - major
      - A table model of the specification with the index (h x 5) >> 3 and
        four walks that all take the lowest way off the path fails about
-       4 % of adds at depth 3 and 85 % load.
-     - Walks 2 and 3 take their victims from a start way given by the low
-       bits of the set's way 0 index. A throwaway Python model of the same
-       walks, with the index (h x 5) >> 3 and one stash move tried per
-       command, failed 3 and 0 of 10,000 adds on two seeds at depth 3 (295
-       and 263 with four lowest-way walks). The unit table model follows
-       the new rule.
-     - ``RuleUpdateRate`` on three seeds (``make targets``), command engine
-       ``test_stash_drain`` (``make test``).
+       4 % of adds at depth 3 and 85 % load over 20,000 churn adds.
+     - Partly. Walks 2 and 3 take their victims from a start way given by
+       the low bits of the set's way 0 index. A model with a random start
+       at every step and one stash move tried per command failed under
+       0.1 %, but the same model with the start taken from the index, as
+       the RTL does, still fails about 3.7 %, because a retried move then
+       takes the same walks. A start that changes with every try, and a
+       check of the move try rate, are open. ``RuleUpdateRate`` shows no
+       failure in its 609 to 622 adds per seed, which is not a long churn.
+     - ``RuleUpdateRate`` on three seeds (``make targets``).
    * - flag-holds-younger
      - major
      - A command that re-plans holds every younger exact command until it

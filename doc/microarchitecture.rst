@@ -562,9 +562,11 @@ fills the 64 cycles of its bound. Without traffic such an add completes after
 56 and 57 cycles (``InsertFailLatency``). Under line-rate record updates a
 probe run measured 64 to 66 cycles, because the four walk reads of a level
 wait for lookup slots one after another, so the bound is not met there. A
-depth of 3 keeps insertion failures of adds at 85 % load under 1 %
-(``RuleUpdateRate``), where a table model with these walks at a depth of 2
-fails about 5 % of adds.
+depth of 3 keeps insertion failures of adds at 85 % load under 1 % in
+``RuleUpdateRate`` (no failure in about 600 adds per seed). Over a churn of
+20,000 adds a table model with these walks fails about 3.7 %, because a
+stash move that failed tries the same walks again, so the target is not
+shown for a long churn.
 
 The engine (``nfm_cmd_engine``) holds the slots, dispatch and completions.
 ``nfm_cmd_reads`` holds the table operation register, the read tags and the

@@ -392,7 +392,11 @@ reason, and a listed test that passes as an XPASS.
    levels, one lookup round trip each, and the four walks of a level leave
    one per free lookup slot. Meeting the bound under traffic needs search
    reads to get lookup slots ahead of packets or the bound to count search
-   levels, which the architecture and the requirements rule out. Re-plans
+   levels, which the architecture and the requirements rule out. At the
+   depth of 3, `RuleUpdateRate` shows no insertion failure in 609 to 622
+   adds per seed, but a table model of the specification churned over
+   20,000 adds fails about 3.7 % of them with the walks of the RTL, so the
+   failure target is not shown for a long churn. Re-plans
    are bounded at four, but a command that re-plans holds back every younger
    exact command until it commits, and that wait is not counted in the
    younger command's bound.
