@@ -405,10 +405,12 @@ reason, and a listed test that passes as an XPASS.
    complete 28 to 34 cycles after their fetch (`BurstFetchLatency`). With
    four slots, at most four commands are in flight from the read request to
    their completion, so the update rate of one command per 16 cycles holds
-   only while the host answers command reads within about 20 cycles. The
-   specification does not state a host read latency. Commands fetched in
-   one burst behind a fence still wait for its marker trip (`RuleRace1`, 68
-   cycles against 64 behind two fences).
+   only while the host answers command reads within about 17 to 31 cycles
+   (an estimate of the design review, not measured). The specification does
+   not state a host read latency. Commands fetched in one burst behind a
+   fence still wait for its marker trip (68 cycles against 64 behind two
+   fences in `RuleRace1` with the shared latency check of the testbench, on
+   the previous release's RTL).
 5. A table write waits for the rule mark of its fetch, which waits behind
    every descriptor queued at the fetch, and then for a slot at the lookup
    arbiter. Behind 13 to 41 queued descriptors a wildcard add and an exact
