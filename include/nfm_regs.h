@@ -120,12 +120,12 @@
 #define NFM_DEFAULT_ACTION_HI_WORD_SHIFT 0
 #define NFM_DEFAULT_ACTION_HI_WORD_MASK 0xFFFFFFFFu
 
-/* Depth 0 commits as 1 and depths above 3 commit as 3 */
-#define NFM_CUCKOO_DEPTH_RESET          0x00000003u
+/* Depth 0 commits as 1 and depths above 8 commit as 8 */
+#define NFM_CUCKOO_DEPTH_RESET          0x00000008u
 #define NFM_CUCKOO_DEPTH_DEPTH_SHIFT    0
 #define NFM_CUCKOO_DEPTH_DEPTH_MASK     0x0000000Fu
 #define NFM_CUCKOO_DEPTH_MIN            1u
-#define NFM_CUCKOO_DEPTH_MAX            3u
+#define NFM_CUCKOO_DEPTH_MAX            8u
 
 /* DRAM base is 64-byte aligned, bits 5:0 read 0 */
 #define NFM_DRAM_BASE_LO_RESET          0x00000000u

@@ -75,12 +75,14 @@ module nfm_cmd_engine
   logic          [     SLOTS-1:0]                    slot_valid_q;
   cmd_decoded_t  [     SLOTS-1:0]                    slot_cmd_q;
   logic          [     SLOTS-1:0]                    slot_need_read_q;
+  // Read pending flags, read by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
   logic          [     SLOTS-1:0]                    slot_read_pending_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic          [     SLOTS-1:0]                    slot_have_result_q;
   slot_read_t    [     SLOTS-1:0]                    slot_read_q;
   logic          [     SLOTS-1:0][WRITE_COUNT_W-1:0] slot_writes_q;
   logic          [     SLOTS-1:0]                    slot_issued_q;
-  logic          [     SLOTS-1:0]                    slot_priority_q;
   cmd_status_e   [     SLOTS-1:0]                    slot_status_q;
   logic          [     SLOTS-1:0][       INFO_W-1:0] slot_info_q;
 
@@ -176,8 +178,6 @@ module nfm_cmd_engine
   logic                     move_end;
   logic                     move_busy;
   logic         [SLOTS-1:0] slot_move;
-  logic         [SLOTS-1:0] slot_add;
-  logic                     stash_full;
   action_t                  move_action;
 
   // Nothing after a fence enters until the fence has completed
@@ -297,7 +297,6 @@ module nfm_cmd_engine
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
       slot_move[s] = slot_cmd_q[s].kind == KIND_STASH_MOVE;
-      slot_add[s]  = slot_cmd_q[s].kind == KIND_EXACT_ADD;
     end
   end
 
@@ -341,9 +340,6 @@ module nfm_cmd_engine
       .path_result_next      (path_result_next),
       .path_result_key       (path_result_key),
       .path_done             (path_done),
-      .slot_read_pending     (slot_read_pending_q),
-      .slot_add              (slot_add),
-      .stash_full            (stash_full),
       .commit_op_pending     (commit_op_pending),
       .commit_op             (commit_op),
       .slot_mark_passed      (slot_mark_passed_q),
@@ -552,7 +548,6 @@ module nfm_cmd_engine
       .stash_move_drop      (move_drop),
       .stash_move_drop_index(slot_move_index_q[move_drop_slot]),
       .stash_move_busy      (move_busy),
-      .stash_full           (stash_full),
       .stash_action_index   (commit_read.stash_hit_index),
       .stash_action         (move_action)
   );
@@ -567,7 +562,6 @@ module nfm_cmd_engine
       .order_valid            (slot_valid_q),
       .order_issued           (slot_issued_q),
       .order_have_result      (slot_have_result_q),
-      .order_priority         (slot_priority_q),
       .order_cmd              (slot_cmd_q),
       .order_new_cmd          (dispatch_cmd),
       .order_new_conflict     (new_conflict),
@@ -604,7 +598,6 @@ module nfm_cmd_engine
       slot_have_result_q  <= '0;
       slot_writes_q       <= '0;
       slot_issued_q       <= '0;
-      slot_priority_q     <= '0;
     end else begin
       for (int s = 0; s < SLOTS; s++) begin
         if (dispatch_fire && alloc_slot == CMD_SLOT_W'(s)) begin
@@ -614,7 +607,6 @@ module nfm_cmd_engine
           slot_read_pending_q[s] <= 1'b0;
           slot_have_result_q[s] <= 1'b0;
           slot_issued_q[s] <= 1'b0;
-          slot_priority_q[s] <= 1'b0;
         end else begin
           // A stash move leaves its slot when it ends, with no completion, and
           // a record command or flush when it is handed over
@@ -631,7 +623,6 @@ module nfm_cmd_engine
           end else if (commit_stale && commit_pointer == CMD_SLOT_W'(s)) begin
             slot_need_read_q[s]   <= 1'b1;
             slot_have_result_q[s] <= 1'b0;
-            slot_priority_q[s]    <= !slot_move[s];
           end else if (path_candidate[s]) begin
             slot_read_pending_q[s] <= 1'b0;
             slot_have_result_q[s]  <= !path_start[s];

@@ -15,7 +15,6 @@ module nfm_cmd_order
     input  logic         [SLOTS-1:0] order_valid,
     input  logic         [SLOTS-1:0] order_issued,
     input  logic         [SLOTS-1:0] order_have_result,
-    input  logic         [SLOTS-1:0] order_priority,
     // Only the kind, key and wildcard index are compared
     /* verilator lint_off UNUSEDSIGNAL */
     input  cmd_decoded_t [SLOTS-1:0] order_cmd,
@@ -168,29 +167,17 @@ module nfm_cmd_order
     end
   end
 
-  // A command that has planned again holds back every younger exact command
-  // and every stash move until it commits, so that only older commands can
-  // make it plan again
-  logic priority_held;
-
-  assign priority_held = (pending & order_priority) != '0;
-
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
       logic blocked;
       logic record_ahead;
       logic any_ahead;
-      logic priority_ahead;
-      blocked        = 1'b0;
-      record_ahead   = 1'b0;
-      any_ahead      = 1'b0;
-      priority_ahead = 1'b0;
+      blocked      = 1'b0;
+      record_ahead = 1'b0;
+      any_ahead    = 1'b0;
       for (int i = 0; i < SLOTS; i++) begin
         if (pending[i] && older_q[i][s]) begin
           any_ahead = 1'b1;
-          if (order_priority[i]) begin
-            priority_ahead = 1'b1;
-          end
           if (conflict_q[i][s]) begin
             blocked = 1'b1;
           end
@@ -201,10 +188,10 @@ module nfm_cmd_order
       end
       unique case (order_cmd[s].kind)
         KIND_EXACT_ADD, KIND_EXACT_DELETE, KIND_EXACT_MODIFY: begin
-          ready[s] = order_have_result[s] && !blocked && !priority_ahead;
+          ready[s] = order_have_result[s] && !blocked;
         end
         KIND_STASH_MOVE: begin
-          ready[s] = order_have_result[s] && !priority_held;
+          ready[s] = order_have_result[s];
         end
         KIND_WILD_ADD, KIND_WILD_DELETE, KIND_WILD_MODIFY: begin
           ready[s] = !blocked;

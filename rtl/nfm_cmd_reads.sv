@@ -28,9 +28,6 @@ module nfm_cmd_reads
     input  logic      [     SLOTS-1:0]                   path_result_next,
     input  flow_key_t [     SLOTS-1:0]                   path_result_key,
     input  logic      [     SLOTS-1:0]                   path_done,
-    input  logic      [     SLOTS-1:0]                   slot_read_pending,
-    input  logic      [     SLOTS-1:0]                   slot_add,
-    input  logic                                         stash_full,
 
     // Writes and fence markers of the commit stage
     input  logic                  commit_op_pending,
@@ -88,7 +85,6 @@ module nfm_cmd_reads
   logic          [     SLOTS-1:0]                 slot_move_want;
   logic          [     SLOTS-1:0][    WALK_W-1:0] slot_read_walk;
   logic                                           move_read_open;
-  logic                                           command_reading;
   int unsigned                                    move_tags;
 
   // Lowest walk of each slot that needs a read
@@ -118,12 +114,8 @@ module nfm_cmd_reads
   end
 
   // No move read goes out while a command waits for a slot, so that a move
-  // dropped in that cycle has no read to lose. While an add reads its
-  // candidates with the stash full, so that it will search, no move read goes
-  // out either. The move reads in flight then return before the add's
-  // result, its four walks find four free tags, and they keep them.
-  assign command_reading = stash_full && ((slot_need_read | slot_read_pending) & slot_add) != '0;
-  assign move_read_open = !slot_wait && !command_reading && move_tags < MOVE_TAGS;
+  // dropped in that cycle has no read to lose
+  assign move_read_open = !slot_wait && move_tags < MOVE_TAGS;
 
   // Oldest slot first among those waiting to read. A slot has either its
   // candidate read or walk reads to make, never both. Candidate reads go
@@ -224,12 +216,12 @@ module nfm_cmd_reads
   assign result_store = result_read_valid && tag_candidate_q[result_tag] && !result_dropped;
   assign result_step = result_read_valid && !tag_candidate_q[result_tag] && !result_dropped;
 
-  // A walk step that goes on sends its next read at once under its own tag,
-  // when no commit write and no candidate read wants the output register. A
-  // stash move also lets every command walk read go first.
+  // A command's walk step that goes on sends its next read at once under its
+  // own tag, when no commit write and no candidate read wants the output
+  // register. A stash move gives its tag back at every step instead, so that
+  // its walks never keep the tags a command's four walks need.
   assign fast_load = op_load && !commit_op_taken && slot_candidate_want == '0 && result_step
-      && path_result_next[result_slot] && (!slot_move[result_slot]
-      || (!command_reading && !slot_wait));
+      && path_result_next[result_slot] && !slot_move[result_slot];
 
   always_comb begin
     fast_op           = '0;

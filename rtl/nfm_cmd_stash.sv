@@ -31,7 +31,6 @@ module nfm_cmd_stash
     input  logic                             stash_move_drop,
     input  logic         [STASH_INDEX_W-1:0] stash_move_drop_index,
     output logic                             stash_move_busy,
-    output logic                             stash_full,
 
     // Action held in a stash entry, for the move's slot write
     input  logic    [STASH_INDEX_W-1:0] stash_action_index,
@@ -165,6 +164,5 @@ module nfm_cmd_stash
   assign stash_move_request = candidate_valid_q && (moves < MOVES_MAX);
   assign stash_move_index   = candidate_index_q;
   assign stash_move_busy    = moving_q != '0;
-  assign stash_full         = valid_q == '1;
 
 endmodule

@@ -106,7 +106,7 @@ module nfm_csr_settings
     return settings;
   endfunction
 
-  // The committed cuckoo depth is held in 1 to CUCKOO_DEPTH_MAX, so the active copy shows the depth in use.
+  // The committed cuckoo depth is held in 1..8, so the active copy shows the depth in use.
   function automatic settings_t settings_clamp(input settings_t settings);
     settings_t clamped;
     clamped = settings;

@@ -57,7 +57,7 @@ package nfm_pkg;
   localparam int unsigned STASH_W = $clog2(STASH_ENTRIES);
   localparam int unsigned WILD_RULES = 64;
   localparam int unsigned WILD_W = $clog2(WILD_RULES);
-  localparam int unsigned CUCKOO_DEPTH_MAX = 3;
+  localparam int unsigned CUCKOO_DEPTH_MAX = 8;
   localparam int unsigned CMD_OVERLAP = 4;
   localparam int unsigned CMD_SLOT_W = $clog2(CMD_OVERLAP);
   localparam int unsigned TABLE_OP_AGE_LIMIT = 32;
@@ -464,7 +464,7 @@ package nfm_pkg;
   } settings_t;
 
   localparam logic [FRAME_LEN_W-1:0] MAX_FRAME_RESET = FRAME_LEN_W'(1518);
-  localparam logic [3:0] CUCKOO_DEPTH_RESET = 4'd3;
+  localparam logic [3:0] CUCKOO_DEPTH_RESET = 4'd8;
   localparam logic [15:0] SCAN_INTERVAL_RESET = 16'd64;
 
   typedef struct packed {

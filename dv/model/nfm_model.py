@@ -153,16 +153,13 @@ REG_COUNTER = 0x1000
 ID_VALUE = 0x4E464D55
 VERSION_VALUE = 0x00010000
 
-# Largest accepted displacement depth, also its reset value
-CUCKOO_DEPTH_MAX = 3
-
 # Shadow settings: offset, writable mask, reset value
 SETTINGS = {
     REG_MAX_FRAME: (0x3FFF, 1518),
     REG_KEY_CTRL: (0x3, 0),
     REG_DEFAULT_ACTION_LO: (0xFFFFFFFF, 0x00000004),
     REG_DEFAULT_ACTION_HI: (0xFFFFFFFF, 0),
-    REG_CUCKOO_DEPTH: (0xF, CUCKOO_DEPTH_MAX),
+    REG_CUCKOO_DEPTH: (0xF, 8),
     REG_DRAM_BASE_LO: (0xFFFFFFC0, 0),
     REG_DRAM_BASE_HI: (0xFFFFFFFF, 0),
     REG_SCAN_FIRST: (0xFFFFF, 0),
@@ -185,7 +182,7 @@ def counter_register(index):
 
 
 def clamp_depth(depth):
-    return min(max(depth, 1), CUCKOO_DEPTH_MAX)
+    return min(max(depth, 1), 8)
 
 # =============================================================================
 # Byte helpers

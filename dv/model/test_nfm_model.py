@@ -270,7 +270,7 @@ def test_exact_path_longer_than_depth():
 
 
 def test_depth_clamp():
-    assert m.clamp_depth(0) == 1 and m.clamp_depth(9) == 3 and m.clamp_depth(2) == 2 and m.clamp_depth(3) == 3
+    assert m.clamp_depth(0) == 1 and m.clamp_depth(9) == 8 and m.clamp_depth(5) == 5
 
 # =============================================================================
 # Wildcard rules

@@ -177,7 +177,7 @@ def latency_lines(commands):
 
 @pyuvm.test()
 class DisplacementBothPorts(NfmBaseTest):
-    """Adds that move a flow's rule along paths of one move up to the largest depth while the flow's frames
+    """Adds that move a flow's rule along paths of one to eight moves while the flow's frames
     arrive on both ports in the same cycles."""
 
     to_stash = False
@@ -185,7 +185,7 @@ class DisplacementBothPorts(NfmBaseTest):
     async def body(self):
         env = self.env
         rng = random.Random(SEED)
-        depth = m.CUCKOO_DEPTH_MAX
+        depth = 8
         channel, wild_channel, default_channel = 2, 14, 15
         default = delivery_action(m.ACT_WHOLE, default_channel).word()
         await env.configure(commit={m.REG_KEY_CTRL: 1, m.REG_CUCKOO_DEPTH: depth,

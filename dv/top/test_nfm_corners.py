@@ -455,14 +455,14 @@ class ContestedAdds(NfmBaseTest):
         rng = random.Random(SEED + 4)
         channel, default_channel = 3, 9
         default = delivery_action(m.ACT_WHOLE, default_channel).word()
-        await env.configure(commit={m.REG_KEY_CTRL: 1, m.REG_CUCKOO_DEPTH: m.CUCKOO_DEPTH_MAX,
+        await env.configure(commit={m.REG_KEY_CTRL: 1, m.REG_CUCKOO_DEPTH: 8,
                                     m.REG_DEFAULT_ACTION_LO: default & 0xFFFFFFFF,
                                     m.REG_DEFAULT_ACTION_HI: default >> 32})
         await env.wait_exact_clear()
 
         solver = SlotSolver(rng)
         pool = SlotPool(rng)
-        setup = ContendedSlot(solver, pool, m.CUCKOO_DEPTH_MAX)
+        setup = ContendedSlot(solver, pool, 8)
         keys = setup.keys()
         if len(set(keys)) != len(keys):
             raise CheckFailure("solver gave one key twice")

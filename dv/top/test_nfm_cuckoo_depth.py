@@ -1,5 +1,5 @@
 # =============================================================================
-# test_nfm_cuckoo_depth.py : CUCKOO_DEPTH values outside the accepted range
+# test_nfm_cuckoo_depth.py : CUCKOO_DEPTH values outside 1 to 8
 # =============================================================================
 
 import os
@@ -19,15 +19,15 @@ from test_nfm_commands import DisplacementChain, SlotPool, SlotSolver, target_fl
 SEED = 20261228
 
 # =============================================================================
-# 1. Depth 0 acts as 1 and depth 15 as the largest depth
+# 1. Depth 0 acts as 1 and depth 15 as 8
 # =============================================================================
 
 
 @pyuvm.test()
 class CuckooDepthClamp(NfmBaseTest):
-    """With the stash full, adds whose only path has 1 and 2 moves, the largest depth and one
-    move more. At a depth setting of 0 the one-move path is taken and the two-move add fails,
-    and at 15 the path of the largest depth is taken and the longer one fails."""
+    """With the stash full, adds whose only path has 1, 2, 8 and 9 moves. At a depth setting
+    of 0 the one-move path is taken and the two-move add fails, and at 15 the eight-move path
+    is taken and the nine-move add fails."""
 
     async def body(self):
         env = self.env
@@ -35,7 +35,7 @@ class CuckooDepthClamp(NfmBaseTest):
         await env.configure(commit={m.REG_CUCKOO_DEPTH: 0})
         await env.wait_exact_clear()
         solver, pool = SlotSolver(rng), SlotPool(rng)
-        lengths = (1, 2, m.CUCKOO_DEPTH_MAX, m.CUCKOO_DEPTH_MAX + 1)
+        lengths = (1, 2, 8, 9)
         flows = target_flows(solver, len(lengths), 4000)
         for flow in flows:
             for way, index in enumerate(solver.hash.indices(flow.key().pack())):
@@ -58,7 +58,7 @@ class CuckooDepthClamp(NfmBaseTest):
         for depth, pair in ((0, chains[:2]), (15, chains[2:])):
             await env.commit({m.REG_CUCKOO_DEPTH: depth})
             seen = await env.csr.read(m.REG_CUCKOO_DEPTH + m.IN_FORCE_OFFSET)
-            env.check(seen == m.clamp_depth(depth), f"in-force CUCKOO_DEPTH {seen} after writing {depth}")
+            env.check(seen == min(max(depth, 1), 8), f"in-force CUCKOO_DEPTH {seen} after writing {depth}")
             for chain, expected in zip(pair, (m.DONE, m.INSERT_FAIL)):
                 command = await env.add_exact(chain.new_key, m.Action(kind=m.ACT_DROP))
                 status, moves = command.completion["flags"], command.moves

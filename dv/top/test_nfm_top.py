@@ -352,7 +352,7 @@ class FrameChecksAndCommandErrors(NfmBaseTest):
         # Register map spot checks and the depth clamp of the in-force copy
         await env.commit({m.REG_CUCKOO_DEPTH: 12})
         values = {m.REG_ID: m.ID_VALUE, m.REG_VERSION: m.VERSION_VALUE, m.REG_CUCKOO_DEPTH: 12,
-                  m.REG_CUCKOO_DEPTH + m.IN_FORCE_OFFSET: m.CUCKOO_DEPTH_MAX, 0x0300: 0, 0x1000 + 8 * 63: 0}
+                  m.REG_CUCKOO_DEPTH + m.IN_FORCE_OFFSET: 8, 0x0300: 0, 0x1000 + 8 * 63: 0}
         for offset, expected in values.items():
             seen = await env.csr.read(offset)
             env.check(seen == expected, f"register {offset:#06x} reads {seen:#x}, expected {expected:#x}")

@@ -107,7 +107,7 @@ STASH = int(os.environ.get("NFM_EXACT_STASH_DEPTH", 8))
 RECORDS = int(os.environ.get("NFM_RECORD_COUNT", 1 << 20))
 
 WAYS = 4
-DEPTH_MAX = 3
+DEPTH_MAX = 8
 WILD_RULES = 64
 INFO_MOVES_LSB = 8
 CNT_INSERT_FAIL = 55

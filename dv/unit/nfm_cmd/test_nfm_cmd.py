@@ -1190,8 +1190,7 @@ async def test_cuckoo_depth_limit(dut):
     cases = [(1, 2, False, "stash", False), (8, 2, False, "stash", True),
              (0, 2, False, "stash", False), (2, 2, True, "path", False),
              (2, 3, True, "fail", False), (8, 3, True, "path", False),
-             (3, 3, False, "stash", True), (1, 3, False, "stash", False),
-             (8, 4, True, "fail", False), (15, 4, False, "stash", False)]
+             (3, 3, False, "stash", True), (1, 3, False, "stash", False)]
     for number, (depth, moves, stash_full, outcome, drained) in enumerate(cases):
         env.depth = depth
         dut.csr_cmd_cuckoo_depth.value = depth

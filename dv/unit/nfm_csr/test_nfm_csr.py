@@ -796,8 +796,7 @@ async def test_commit(dut):
         assert settings_port(dut, "csr_settings_inserted") == second
 
         # The shadow keeps the raw depth, the active copy the clamped one
-        depth_max = H["NFM_CUCKOO_DEPTH_MAX"]
-        for raw, used in [(0, H["NFM_CUCKOO_DEPTH_MIN"]), (12, depth_max), (depth_max - 1, depth_max - 1)]:
+        for raw, used in [(0, 1), (12, 8), (5, 5)]:
             await env.write(H["NFM_REG_CUCKOO_DEPTH"], raw)
             await env.write(H["NFM_REG_COMMIT"], 1)
             await ClockCycles(dut.clk, responder.insert_delay + responder.done_delay + 10)
