@@ -657,10 +657,12 @@ showed when it was checked against it.
 6 Review of the Command Fetch, Search Depth and Re-Plans
 ========================================================
 
-The fetch limit, the lower largest search depth and the bound on re-plans
-change the command engine, so they were reviewed in the same way, by a
-reviewer who had only the requirements, the specification and the
-microarchitecture. The findings are listed below.
+The fetch limit, a largest search depth lowered to 3 and the bound on
+re-plans changed the command engine, so they were reviewed in the same way,
+by a reviewer who had only the requirements, the specification and the
+microarchitecture. The depth was later restored to 8, because depth 3 failed
+too many adds and a long churn run regressed, and the rows say which fixes
+that undid. The findings are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -677,40 +679,43 @@ microarchitecture. The findings are listed below.
        rate. The four reads of a level leave one per free lookup slot, and
        the last walk decides a failure, so by the budget of the
        microarchitecture the completion comes 68 to 70 cycles after fetch.
-     - Walk reads go out in the cycle of their result, and walks 2 and 3
-       no longer follow walks 0 and 1, so depth 3 keeps failures low. The
-       bound is still not shown under line-rate traffic. Counting search
-       levels in the bound or giving search reads a share of the lookup
-       slots needs a change of the requirements or the architecture, and
-       is listed in the known issues.
-     - ``InsertFailLatency`` and ``ContestedAdds`` without traffic (``make
-       test``). The full-traffic completion run of the test plan.
+     - Undone. Walk reads still go out in the cycle of their result, but
+       with the largest depth back at 8 a failing add searches eight levels
+       and misses its bound even without traffic (73 and 69 cycles in
+       ``InsertFailLatency``, 100 in ``ContestedAdds``). At depth 3 a
+       probe run under line-rate traffic had measured 64 to 66 cycles. The
+       hold-back of stash move reads while an add with the stash full read
+       its candidates was also taken out, because the stash then no longer
+       drained.
+       Counting search levels in the bound or giving search reads a share
+       of the lookup slots needs a change of the requirements or the
+       architecture. Listed in the known issues.
+     - ``InsertFailLatency`` and ``ContestedAdds`` (``make test``), both
+       listed as known failures.
    * - depth-3-failure-rate
      - major
      - A table model of the specification with the index (h x 5) >> 3 and
        four walks that all take the lowest way off the path fails about
        4 % of adds at depth 3 and 85 % load over 20,000 churn adds.
-     - Partly. Walks 2 and 3 take their victims from a start way given by
-       the low bits of the set's way 0 index. A model with a random start
-       at every step and one stash move tried per command failed under
-       0.1 %, but the same model with the start taken from the index, as
-       the RTL does, still fails about 3.7 %, because a retried move then
-       takes the same walks. A start that changes with every try, and a
-       check of the move try rate, are open. ``RuleUpdateRate`` shows no
-       failure in its 609 to 622 adds per seed, which is not a long churn.
+     - The depth went back to 8, at which the reviewer's model fails
+       0.38 % of adds over 50,000 churn adds. Walks 2 and 3 still take
+       their victims from a start way given by the low bits of the set's
+       way 0 index, which at depth 3 left the model at about 3.7 %.
+       ``RuleUpdateRate`` shows no failure in its 609 to 622 adds per
+       seed at depth 8, none of which needed a path, so it is not a test
+       of the search or of a long churn.
      - ``RuleUpdateRate`` on three seeds (``make targets``).
    * - flag-holds-younger
      - major
      - A command that re-plans holds every younger exact command until it
        commits, so a younger delete with no move waits for a whole search
        and completes 68 cycles after its fetch.
-     - No fix in the design. Releasing younger commands whose writes touch
-       none of the flagged command's read sets needs their write addresses
-       checked against those sets before commit. The wait is listed in the
-       known issues. Wildcard writes do not enter the write log, so the
-       overflow count after the flag holds.
-     - ``test_replan_bound`` of the command engine (``make test``) checks
-       the flagged add only.
+     - The flag was taken out, which undoes the bound on re-plans. In
+       ``StashChurnBounds`` a delete held behind a flagged add completed up
+       to 135 cycles after its fetch, a regression against the previous
+       release. Re-plans are unbounded again, as listed in the known issues.
+     - ``StashChurnBounds`` (``make targets``) and ``test_replan_bound`` of
+       the command engine (``make test``).
    * - credits-host-latency
      - major
      - With four credits, commands in flight are at most four from burst
@@ -732,5 +737,5 @@ microarchitecture. The findings are listed below.
    * - move-count-range
      - minor
      - Section 7.3 gave the move count as 0 to 8.
-     - Corrected to 0 to 3.
+     - Corrected to 0 to 3, and back to 0 to 8 with the depth restored.
      - Reading of the specification.

@@ -874,7 +874,7 @@ An exact add runs the steps below. All the reads come before any write.
 6. Without a path, the add completes with insertion failed, the table is
    unchanged and ``INSERT_FAIL`` is incremented.
 
-``CUCKOO_DEPTH`` values of 0 act as 1 and values above 3 act as 3.
+``CUCKOO_DEPTH`` values of 0 act as 1 and values above 8 act as 8.
 
 The block moves rules out of the stash on its own, in the background. A stash
 move is started only while no command waits to start and no command in
@@ -882,7 +882,9 @@ progress names the rule's key. Its reads go out after those of commands, and
 it starts its writes only in a cycle in which no command is ready to write. A
 move that has made no write when a command becomes ready gives way and plans
 again later, and such a move also gives up its place when a fetched command
-finds no free command slot (section 13.9). Once a move has made its first
+finds no free command slot (section 13.9). A move takes a command slot only
+while more slots are free than commands have been requested from the ring
+(section 7.1). Once a move has made its first
 write, its writes follow one another without a command write between them,
 and moves write one at a time, so a command waits for at most
 ``CUCKOO_DEPTH`` + 2 move writes. Up to two moves run at a time. Each takes
@@ -1092,7 +1094,7 @@ The rule commands behave as follows.
 
 * Exact add places the rule by the steps of section 6.4. Its completion info
   gives the place in bits 3:0 (0 to 3 for a way, 4 + entry for a stash
-  entry) and the number of rules moved for it in bits 11:8 (0 to 3).
+  entry) and the number of rules moved for it in bits 11:8 (0 to 8).
 * Exact delete clears the slot or stash entry that holds the key, or
   completes with not found.
 * Exact modify replaces the action of the key in place, or completes with not
@@ -1807,7 +1809,7 @@ copy has the same reset values.
    * - 0x0110
      - ``CUCKOO_DEPTH``
      - RW
-     - 3
+     - 8
      - Bits 3:0, displacement depth (section 6.4).
    * - 0x0114
      - ``DRAM_BASE_LO``
@@ -2264,10 +2266,6 @@ commands behind it. The orders listed below are kept.
   that of section 6.4 applied to the table as it stands when the add takes
   effect, after every rule command that took effect before it. Of the paths
   its search finds, the add takes one with the fewest moves.
-* An exact add whose search rests on a slot set that another command or a
-  stash move has written since the set was read searches again. From then
-  on no younger exact command and no stash move takes effect before it, so
-  younger commands make it search again at most once.
 * Rule commands complete in the order in which they take effect. When a
   completion is written, every rule command that completed before it has taken
   effect as well.

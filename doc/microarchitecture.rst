@@ -532,7 +532,7 @@ of the slots keeps their ring order. The fetch, decode and table reads of all
 slots overlap the writes of the one that commits.
 
 The table result is registered at the engine's input, which leaves the victim
-choice and the node write a whole cycle. A walk step that goes on loads its
+choice and the node write a whole cycle. A command's walk step that goes on loads its
 next read into the output register in that same cycle when the register is
 free, so a walk level takes one round trip through the lookup pipeline (nine
 cycles without packets). An add first reads its key's slot set. When all four slots and the stash are full it starts one walk per way, and walk *n* leaves through way *n*. Each walk reads one slot
@@ -548,25 +548,18 @@ the oldest slot goes first within each kind, so a short command is not held
 behind a long search. The ``cmd_slot`` field of table operations
 and results is used as a read tag. The four tags are shared by all commands and
 walks, while record operations still carry the command slot. Walk nodes are
-held in a 64 x 355-bit 1R1W RAM, read one cycle ahead of each move. The node
+held in a 128 x 355-bit 1R1W RAM, read one cycle ahead of each move. The node
 write is registered, because the victim choice of the step selects its data.
 When a path is chosen the writes go from the free end back, one table
 operation each.
 
-The largest accepted depth is 3, set by the budget of an add that fails. Such
-an add makes one candidate read and three levels of walk reads, four round
-trips of about ten cycles once packets take their share of the lookup slots.
-With about seven cycles from fetch to the candidate read, four to the
-completion entry and up to twelve in ``nfm_out`` to the last write beat, that
-fills the 64 cycles of its bound. Without traffic such an add completes after
-56 and 57 cycles (``InsertFailLatency``). Under line-rate record updates a
-probe run measured 64 to 66 cycles, because the four walk reads of a level
-wait for lookup slots one after another, so the bound is not met there. A
-depth of 3 keeps insertion failures of adds at 85 % load under 1 % in
-``RuleUpdateRate`` (no failure in about 600 adds per seed). Over a churn of
-20,000 adds a table model with these walks fails about 3.7 %, because a
-stash move that failed tries the same walks again, so the target is not
-shown for a long churn.
+The largest accepted depth is 8. An add that finds no path makes one
+candidate read and eight levels of walk reads, one lookup round trip each, so
+it completes after its 64-cycle bound (73 and 69 cycles without traffic in
+``InsertFailLatency``). A depth of 3 fits the bound
+without traffic, but a table model of the specification then fails about
+4 % of adds at 85 % load over a long churn, against 0.4 % at depth 8, and
+such adds still took 64 to 66 cycles under line-rate traffic in a probe run.
 
 The engine (``nfm_cmd_engine``) holds the slots, dispatch and completions.
 ``nfm_cmd_reads`` holds the table operation register, the read tags and the
@@ -595,14 +588,10 @@ free. The entry choice is registered, so a move can name a rule that
 has just left the stash and then ends without a write. The move reads and
 searches like an add whose stash is full. Its reads go after every command
 read, and the moves keep at most three reads in flight between them, so a
-command always finds a free read tag. While an add reads its candidates with
-the stash full, so that it will search, no move read goes out, not even a walk
-step in the cycle of its result. The move reads in flight then return before
-the add's result, its four walks find four free tags, and they keep them by
-sending each next read in the cycle of the result. Without this a move kept
-one tag, and the last walk of a failing add waited a round trip for it (nine
-cycles in ``InsertFailLatency``). The price is move progress while the stash
-is full. The commit stage takes
+command always finds a free read tag. Unlike a command's walk, a move's walk
+step gives its tag back with its result and reads again behind every
+command read, so that moves searching at full depth never keep the tags
+that a command's four walks need. The commit stage takes
 the move in a cycle in which no command is ready to commit, and a move that is
 still in its plan cycle when a command becomes ready steps back and keeps its
 read, which the re-plan check covers later. Under a steady command stream the
@@ -682,18 +671,12 @@ A command reads only after every older command on the same key has
 committed, so no other command can write its key while it waits, except a
 path or stash move that carries the rule along, which the replay follows.
 
-The number of re-plans of one command is bounded. A command that re-plans
-sets a priority flag in its slot. While a slot with the flag set has not
-committed, the commit stage takes no younger exact command and no stash move, so
-after its first re-plan only older commands can write the sets it reads
-again. The flag is set while the commit stage holds the command itself, so
-no other write sequence is under way. Slots enter in ring order, so at most
-three older commands remain, and each commits once. A command therefore
-re-plans at most four times: once after a younger command or a stash move
-and once after each older command. The write log cannot overflow after the
-flag is set, because three older commands make at most 3 x (``CUCKOO_DEPTH``
-+ 1) = 12 writes. A younger command then waits for the flagged one, and
-that wait is not among the moves its bound counts.
+The number of re-plans of one command has no bound. A priority flag that
+held back every younger exact command and every stash move after a
+command's first re-plan bounded it at four, but the held commands then waited
+for the flagged command's whole search again, which their bounds do not
+count, and a delete held that way completed up to 135 cycles after its fetch
+in ``StashChurnBounds``. The flag was therefore taken out.
 
 9.3 Fence, Flush and Completions
 --------------------------------
@@ -1320,9 +1303,8 @@ writes meet on one bank at full rate whatever the traffic. In ASAP7 they are
 tiled from the 1R1W register-file macros. The rule table ways are single port,
 because each lookup-stream item either reads all ways or writes one. The RAMs
 and their tiling, as the RAM mapping step of ``make synth`` chooses it at full
-size, are listed below. The walk node RAM was halved and the command FIFO
-moved to flops by the lower search depth and the fetch limit, and their
-mapping was not run again.
+size, are listed below. The command FIFO moved to flops with the fetch
+limit, and the mapping was not run again.
 
 .. list-table::
    :header-rows: 1
@@ -1396,9 +1378,9 @@ mapping was not run again.
      - 10
    * - Walk nodes
      - ``nfm_cmd``
-     - 64 x 355
+     - 128 x 355
      - 1R1W
-     - fakeregfile_64x64, 1 deep x 6 wide
+     - fakeregfile_128x64, 1 deep x 6 wide
      - 6
    * - Entry queue
      - ``nfm_out``

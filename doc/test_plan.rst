@@ -248,7 +248,7 @@ below with the design-review findings and requirements they cover.
        completion-latency, rule update target.
    * - ``DisplacementBothPorts``
      - Rule sets built from the hash matrices so that one add has a single
-       displacement path, of one to three moves at ``CUCKOO_DEPTH`` 3, with
+       displacement path, of one to eight moves at ``CUCKOO_DEPTH`` 8, with
        a target flow's rule first, last or in the middle of it. The flow's
        60-byte frames arrive on both ports in the same cycles at line rate
        from before the add is fetched until after it completes. Every frame
@@ -350,7 +350,7 @@ below with the design-review findings and requirements they cover.
      - Section 6.4 steps 5 and 6, ``INSERT_FAIL``.
    * - ``ContestedAdds``
      - Twelve rules on one closed slot tuple fill its slots and the stash.
-       Then, in one doorbell, an add whose only path has three moves and ends
+       Then, in one doorbell, an add whose only path has eight moves and ends
        in the only free slot of a second add. Two outcomes are allowed: ring
        order (the chain moves and the second add fails), or the second add
        first (it takes the slot, and the first plans again and fails).
@@ -362,7 +362,7 @@ below with the design-review findings and requirements they cover.
    * - ``ContestedDelete``
      - The same rule set with the stash full, and a delete of the third
        rule on the path in place of the second add. The add completes with
-       three moves in ring order, or with two when the delete takes effect
+       eight moves in ring order, or with two when the delete takes effect
        first. Frames on both ports hit every held rule and miss the deleted
        one. Latency is checked as in ``ContestedAdds``.
      - Section 13.9, stale-cuckoo-path, completion-latency.
@@ -557,10 +557,10 @@ below with the design-review findings and requirements they cover.
        instruction differs from the rule's, and the exports equal the model.
      - Sections 9.2 and 9.3.
    * - ``CuckooDepthClamp``
-     - With the stash full, adds whose only displacement path has 1, 2, 3
-       and 4 moves. At a ``CUCKOO_DEPTH`` of 0 the one-move add is placed
-       and the two-move add fails, and at 15 the three-move add is placed
-       and the four-move add fails.
+     - With the stash full, adds whose only displacement path has 1, 2, 8
+       and 9 moves. At a ``CUCKOO_DEPTH`` of 0 the one-move add is placed
+       and the two-move add fails, and at 15 the eight-move add is placed
+       and the nine-move add fails.
      - Section 6.4, the depth clamp in use.
    * - ``ReceiveReadyOverloadAndReset``
      - Both ports at line rate while the host write channels stall for 1,500
@@ -957,10 +957,12 @@ listed below.
 =========
 
 ``nfm_top`` is built with all its units and every bound checker. The tests of
-section 2 pass in ``make test`` except ``BacklogRuleLatency``, which fails
-on the design and is listed in ``dv/known_failures.txt`` with its reason.
-The command engine's ``test_stash_drain`` fails its check that the stash
-empties, and is listed there as well. The 20,000-cycle runs pass in ``make targets`` except
+section 2 pass in ``make test`` except ``ContestedAdds``,
+``InsertFailLatency`` and ``BacklogRuleLatency``, which fail on the design
+and are listed in ``dv/known_failures.txt`` with their reasons. The command
+engine's ``test_replan_bound`` fails its check that an add completes after
+at most a bounded number of re-plans, and is listed there as well. The
+20,000-cycle runs pass in ``make targets`` except
 ``FullSetFlows``, whose drops are reported, not asserted. The checkers ignore
 their evaluation at time zero, which sees the random initial state before any
 reset. The figures of ``make targets`` measured on the final RTL of this
@@ -1592,8 +1594,8 @@ same machine, after the arrival tasks of the record order harness were
 changed. An earlier run of ``path_wide`` alone took 647 s of processor time
 and 788 s of wall time, and one of ``response`` 17 s and 20 s.
 
-After the command engine changes of this release (fetch limit, search depth
-of at most 3, victim choice of walks 2 and 3, bounded re-plans) every task of
+After the command engine changes of this release (fetch limit, walk reads
+in the cycle of their result, victim choice of walks 2 and 3) every task of
 ``nfm_cmd_path``, ``nfm_cmd_write_log`` and ``nfm_cmd_visibility`` except
 ``path_wide`` was run again, each alone with the SymbiYosys command of
 ``formal/run.sh``, and passed. The two-move path now writes two cycles later,

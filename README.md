@@ -136,7 +136,7 @@ Every unit below is in `nfm_top` and runs in the top-level tests.
 | `nfm_parse` | Header walk at one packet per cycle: Ethernet, two VLAN tags, four MPLS labels, IPv4 with options, IPv6 with four extension headers, fragments, TCP, UDP, ICMP, ICMPv6; flow key and the 48-byte parsed-header record |
 | `nfm_pbuf` | 2,048 cells of 256 bytes in eight 1R1W banks, writers kept in different banks by a choice searched on flops, one cell link RAM, chained reads at one beat per cycle, trimming, frees from four sources into per-bank bitmaps |
 | `nfm_exact`, `nfm_wild` | Lookup arbiter with packets first and a 32-slot age limit, four H3-hashed ways of 10,240 entries, 8-entry stash, 64 ternary rules, one read point that also reports the newest rule mark, dispatch |
-| `nfm_cmd` | Command ring fetch of no more commands than there are free command slots, started by the end of the exact table clear, every opcode, a rule mark request per fetched command with every table write held until its mark has passed the read point, duplicate check, four parallel cuckoo walks up to the depth setting (at most 3), two of them taking victims from a start way given by index bits, each walk read sent in the cycle of its result, candidate reads brought up to date from a log of the last 16 writes, re-plan check of each search set against the writes made after its own read, at most four re-plans (a command that re-plans holds back younger exact commands and stash moves), rule commands committed by rule (ring order per rule), adds into a full candidate set placed in the stash at once and moved into the ways in the background, two moves at a time, each giving up its slot to a waiting command, move count in add completions, record ranges and flushes issued beside rule commands and paced while packet updates back up, fence |
+| `nfm_cmd` | Command ring fetch of no more commands than there are free command slots, started by the end of the exact table clear, every opcode, a rule mark request per fetched command with every table write held until its mark has passed the read point, duplicate check, four parallel cuckoo walks up to the depth setting (at most 8), two of them taking victims from a start way given by index bits, each walk read of a command sent in the cycle of its result, candidate reads brought up to date from a log of the last 16 writes, re-plan check of each search set against the writes made after its own read, rule commands committed by rule (ring order per rule), adds into a full candidate set placed in the stash at once and moved into the ways in the background, two moves at a time, each giving up its slot to a waiting command, move count in add completions, record ranges and flushes issued beside rule commands and paced while packet updates back up, fence |
 | `nfm_rcache`, `nfm_exec` | Record FIFO and arbiter (packet updates take trackers without a reserve, other sources wait while fewer than four are free, with one aged operation passed every 256 cycles), 1,024 x 8 tags in a two-stage tag pipeline (set state formed in T0, tag compare and a short action choice in T1, which never waits), 8,192-line 1R1W data array, 64 miss trackers with wait chains and a replay port (DRAM read issued from the tag stage, its address added a cycle ahead and held per tracker, tracker free at the pop of its last chained operation, 119 cycles for a chain of one), 16 parked operations for stalled sets, busy resources and records, write-back buffer, flush walker, DRAM master; NetFlow, NetFlow Extended, TCP flag counters and inter-arrival times with forwarding, export, export-and-reset, invalidate and timeouts that skip records with no packet since their reset |
 | `nfm_export` | Timeout scan over the configured record range, each check issued with an entry queue slot reserved |
 | `nfm_out` | Register slice on the buffer read data, 17 rings, entries packed on 16-byte boundaries through assembly registers, a 128-entry queue whose export slots are reserved at issue, so that export claims never wait and are refused only by a full or disabled ring, four queue slots kept from deliveries, a frame read queue as deep as the delivery slots, ring-full drops, bursts within 4 KB with completion bursts queued apart and written ahead of ring bursts, tails and interrupts on B responses |
@@ -157,10 +157,10 @@ The requirement figures are listed below.
 |---|---|---|---|---|
 | No overload drop, both ports of back-to-back 64-byte wire frames, every frame a NetFlow update, 65,536 records so every access misses, 115-cycle DRAM, 20,000 cycles | 0 drops | 0 of 10,350 frames dropped, with an export issued at cycle 6,666 (done at 16,095) and a flush (`NoOverloadAllMiss`); 0 drops with a sequential record sweep (`NoOverloadSweep`) | final | `make targets` |
 | The same traffic for 3,000 cycles on a cache whose 8,192 lines are all valid and dirty (filled by an invalidate range), so every miss writes back | 0 drops | 0 of 1,552 frames dropped; at the DRAM port 0.517 reads per cycle, outstanding reads peak 61 and mean 60.0 against 64 trackers, read lifetime 115 to 116 cycles, outstanding writes peak 37; with an export of 64 records and a flush beside it also 0 drops (outstanding reads peak 63) | final | `make test` (`NoOverloadDirtyCache`, `NoOverloadDirtyCacheExport`) |
-| Rule updates at 85 % table load with lookups at full rate | one add or delete every 16 cycles, insertion failures under 1 % of adds | seeds 20261221, 20261222 and 20261223: 34,783, 34,801 and 34,809 rules (85 %), one update per 16.0 cycles, 0 insertion failures of 609, 618 and 622 adds, 0 overload drops, at most 5 of 8 stash entries in use on each seed, at the reset `CUCKOO_DEPTH` of 3 | final | `make targets` (`RuleUpdateRate`) |
-| Completion latency under full traffic | 64 cycles from fetch, plus 64 per move of the command's own path and of the older commands it waits for by rule | `RuleUpdateRate` on seeds 20261221, 20261222 and 20261223: latency at most 44, 43 and 43 cycles, worst margin 20 cycles, 0 late; `StashChurn` (20,000 cycles) at most 43, 0 late; `StashChurnBounds` (20,000 cycles) 1,254 rule completions after the fill checked, 3 late (165, 93 and 85 cycles, known issue 25); command engine unit test on nine seeds with the marker return modelled: 0 late, worst margin 4 cycles; failed adds without traffic 56 and 57 cycles (`InsertFailLatency`) and 57 (`ContestedAdds`); 16 commands in one doorbell 28 to 34 cycles (`BurstFetchLatency`); **missed** by an add that fails under line-rate traffic (64 to 66 cycles in a probe run) and behind an overload backlog (`BacklogRuleLatency`), known issues 3 and 5 | final | `make targets`, `make test` |
+| Rule updates at 85 % table load with lookups at full rate | one add or delete every 16 cycles, insertion failures under 1 % of adds | seeds 20261221, 20261222 and 20261223: 34,783, 34,801 and 34,809 rules (85 %), one update per 16.0 cycles, 0 insertion failures of 609, 618 and 622 adds, 0 overload drops, at most 5, 6 and 6 of 8 stash entries in use, at the reset `CUCKOO_DEPTH` of 8; every add was placed in a free slot or the stash, so no search was needed | final | `make targets` (`RuleUpdateRate`) |
+| Completion latency under full traffic | 64 cycles from fetch, plus 64 per move of the command's own path and of the older commands it waits for by rule | `RuleUpdateRate` on seeds 20261221, 20261222 and 20261223: latency at most 43 cycles on each, worst margin 21 cycles, 0 late; `StashChurn` (20,000 cycles) at most 43, 0 late; `StashChurnBounds` (20,000 cycles) at most 48, 1,254 rule completions after the fill checked, worst margin 21, 0 late; command engine unit test on nine seeds with the marker return modelled: 0 late, worst margin 3 cycles; 16 adds and 16 deletes in one doorbell at most 34 cycles (`BurstFetchLatency`); **missed** by an add that fails after an eight-level search (73 and 69 cycles in `InsertFailLatency`, 100 in `ContestedAdds`) and behind an overload backlog (`BacklogRuleLatency`, 92 cycles), known issues 3 and 5 | final | `make targets`, `make test` |
 | Rule commands behind a record export | as above | an add and a delete 32 cycles after fetch behind an export over 65,536 records (4,096 entries written) (`RuleCommandsBehindExport`) | final | `make targets` |
-| Command engine update rate at 85 % load (unit test, table model) | one per 16 cycles | one per 11.3 cycles, 0 of 200 adds failed | final | `make test` (`test_update_rate`) |
+| Command engine update rate at 85 % load (unit test, table model) | one per 16 cycles | one per 14.0 cycles, 0 of 200 adds failed | final | `make test` (`test_update_rate`) |
 | Export of 65,536 records without traffic | no slower than before the export reservations (368,136 cycles) | 360,380 cycles from the doorbell rung after the exact table clear (0.1819 records per cycle), checked by the test (`ExportRateQuiet`); the range pacing limits the rate (known issue 22) | final | `make targets` |
 | Whole delivery of 64-byte and 69-byte wire frames on both ports | no drop | 0 drops at 20,000 cycles, 10,350 and 9,768 frames, every entry checked | final | `make test` (`WholeDelivery64`, `WholeDelivery69`), `make targets` |
 | Sixteen heavy flows at line rate | no drop | 10,350 frames on 16 records, 0 drops | final | `make targets` (`HeavyFlows`) |
@@ -168,7 +168,7 @@ The requirement figures are listed below.
 | Sixteen flows on one cache set at line rate | no drop | **missed**: 6,789 of 10,350 frames dropped for overload, records correct (`FullSetFlows`, known issue 8) | final | `make targets` |
 | Slow host during exports: host takes one write beat in four, all-miss traffic, timeout burst over 4,096 records and an export-and-reset of 1,024, 20,000 cycles | 0 drops, every export checked | 0 of 10,350 frames dropped, 4,096 timeout exports done by cycle 46,285 with 4,735 retries, the export-and-reset completed with ring full after 407 and its second pass sent all 1,024 (`SlowHostExports`) | final | `make targets` |
 | Host write channel stalled for 1,000 cycles during a timeout burst and a command export, all-miss traffic | 0 drops | 0 of 2,070 frames dropped (`HostWriteStall`) | final | `make test` |
-| Adds and deletes every 16 cycles at 85 % load with the stash full at the start, 20,000 cycles | every completion in its bound, failures under 1 % | `StashChurn`: 34,590 rules (84.4 %), the eight opening adds in the stash, 1,250 updates at one per 16.0 cycles, 512 adds, 0 insertion failures, 0 overload drops, 379 stash placements and 258 keys moved out, latency at most 43 cycles, worst margin 21, 0 late. `StashChurnBounds`: 34,655 rules, all eight stash entries shown held by one completion (286 cycles into the churn), 1,250 updates at one per 16.0 cycles, 545 adds, 1 insertion failure (0.18 %), 404 stash placements and 276 keys moved out; **missed**: 3 of 1,254 rule completions after the fill late, the failed add after 165 cycles and two younger commands held behind its re-plans after 93 and 85 (known issue 25); at most 3 to 5 entries shown held from 2,000 cycles on | final | `make targets` (`StashChurn`, `StashChurnBounds`) |
+| Adds and deletes every 16 cycles at 85 % load with the stash full at the start, 20,000 cycles | every completion in its bound, failures under 1 % | `StashChurn`: 34,558 rules (84.4 %), the eight opening adds in the stash, 1,250 updates at one per 16.0 cycles, 496 adds, 0 insertion failures, 0 overload drops, 366 stash placements and 244 keys moved out, latency at most 43 cycles, worst margin 21, 0 late; 0 to 5 entries known held after the first 2,000 cycles. `StashChurnBounds`: 34,606 rules, all eight stash entries shown held in the first 1,000 cycles of the churn, 1,250 updates at one per 16.0 cycles, 520 adds, 0 insertion failures, 388 stash placements and 247 keys moved out, 1,254 rule completions after the fill checked against their bounds, latency at most 48, worst margin 21, 0 late; at most 6 entries shown held from 1,000 cycles on and at most 5 from 2,000 | final | `make targets` (`StashChurn`, `StashChurnBounds`) |
 
 Coverage, proofs and mutants are listed below.
 
@@ -382,27 +382,26 @@ reason, and a listed test that passes as an XPASS.
    stopped. The congestion report names the read data of the receive
    window RAMs and the descriptor output among its sources. So `make pnr` sign-off, and with it a release, is not
    reached.
-3. The largest accepted `CUCKOO_DEPTH` is 3 (reset value 3), so that an add
-   whose search fails completes within its 64-cycle bound. Without traffic
-   `InsertFailLatency` fails its adds 56 and 57 cycles after fetch and
-   `ContestedAdds` its losing add after 57 cycles, one re-plan included.
-   Under line-rate traffic of record updates (a probe run, not one of the
-   product's tests) failed adds took 64 to 66 cycles, so the bound is missed
-   by up to 2 cycles there. A failure takes a candidate read and three walk
-   levels, one lookup round trip each, and the four walks of a level leave
-   one per free lookup slot. Meeting the bound under traffic needs search
-   reads to get lookup slots ahead of packets or the bound to count search
-   levels, which the architecture and the requirements rule out. At the
-   depth of 3, `RuleUpdateRate` shows no insertion failure in 609 to 622
-   adds per seed, but a table model of the specification churned over
-   20,000 adds fails about 3.7 % of them with the walks of the RTL, so the
-   failure target is not shown for a long churn. Re-plans
-   are bounded at four, but a command that re-plans holds back every younger
-   exact command until it commits, and that wait is not counted in the
-   younger command's bound.
+3. An exact add that finds no slot, path or stash entry searches eight
+   levels, one set read after another, and completes with insertion failed
+   73 and 69 cycles after its fetch (`InsertFailLatency`) and 100 in
+   `ContestedAdds`, where a failure counts no move and its bound is 64
+   cycles. Walk reads now leave in the cycle of their result. A largest
+   depth of 3 met the bound without traffic (56 and 57 cycles) but not under
+   line-rate traffic (64 to 66 cycles in a probe run), and a table model of
+   the specification then failed about 4 % of adds at 85 % load over a long
+   churn, so the largest depth stays at 8 (reset value 8). Meeting the bound
+   needs the bound to count search levels or search reads to get lookup
+   slots ahead of packets, which the requirements and the architecture rule
+   out. Re-plans have no bound. A priority flag that bounded them at four
+   held younger commands behind a re-planning add for its whole search
+   (a delete up to 135 cycles after fetch in `StashChurnBounds`), so it was
+   taken out, and the command engine unit test `test_replan_bound`, which
+   checks the bound, fails (listed: three to seven re-plans, up to 343
+   cycles against 192).
 4. The fetch requests no more commands than there are free command slots
    (section 7.1 of the specification), so sixteen commands in one doorbell
-   complete 28 to 34 cycles after their fetch (`BurstFetchLatency`). With
+   complete at most 34 cycles after their fetch (`BurstFetchLatency`). With
    four slots, at most four commands are in flight from the read request to
    their completion, so the update rate of one command per 16 cycles holds
    only while the host answers command reads within about 17 to 31 cycles
@@ -428,12 +427,13 @@ reason, and a listed test that passes as an XPASS.
    the fill is not the measured window), and one exact add of `RuleRace1` at
    69 against 64 behind two open fences.
 7. Stash moves can be dropped and restarted by waiting commands without a
-   limit on how often, and they send no read while an add with the stash
-   full reads its candidates, so that the add's walks find their read tags
-   free. Under one add or delete every 16 cycles at 85 % load the command
-   engine unit test `test_stash_drain` holds 3 to 8 entries in the second
-   half (mean 5.86), and its check that the stash empties fails (listed).
-   Before that hold and the lower search depth it emptied (mean 2.53).
+   limit on how often. Under one add or delete every 16 cycles at 85 % load
+   the stash drains (unit test `test_stash_drain`: least 0 entries, mean
+   2.60), and in the 20,000-cycle `StashChurn` run 0 to 5 entries are known
+   held after the first 2,000 cycles. A stash move gives its read tag back
+   at every walk step, so that a command's four walks find their tags, and
+   a move takes a command slot only while more slots are free than commands
+   have been requested.
 8. Sixteen flows on one cache set at line rate lose frames for overload
    (`FullSetFlows`, 6,789 of 10,350 frames), because misses on the set wait
    for its ways. Records stay correct.
@@ -579,23 +579,22 @@ reason, and a listed test that passes as an XPASS.
     `dv/unit/bench_signals.py`, which uses internals of cocotb 2.1.0 (the
     version that `dv/requirements.txt` pins), so another cocotb version
     would stop it with an error.
-25. `StashChurnBounds` at full table load fails in its 20,000-cycle run and
-    in a shortened copy (`NFM_TABLE_RULES=34816 NFM_TARGET_CYCLES=2000`,
-    default seed, about two minutes, not added to `make test`). At the start
-    of the churn the test holds the stash full with rules that cannot move,
-    one add needs a path, finds none at the depth of 3 and fails (1 of 545
-    adds), plans again twice because other commands write its search sets,
-    and completes after 165 cycles (bound 64). From its first re-plan it
-    holds back the younger exact commands, and a delete and an add complete
-    after 93 and 85 cycles (bound 64). The shortened copy also completes a
-    stash placement after 65 cycles: the add read the stash full, searched,
-    and was placed in a stash entry freed meanwhile. On the previous
-    release's RTL the shortened copy completed a stash placement after 75
-    cycles and a one-move add after 159 for the same reasons, with an
-    eight-level search, and a stash move holding a read tag cost the last
-    walk a round trip per level (now fixed). Placing an add as soon as a
-    stash entry comes free, and releasing younger commands whose writes miss
-    the re-planning command's read sets, were not done.
+25. `StashChurnBounds` passes its 20,000-cycle run (1,254 rule completions
+    after the fill, worst margin 21 cycles, 0 late). An add that reads the
+    stash full and searches still waits for its whole search when a stash
+    entry comes free meanwhile, and is then placed in that entry. With the
+    re-plan priority flag in and the largest depth at 8, adds at the start
+    of the churn and commands held behind them completed 104 to 257 cycles
+    after their fetch, and two adds reported insertion failed where the
+    testbench model expected a place. Stopping an add's search as soon as a
+    stash entry is cleared was tried without the flag, and the run again
+    reported an add failed that the model expected to be placed, with three
+    adds late (104 to 144 cycles), so it was taken out. The cause of those
+    failures was not found. A shortened copy of the run
+    (`NFM_TABLE_RULES=34816 NFM_TARGET_CYCLES=2000`), which is not one of
+    the product's runs, completed a stash placement after 75 cycles and a
+    one-move add after 159 on the previous release's RTL, and was not run
+    again.
 
 ## Tools and packages
 
