@@ -655,13 +655,7 @@ showed when it was checked against it.
 
 
 6 Review of the Record Arrival Bound
-====================================
-
-The arrival bound of the record path (fill-order replay with closed chains,
-turns at the input of ``nfm_exec``, the set claim of a parked miss) was
-reviewed by a reviewer who had only the requirements, the specification and
-the microarchitecture. The findings are listed below.
-
+=============================
 .. list-table::
    :header-rows: 1
    :widths: 12 8 30 30 20
@@ -738,3 +732,96 @@ the microarchitecture. The findings are listed below.
        can take the ways of the set.
      - Reading of the microarchitecture, and the arrival task of
        ``nfm_rcache_order`` at its size (``make formal-long``).
+
+
+
+The arrival bound of the record path (fill-order replay with closed chains,
+turns at the input of ``nfm_exec``, the set claim of a parked miss) was
+reviewed by a reviewer who had only the requirements, the specification and
+the microarchitecture. The findings are listed below.
+=======
+7 Review of the Command Fetch, Search Depth and Re-Plans
+========================================================
+
+The fetch limit, a largest search depth lowered to 3 and the bound on
+re-plans changed the command engine, so they were reviewed in the same way,
+by a reviewer who had only the requirements, the specification and the
+microarchitecture. The depth was later restored to 8, because depth 3 failed
+too many adds and a long churn run regressed, and the rows say which fixes
+that undid. The findings are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 8 30 30 20
+
+   * - Name
+     - Severity
+     - Failing case
+     - Fix
+     - Test or run
+   * - failed-add-line-rate
+     - major
+     - An add whose four walks fail at depth 3 while both ports run at line
+       rate. The four reads of a level leave one per free lookup slot, and
+       the last walk decides a failure, so by the budget of the
+       microarchitecture the completion comes 68 to 70 cycles after fetch.
+     - Undone. Walk reads still go out in the cycle of their result, but
+       with the largest depth back at 8 a failing add searches eight levels
+       and misses its bound even without traffic (73 and 69 cycles in
+       ``InsertFailLatency``, 100 in ``ContestedAdds``). At depth 3 a
+       probe run under line-rate traffic had measured 64 to 66 cycles. The
+       hold-back of stash move reads while an add with the stash full read
+       its candidates was also taken out, because the stash then no longer
+       drained.
+       Counting search levels in the bound or giving search reads a share
+       of the lookup slots needs a change of the requirements or the
+       architecture. Listed in the known issues.
+     - ``InsertFailLatency`` and ``ContestedAdds`` (``make test``), both
+       listed as known failures.
+   * - depth-3-failure-rate
+     - major
+     - A table model of the specification with the index (h x 5) >> 3 and
+       four walks that all take the lowest way off the path fails about
+       4 % of adds at depth 3 and 85 % load over 20,000 churn adds.
+     - The depth went back to 8, at which the reviewer's model fails
+       0.38 % of adds over 50,000 churn adds. Walks 2 and 3 still take
+       their victims from a start way given by the low bits of the set's
+       way 0 index, which at depth 3 left the model at about 3.7 %.
+       ``RuleUpdateRate`` shows no failure in its 609 to 622 adds per
+       seed at depth 8, none of which needed a path, so it is not a test
+       of the search or of a long churn.
+     - ``RuleUpdateRate`` on three seeds (``make targets``).
+   * - flag-holds-younger
+     - major
+     - A command that re-plans holds every younger exact command until it
+       commits, so a younger delete with no move waits for a whole search
+       and completes 68 cycles after its fetch.
+     - The flag was taken out, which undoes the bound on re-plans. In
+       ``StashChurnBounds`` a delete held behind a flagged add completed up
+       to 135 cycles after its fetch, a regression against the previous
+       release. Re-plans are unbounded again, as listed in the known issues.
+     - ``StashChurnBounds`` (``make targets``) and ``test_replan_bound`` of
+       the command engine (``make test``).
+   * - credits-host-latency
+     - major
+     - With four credits, commands in flight are at most four from burst
+       request to completion, so a host that answers command reads after
+       64 cycles limits updates to one per 24 to 28 cycles.
+     - No fix in the design. The specification does not state the host
+       read latency at which the update rate holds. Listed in the known
+       issues.
+     - ``RuleUpdateRate`` with the testbench host (``make targets``).
+   * - moves-take-promised-slots
+     - minor
+     - Two stash moves take the slots that credits have promised to
+       commands still on their way from host memory, and a command then
+       waits for the writes of the move being committed.
+     - A move takes a slot only while the free slots outnumber the commands
+       already requested. A command requested later can still wait for the
+       writes of one move, as section 6.4 of the specification states.
+     - Command engine unit tests (``make test``).
+   * - move-count-range
+     - minor
+     - Section 7.3 gave the move count as 0 to 8.
+     - Corrected to 0 to 3, and back to 0 to 8 with the depth restored.
+     - Reading of the specification.

@@ -360,7 +360,7 @@ commands. Its signals are listed below.
    * - ``m_host_arlen``
      - out
      - 8
-     - Commands minus 1, 0 to 15.
+     - Commands minus 1, 0 to 3.
    * - ``m_host_arsize``, ``m_host_arburst``
      - out
      - 3, 2
@@ -882,7 +882,9 @@ progress names the rule's key. Its reads go out after those of commands, and
 it starts its writes only in a cycle in which no command is ready to write. A
 move that has made no write when a command becomes ready gives way and plans
 again later, and such a move also gives up its place when a fetched command
-finds no free command slot (section 13.9). Once a move has made its first
+finds no free command slot (section 13.9). A move takes a command slot only
+while more slots are free than commands have been requested from the ring
+(section 7.1). Once a move has made its first
 write, its writes follow one another without a command write between them,
 and moves write one at a time, so a command waits for at most
 ``CUCKOO_DEPTH`` + 2 move writes. Up to two moves run at a time. Each takes
@@ -944,8 +946,12 @@ Commands are 64 bytes each and sit in a ring of 2^SIZE entries in host memory
 at ``CMD_BASE``. Software writes commands at its producer index and then writes
 the new index to ``CMD_TAIL``, which is the doorbell. While ``CMD_CTRL.enable``
 is set and ``CMD_HEAD`` differs from ``CMD_TAIL``, the block reads commands
-from ``CMD_BASE`` + 64 x ``CMD_HEAD`` onward with read ID 17, in bursts of at
-most 16 commands that do not cross a 4 KB boundary or the ring end.
+from ``CMD_BASE`` + 64 x ``CMD_HEAD`` onward with read ID 17, in bursts that
+do not cross a 4 KB boundary or the ring end. A read brings in no more
+commands than the block has free command slots for (section 13.9), counting
+the commands already requested, so a burst holds at most four commands and
+every fetched command can start at once. Commands that do not fit wait in the
+ring.
 ``CMD_HEAD`` advances by one, modulo the ring size, as each command beat is
 received. Software may reuse an entry once ``CMD_HEAD`` has passed it. The ring
 is empty when the two indices are equal, and software keeps at least one entry

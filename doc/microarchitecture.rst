@@ -505,29 +505,46 @@ A fence marker is passed to the record FIFO behind every earlier packet.
 9.1 Fetch and Overlap
 ---------------------
 
-``nfm_cmd`` reads the command ring in bursts of up to 16 commands into its
-command FIFO (32 entries of 64 bytes). The read data is registered before the
-FIFO RAM, whose hold time a path straight from the port cannot meet at the fast
-corner. The ring check (entries available), the FIFO space check and the mark
-check (section 9.4) are registered flags, so the ring settings reach no state
-flop in the cycle they change. A flag taken in the cycle of a request still
-sees the old request index, and the plan step tests it again one cycle later,
-which costs no cycle after fetch. The burst limits of the ring (entries
-available, ring end and 4 KB page) are registered in the idle step, which
-always comes just before the plan step, so the plan step takes the least of
-three registers and the FIFO space. The flag and the limits come from the same
-cycle, so a burst is never empty. A counter holds the fetch for the 10,240
-cycles of the exact table clear after reset. Up to four commands are in flight, one
-per command slot (``cmd_slot``). A command takes the lowest free slot, and an
-age matrix of the slots keeps their ring order. The fetch, decode and table
-reads of all slots overlap the writes of the one that commits.
+``nfm_cmd`` reads the command ring in bursts into its command FIFO (four
+entries of 64 bytes). A credit counter in the fetch holds the number of command slots
+(``cmd_slot``) that no fetched command holds or has been promised. It starts
+at four, a burst request takes its length from it, and the engine returns one
+credit whenever a command leaves its slot, at completion or at hand-over to
+record issue. Stash moves hold no credit. A move takes a slot only while the
+free slots outnumber the commands already requested, counted from the
+credits, so a requested command finds a slot when it reaches dispatch. A
+command requested after a move took its slot drops a move that has made no
+write, or waits for the writes of the one move that the commit stage holds.
+A burst is therefore never longer than the free slots, and commands that do
+not fit wait in the host ring.
+
+The read data is registered before the FIFO RAM, whose hold time a path
+straight from the port cannot meet at the fast corner. The ring
+check (entries available), the credit check and the mark check (section 9.4)
+are registered flags, so the ring settings reach no state flop in the cycle
+they change. A flag taken in the cycle of a request still sees the old request
+index, and the plan step tests it again one cycle later, which costs no cycle
+after fetch. The burst limits of the ring (entries available, ring end and 4 KB
+page) are registered in the idle step, which always comes just before the plan
+step, so the plan step takes the least of three registers and the credits. The
+flag and the limits come from the same cycle, so a burst is never empty. The
+fetch waits for ``exact_cmd_clear_done`` from ``nfm_exact`` after reset, so no
+command is fetched during the table clear. Up to four commands are in flight,
+one per command slot. A command takes the lowest free slot, and an age matrix
+of the slots keeps their ring order. The fetch, decode and table reads of all
+slots overlap the writes of the one that commits.
 
 The table result is registered at the engine's input, which leaves the victim
-choice and the node write a whole cycle. An add first reads its key's slot
-set. When all four slots and the stash are full it starts one walk per way, and walk *n* leaves through way *n*. Each walk reads one slot
-set per step and runs ahead on its own. A later step of a walk takes the
-lowest-numbered way whose slot is not already on that walk's path, so no path
-visits a slot twice. The shortest path wins, and a tie goes to the lowest
+choice and the node write a whole cycle. A command's walk step that goes on loads its
+next read into the output register in that same cycle when the register is
+free, so a walk level takes one round trip through the lookup pipeline (nine
+cycles without packets). An add first reads its key's slot set. When all four slots and the stash are full it starts one walk per way, and walk *n* leaves through way *n*. Each walk reads one slot
+set per step and runs ahead on its own. A later step of walks 0 and 1 takes
+the lowest-numbered way whose slot is not already on that walk's path. Walks
+2 and 3 take the first such way counted from the way given by the low two
+bits of the set's way 0 index, because four walks that all take low ways keep meeting the same full
+sets, and at 85 % load the stash then stays full. No path visits a slot
+twice. The shortest path wins, and a tie goes to the lowest
 walk. The decision is taken as soon as it is certain, and reads still in flight
 then are dropped when they return. Candidate reads go ahead of walk reads, and
 the oldest slot goes first within each kind, so a short command is not held
@@ -538,6 +555,20 @@ held in a 128 x 355-bit 1R1W RAM, read one cycle ahead of each move. The node
 write is registered, because the victim choice of the step selects its data.
 When a path is chosen the writes go from the free end back, one table
 operation each.
+
+The largest accepted depth is 8. An add that finds no path makes one
+candidate read and eight levels of walk reads, one lookup round trip each, so
+it completes after its 64-cycle bound (73 and 69 cycles without traffic in
+``InsertFailLatency``). A depth of 3 fits the bound
+without traffic, but a table model of the specification then fails about
+4 % of adds at 85 % load over a long churn, against 0.4 % at depth 8, and
+such adds still took 64 to 66 cycles under line-rate traffic in a probe run.
+
+The engine (``nfm_cmd_engine``) holds the slots, dispatch and completions.
+``nfm_cmd_reads`` holds the table operation register, the read tags and the
+registered results, ``nfm_cmd_search`` the walks of every slot
+(``nfm_cmd_path``) and their node RAM, and ``nfm_cmd_commit`` the commit
+stage.
 
 The commit stage handles one command at a time and picks the oldest slot that
 is ready. An exact command is ready once its reads are planned, and a wildcard
@@ -555,11 +586,15 @@ entry. In a cycle where the decode stage offers no command, a slot is free, no
 fence is held and no slot holds a command on the key, the engine places a move
 of the lowest-numbered entry that is neither tried nor moving in the free
 slot. Up to two moves run at a time, so that the stash drains under a steady
-command stream. The entry choice is registered, so a move can name a rule that
+command stream, and a second move starts only while it leaves one more slot
+free. The entry choice is registered, so a move can name a rule that
 has just left the stash and then ends without a write. The move reads and
 searches like an add whose stash is full. Its reads go after every command
 read, and the moves keep at most three reads in flight between them, so a
-command always finds a free read tag. The commit stage takes
+command always finds a free read tag. Unlike a command's walk, a move's walk
+step gives its tag back with its result and reads again behind every
+command read, so that moves searching at full depth never keep the tags
+that a command's four walks need. The commit stage takes
 the move in a cycle in which no command is ready to commit, and a move that is
 still in its plan cycle when a command becomes ready steps back and keeps its
 read, which the re-plan check covers later. Under a steady command stream the
@@ -643,6 +678,13 @@ since the read.
 A command reads only after every older command on the same key has
 committed, so no other command can write its key while it waits, except a
 path or stash move that carries the rule along, which the replay follows.
+
+The number of re-plans of one command has no bound. A priority flag that
+held back every younger exact command and every stash move after a
+command's first re-plan bounded it at four, but the held commands then waited
+for the flagged command's whole search again, which their bounds do not
+count, and a delete held that way completed up to 135 cycles after its fetch
+in ``StashChurnBounds``. The flag was therefore taken out.
 
 9.3 Fence, Flush and Completions
 --------------------------------
@@ -1434,7 +1476,8 @@ writes meet on one bank at full rate whatever the traffic. In ASAP7 they are
 tiled from the 1R1W register-file macros. The rule table ways are single port,
 because each lookup-stream item either reads all ways or writes one. The RAMs
 and their tiling, as the RAM mapping step of ``make synth`` chooses it at full
-size, are listed below.
+size, are listed below. The command FIFO moved to flops with the fetch
+limit, and the mapping was not run again.
 
 .. list-table::
    :header-rows: 1
@@ -1500,12 +1543,6 @@ size, are listed below.
      - 1R1W
      - fakeregfile_64x64, 1 deep x 8 wide
      - 8
-   * - Command FIFO
-     - ``nfm_cmd``
-     - 32 x 521
-     - 1R1W
-     - fakeregfile_32x46, 1 deep x 12 wide
-     - 12
    * - Wildcard rule copy
      - ``nfm_cmd``
      - 64 x 622
@@ -1537,8 +1574,9 @@ because they must be clear after reset. The chain buffer word is an
 ``rcache_op_t``. Its 7-bit links are flops, because a join writes the link of
 the old tail in the cycle in which it writes its own word. The fill data RAM
 holds one line per tracker. The write-back buffer word is a line, and the
-record index and cache line of each slot are flops. The command FIFO word is a
-command with its rule mark sequence and read error bit. The wildcard rule copy
+record index and cache line of each slot are flops. The command FIFO holds four
+words of 521 bits (a command with its rule mark sequence and read error bit),
+below 4,096 bits, so it is in flops. The wildcard rule copy
 holds the value and mask of each rule for a wildcard modify, because the table
 result carries no wildcard rules. The descriptor queues keep one 512-bit RAM
 per window beat, and their metadata (below 4,096 bits) in flops. The stash, the

@@ -1039,28 +1039,14 @@ listed below.
 5 Results
 =========
 
-``nfm_top`` is built with all its units and every bound checker. With the
-shared latency check on in every test, ``python3 -m pytest -n 2 dv/top`` on the
-shared build without line coverage passed 66 tests and ended 26 as listed known
-failures, each of which failed its completion latency checks alone. These 26
-are listed in ``dv/known_failures.txt`` with the latency scope and their
-reasons. Fourteen of them write 16 or 32 set-up adds to one doorbell, and the
-adds wait for command slots after their fetch. ``ContestedAdds``,
-``InsertFailLatency``, ``ExactInsertFail`` and ``CuckooDepthClamp`` have adds
-that fail after an eight-level search, ``BacklogRuleWrites``,
-``BacklogRuleLatency`` and ``WritesBehindBacklog`` have adds fetched behind
-descriptors queued by bursts above line rate, and ``BurstFetchLatency`` and
-``FrameChecksAndCommandErrors`` have commands fetched faster than the command
-slots free. The completions of ``CompletionAheadOfBursts`` and
-``CompletionRingFull`` wait while the host write channels are held and while
-the completion ring is disabled, waits that section 7.7 does not exclude. In
-``RuleRace1`` an exact add completes 68 cycles after its fetch behind two
-fences under traffic. The 20,000-cycle runs pass in ``make targets`` except
-``FullSetFlows``, whose drops are reported, not asserted, and the runs whose
-names are listed in ``dv/known_failures.txt``. In the long runs of
-``RuleUpdateRate``, ``StashChurn`` and ``StashChurnBounds`` the table fill, 32
-adds to a doorbell, has 34,812 adds complete up to 606 cycles after their
-fetch, and the latency figures below are those of the updates under traffic. The checkers ignore
+``nfm_top`` is built with all its units and every bound checker. The tests of
+section 2 pass in ``make test`` except ``ContestedAdds``,
+``InsertFailLatency`` and ``BacklogRuleLatency``, which fail on the design
+and are listed in ``dv/known_failures.txt`` with their reasons. The command
+engine's ``test_replan_bound`` fails its check that an add completes after
+at most a bounded number of re-plans, and is listed there as well. The
+20,000-cycle runs pass in ``make targets`` except
+``FullSetFlows``, whose drops are reported, not asserted. The checkers ignore
 their evaluation at time zero, which sees the random initial state before any
 reset. The figures of ``make targets`` measured on the final RTL of this
 release are listed below.
@@ -1403,13 +1389,13 @@ listed below.
        2 slots, 2 stash entries, 3-bit keys.
    * - ``nfm_cmd_visibility`` path, path_cover
      - The same properties through every write of a two-move path.
-     - Bounded, 24 cycles, which hold the three writes of a two-move path.
+     - Bounded, 26 cycles, which hold the three writes of a two-move path.
      - One add into a full candidate set with a full stash and a cuckoo
        depth of 2, from cycle 1, against a table without stalls, 4 ways of
        2 slots, 2 stash entries, 3-bit keys.
    * - ``nfm_cmd_visibility`` path_wide
      - The same as path.
-     - Bounded, 24 cycles.
+     - Bounded, 26 cycles.
      - As path, with 4 ways of 4 slots and 4-bit keys.
 
 6.1 Record Order
@@ -1610,7 +1596,7 @@ task therefore starts with both stash entries taken. A displacement needs a
 candidate read and a round of walk reads before its first move. The first
 move write comes in cycle 15 and the last write of a one-move path in cycle
 17, so the 18-cycle ``move`` task holds every write of a one-move path, and
-an insert failure when no path is found. A two-move path writes from cycle 19
+an insert failure when no path is found. A two-move path writes from cycle 21
 on, past this depth, and is held by the ``path`` task. A second add that
 plans again after the first one moved a rule commits past the depth, so the
 ``move`` task has one command. The task constrains the
@@ -1629,9 +1615,11 @@ design in three ways:
 With a cuckoo depth of 2, an add whose four walks find no free slot at the
 first level moves two rules, a candidate rule into the slot of a second rule
 and the second rule into a free slot. The second rule is written to the free
-slot in cycle 19, the candidate rule over the old slot of the second rule in
-cycle 21, and the new rule over the old slot of the candidate rule in cycle
-23, so the 24-cycle ``path`` task holds every write of a two-move path. A table of 2 slots per way with 3-bit keys can hold such
+slot in cycle 21, the candidate rule over the old slot of the second rule in
+cycle 23, and the new rule over the old slot of the candidate rule in cycle
+25, so the 26-cycle ``path`` task holds every write of a two-move path. The
+writes came two cycles earlier before walks 2 and 3 took their victims from
+index bits, which keeps the search open until those walks are settled. A table of 2 slots per way with 3-bit keys can hold such
 a path, because the new rule, the two stash rules, the four candidate rules
 and one rule outside the candidate set take all eight keys. The properties
 are checked at every write, and the table changes only at writes, so a rule
@@ -1655,7 +1643,7 @@ within hours. The task therefore differs from ``move`` in three ways:
   was taken,
 - the cuckoo depth is 2.
 
-A stall in either handshake moves the last write of a two-move path past 24
+A stall in either handshake moves the last write of a two-move path past 26
 cycles, so free timing would only have added paths cut short by the depth.
 Stalls between the writes of a one-move path are covered by ``move``, and
 stalls between the writes of a longer path are not proved. The
@@ -1689,7 +1677,7 @@ its moves lie past this depth.
 The ``cover`` task reaches the first move write, a moved watched rule held
 twice and the last write of a path within 18 cycles. The ``path_cover``
 task reaches the same covers and the three writes of a two-move path in
-cycles 19, 21 and 23 (``c_path_first`` and ``c_path_second``, each with the
+cycles 21, 23 and 25 (``c_path_first`` and ``c_path_second``, each with the
 moved watched rule held twice, and ``c_path_last``, the new rule written
 last). The ``stash_cover``
 task reaches the slot write with the rule held twice and the stash clear
@@ -1718,6 +1706,15 @@ load of 13 to 25, except ``response``, and the five rows of
 of ``formal/run.sh`` on the final RTL of the record cache, at a machine load of
 8 to 24. An earlier run of ``path_wide`` alone took 647 s of processor time
 and 788 s of wall time.
+
+After the command engine changes of this release (fetch limit, walk reads
+in the cycle of their result, victim choice of walks 2 and 3) every task of
+``nfm_cmd_path``, ``nfm_cmd_write_log`` and ``nfm_cmd_visibility`` except
+``path_wide`` was run again, each alone with the SymbiYosys command of
+``formal/run.sh``, and passed. The two-move path now writes two cycles later,
+so ``path``, ``path_cover`` and ``path_wide`` are 26 cycles deep instead of
+24. The ``path_wide`` row below comes from the earlier RTL at 24 cycles, and
+the task was not run at 26 cycles.
 
 .. list-table::
    :header-rows: 1
@@ -1769,17 +1766,17 @@ and 788 s of wall time.
      - 81 s
      - 185 s
    * - ``nfm_cmd_visibility`` path
-     - 24 cycles
+     - 26 cycles
      - PASS (run again alone)
      - 215 s
      - 341 s
    * - ``nfm_cmd_visibility`` path_cover
-     - 24 cycles
+     - 26 cycles
      - PASS, 6 covers
      - 153 s
      - 370 s
    * - ``nfm_cmd_visibility`` path_wide (``make formal-long``)
-     - 24 cycles
+     - 24 cycles (earlier RTL)
      - PASS
      - 742 s
      - 818 s

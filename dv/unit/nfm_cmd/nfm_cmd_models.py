@@ -107,6 +107,7 @@ STASH = int(os.environ.get("NFM_EXACT_STASH_DEPTH", 8))
 RECORDS = int(os.environ.get("NFM_RECORD_COUNT", 1 << 20))
 
 WAYS = 4
+DEPTH_MAX = 8
 WILD_RULES = 64
 INFO_MOVES_LSB = 8
 CNT_INSERT_FAIL = 55
@@ -215,10 +216,10 @@ class FakeHash:
 class RuleTableModel:
     """Applies commands in the order they take effect and gives each its completion and writes."""
 
-    def __init__(self, fake_hash, depth_setting=8):
+    def __init__(self, fake_hash, depth_setting=DEPTH_MAX):
         self.hash = fake_hash
         # A depth setting of 0 reads as 1 and one past the maximum as the maximum
-        self.depth = min(max(depth_setting, 1), 8)
+        self.depth = min(max(depth_setting, 1), DEPTH_MAX)
         self.ways = {}
         self.stash = [None] * STASH
         self.wild = [None] * WILD_RULES
@@ -298,8 +299,9 @@ class RuleTableModel:
         """Cuckoo path by four walks from the rule's own candidate set, run level by level.
 
         Walk n leaves through way n of the rule's candidates. Each later step of
-        a walk takes the lowest way of the moved rule's candidates that is not on
-        that walk's path. After each level the shortest path wins, ties going to
+        walks 0 and 1 takes the lowest way of the moved rule's candidates that is
+        not on that walk's path, and walks 2 and 3 take the first such way from
+        the low bits of the set's way 0 index on. After each level the shortest path wins, ties going to
         the lowest walk, and the free slot is the lowest free way of the set. No
         walk moves more rules than the depth setting.
         """
@@ -341,6 +343,10 @@ class RuleTableModel:
                     continue
                 on_path = {slot for slot, _ in walks[n]}
                 choices = [slot for slot in candidates if slot not in on_path]
+                if n >= 2:
+                    # Walks 2 and 3 start from the way given by the low bits of the way 0 index
+                    start = candidates[0][1] % WAYS
+                    choices.sort(key=lambda slot: (slot[0] - start) % WAYS)
                 walks[n] = walks[n] + [(choices[0], self.ways[choices[0]])] if choices else None
             if all(path is None for path in walks):
                 return None

@@ -138,7 +138,7 @@ Every unit below is in `nfm_top` and runs in the top-level tests.
 | `nfm_parse` | Header walk at one packet per cycle: Ethernet, two VLAN tags, four MPLS labels, IPv4 with options, IPv6 with four extension headers, fragments, TCP, UDP, ICMP, ICMPv6; flow key and the 48-byte parsed-header record |
 | `nfm_pbuf` | 2,048 cells of 256 bytes in eight 1R1W banks, writers kept in different banks by a choice searched on flops, one cell link RAM, chained reads at one beat per cycle, trimming, frees from four sources into per-bank bitmaps |
 | `nfm_exact`, `nfm_wild` | Lookup arbiter with packets first and a 32-slot age limit, four H3-hashed ways of 10,240 entries, 8-entry stash, 64 ternary rules, one read point that also reports the newest rule mark, dispatch |
-| `nfm_cmd` | Command ring fetch after the exact table clear, every opcode, a rule mark request per fetched command with every table write held until its mark has passed the read point, duplicate check, four parallel cuckoo walks up to the depth setting, candidate reads brought up to date from a log of the last 16 writes, re-plan check of each search set against the writes made after its own read, rule commands committed by rule (ring order per rule), adds into a full candidate set placed in the stash at once and moved into the ways in the background, two moves at a time, each giving up its slot to a waiting command, move count in add completions, record ranges and flushes issued beside rule commands and paced while packet updates back up, fence |
+| `nfm_cmd` | Command ring fetch of no more commands than there are free command slots, started by the end of the exact table clear, every opcode, a rule mark request per fetched command with every table write held until its mark has passed the read point, duplicate check, four parallel cuckoo walks up to the depth setting (at most 8), two of them taking victims from a start way given by index bits, each walk read of a command sent in the cycle of its result, candidate reads brought up to date from a log of the last 16 writes, re-plan check of each search set against the writes made after its own read, rule commands committed by rule (ring order per rule), adds into a full candidate set placed in the stash at once and moved into the ways in the background, two moves at a time, each giving up its slot to a waiting command, move count in add completions, record ranges and flushes issued beside rule commands and paced while packet updates back up, fence |
 | `nfm_rcache`, `nfm_exec` | Record FIFO and arbiter (packet updates take trackers without a reserve, other sources wait while fewer than four are free, with one aged operation passed every 256 cycles), 1,024 x 8 tags in a two-stage tag pipeline (set state formed in T0, tag compare and a short action choice in T1, which never waits), 8,192-line 1R1W data array, 64 miss trackers with wait chains and a replay port (DRAM read issued from the tag stage, its address added a cycle ahead and held per tracker, tracker free at the pop of its last chained operation, 119 cycles for a chain of one, fills served in the order they return, chains closed to joins once a waiting fill has waited 1,024 cycles, a turn for the data stage after two replays), 16 parked operations for stalled sets, busy resources and records, with a set claimed by a miss that has retried twice without a way, write-back buffer, flush walker, DRAM master; NetFlow, NetFlow Extended, TCP flag counters and inter-arrival times with forwarding, export, export-and-reset, invalidate and timeouts that skip records with no packet since their reset |
 | `nfm_export` | Timeout scan over the configured record range, each check issued with an entry queue slot reserved |
 | `nfm_out` | Register slice on the buffer read data, 17 rings, entries packed on 16-byte boundaries through assembly registers, a 128-entry queue whose export slots are reserved at issue, so that export claims never wait and are refused only by a full or disabled ring, four queue slots kept from deliveries, a frame read queue as deep as the delivery slots, ring-full drops, bursts within 4 KB with completion bursts queued apart and written ahead of ring bursts, tails and interrupts on B responses |
@@ -164,10 +164,10 @@ The requirement figures are listed below.
 |---|---|---|---|---|
 | No overload drop, both ports of back-to-back 64-byte wire frames, every frame a NetFlow update, 65,536 records so every access misses, 115-cycle DRAM, 20,000 cycles | 0 drops | 0 of 10,350 frames dropped, with an export issued at cycle 6,666 (done at 16,095) and a flush (`NoOverloadAllMiss`); 0 drops with a sequential record sweep (`NoOverloadSweep`) | final | `make targets` |
 | The same traffic for 3,000 cycles on a cache whose 8,192 lines are all valid and dirty (filled by an invalidate range), so every miss writes back | 0 drops | 0 of 1,552 frames dropped; at the DRAM port 0.517 reads per cycle, outstanding reads peak 61 and mean 60.0 against 64 trackers, read lifetime 115 to 116 cycles, outstanding writes peak 37; with an export of 64 records and a flush beside it also 0 drops (outstanding reads peak 63) | final | `make test` (`NoOverloadDirtyCache`, `NoOverloadDirtyCacheExport`) |
-| Rule updates at 85 % table load with lookups at full rate | one add or delete every 16 cycles, insertion failures under 1 % of adds | seeds 20261221, 20261222 and 20261223: 34,783, 34,801 and 34,809 rules (85 %), one update per 16.0 cycles, 0 insertion failures of 609, 618 and 622 adds, 0 overload drops, at most 4, 5 and 5 of 8 stash entries in use | final | `make targets` (`RuleUpdateRate`) |
+| Rule updates at 85 % table load with lookups at full rate | one add or delete every 16 cycles, insertion failures under 1 % of adds | seeds 20261221, 20261222 and 20261223: 34,783, 34,801 and 34,809 rules (85 %), one update per 16.0 cycles, 0 insertion failures of 609, 618 and 622 adds, 0 overload drops, at most 5, 6 and 6 of 8 stash entries in use, at the reset `CUCKOO_DEPTH` of 8; every add was placed in a free slot or the stash, so no search was needed | final | `make targets` (`RuleUpdateRate`) |
 | Completion latency under full traffic | 64 cycles from fetch, plus 64 per move of the command's own path and of the older commands it waits for by rule | `CompletionLatencyAllMiss` (the traffic of the first row for 20,000 cycles, 34,816 rules, 85.0 %): 1,251 adds and deletes at one per 16.0 cycles, 657 adds, 0 insertion failures, 0 overload drops, latency at most 57 cycles, mean 31.7, worst margin 7, 0 late, every completion and record equal to the model; with `NFM_RULE_SEED` 20261231 and 20261232 on the same run, 634 and 633 adds, 0 failures, 0 drops, at most 51 and 44 cycles, worst margins 13 and 20, 0 late; the run fails its check of every command on four adds of the table fill before the traffic (67 to 151 cycles, known issue 25), and its 3,000-cycle run in `make test` passes (at most 32 cycles). Under the lookup traffic of `RuleUpdateRate` on seeds 20261221, 20261222 and 20261223: at most 44, 43 and 43 cycles, worst margin 20 cycles, 0 late; `StashChurn` (20,000 cycles) at most 43, 0 late; `StashChurnBounds` (20,000 cycles) at most 49 over the 1,254 rule completions after the fill, 0 late; in these runs the table fill, 32 adds to a doorbell, has 34,812 adds late by up to 606 cycles (known issue 4). Command engine unit test on nine seeds with the marker return modelled: 0 late, worst margin 4 cycles; **missed** by an add that fails after an eight-level search (107 cycles in `ContestedAdds`, 74 and 72 in `InsertFailLatency`, 105 in `CuckooDepthClamp`), by commands fetched 16 in one burst (`BurstFetchLatency`), behind an overload backlog (`BacklogRuleLatency`) and behind two fences under traffic (68 cycles in `RuleRace1`), known issues 3 to 6 | final | `make targets`, `make test` |
 | Rule commands behind a record export | as above | an add and a delete 32 cycles after fetch behind an export over 65,536 records (4,096 entries written) (`RuleCommandsBehindExport`) | final | `make targets` |
-| Command engine update rate at 85 % load (unit test, table model) | one per 16 cycles | one per 11.3 cycles, 0 of 200 adds failed | final | `make test` (`test_update_rate`) |
+| Command engine update rate at 85 % load (unit test, table model) | one per 16 cycles | one per 14.0 cycles, 0 of 200 adds failed | final | `make test` (`test_update_rate`) |
 | Export of 65,536 records without traffic | no slower than before the export reservations (368,136 cycles), and from fetch to completion write within 1.1 n / R + 179 cycles, where R = min(1, 61 / 115, 64 / 80) records per cycle is the rate that trackers, DRAM and host allow (136,085 cycles, test plan section 2) | 360,380 cycles from the doorbell rung after the exact table clear (0.1819 records per cycle), met; **missed** the tracker rate with 360,343 cycles from fetch to completion write (`ExportRateQuiet`, run alone); the range pacing limits the rate (known issue 22) | final | `make targets` |
 | Whole delivery of 64-byte and 69-byte wire frames on both ports | no drop | 0 drops at 20,000 cycles, 10,350 and 9,768 frames, every entry checked | final | `make test` (`WholeDelivery64`, `WholeDelivery69`), `make targets` |
 | Sixteen heavy flows at line rate | no drop | 10,350 frames on 16 records, 0 drops | final | `make targets` (`HeavyFlows`) |
@@ -177,7 +177,7 @@ The requirement figures are listed below.
 | One flow at line rate on both ports after a timeout scan of one record every 16 cycles for 400 cycles | no drop | **missed**: 511 of 1,552 frames dropped for overload, all after the scan had stopped (`HotFlowAfterBriefScan`, known issue 26) | final | `make test` (run alone, without line coverage) |
 | Slow host during exports: host takes one write beat in four, all-miss traffic, timeout burst over 4,096 records and an export-and-reset of 1,024, 20,000 cycles | 0 drops, every export checked | 0 of 10,350 frames dropped, 4,096 timeout exports done by cycle 46,285 with 4,735 retries, the export-and-reset completed with ring full after 407 and its second pass sent all 1,024 (`SlowHostExports`) | final | `make targets` |
 | Host write channel stalled for 1,000 cycles during a timeout burst and a command export, all-miss traffic | 0 drops | 0 of 2,070 frames dropped (`HostWriteStall`) | final | `make test` |
-| Adds and deletes every 16 cycles at 85 % load with the stash full at the start, 20,000 cycles | every completion in its bound, failures under 1 % | `StashChurn`: 34,620 rules (84.5 %), the eight opening adds in the stash, 1,250 updates at one per 16.0 cycles, 527 adds, 0 insertion failures, 0 overload drops, 395 stash placements and 263 keys moved out, latency at most 43 cycles, worst margin 21, 0 late. `StashChurnBounds`: 34,596 rules, all eight stash entries shown held by two completions (the last 197 cycles into the churn), 1,250 updates at one per 16.0 cycles, 515 adds, 0 insertion failures, 388 stash placements and 257 keys moved out, 1,254 rule completions after the fill checked against their bounds, worst margin 21, 0 late; at most 4 entries shown held from 1,000 to 18,000 cycles, 6 after that | final | `make targets` (`StashChurn`, `StashChurnBounds`) |
+| Adds and deletes every 16 cycles at 85 % load with the stash full at the start, 20,000 cycles | every completion in its bound, failures under 1 % | `StashChurn`: 34,558 rules (84.4 %), the eight opening adds in the stash, 1,250 updates at one per 16.0 cycles, 496 adds, 0 insertion failures, 0 overload drops, 366 stash placements and 244 keys moved out, latency at most 43 cycles, worst margin 21, 0 late; 0 to 5 entries known held after the first 2,000 cycles. `StashChurnBounds`: 34,606 rules, all eight stash entries shown held in the first 1,000 cycles of the churn, 1,250 updates at one per 16.0 cycles, 520 adds, 0 insertion failures, 388 stash placements and 247 keys moved out, 1,254 rule completions after the fill checked against their bounds, latency at most 48, worst margin 21, 0 late; at most 6 entries shown held from 1,000 cycles on and at most 5 from 2,000 | final | `make targets` (`StashChurn`, `StashChurnBounds`) |
 
 Coverage, proofs and mutants are listed below.
 
@@ -188,7 +188,7 @@ Coverage, proofs and mutants are listed below.
 | Test plan cover points | every point hit | every point hit, by 87 top-level tests | `make coverage` |
 | Cuckoo path (`nfm_cmd_path`) | proof | bounded, 12 cycles, pass | `make formal` |
 | Re-plan write log (`nfm_cmd_write_log`) | proof | unbounded (k-induction, 20 steps), pass | `make formal` |
-| Rule visibility against an abstract table (`nfm_cmd_visibility`), 2 stash entries, 2 to 4 slots per way, 3- and 4-bit keys | proof | bounded, pass: 10 cycles for the first table writes of any exact command, 18 cycles for every write of a one-move path from a full stash, 12 cycles for a background stash move into a free slot, 24 cycles for every write of a two-move path (cuckoo depth 2, table without stalls; 4 slots per way and 4-bit keys in `make formal-long`, pass in 647 s and 742 s of processor time in two runs) | `make formal`, `make formal-long` |
+| Rule visibility against an abstract table (`nfm_cmd_visibility`), 2 stash entries, 2 to 4 slots per way, 3- and 4-bit keys | proof | bounded, pass: 10 cycles for the first table writes of any exact command, 18 cycles for every write of a one-move path from a full stash, 12 cycles for a background stash move into a free slot, 26 cycles for every write of a two-move path (cuckoo depth 2, table without stalls; 4 slots per way and 4-bit keys in `make formal-long`, passed at 24 cycles on the RTL before the command engine changes of this release, in 647 s and 742 s of processor time in two runs, and not run at 26 cycles) | `make formal`, `make formal-long` |
 | Per-record order into `nfm_exec` (`nfm_rcache_order`), 2 sets x 2 ways x 2 trackers, from any cache contents with dirty lines | proof | bounded, 16 cycles, pass (149 s of processor time on the final RTL, run alone); order and at most one arrival per operation through write-backs; a miss parked behind the write-back of its own record reaches `nfm_exec` in a 14-step trace (`cover_writeback`); an arrival of exactly 26 cycles is reached (`response_cover`); the arrival task (`response`, 70 cycles against the bound of 1,980 cycles at this size, 74 cycles deep, an operation offered in every cycle) is **undecided**: no failure in steps 0 to 72, stopped after 47 minutes on step 73 (known issue 11) | `make formal`, `make formal-long` |
 | Mutants | 60 drawn, each caught or proved equivalent, at most two waived | 59 caught, 1 proved equivalent (row 30), on the final RTL. Rows 17, 18, 26, 44 to 49, 51, 53 and 55 were moved to the lines that this release's changes of the record cache and `nfm_out` gave their text, and each is caught there. Rows 22, 26, 34, 44 and 48 name the test case that catches them, so each runs that case alone. With the record cache arrival change, rows 27 to 30, 42, 43 and 45 to 50 moved with their text, rows 47 to 49 into `nfm_rcache_tag_view.sv`; the 16 rows of `nfm_rcache` and `nfm_exec` were run again on its final RTL (15 caught, row 30 proved equivalent again with 14,598 equivalence cells), and the rows of the other units were not run again | `make mutants` |
 
@@ -437,22 +437,32 @@ reason, and a listed test that passes as an XPASS.
    reached.
 3. An exact add that finds no slot, path or stash entry searches eight
    levels, one set read after another, and completes with insertion failed
-   72 to 107 cycles after its fetch (`InsertFailLatency` and
-   `ExactInsertFail` 72 and 74, `CuckooDepthClamp` 105, `ContestedAdds`
-   107), where a failure counts no move and its bound is 64 cycles. Re-plans now
-   follow only writes made to a set after its own read, which took the
-   contested add from 202 to 108 cycles. Meeting the bound needs the bound
-   to count search levels or a lower search depth, which the requirements
-   leave open. Re-plans are fewer but their number has no limit.
-4. Sixteen commands fetched in one burst without traffic wait for command
-   slots, and the last eight complete 65 to 84 cycles after their fetch
-   (`BurstFetchLatency`). The fetch takes up to 16 commands while the engine
-   holds four. The same wait makes the set-up adds of 14 other top-level
-   tests late, which write 16 or 32 adds to one doorbell: up to 184 cycles
-   after their fetch, for 1,548 of 1,552 adds in `NoOverloadAllMiss` and
-   1,996 fill adds in `RuleUpdateRate`, `StashChurn` and
-   `StashChurnBounds`. In `FrameChecksAndCommandErrors` twenty commands
-   rung in one after another leave an exact add 74 cycles after its fetch.
+   73 and 69 cycles after its fetch (`InsertFailLatency`) and 100 in
+   `ContestedAdds`, where a failure counts no move and its bound is 64
+   cycles. Walk reads now leave in the cycle of their result. A largest
+   depth of 3 met the bound without traffic (56 and 57 cycles) but not under
+   line-rate traffic (64 to 66 cycles in a probe run), and a table model of
+   the specification then failed about 4 % of adds at 85 % load over a long
+   churn, so the largest depth stays at 8 (reset value 8). Meeting the bound
+   needs the bound to count search levels or search reads to get lookup
+   slots ahead of packets, which the requirements and the architecture rule
+   out. Re-plans have no bound. A priority flag that bounded them at four
+   held younger commands behind a re-planning add for its whole search
+   (a delete up to 135 cycles after fetch in `StashChurnBounds`), so it was
+   taken out, and the command engine unit test `test_replan_bound`, which
+   checks the bound, fails (listed: three to seven re-plans, up to 343
+   cycles against 192).
+4. The fetch requests no more commands than there are free command slots
+   (section 7.1 of the specification), so sixteen commands in one doorbell
+   complete at most 34 cycles after their fetch (`BurstFetchLatency`). With
+   four slots, at most four commands are in flight from the read request to
+   their completion, so the update rate of one command per 16 cycles holds
+   only while the host answers command reads within about 17 to 31 cycles
+   (an estimate of the design review, not measured). The specification does
+   not state a host read latency. Commands fetched in one burst behind a
+   fence still wait for its marker trip (68 cycles against 64 behind two
+   fences in `RuleRace1` with the shared latency check of the testbench, on
+   the previous release's RTL).
 5. A table write waits for the rule mark of its fetch, which waits behind
    every descriptor queued at the fetch, and then for a slot at the lookup
    arbiter. Behind 13 to 41 queued descriptors a wildcard add and an exact
@@ -485,9 +495,12 @@ reason, and a listed test that passes as an XPASS.
    of an older command or fence, which is looser than section 7.7.
 7. Stash moves can be dropped and restarted by waiting commands without a
    limit on how often. Under one add or delete every 16 cycles at 85 % load
-   the stash now drains (unit test `test_stash_drain`: least 0 entries, mean
-   2.53), and in the 20,000-cycle `StashChurn` run 0 to 4 entries are
-   known held after the first 2,000 cycles.
+   the stash drains (unit test `test_stash_drain`: least 0 entries, mean
+   2.60), and in the 20,000-cycle `StashChurn` run 0 to 5 entries are known
+   held after the first 2,000 cycles. A stash move gives its read tag back
+   at every walk step, so that a command's four walks find their tags, and
+   a move takes a command slot only while more slots are free than commands
+   have been requested.
 8. Sixteen flows on one cache set at line rate lose frames for overload
    (`FullSetFlows`, 6,658 of 10,350 frames), because misses on the set wait
    for its ways. Records stay correct.
@@ -560,9 +573,7 @@ reason, and a listed test that passes as an XPASS.
     12:9 in `nfm_rcache_tag_view`, and the top bit of `m_dram_bid` and
     `m_dram_rid` in `nfm_rcache_dram`), and the fields of the data stage
     item other than its way in `nfm_rcache_tag_view`.
-17. The command engine counts the exact table clear (10,240 cycles) itself
-    before its first fetch, instead of taking a done signal from
-    `nfm_exact`.
+17. PLACEHOLDER17
 18. CI meets its 60-minute aim on two cores by about 14 minutes (45.9
     minutes with other jobs on the other cores), so the margin for added
     tests is small. The whole run was not timed on eight cores in this
@@ -654,17 +665,22 @@ reason, and a listed test that passes as an XPASS.
     `dv/unit/bench_signals.py`, which uses internals of cocotb 2.1.0 (the
     version that `dv/requirements.txt` pins), so another cocotb version
     would stop it with an error.
-25. A shortened copy of `StashChurnBounds` at full table load
-    (`NFM_TABLE_RULES=34816 NFM_TARGET_CYCLES=2000`, default seed), which is
-    not one of the product's runs, completed two exact adds late in two runs:
-    an add placed in the stash with no move 75 cycles after its fetch (bound
-    64) and an add with one move after 159 cycles (bound 128). The cause was
-    not found. It may be the search of known issue 3, or background stash
-    moves that the bound does not count. The table fill of the long run of
-    `CompletionLatencyAllMiss` shows the same without traffic and with at
-    most four commands open: at about 84 % load four adds placed in stash
-    entries 0 and 1 with no move complete 67 to 151 cycles after their
-    fetch (bound 64), the same in two runs.
+25. `StashChurnBounds` passes its 20,000-cycle run (1,254 rule completions
+    after the fill, worst margin 21 cycles, 0 late). An add that reads the
+    stash full and searches still waits for its whole search when a stash
+    entry comes free meanwhile, and is then placed in that entry. With the
+    re-plan priority flag in and the largest depth at 8, adds at the start
+    of the churn and commands held behind them completed 104 to 257 cycles
+    after their fetch, and two adds reported insertion failed where the
+    testbench model expected a place. Stopping an add's search as soon as a
+    stash entry is cleared was tried without the flag, and the run again
+    reported an add failed that the model expected to be placed, with three
+    adds late (104 to 144 cycles), so it was taken out. The cause of those
+    failures was not found. A shortened copy of the run
+    (`NFM_TABLE_RULES=34816 NFM_TARGET_CYCLES=2000`), which is not one of
+    the product's runs, completed a stash placement after 75 cycles and a
+    one-move add after 159 on the previous release's RTL, and was not run
+    again.
 26. One flow at line rate on both ports, every frame an update of one cached
     record, loses a third or more of its frames for overload once anything
     else has used the record path for a while: 511 of 1,552 frames after a
