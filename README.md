@@ -573,7 +573,15 @@ reason, and a listed test that passes as an XPASS.
     12:9 in `nfm_rcache_tag_view`, and the top bit of `m_dram_bid` and
     `m_dram_rid` in `nfm_rcache_dram`), and the fields of the data stage
     item other than its way in `nfm_rcache_tag_view`.
-17. PLACEHOLDER17
+17. No run measures the insertion failure rate of a long churn at 85 %
+    load. In `RuleUpdateRate`, `StashChurn` and `CompletionLatencyAllMiss`
+    every add is placed in a free slot or the stash, so the cuckoo search is
+    not exercised by the rate runs. A table model of the specification built
+    for the design review (4 ways of 10,240 slots, an 8-entry stash, the
+    walks as specified) fails 0.38 % of adds at depth 8 over 50,000 churn
+    adds, and about 4 % at depth 3, which is why the largest depth stayed
+    at 8. The same model shows that the way index (h x 5) >> 3 maps some
+    slots from twice as many hash values as others.
 18. CI meets its 60-minute aim on two cores by about 14 minutes (45.9
     minutes with other jobs on the other cores), so the margin for added
     tests is small. The whole run was not timed on eight cores in this
