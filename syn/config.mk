@@ -77,8 +77,8 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Floorplan and placement
 # -----------------------------------------------------------------------------
 
-# nfm_exec (24,217 cells) global-routed at these settings with no overflow
-# and 17 % of the routing resource in use, so they were left as they are.
+# nfm_exec (26,027 cells) routes at these settings to no violation in six
+# detailed routing iterations.
 export CORE_UTILIZATION  ?= 40
 export CORE_ASPECT_RATIO  = 1
 export CORE_MARGIN        = 2

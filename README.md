@@ -258,13 +258,31 @@ config (`syn/config.mk`) and one SDC (`syn/constraint.sdc`). `nfm_top` cannot be
 laid out as one block on this machine: at the reduced size it synthesized to
 917,952 cells in an earlier release, far above the 40,000 cells of the
 requirement, because the 512-bit datapaths of `nfm_rx`, `nfm_parse`, `nfm_pbuf`
-and `nfm_out` do not shrink. The unit layouts are listed below.
+and `nfm_out` do not shrink. A run is judged at the end of detailed routing,
+from the reports that `make pnr` prints. Cells are the standard cells of the
+final layout without tap and fill cells, and utilization is their area with
+the macros over the core area. The unit layouts are listed below.
 
-| Unit | RTL | Cells | Utilization | Nets routed / unrouted | Router DRC | WC setup / hold (ps) | BC setup / hold (ps) |
-|---|---|---|---|---|---|---|---|
-| nfm_export | an earlier release | 1,168 | 43.4 % | 1,393 / 0 | 0 | +465.1 / +26.3 | +826.3 / +26.7 |
-| nfm_exec | previous release, `CORE_UTILIZATION` 30 and `PLACE_DENSITY` 0.45 | 27,957 | 32.7 % after global routing | not finished: the first detailed routing pass left 6,868 violations, and the run was stopped | | after global routing +56.1 / +20.3 | |
-| nfm_rx (no size parameters, so at full size), 96 `fakeregfile_32x46` macros | final, default settings (`CORE_UTILIZATION` 40, `PLACE_DENSITY` 0.55) | 53,088 | 43 % after clock tree synthesis | not finished: global routing left overflow on about 10,100 congested routing cells and was still in its extra iterations (15 of 30) after 1 hour 45 minutes, when the run was stopped | | after clock tree synthesis +42.5 / 0 hold violations (WC) | |
+| Unit | RTL | Size | Cells | Macros | Utilization | Nets routed / unrouted | Router DRC | WC setup / hold (ps) | BC setup / hold (ps) |
+|---|---|---|---|---|---|---|---|---|---|
+| nfm_export | an earlier release | no size parameters | 1,168 | 0 | 43.4 % | 1,393 / 0 | 0 | +465.1 / +26.3 | +826.3 / +26.7 |
+| nfm_exec | the previous release | no size parameters | 26,027 | 0 | 42.8 % | 27,027 / 0 | 0 | +182.2 / +18.6 | +351.1 / +22.5 |
+| nfm_rx | final | no size parameters, so at full size | 53,088 after synthesis | 96 `fakeregfile_32x46` | 43 % after clock tree synthesis | not finished: global routing left overflow on about 10,100 congested routing cells and was still in its extra iterations (15 of 30) after 1 hour 45 minutes, when the run was stopped | | after clock tree synthesis +42.5 / 0 hold violations | |
+
+Every run above used the default floorplan settings of the config
+(`CORE_UTILIZATION` 40, `PLACE_DENSITY` 0.55). The `nfm_exec` layout meets
+the sign-off of `make pnr`. Its detailed routing took six iterations, with
+7,223, 1,062, 640, 33, 1 and 0 violations, and the antenna check, the slew,
+capacitance and fanout checks and the setup and hold counts of the final
+report are all 0. The worst WC path runs from the E1 near-record flags into
+the E2 flags register, and the clock skew is 33.8 ps. The router peaked at
+9.5 GB. Its detailed routing was killed by the kernel's out-of-memory handler
+at the second iteration, when netlist compiles of other jobs filled the
+machine, and was started again from the global routing result. The completed
+flow took about 52 minutes of wall time, 40 of them in detailed routing,
+besides the 44 minutes of the killed attempt. The `nfm_exec` RTL of this
+release changes after this run, so the row holds for the previous release
+only.
 
 The gate-level checks (`make gates UNIT=...`) run on `make synth` netlists at
 the size of each unit's own tests, in Icarus with the ASAP7 cell models and the
@@ -369,19 +387,20 @@ reason, and a listed test that passes as an XPASS.
    more than the RTL change, and only a timed block run of the final RTL
    would settle the block figure. The command engine and `nfm_out` paths
    were not changed. The full-size `nfm_cmd` has no unit figure of its own.
-2. Layout covers `nfm_export` only, on the RTL of an earlier release. The
-   `nfm_exec` layout stopped after its first detailed routing pass with
-   6,868 violations in two attempts (utilization 40 % and 30 %). No unit
-   with RAM macros has been routed in two attempts: the `nfm_out` run of an
-   earlier release stopped in floorplanning, and the `nfm_rx` run of this
-   release (53,088 cells, 96 macros) passed floorplanning with its macros,
-   placement and clock tree synthesis (WC setup slack +42.5 ps and no hold
-   violation after clock tree synthesis) but was still removing congestion
-   overflow in global routing after 1 hour 45 minutes (about 10,100
-   congested routing cells in the congestion report), when the run was
-   stopped. The congestion report names the read data of the receive
-   window RAMs and the descriptor output among its sources. So `make pnr` sign-off, and with it a release, is not
-   reached.
+2. Layout covers `nfm_export`, on the RTL of an earlier release, and
+   `nfm_exec`, on the RTL of the previous release. Both meet the sign-off of
+   `make pnr`. No unit with RAM macros has been routed: the `nfm_out` run of
+   an earlier release stopped in floorplanning, and the `nfm_rx` run (53,088
+   cells, 96 macros) at the default settings passed floorplanning with its
+   macros, placement and clock tree synthesis (WC setup slack +42.5 ps and no
+   hold violation after clock tree synthesis) but was still removing
+   congestion overflow in global routing after 1 hour 45 minutes (about
+   10,100 congested routing cells), when the run was stopped. The congestion
+   report names the read data of the receive window RAMs and the descriptor
+   output among its sources. `nfm_csr`, `nfm_parse`, `nfm_pbuf`, `nfm_rcache`,
+   `nfm_out`, `nfm_exact` with `nfm_wild` and `nfm_cmd` have no finished
+   layout, and the `nfm_exec` changes of this release have not been laid out.
+   So `make pnr` sign-off, and with it a release, is not reached.
 3. An exact add that finds no slot, path or stash entry searches eight
    levels, one set read after another, and completes with insertion failed
    73 to 108 cycles after its fetch (`InsertFailLatency`, `ContestedAdds`),
