@@ -269,20 +269,19 @@ the macros over the core area. The unit layouts are listed below.
 | nfm_exec | the previous release | no size parameters | 26,027 | 0 | 42.8 % | 27,027 / 0 | 0 | +182.2 / +18.6 | +351.1 / +22.5 |
 | nfm_rx | final | no size parameters, so at full size | 53,088 after synthesis | 96 `fakeregfile_32x46` | 43 % after clock tree synthesis | not finished: global routing left overflow on about 10,100 congested routing cells and was still in its extra iterations (15 of 30) after 1 hour 45 minutes, when the run was stopped | | after clock tree synthesis +42.5 / 0 hold violations | |
 
-Every run above used the default floorplan settings of the config
-(`CORE_UTILIZATION` 40, `PLACE_DENSITY` 0.55). The `nfm_exec` layout meets
+The `nfm_exec` and `nfm_rx` runs used the default floorplan settings of the
+config (`CORE_UTILIZATION` 40, `PLACE_DENSITY` 0.55). The `nfm_exec` layout meets
 the sign-off of `make pnr`. Its detailed routing took six iterations, with
 7,223, 1,062, 640, 33, 1 and 0 violations, and the antenna check, the slew,
 capacitance and fanout checks and the setup and hold counts of the final
 report are all 0. The worst WC path runs from the E1 near-record flags into
-the E2 flags register, and the clock skew is 33.8 ps. The router peaked at
-9.5 GB. Its detailed routing was killed by the kernel's out-of-memory handler
+the E2 flags register, and the setup clock skew is 33.8 ps. The router
+peaked at 9.1 GiB. Its detailed routing was killed by the kernel's out-of-memory handler
 at the second iteration, when netlist compiles of other jobs filled the
 machine, and was started again from the global routing result. The completed
 flow took about 52 minutes of wall time, 40 of them in detailed routing,
-besides the 44 minutes of the killed attempt. The `nfm_exec` RTL of this
-release changes after this run, so the row holds for the previous release
-only.
+besides the 44 minutes of the killed attempt. Changes to `nfm_exec` made
+after the previous release are not in this layout.
 
 The gate-level checks (`make gates UNIT=...`) run on `make synth` netlists at
 the size of each unit's own tests, in Icarus with the ASAP7 cell models and the
