@@ -267,10 +267,11 @@ the macros over the core area. The unit layouts are listed below.
 |---|---|---|---|---|---|---|---|---|---|
 | nfm_export | an earlier release | no size parameters | 1,168 | 0 | 43.4 % | 1,393 / 0 | 0 | +465.1 / +26.3 | +826.3 / +26.7 |
 | nfm_exec | the previous release | no size parameters | 26,027 | 0 | 42.8 % | 27,027 / 0 | 0 | +182.2 / +18.6 | +351.1 / +22.5 |
+| nfm_csr | the previous release | no size parameters | 40,847 after synthesis | 0 | 45 % after global routing | not finished: global routing left no overflow (18.3 % of the routing resource in use), detailed routing left 11,409 violations after its first pass and 1,103 after its second, and the run was stopped for time in the third (747 at 60 %) | | after global routing +426.1 / no hold violation | |
 | nfm_rx | final | no size parameters, so at full size | 53,088 after synthesis | 96 `fakeregfile_32x46` | 43 % after clock tree synthesis | not finished: global routing left overflow on about 10,100 congested routing cells and was still in its extra iterations (15 of 30) after 1 hour 45 minutes, when the run was stopped | | after clock tree synthesis +42.5 / 0 hold violations | |
 
-The `nfm_exec` and `nfm_rx` runs used the default floorplan settings of the
-config (`CORE_UTILIZATION` 40, `PLACE_DENSITY` 0.55). The `nfm_exec` layout meets
+The `nfm_exec`, `nfm_csr` and `nfm_rx` runs used the default floorplan
+settings of the config (`CORE_UTILIZATION` 40, `PLACE_DENSITY` 0.55). The `nfm_exec` layout meets
 the sign-off of `make pnr`. Its detailed routing took six iterations, with
 7,223, 1,062, 640, 33, 1 and 0 violations, and the antenna check, the slew,
 capacitance and fanout checks and the setup and hold counts of the final
@@ -281,7 +282,9 @@ at the second iteration, when netlist compiles of other jobs filled the
 machine, and was started again from the global routing result. The completed
 flow took about 52 minutes of wall time, 40 of them in detailed routing,
 besides the 44 minutes of the killed attempt. Changes to `nfm_exec` made
-after the previous release are not in this layout.
+after the previous release are not in this layout. The `nfm_csr` router
+peaked at 15.2 GB in its second iteration, and the run had taken 55 minutes
+when it was stopped.
 
 The gate-level checks (`make gates UNIT=...`) run on `make synth` netlists at
 the size of each unit's own tests, in Icarus with the ASAP7 cell models and the
@@ -396,9 +399,12 @@ reason, and a listed test that passes as an XPASS.
    congestion overflow in global routing after 1 hour 45 minutes (about
    10,100 congested routing cells), when the run was stopped. The congestion
    report names the read data of the receive window RAMs and the descriptor
-   output among its sources. `nfm_csr`, `nfm_parse`, `nfm_pbuf`, `nfm_rcache`,
-   `nfm_out`, `nfm_exact` with `nfm_wild` and `nfm_cmd` have no finished
-   layout, and the `nfm_exec` changes of this release have not been laid out.
+   output among its sources. The `nfm_csr` run (40,847 cells) passed global
+   routing with no overflow and was stopped for time in its third detailed
+   routing iteration, with 1,103 violations left after the second.
+   `nfm_parse`, `nfm_pbuf`, `nfm_rcache`, `nfm_out`, `nfm_exact` with
+   `nfm_wild` and `nfm_cmd` have not been laid out, and the `nfm_exec`
+   changes of this release have not been laid out.
    So `make pnr` sign-off, and with it a release, is not reached.
 3. An exact add that finds no slot, path or stash entry searches eight
    levels, one set read after another, and completes with insertion failed
