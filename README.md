@@ -403,7 +403,7 @@ reason, and a listed test that passes as an XPASS.
    routing with no overflow and was stopped for time in its third detailed
    routing iteration, with 1,103 violations left after the second.
    `nfm_parse`, `nfm_pbuf`, `nfm_rcache`, `nfm_out`, `nfm_exact` with
-   `nfm_wild` and `nfm_cmd` have not been laid out, and the `nfm_exec`
+   `nfm_wild` and `nfm_cmd` have no finished layout, and the `nfm_exec`
    changes of this release have not been laid out.
    So `make pnr` sign-off, and with it a release, is not reached.
 3. An exact add that finds no slot, path or stash entry searches eight
