@@ -173,8 +173,8 @@ The requirement figures are listed below.
 | Sixteen heavy flows at line rate | no drop | 10,350 frames on 16 records, 0 drops | final | `make targets` (`HeavyFlows`) |
 | Sixteen flows on one cache set at a tenth of line rate among all-miss traffic | no drop of other flows | 0 of 10,350 frames dropped, 0 records differing (`HotSetMixed`) | final | `make targets` |
 | Sixteen flows on one cache set at line rate | no drop | **missed**: 6,658 of 10,350 frames dropped for overload, records correct (`FullSetFlows`, known issue 8) | final | `make targets` |
-| One flow at line rate on both ports on a record that misses at the start, beside a timeout scan (a check every 4 cycles), twelve exports or exports-and-reset every 1,000 cycles and an export-and-reset of 1,025 records at 10,000 cycles on its cache set, 20,000 cycles | every export and completion equal to the model and within its watchdog deadline | 241 record commands, 1,265 export entries and 20 timeout exports, all equal to the model and in time; the 120 single-record commands ahead of the range completed at most 11,980 cycles after fetch, paced at one record per 256 cycles while the flow backs up; the range 18,569 cycles after submission; timeout exports 236 to 426 cycles after the scan moved; 4,149 of 10,350 frames dropped for overload (reported, known issue 26), the hot record equal to the rest (`HotRecordSetContention`) | final | `make test` (run alone, without line coverage) |
-| One flow at line rate on both ports after a timeout scan of one record every 16 cycles for 400 cycles | no drop | **missed**: 511 of 1,552 frames dropped for overload, all after the scan had stopped (`HotFlowAfterBriefScan`, known issue 26) | final | `make test` (run alone, without line coverage) |
+| One flow at line rate on both ports on a record that misses at the start, beside a timeout scan (a check every 4 cycles), twelve exports or exports-and-reset every 1,000 cycles and an export-and-reset of 1,025 records at 10,000 cycles on its cache set, 20,000 cycles | every export and completion equal to the model and within its watchdog deadline | 241 record commands, 1,265 export entries and 20 timeout exports, all equal to the model and in time; the 120 single-record commands ahead of the range completed at most 2,351 cycles after fetch, paced at one record per 256 cycles while the flow backs up; single records at most 15,228 cycles and the range 14,699 cycles from submission to the completion read; timeout exports 236 to 408 cycles after the commit that moved the scan; 4,115 of 10,350 frames dropped for overload (reported, known issue 26), the hot record equal to the rest (`HotRecordSetContention`) | final | `make test` |
+| One flow at line rate on both ports after a timeout scan of one record every 16 cycles for 400 cycles | no drop | 0 of 1,552 frames dropped (`HotFlowAfterBriefScan`) | final | `make test` |
 | Slow host during exports: host takes one write beat in four, all-miss traffic, timeout burst over 4,096 records and an export-and-reset of 1,024, 20,000 cycles | 0 drops, every export checked | 0 of 10,350 frames dropped, 4,096 timeout exports done by cycle 46,285 with 4,735 retries, the export-and-reset completed with ring full after 407 and its second pass sent all 1,024 (`SlowHostExports`) | final | `make targets` |
 | Host write channel stalled for 1,000 cycles during a timeout burst and a command export, all-miss traffic | 0 drops | 0 of 2,070 frames dropped (`HostWriteStall`) | final | `make test` |
 | Adds and deletes every 16 cycles at 85 % load with the stash full at the start, 20,000 cycles | every completion in its bound, failures under 1 % | `StashChurn`: 34,558 rules (84.4 %), the eight opening adds in the stash, 1,250 updates at one per 16.0 cycles, 496 adds, 0 insertion failures, 0 overload drops, 366 stash placements and 244 keys moved out, latency at most 43 cycles, worst margin 21, 0 late; 0 to 5 entries known held after the first 2,000 cycles. `StashChurnBounds`: 34,606 rules, all eight stash entries shown held in the first 1,000 cycles of the churn, 1,250 updates at one per 16.0 cycles, 520 adds, 0 insertion failures, 388 stash placements and 247 keys moved out, 1,254 rule completions after the fill checked against their bounds, latency at most 48, worst margin 21, 0 late; at most 6 entries shown held from 1,000 cycles on and at most 5 from 2,000 | final | `make targets` (`StashChurn`, `StashChurnBounds`) |
@@ -424,24 +424,27 @@ others. An accepted failure is reported in the CI output as an xfail with its
 reason, and a listed test that passes as an XPASS.
 
 1. Timing closure is incomplete at full size. The timed `make synth` of
-   `nfm_top` comes from the RTL of the previous release, and misses setup at
-   WC by 309.4 ps in the record cache (41 endpoints, the DRAM read address
-   formed from the read FIFO head, a 64:1 select over the tracker records and
-   the base address add), 233.7 ps in the command engine (one endpoint, the
-   commit pointer selecting the committing slot's search sets into the write
-   log check and the table hit register) and 145.9 ps in `nfm_out` (82
-   endpoints, entry queue prefetch into the pending register). This
-   release adds the record cache addresses a cycle ahead, which takes the
-   adder off that path. A full-size unit run of the final `nfm_rcache`
-   passes its DRAM address registers (+48.9 ps in `u_dram`) but misses setup
-   at WC by 165.5 ps elsewhere, with 883 failing endpoints: the E1
-   near-record flags into the E2 data register of `nfm_exec` (-165.5 ps,
-   220 endpoints), and paths from the tag RAM read data into the tracker tag
-   counts (-63.6 ps) and the tag stage park record (-57.6 ps). These paths
-   passed in the block run of the previous RTL, so the two runs differ by
-   more than the RTL change, and only a timed block run of the final RTL
-   would settle the block figure. The command engine and `nfm_out` paths
-   were not changed. The full-size `nfm_cmd` has no unit figure of its own.
+   `nfm_top` comes from the RTL of an earlier release, and missed setup at
+   WC by 309.4 ps in the record cache (the DRAM read address, since added a
+   cycle ahead), 233.7 ps in the command engine (the commit pointer into the
+   table hit register) and 145.9 ps in `nfm_out` (the entry queue prefetch
+   into the pending register). No block run of the final RTL was made. Unit
+   runs of this release at full size: `nfm_out` passes at +146.8 ps with the
+   entry queue pop formed from flops, and `nfm_exec` at +207.2 ps with its
+   E1 source chosen by a one-hot select formed in E0 (both on the RTL before
+   the unused claim-ready port was removed from `nfm_exec`). The final
+   `nfm_cmd`, synthesized with its commit, engine and search modules kept
+   for ABC, misses setup at WC by 500.9 ps at 1,216 endpoints, all in the
+   engine: the walk reads that now leave in the cycle of their result put a
+   walk's length compare into the read selection and back into the need
+   register of another walk (`u_search`), and the commit pointer path into
+   the table hit register is no longer the worst. An earlier state of the
+   same change, at a search depth of 3, missed by 165.2 ps on the same kind
+   of path. The record cache paths of the last full-size `nfm_rcache` run
+   (-165.5 ps in `nfm_exec`, -63.6 ps and -57.6 ps from the tag RAM read
+   data into the tracker tag counts and the park record) were not run again
+   on the final record cache, whose tag stage and replay changed in this
+   release.
 2. Layout covers `nfm_export`, on the RTL of an earlier release, and
    `nfm_exec`, on the RTL of the previous release. Both meet the sign-off of
    `make pnr`. No unit with RAM macros has been routed: the `nfm_out` run of
@@ -665,21 +668,14 @@ reason, and a listed test that passes as an XPASS.
     completes only after the host writes resume. Removing that hold needs
     the lookup stream to pass a held delivery in `nfm_exact`, which was not
     done.
-22. Without packet traffic a record range (export, export-and-reset or
-    invalidate) runs at about 5.5 cycles per record, because the range pacing
-    of the command engine takes every 32-cycle wait at the record arbiter for
-    packet updates backing up. The arbiter holds command operations while
-    fewer than four trackers are free, so with DRAM answering after 115
-    cycles a range's own misses start the pace once in 64 operations and
-    leave the range quiet for 256 cycles. Trackers and DRAM would allow
-    about three times the rate. Starting the pace only when a packet update
-    was taken ahead of the waiting operation needs a new output of the
-    arbiter, and was not done. This was found by tracing `ExportRateQuiet`.
-    The same run had been measured from a doorbell rung before the exact
-    table clear, which every command fetch waits for, so its earlier figure
-    of 369,955 cycles held 9,589 cycles of that wait. From a doorbell after
-    the clear it takes 360,380 cycles, within the 368,136 cycles of the run
-    before the export reservations.
+22. Without packet traffic a record range runs at the rate that the miss
+    trackers allow: 65,536 exports in 129,187 cycles from the doorbell
+    (0.5073 records per cycle, `ExportRateQuiet`), because the range pacing
+    now starts only after a 32-cycle wait at the record arbiter during which
+    a packet update was offered beside the waiting operation. The check of
+    `ExportRateQuiet` allows 1.1 n / R + 179 cycles, where the factor 1.1 is
+    the test's allowance for tracker hold time beyond the DRAM round trip,
+    a figure the specification does not give.
 23. The record cache checker asserts the arrival bound of the
     microarchitecture (2,301,172 cycles at full size for its DRAM answer
     limit of 255 cycles) from the arbiter to `nfm_exec`, in every simulation
@@ -713,23 +709,20 @@ reason, and a listed test that passes as an XPASS.
     the product's runs, completed a stash placement after 75 cycles and a
     one-move add after 159 on the previous release's RTL, and was not run
     again.
-26. One flow at line rate on both ports, every frame an update of one cached
-    record, loses a third or more of its frames for overload once anything
-    else has used the record path for a while: 511 of 1,552 frames after a
-    timeout scan of one record every 16 cycles for the first 400 cycles
-    (`HotFlowAfterBriefScan`, listed in `dv/known_failures.txt`), and 4,149
-    of 10,350 beside a timeout scan and record commands on its cache set
-    (`HotRecordSetContention`, which reports the drops). The drops begin
-    after the scan has stopped and go on at 105 to 114 frames in every 500
-    cycles until the traffic ends. In `HotFlowAfterBriefScan` the record
-    path is offered under 0.6 operations per cycle, and the same flow alone
-    drops nothing, so updates of one record that have backed up seem to run
-    at about 0.30 per cycle (one in 3.4 cycles), little more than half of the
-    0.52 that the flow offers. The cause was not found from the ports. While
-    the flow backs up, record ranges are paced at one record per 256 cycles
-    (known issue 9), so known issue 9's statement that packet updates are not
-    affected does not hold for this traffic.
-
+26. One flow at line rate on both ports, every frame an update of one
+    record, loses frames for overload while timeout checks or record
+    commands on its cache set keep the record path busy: 4,115 of 10,350
+    frames beside a timeout check every 4 cycles and record commands on its
+    set (`HotRecordSetContention`, which reports the drops), about 111 in
+    every 500 cycles from the third 500 on. Updates of the record that have
+    backed up run at about 0.3 per cycle against the 0.52 that the flow
+    offers, and while the flow backs up, record ranges are paced at one
+    record per 256 cycles (known issue 9), so known issue 9's statement that
+    packet updates are not affected does not hold for this traffic. The
+    cause was not found. A short disturbance no longer leaves the flow
+    backed up: after a scan of one record every 16 cycles for 400 cycles the
+    flow drops nothing (`HotFlowAfterBriefScan`, 1,552 frames), where the
+    previous release dropped 511.
 ## Tools and packages
 
 All packages named by the requirements are served: cocotb 2.1.0, pyuvm 5.0.0,
