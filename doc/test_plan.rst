@@ -1039,15 +1039,26 @@ listed below.
 5 Results
 =========
 
-``nfm_top`` is built with all its units and every bound checker. The tests of
-section 2 pass in ``make test`` except ``ContestedAdds``,
-``InsertFailLatency`` and ``BacklogRuleLatency``, which fail on the design
-and are listed in ``dv/known_failures.txt`` with their reasons. The command
-engine's ``test_replan_bound`` fails its check that an add completes after
-at most a bounded number of re-plans, and is listed there as well. The
-20,000-cycle runs pass in ``make targets`` except
-``FullSetFlows``, whose drops are reported, not asserted. The checkers ignore
-their evaluation at time zero, which sees the random initial state before any
+``nfm_top`` is built with all its units and every bound checker, and the
+shared latency check holds every rule command of every top-level test to its
+bound of section 7.7 of the specification. The tests of section 2 pass in
+``make test`` except those listed in ``dv/known_failures.txt``. Ten of them
+fail their completion latency checks alone and are listed with the latency
+scope: ``InsertFailLatency``, ``ExactInsertFail``, ``CuckooDepthClamp`` and
+``ContestedAdds`` have adds that fail after an eight-level search,
+``BacklogRuleLatency``, ``BacklogRuleWrites`` and ``WritesBehindBacklog`` have
+adds fetched behind descriptors queued by bursts above line rate, the
+completions of ``CompletionAheadOfBursts`` and ``CompletionRingFull`` wait
+while the host write channels are held and while the completion ring is
+disabled, and in ``RuleRace1`` an exact add completes 68 cycles after its fetch
+behind two fences under traffic. The command engine's ``test_replan_bound``
+fails its check that an add completes after at most a bounded number of
+re-plans. In ``make targets`` the long runs of ``RuleUpdateRate``,
+``StashChurn`` and ``StashChurnBounds`` fail their latency checks alone, each
+on one add of the table fill before the traffic, and
+``CompletionLatencyAllMiss`` has 5 of its 1,251 updates late. ``FullSetFlows``
+reports its drops and does not assert them. The checkers ignore their
+evaluation at time zero, which sees the random initial state before any
 reset. The figures of ``make targets`` measured on the final RTL of this
 release are listed below.
 
@@ -1110,44 +1121,31 @@ release are listed below.
        169,251 cycles after the doorbell.
      - 64 cycles.
    * - ``ExportRateQuiet``, 65,536 records
-     - 360,380 cycles from the doorbell (0.1819 records per cycle), 360,343
-       from the fetch to the completion write. Fails the tracker rate.
+     - 129,187 cycles from the doorbell (0.5073 records per cycle), 129,129
+       from the fetch to the completion write.
      - 368,136 cycles from the doorbell, and 136,085 cycles from the fetch at
        the rate that the trackers allow.
    * - ``CompletionLatencyAllMiss``, 20,000 cycles
      - 34,816 rules (85.0 %), 10,350 frames on 10,350 records, every one a
        miss, no overload drop. 1,251 updates at one per 16.0 cycles, 657
-       adds, no insertion failure, every add placed without a move. Update
-       latency from fetch at most 57 cycles, mean 31.7, worst margin 7, none
-       late. Every record and completion equal to the model. Of the 34,816
-       fill adds before the traffic, four placed in the stash complete 67
-       to 151 cycles after their fetch, so the run fails its latency check.
+       adds (631 with no move, 22 with one, 3 with two, 1 with three), no
+       insertion failure. Update latency from fetch at most 127 cycles, mean
+       32.9, worst margin -48, 5 late. Every record and completion equal to
+       the model. One add of the table fill before the traffic is late too.
      - Under 1 % failures, 64 cycles plus 64 per move, no overload drop.
 
 
-``HotRecordSetContention`` and ``HotFlowAfterBriefScan`` were run on the
-shared build without line coverage, at 15 and 6 processor seconds, and have not
-yet run in ``make test``. In ``HotRecordSetContention`` every export, timeout
-export and completion equalled the model and arrived within its watchdog
-deadline. 4,149 of the 10,350 frames were dropped for overload, 100 to 115 in
-every 500 cycles from the second 500 on, and the hot record held exactly the
-other 6,201. It missed at the start, 28 cycles into the traffic, and not again
-during the traffic. The 241 record commands wrote 1,265 export entries. The
-120 single-record commands ahead of the range completed at most 11,980 cycles
-after their fetch, because while the hot flow backs up record commands are
-paced to one record per 256 cycles and twelve of them come every 1,000 cycles.
-The range took 18,569 cycles from its submission, and the single-record
-commands queued behind it in ring order took up to 18,082 cycles. The 20
-timeout exports came 236 to 426 cycles after the commit that moved the scan to
-their record.
-``HotFlowAfterBriefScan`` dropped 511 of 1,552 frames, the first of them after
-the scan had stopped, and 105 to 111 in every 500 cycles until the traffic
-ended. Copies of the test with other stimulus, each run once and not kept,
-showed the cause more closely. The same flow without the scan, or with the
-scan enabled and a ``SCAN_COUNT`` of 0, dropped nothing. With the scan over
-the whole traffic at an interval of 1, 4 or 16 cycles, on a record of the same
-set or of another set, or with a range export of 1,025 records in place of the
-scan, the flow lost 413 to 530 of its 1,552 frames.
+In ``HotRecordSetContention`` (``make test``) every export, timeout export and
+completion equalled the model and arrived within its watchdog deadline. 4,115
+of the 10,350 frames were dropped for overload, about 111 in every 500 cycles
+from the third 500 on, and the hot record held exactly the other 6,235. The
+241 record commands wrote 1,265 export entries. The 120 single-record commands
+ahead of the range completed at most 2,351 cycles after their fetch, because
+while the hot flow backs up record commands are paced to one record per 256
+cycles. The 20 timeout exports came 236 to 408 cycles after the commit that
+moved the scan to their record. ``HotFlowAfterBriefScan`` dropped no frame.
+On the previous release's RTL it dropped 511 of 1,552, all after the scan had
+stopped.
 
 The 15 tests of section 2 from ``DeleteWithFillHeld`` to
 ``CuckooDepthClamp`` were added in this release after an audit of the

@@ -148,15 +148,13 @@ Every unit below is in `nfm_top` and runs in the top-level tests.
 
 Each figure below was measured by the make target named beside it, in simulated
 cycles at the 575 MHz clock. The targets are the customer's figures. The long
-runs of `make targets` take one to six minutes of processor time each. All 14
-were run on the final RTL in one run with three jobs, and all 14 passed (25
-minutes, 2,423 processor seconds, at a machine load of about 11). With the
-shared completion latency check on in every test, the 15 runs of `make
-targets` (with `CompletionLatencyAllMiss`) were run again on the final RTL
-with two jobs (14.8 minutes, 1,169 processor seconds): three passed, and
-twelve failed their completion latency checks alone and are listed known
-failures (known issues 4, 6 and 25). The column "RTL" says which design each
-figure comes from.
+runs of `make targets` take one to four minutes of processor time each. All 15
+were run on the final RTL in one run with seven jobs (6 minutes, 1,283
+processor seconds). Nine passed, and six failed their completion latency
+checks alone and are listed known failures: the three seeds of
+`RuleUpdateRate`, `StashChurn` and `StashChurnBounds`, each on one add of the
+table fill before the traffic, and `CompletionLatencyAllMiss` (known issues 6
+and 25). The column "RTL" says which design each figure comes from.
 
 The requirement figures are listed below.
 
@@ -165,10 +163,10 @@ The requirement figures are listed below.
 | No overload drop, both ports of back-to-back 64-byte wire frames, every frame a NetFlow update, 65,536 records so every access misses, 115-cycle DRAM, 20,000 cycles | 0 drops | 0 of 10,350 frames dropped, with an export issued at cycle 6,666 (done at 16,095) and a flush (`NoOverloadAllMiss`); 0 drops with a sequential record sweep (`NoOverloadSweep`) | final | `make targets` |
 | The same traffic for 3,000 cycles on a cache whose 8,192 lines are all valid and dirty (filled by an invalidate range), so every miss writes back | 0 drops | 0 of 1,552 frames dropped; at the DRAM port 0.517 reads per cycle, outstanding reads peak 61 and mean 60.0 against 64 trackers, read lifetime 115 to 116 cycles, outstanding writes peak 37; with an export of 64 records and a flush beside it also 0 drops (outstanding reads peak 63) | final | `make test` (`NoOverloadDirtyCache`, `NoOverloadDirtyCacheExport`) |
 | Rule updates at 85 % table load with lookups at full rate | one add or delete every 16 cycles, insertion failures under 1 % of adds | seeds 20261221, 20261222 and 20261223: 34,783, 34,801 and 34,809 rules (85 %), one update per 16.0 cycles, 0 insertion failures of 609, 618 and 622 adds, 0 overload drops, at most 5, 6 and 6 of 8 stash entries in use, at the reset `CUCKOO_DEPTH` of 8; every add was placed in a free slot or the stash, so no search was needed | final | `make targets` (`RuleUpdateRate`) |
-| Completion latency under full traffic | 64 cycles from fetch, plus 64 per move of the command's own path and of the older commands it waits for by rule | `CompletionLatencyAllMiss` (the traffic of the first row for 20,000 cycles, 34,816 rules, 85.0 %): 1,251 adds and deletes at one per 16.0 cycles, 657 adds, 0 insertion failures, 0 overload drops, latency at most 57 cycles, mean 31.7, worst margin 7, 0 late, every completion and record equal to the model; with `NFM_RULE_SEED` 20261231 and 20261232 on the same run, 634 and 633 adds, 0 failures, 0 drops, at most 51 and 44 cycles, worst margins 13 and 20, 0 late; the run fails its check of every command on four adds of the table fill before the traffic (67 to 151 cycles, known issue 25), and its 3,000-cycle run in `make test` passes (at most 32 cycles). Under the lookup traffic of `RuleUpdateRate` on seeds 20261221, 20261222 and 20261223: at most 44, 43 and 43 cycles, worst margin 20 cycles, 0 late; `StashChurn` (20,000 cycles) at most 43, 0 late; `StashChurnBounds` (20,000 cycles) at most 49 over the 1,254 rule completions after the fill, 0 late; in these runs the table fill, 32 adds to a doorbell, has 34,812 adds late by up to 606 cycles (known issue 4). Command engine unit test on nine seeds with the marker return modelled: 0 late, worst margin 4 cycles; **missed** by an add that fails after an eight-level search (107 cycles in `ContestedAdds`, 74 and 72 in `InsertFailLatency`, 105 in `CuckooDepthClamp`), by commands fetched 16 in one burst (`BurstFetchLatency`), behind an overload backlog (`BacklogRuleLatency`) and behind two fences under traffic (68 cycles in `RuleRace1`), known issues 3 to 6 | final | `make targets`, `make test` |
+| Completion latency under full traffic | 64 cycles from fetch, plus 64 per move of the command's own path and of the older commands it waits for by rule | **missed**: `CompletionLatencyAllMiss` (the traffic of the first row for 20,000 cycles, 34,816 rules, 85.0 %): 1,251 adds and deletes at one per 16.0 cycles, 657 adds (631 with no move, 22 with one, 3 with two, 1 with three), 0 insertion failures, 0 overload drops, every completion and record equal to the model, latency at most 127 cycles, mean 32.9, 5 of 1,251 late, the worst 48 cycles past its bound (known issue 6); its 3,000-cycle run in `make test` passes. Under the lookup traffic of `RuleUpdateRate` on seeds 20261221, 20261222 and 20261223 at most 43 cycles, worst margin 21, 0 late; `StashChurn` at most 43, 0 late; `StashChurnBounds` at most 48, 1,254 rule completions after the fill, 0 late; sixteen adds and sixteen deletes in one doorbell at most 34 cycles (`BurstFetchLatency`); **missed** by an add that fails after an eight-level search (73 and 69 cycles in `InsertFailLatency`, 100 in `ContestedAdds`) and behind an overload backlog (`BacklogRuleLatency`), known issues 3 and 5 | final | `make targets`, `make test` |
 | Rule commands behind a record export | as above | an add and a delete 32 cycles after fetch behind an export over 65,536 records (4,096 entries written) (`RuleCommandsBehindExport`) | final | `make targets` |
 | Command engine update rate at 85 % load (unit test, table model) | one per 16 cycles | one per 14.0 cycles, 0 of 200 adds failed | final | `make test` (`test_update_rate`) |
-| Export of 65,536 records without traffic | no slower than before the export reservations (368,136 cycles), and from fetch to completion write within 1.1 n / R + 179 cycles, where R = min(1, 61 / 115, 64 / 80) records per cycle is the rate that trackers, DRAM and host allow (136,085 cycles, test plan section 2) | 360,380 cycles from the doorbell rung after the exact table clear (0.1819 records per cycle), met; **missed** the tracker rate with 360,343 cycles from fetch to completion write (`ExportRateQuiet`, run alone); the range pacing limits the rate (known issue 22) | final | `make targets` |
+| Export of 65,536 records without traffic | no slower than before the export reservations (368,136 cycles), and from fetch to completion write within 1.1 n / R + 179 cycles, where R = min(1, 61 / 115, 64 / 80) records per cycle is the rate that trackers, DRAM and host allow (136,085 cycles, test plan section 2) | 129,187 cycles from the doorbell rung after the exact table clear (0.5073 records per cycle) and 129,129 cycles from fetch to completion write, both met (`ExportRateQuiet`) | final | `make targets` |
 | Whole delivery of 64-byte and 69-byte wire frames on both ports | no drop | 0 drops at 20,000 cycles, 10,350 and 9,768 frames, every entry checked | final | `make test` (`WholeDelivery64`, `WholeDelivery69`), `make targets` |
 | Sixteen heavy flows at line rate | no drop | 10,350 frames on 16 records, 0 drops | final | `make targets` (`HeavyFlows`) |
 | Sixteen flows on one cache set at a tenth of line rate among all-miss traffic | no drop of other flows | 0 of 10,350 frames dropped, 0 records differing (`HotSetMixed`) | final | `make targets` |
@@ -183,9 +181,9 @@ Coverage, proofs and mutants are listed below.
 
 | Check | Target | Measured | Make target |
 |---|---|---|---|
-| Line coverage of the RTL, unit and top-level tests merged | 90 % | 4,121 of 4,122 lines (100.0 %), lowest unit `nfm_rcache` at 99.9 % | `make coverage` |
-| Branch coverage (if, case and conditional arms) | 90 % | 1,746 of 1,750 arms (99.8 %), lowest unit `nfm_out` at 99.0 %; the four arms no test reaches are listed in the known issues | `make coverage` |
-| Test plan cover points | every point hit | every point hit, by 87 top-level tests | `make coverage` |
+| Line coverage of the RTL, unit and top-level tests merged | 90 % | 4,194 of 4,198 lines (99.9 %), lowest unit `nfm_rcache` at 99.6 %; the four lines no test reaches are listed in the known issues | `make coverage` |
+| Branch coverage (if, case and conditional arms) | 90 % | 1,781 of 1,785 arms (99.8 %), lowest unit `nfm_out` and `nfm_csr` at 99.1 %; the four arms no test reaches are listed in the known issues | `make coverage` |
+| Test plan cover points | every point hit | every point hit, by 107 top-level tests | `make coverage` |
 | Cuckoo path (`nfm_cmd_path`) | proof | bounded, 12 cycles, pass | `make formal` |
 | Re-plan write log (`nfm_cmd_write_log`) | proof | unbounded (k-induction, 20 steps), pass | `make formal` |
 | Rule visibility against an abstract table (`nfm_cmd_visibility`), 2 stash entries, 2 to 4 slots per way, 3- and 4-bit keys | proof | bounded, pass: 10 cycles for the first table writes of any exact command, 18 cycles for every write of a one-move path from a full stash, 12 cycles for a background stash move into a free slot, 26 cycles for every write of a two-move path (cuckoo depth 2, table without stalls; 4 slots per way and 4-bit keys in `make formal-long`, passed at 24 cycles on the RTL before the command engine changes of this release, in 647 s and 742 s of processor time in two runs, and not run at 26 cycles) | `make formal`, `make formal-long` |
@@ -202,23 +200,21 @@ the same build (CI timing above). CI repeats the checks on every run.
 Unit synthesis in ASAP7 (`make synth UNIT=...`, the stock OpenROAD flow with
 ABC's default speed script, pre-placement buffering and OpenSTA at the WC and
 BC corners, ideal clock, port budgets of 35 % of the cycle measured from the
-clock at one of the block's own flops) is listed below. Every figure comes
-from the final RTL, except the `nfm_cmd` and `nfm_rcache` rows, as their first
-column says. The `nfm_out` and `nfm_exec` rows were run again on the final
-RTL, the `nfm_csr` row on this release's RTL, and the RTL of the other units
-did not change. The target is a setup slack of at least 0 at WC and a hold slack of at least 0 at BC, at
-575 MHz.
+clock at one of the block's own flops) is listed below. A row whose first
+column names no RTL comes from the final RTL. The target is a setup slack of
+at least 0 at WC and a hold slack of at least 0 at BC, at 575 MHz.
 
 | Unit | Cells | Flip-flops | Macros | Area (um2) | Setup slack WC (ps) | Hold slack BC (ps) |
 |---|---|---|---|---|---|---|
 | nfm_rx | 53,088 | 11,016 | 96 | 15,654 | +288.7 | +17.1 |
 | nfm_parse | 75,365 | 15,730 | 0 | 10,954 | +441.5 | +17.3 |
 | nfm_pbuf | 127,510 | 7,675 | 528 | 158,622 | +35.4 | +17.3 |
-| nfm_exact | 267,280 | 58,660 | 200 | 712,506 | +257.0 | +17.1 |
-| nfm_cmd (RTL with the fetch change of the previous release, before its stash move and stale check changes) | 259,034 | 32,805 | 28 | 38,196 | +87.9 | +12.0 |
+| nfm_exact (RTL before the table clear done output) | 267,280 | 58,660 | 200 | 712,506 | +257.0 | +17.1 |
+| nfm_cmd, flat (RTL of an earlier release) | 259,034 | 32,805 | 28 | 38,196 | +87.9 | +12.0 |
+| nfm_cmd, commit, engine and search modules kept for ABC | 278,923 | 36,338 | 16 | 40,159 | -500.9, 1,216 failing endpoints, all in `u_engine`: from a walk's length register through the read selection into the need register of another walk (`u_search`) | +12.0 |
 | nfm_rcache, reduced size (64 sets, 8 ways, 32 trackers), RTL before the E1 select change of `nfm_exec` and the packet output of the record arbiter | 94,870 | 16,496 | 60 | 24,942 | +185.4 | +0.2 |
 | nfm_rcache, full size, RTL before the E1 select change of `nfm_exec` and the packet output of the record arbiter | 279,321 | 37,628 | 546 | 185,044 | -165.5, 883 failing endpoints: 220 in `nfm_exec` from the E1 near-record flags into the E2 data register (-165.5), 95 in the tracker tag counts (-63.6) and 568 in the tag stage park record (-57.6), the last two from the tag RAM read data; the DRAM address registers pass (`u_dram` +48.9) | +11.1 |
-| nfm_exec | 21,919 | 4,405 | 0 | 3,316 | +207.2 (replay valid to replay ready, port to port) | +17.1 |
+| nfm_exec (RTL before the unused claim-ready port was removed) | 21,919 | 4,405 | 0 | 3,316 | +207.2 (replay valid to replay ready, port to port) | +17.1 |
 | nfm_export | 1,059 | 184 | 0 | 155 | +135.3 | +17.3 |
 | nfm_out | 139,537 | 24,539 | 24 | 23,655 | +146.8 (claim channel to grant, port to port) | +12.4 |
 | nfm_csr | 40,847 | 7,318 | 0 | 5,929 | +793.9 | +17.1 |
@@ -310,18 +306,19 @@ The runs of this release are listed below.
 | Unit | RTL | Netlist | Reset check from all-X | Port-only tests on the netlist, with the output monitor |
 |---|---|---|---|---|
 | nfm_export | final | 1,337 cells, 184 flip-flops, 100 of them with a reset | pass: the 100 known, the 84 data flip-flops X, both control outputs known for 200 cycles | `test_nfm_export`, 8 of 8 pass; 6,944 cycles checked, `export_rcache_op` in 1,600 with its valid high; no unknown output |
-| nfm_exec | final | 28,478 cells, 4,404 flip-flops, 10 of them with a reset | pass: the 10 known, 3,906 data flip-flops X, 10 control outputs known for 200 cycles | `test_nfm_exec_ports` with `NFM_PORTS_FULL=1`, 6 of 6 pass at the operation counts of the 6 RTL tests (16,504 line writes checked against the model); 22,625 cycles checked, with `exec_write_valid` high in 16,498, `exec_out_claim_valid` in 2,487, `exec_out_export_valid` in 1,775 and `exec_cmd_done_valid` in 2,881; no unknown output; 514 processor seconds for both checks, 119 for synthesis |
+| nfm_exec | previous release | 28,478 cells, 4,404 flip-flops, 10 of them with a reset | pass: the 10 known, 3,906 data flip-flops X, 10 control outputs known for 200 cycles | `test_nfm_exec_ports` with `NFM_PORTS_FULL=1`, 6 of 6 pass at the operation counts of the 6 RTL tests (16,504 line writes checked against the model); 22,625 cycles checked, with `exec_write_valid` high in 16,498, `exec_out_claim_valid` in 2,487, `exec_out_export_valid` in 1,775 and `exec_cmd_done_valid` in 2,881; no unknown output; 514 processor seconds for both checks, 119 for synthesis |
 | nfm_parse | final | 68,348 cells, 15,730 flip-flops, 13 of them with a reset | pass: the 13 known, 15,717 data flip-flops X, both control outputs known for 200 cycles | `test_nfm_parse`, 8 of 8 pass; 8,421 cycles checked, `parse_exact_parsed` in 7,622 with its valid high; no unknown output |
 | nfm_csr | final | 44,839 cells, 7,318 flip-flops, 7,144 of them with a reset | pass: the 7,144 known, 174 data flip-flops X, 12 control outputs known for 200 cycles | `test_nfm_csr_ports` (counters), 1 of 1 pass; 1,072 cycles checked, read data in 239 with `s_csr_rvalid` high, write response in 4; no unknown output; 570 s wall for synthesis and both checks. On the netlist of the previous release's RTL (45,430 cells, before the host error count was added), run by name as well, 10 of the 11 other tests of `test_nfm_csr` pass (all but `test_counters`, which is RTL only, and `test_walking_patterns`), with 15,068 cycles checked and no unknown output. `test_walking_patterns` ran by name on a second netlist of that RTL with the same cell and flip-flop counts, after its reset check passed with the same counts: 1 of 1 pass; 31,614 cycles checked, read data in 3,577 with `s_csr_rvalid` high, write response in 3,432; no unknown output; 2,150 processor seconds with the reset check |
-| nfm_out | final | 137,531 cells, 24,505 flip-flops, 4,796 of them with a reset, 24 macros | pass: the 4,796 known, 19,709 data flip-flops X, 15 control outputs known for 200 cycles | `test_nfm_out_ports` with `NFM_PORTS_FULL=1`, 2 of 2 pass at 2,500 cycles of traffic each, the length of the matching RTL tests; 5,654 cycles checked, with `m_host_awvalid` high in 3,482, `m_host_wvalid` in 3,713, `out_pbuf_read_valid` in 1,006 and `out_pbuf_free_valid` in 2,203; no unknown output; about 2,080 processor seconds for synthesis and both checks |
-| nfm_rcache, small size | final | 110,387 cells, 20,088 flip-flops, 1,038 of them with a reset, 40 macros | pass: the 1,038 known, 18,319 data flip-flops X at the release and 18,267 after 200 cycles, 18 control outputs known for 200 cycles | `test_nfm_rcache_ports`, 3 of 3 pass; 5,562 cycles checked, with `m_dram_awvalid` high in 278, `m_dram_wvalid` in 296, `m_dram_arvalid` in 191, `exec_out_claim_valid` in 127, `exec_out_export_valid` in 97 and `rcache_cmd_done_valid` in 85; no unknown output. Of these, `test_ports_streams_race` (three streams at once) checked 3,236 cycles, with 600 packet updates, 73 record commands and 60 timeout checks taken, 66 exports and 92 write-backs; the whole run (synthesis and both checks) took 2,130 s wall beside other jobs |
+| nfm_out | previous release | 137,531 cells, 24,505 flip-flops, 4,796 of them with a reset, 24 macros | pass: the 4,796 known, 19,709 data flip-flops X, 15 control outputs known for 200 cycles | `test_nfm_out_ports` with `NFM_PORTS_FULL=1`, 2 of 2 pass at 2,500 cycles of traffic each, the length of the matching RTL tests; 5,654 cycles checked, with `m_host_awvalid` high in 3,482, `m_host_wvalid` in 3,713, `out_pbuf_read_valid` in 1,006 and `out_pbuf_free_valid` in 2,203; no unknown output; about 2,080 processor seconds for synthesis and both checks |
+| nfm_rcache, small size | previous release | 110,387 cells, 20,088 flip-flops, 1,038 of them with a reset, 40 macros | pass: the 1,038 known, 18,319 data flip-flops X at the release and 18,267 after 200 cycles, 18 control outputs known for 200 cycles | `test_nfm_rcache_ports`, 3 of 3 pass; 5,562 cycles checked, with `m_dram_awvalid` high in 278, `m_dram_wvalid` in 296, `m_dram_arvalid` in 191, `exec_out_claim_valid` in 127, `exec_out_export_valid` in 97 and `rcache_cmd_done_valid` in 85; no unknown output. Of these, `test_ports_streams_race` (three streams at once) checked 3,236 cycles, with 600 packet updates, 73 record commands and 60 timeout checks taken, 66 exports and 92 write-backs; the whole run (synthesis and both checks) took 2,130 s wall beside other jobs |
 | nfm_rx | final | 50,626 cells, 11,016 flip-flops, 202 of them with a reset, 96 macros | pass: the 202 known, 10,814 data flip-flops X, 11 control outputs known for 200 cycles; 25 processor seconds, 171 for synthesis | none of its own (known issue 19). Its logic ran inside the `nfm_top` netlist below, where five top-level tests took 1,795 beats on receive port 0 and 709 on port 1 |
 
-The netlists of `nfm_export`, `nfm_parse`, `nfm_exec` and `nfm_rx` come from
-earlier releases whose RTL of those units is the final RTL. The `nfm_out`,
-`nfm_rcache` and `nfm_csr` rows were synthesized again from the final RTL,
-whose changes of this release touched those units, with ABC's area script,
-each with the cell and flip-flop counts of its row. The extra runs by name of
+The netlists of `nfm_export`, `nfm_parse`, `nfm_rx` and `nfm_csr` come from
+earlier releases whose RTL of those units is the final RTL, synthesized with
+ABC's area script. The `nfm_exec`, `nfm_out` and `nfm_rcache` rows come from
+the previous release's RTL, and the changes of this release to those units
+(the `nfm_exec` E1 select, the `nfm_out` entry pop, the record cache replay
+order and set claim) have not been run at gate level. The extra runs by name of
 the `nfm_csr` tests named in its row used netlists of the previous release's
 RTL, before the host error count was added.
 The `nfm_rcache` netlist is at the small size of its own tests (64 sets, 4
@@ -506,20 +503,29 @@ reason, and a listed test that passes as an XPASS.
    command or flush ahead of a fence it waited behind added. It does not
    check record commands, whose bound is measured at the command engine's
    record port, which the testbench does not see, and it does not take off
-   the cycles in which the completion ring is full. It fails 26 tests of
-   `make test` and the long run of `CompletionLatencyAllMiss`, each listed
-   with the latency scope: the misses of known issues 3 to 5 and 25,
+   the cycles in which the completion ring is full. A test that fails this
+   check alone is listed with the latency scope. In `make test` these are
+   `InsertFailLatency`, `ExactInsertFail`, `CuckooDepthClamp` and
+   `ContestedAdds` (known issue 3), `BacklogRuleLatency`,
+   `BacklogRuleWrites` and `WritesBehindBacklog` (known issue 5),
    `CompletionAheadOfBursts` and `CompletionRingFull`, whose completions
-   wait while the test holds the host write channels (506 to 521 cycles)
-   or disables the completion ring (up to 3,089 cycles), waits that
-   section 7.7 of the specification does not exclude, and one exact add of
-   `RuleRace1` 68 cycles after its fetch, behind two fences under traffic,
-   whose bound is 64. The moves that an older command adds to the bound of
-   a command waiting for it are exercised by `MovesOfWaitedCommands`, which
-   passes (a modify behind a two-move add of its key 68 cycles and an add
-   behind a fence 96 cycles after fetch, each against 192). The own checks of
-   `RuleRace1` to `RuleRace3` restart the 64-cycle clock at the completion
-   of an older command or fence, which is looser than section 7.7.
+   wait while the test holds the host write channels (up to 521 cycles) or
+   disables the completion ring (up to 3,111 cycles), waits that section
+   7.7 of the specification does not exclude, and `RuleRace1`, where an
+   exact add fetched behind two fences under traffic completes 68 cycles
+   after its fetch against 64. In `make targets` the long runs of
+   `RuleUpdateRate` (three seeds), `StashChurn` and `StashChurnBounds` each
+   have one add of the table fill before the traffic complete after its
+   bound (by 1 to 8 cycles), while their updates under traffic meet every
+   bound, and `CompletionLatencyAllMiss`, the completion target under full
+   traffic, has 5 of its 1,251 updates late, the worst by 48 cycles, and one
+   late add of its fill. Which commands these are and why was not traced.
+   The moves that an older command adds to the bound of a command waiting
+   for it are exercised by `MovesOfWaitedCommands`, which passes (a modify
+   behind a two-move add of its key 67 cycles and an add behind a fence 95
+   cycles after fetch, each against 192). The own checks of `RuleRace1` to
+   `RuleRace3` restart the 64-cycle clock at the completion of an older
+   command or fence, which is looser than section 7.7.
 7. Stash moves can be dropped and restarted by waiting commands without a
    limit on how often. Under one add or delete every 16 cycles at 85 % load
    the stash drains (unit test `test_stash_drain`: least 0 entries, mean
@@ -576,12 +582,15 @@ reason, and a listed test that passes as an XPASS.
     not reach the closure, whose delay is 32 cycles at that size.
 12. Four branch arms are not reached by any test: in the record cache tag
     stage a flush step whose candidate lines are all busy (it parks and
-    retries, and its line is the one line not reached), one arm in the
+    retries, and its line is one of the lines not reached), one arm in the
     settings commit (the commit done in the cycle of its insertion), one in
     the ring writer of `nfm_out`, and the flush room choice of the
-    completion ring in the same writer, which came with the completion
-    burst queue of this release. They are not excluded, because the
+    completion ring in the same writer. They are not excluded, because the
     exclusion file works by line and the other arm of each line is reached.
+    Three more lines are counted as not reached: the default arm of the
+    command fetch state machine, which no state reaches, and the bodies of
+    two functions of the record cache package, which are evaluated only
+    when the design is elaborated. They are not excluded either.
 13. `nfm_wild` stores a 311-bit mask per rule where two prefix lengths and
     six field enables would do, and `nfm_ram_1rw` holds its read data during
     a write, which the macro does not need.
