@@ -220,9 +220,9 @@ at least 0 at WC and a hold slack of at least 0 at BC, at 575 MHz.
 | nfm_csr | 40,847 | 7,318 | 0 | 5,929 | +793.9 | +17.1 |
 
 `make synth` of `nfm_top` at full size, with the larger units kept as
-modules for ABC, was timed on the RTL of the previous release, which is the
-final RTL of this release except for the record cache DRAM address change,
-the `nfm_out` completion queues and the host error count (synthesis about
+modules for ABC, was timed on the RTL of an earlier release, before the
+record cache DRAM address change, the `nfm_out` completion queues, the host
+error count and every change of this release (synthesis about
 3 hours at a machine load of about 15, corner timing about 1 hour more). The
 timing script counts cells per instance before the pre-placement repair,
 which then added 165,671 buffers. The per-instance figures are listed below.
@@ -240,13 +240,15 @@ which then added 165,671 buffers. The per-instance figures are listed below.
 | u_out | 117,189 | 20,339 | 24 | -145.9, 82 (entry queue prefetch into the pending register) | +12.0 |
 | u_csr | 45,473 | 7,317 | 0 | +870.2 | +29.3 |
 
-The record cache path above is the one that the DRAM address change of this
-release removes: the read and write-back addresses are now added a cycle
+The record cache path above is the one that the later DRAM address change
+removes: the read and write-back addresses are now added a cycle
 ahead and held per tracker and per write-back slot, so the address registers
 load through selects only. At the reduced size the slack of `m_dram_araddr`
 went from +213.3 ps (38 cells) to +761.8 ps (23 cells) in the unit runs
-listed above, and the full-size unit run of the final `nfm_rcache` passes
-them. No timed block run of the final RTL was made (known issue 1). Every
+listed above, and the full-size unit run of the previous release's
+`nfm_rcache` passes them. The `nfm_out` and command engine paths above were
+changed in this release (known issue 1). No timed block run of the final RTL
+was made. Every
 array over 4,096 bits sits on macros in every run above, as the RAM mapping
 step of `make synth` reports.
 
