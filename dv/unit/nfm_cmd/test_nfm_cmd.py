@@ -1505,16 +1505,15 @@ async def test_record_latency(dut):
     assert not late, f"record commands late (index, count, cycles over): {late[:5]}"
 
 
-@cocotb.test()
-async def test_records_paced(dut):
-    """A range while the record arbiter serves packet updates in all but one cycle of 40:
-    after a wait of 32 cycles, never three operations within 256 cycles. One per cycle
-    again once 256 cycles have passed without such a wait."""
-    pace, load_end = 256, 3000
-    env = Env(dut, seed=57)
+async def range_beside_busy_arbiter(dut, seed, load_end, packets):
+    """A 60-record export while the record arbiter refuses all but one cycle of 40 until
+    load_end cycles from the start, with or without packet updates offered beside it.
+    Returns the cycles at which the arbiter took an operation and the end of the load."""
+    env = Env(dut, seed=seed)
     await env.start()
     load_end += env.cycle
     env.rcache.busy = lambda cycle: cycle < load_end and cycle % 40 != 0
+    env.rcache.packets = packets
     cocotb.start_soon(env.producer())
     stim = Stimulus(env.rng)
     export = stim.record(OP_RECORD_EXPORT, first=100, count=60)
@@ -1530,12 +1529,22 @@ async def test_records_paced(dut):
     env.add_commands([export])
     await env.wait_all(40000)
     env.final_checks()
+    assert len(taken) == export.count, f"{len(taken)} operations for {export.count} records"
+    return taken, load_end
+
+
+@cocotb.test()
+async def test_records_paced(dut):
+    """A range while the record arbiter serves packet updates in all but one cycle of 40:
+    after a wait of 32 cycles, never three operations within 256 cycles. One per cycle
+    again once 256 cycles have passed without such a wait."""
+    pace = 256
+    taken, load_end = await range_beside_busy_arbiter(dut, seed=57, load_end=3000, packets=True)
     loaded = [cycle for cycle in taken if cycle < load_end]
     close = [(first, third) for first, third in zip(loaded, loaded[2:]) if third - first < pace]
     free = [later - earlier for earlier, later in zip(taken, taken[1:]) if earlier > load_end]
     dut._log.info(f"range under load: {len(loaded)} operations before cycle {load_end} at "
                   f"{loaded}, gaps after the load {free[:4]}")
-    assert len(taken) == export.count, f"{len(taken)} operations for {export.count} records"
     assert len(loaded) >= 3 and not close, f"three operations within {pace} cycles: {close}"
     assert free and max(free) <= 2, f"gaps without load {free}"
 
@@ -1545,32 +1554,11 @@ async def test_records_unpaced_without_packets(dut):
     """A range that the record arbiter refuses in all but one cycle of 40 for room alone, with
     no packet update beside it: the waits reach the age limit but never pace the range, so
     an operation is taken at every cycle the arbiter takes one."""
-    load_end = 3000
-    env = Env(dut, seed=58)
-    await env.start()
-    load_end += env.cycle
-    env.rcache.busy = lambda cycle: cycle < load_end and cycle % 40 != 0
-    env.rcache.packets = False
-    cocotb.start_soon(env.producer())
-    stim = Stimulus(env.rng)
-    export = stim.record(OP_RECORD_EXPORT, first=100, count=60)
-    taken = []
-
-    async def watch():
-        while True:
-            await RisingEdge(dut.clk)
-            if value_of(dut.cmd_rcache_op_valid) and value_of(dut.cmd_rcache_op_ready):
-                taken.append(env.cycle)
-
-    cocotb.start_soon(watch())
-    env.add_commands([export])
-    await env.wait_all(40000)
-    env.final_checks()
+    taken, load_end = await range_beside_busy_arbiter(dut, seed=58, load_end=3000, packets=False)
     loaded = [cycle for cycle in taken if cycle < load_end]
     gaps = [later - earlier for earlier, later in zip(loaded, loaded[1:])]
     dut._log.info(f"range without packets: {len(loaded)} operations before cycle {load_end}, "
                   f"largest gap {max(gaps) if gaps else None}")
-    assert len(taken) == export.count, f"{len(taken)} operations for {export.count} records"
     assert len(loaded) >= 40 and max(gaps) <= 41, f"range paced without packet updates: gaps {gaps}"
 
 
