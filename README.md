@@ -102,9 +102,16 @@ system time.
 
 | Machine | Run | Wall | Processor time |
 |---|---|---|---|
-| 2 cores (`taskset -c 0,1`, so `JOBS=2`), beside the 4-core run below and other jobs on a 6-core machine | whole `.ci/run` on a clean clone of the final RTL with an empty HOME: format 2 s, lint 44 s and elaboration 102 s beside the tests, test 1,233 s (162 passed, 4 xfailed), coverage 4 s, formal 873 s (16 of 16), mutants 631 s (59 killed, 1 proved equivalent); passed | 2,755 s (45.9 minutes) | about 5,100 s |
-| 4 cores (`taskset -c 2-5`, so `JOBS=4`), beside the 2-core run above, load about 8 | whole `.ci/run` on a clean clone of the final RTL with an empty HOME: format 2 s, lint 38 s and elaboration 85 s beside the tests, test 841 s (162 passed, 4 xfailed), coverage 4 s, formal 437 s (16 of 16), mutants 390 s (59 killed, 1 proved equivalent); passed | 1,694 s | about 5,510 s |
-| 6 cores (the whole machine, `JOBS=6`), alone, load about 6 | whole `.ci/run` on a clean clone of the last commit, after the two runs above and a test-only change, with an empty HOME: format 2 s, lint 41 s and elaboration 103 s beside the tests, test 513 s (162 passed, 4 xfailed), coverage 5 s, formal 485 s (16 of 16), mutants 333 s (59 killed, 1 proved equivalent); passed | 1,353 s | about 7,270 s |
+| 2 cores (`taskset -c 0,1`, so `JOBS=2`), beside the 6-core run below and a synthesis job on an 8-core machine | whole `.ci/run` on a clean clone of the final RTL with an empty HOME: format 2 s, lint 37 s and elaboration 54 s beside the tests, test 675 s (156 passed, 11 xfailed, 4 xpassed, 15 skipped), coverage 2 s, formal 599 s (16 of 16), mutants 407 s (58 killed, 1 proved equivalent); passed | 1,697 s (28.3 minutes) | about 3,290 s |
+| 6 cores (`taskset -c 2-7`, so `JOBS=6`), started 100 s before the 2-core run above | whole `.ci/run` on a clean clone of the final RTL with an empty HOME: format 1 s, lint 20 s and elaboration 37 s beside the tests, test 246 s (156 passed, 11 xfailed, 4 xpassed, 15 skipped), coverage 2 s, formal 316 s (16 of 16), mutants 149 s (58 killed, 1 proved equivalent); passed | 724 s | about 3,390 s |
+
+The four xpassed tests are the 3,000-cycle runs of `RuleUpdateRate`,
+`StashChurn`, `StashChurnBounds` and `CompletionLatencyAllMiss`, which pass,
+while their 20,000-cycle runs in `make targets` are listed known failures
+under the same names. The 15 skipped tests are the long runs, which `make
+targets` runs. Both runs above were made before the last commits, which
+changed the README, the test plan and one command engine unit test (two
+range pacing cases sharing one set-up, run again alone: both pass).
 
 The long target runs, the long proof tasks, the Murphi models, synthesis,
 layout and the gate-level checks are not part of `make ci`, because together
@@ -188,7 +195,7 @@ Coverage, proofs and mutants are listed below.
 | Re-plan write log (`nfm_cmd_write_log`) | proof | unbounded (k-induction, 20 steps), pass | `make formal` |
 | Rule visibility against an abstract table (`nfm_cmd_visibility`), 2 stash entries, 2 to 4 slots per way, 3- and 4-bit keys | proof | bounded, pass: 10 cycles for the first table writes of any exact command, 18 cycles for every write of a one-move path from a full stash, 12 cycles for a background stash move into a free slot, 26 cycles for every write of a two-move path (cuckoo depth 2, table without stalls; 4 slots per way and 4-bit keys in `make formal-long`, passed at 24 cycles on the RTL before the command engine changes of this release, in 647 s and 742 s of processor time in two runs, and not run at 26 cycles) | `make formal`, `make formal-long` |
 | Per-record order into `nfm_exec` (`nfm_rcache_order`), 2 sets x 2 ways x 2 trackers, from any cache contents with dirty lines | proof | bounded, 16 cycles, pass (149 s of processor time on the final RTL, run alone); order and at most one arrival per operation through write-backs; a miss parked behind the write-back of its own record reaches `nfm_exec` in a 14-step trace (`cover_writeback`); an arrival of exactly 26 cycles is reached (`response_cover`); the arrival task (`response`, 70 cycles against the bound of 1,980 cycles at this size, 74 cycles deep, an operation offered in every cycle) is **undecided**: no failure in steps 0 to 72, stopped after 47 minutes on step 73 (known issue 11) | `make formal`, `make formal-long` |
-| Mutants | 60 drawn, each caught or proved equivalent, at most two waived | 59 caught, 1 proved equivalent (row 30), on the final RTL. Rows 17, 18, 26, 44 to 49, 51, 53 and 55 were moved to the lines that this release's changes of the record cache and `nfm_out` gave their text, and each is caught there. Rows 22, 26, 34, 44 and 48 name the test case that catches them, so each runs that case alone. With the record cache arrival change, rows 27 to 30, 42, 43 and 45 to 50 moved with their text, rows 47 to 49 into `nfm_rcache_tag_view.sv`; the 16 rows of `nfm_rcache` and `nfm_exec` were run again on its final RTL (15 caught, row 30 proved equivalent again with 14,598 equivalence cells), and the rows of the other units were not run again | `make mutants` |
+| Mutants | 60 drawn, each caught or proved equivalent, at most two waived | 59 rows on the final RTL: 58 caught, row 30 proved equivalent (17,326 equivalence cells, `dv/mutants/equiv_30.ys`). Row 23 left the table in this release because its line went with the old fetch space counter of the command engine. The rows on lines that the changes of this release moved (17, 18, 22, 26 to 43, 45 to 50, 53, 59 and 60) follow their text, rows 47 to 49 into `nfm_rcache_tag_view.sv` and row 22 into `nfm_cmd_search.sv`. Rows 22, 26, 34, 44 and 48 name the test case that catches them, so each runs that case alone | `make mutants` |
 
 The coverage, proof and mutant figures come from runs of `make test`,
 `make coverage`, `make formal` and `make mutants` on the final RTL of this
@@ -213,7 +220,7 @@ at least 0 at WC and a hold slack of at least 0 at BC, at 575 MHz.
 | nfm_cmd, flat (RTL of an earlier release) | 259,034 | 32,805 | 28 | 38,196 | +87.9 | +12.0 |
 | nfm_cmd, commit, engine and search modules kept for ABC | 278,923 | 36,338 | 16 | 40,159 | -500.9, 1,216 failing endpoints, all in `u_engine`: from a walk's length register through the read selection into the need register of another walk (`u_search`) | +12.0 |
 | nfm_rcache, reduced size (64 sets, 8 ways, 32 trackers), RTL before the E1 select change of `nfm_exec` and the packet output of the record arbiter | 94,870 | 16,496 | 60 | 24,942 | +185.4 | +0.2 |
-| nfm_rcache, full size, RTL before the E1 select change of `nfm_exec` and the packet output of the record arbiter | 279,321 | 37,628 | 546 | 185,044 | -165.5, 883 failing endpoints: 220 in `nfm_exec` from the E1 near-record flags into the E2 data register (-165.5), 95 in the tracker tag counts (-63.6) and 568 in the tag stage park record (-57.6), the last two from the tag RAM read data; the DRAM address registers pass (`u_dram` +48.9) | +11.1 |
+| nfm_rcache, full size | 278,625 | 37,757 | 546 | 185,079 | +153.2 (worst path from the command operation valid input to the export operation ready output; `u_exec` +239.0, `u_tag` +215.2, `u_track` +229.4) | +11.1 |
 | nfm_exec (RTL before the unused claim-ready port was removed) | 21,919 | 4,405 | 0 | 3,316 | +207.2 (replay valid to replay ready, port to port) | +17.1 |
 | nfm_export | 1,059 | 184 | 0 | 155 | +135.3 | +17.3 |
 | nfm_out | 139,537 | 24,539 | 24 | 23,655 | +146.8 (claim channel to grant, port to port) | +12.4 |
@@ -439,11 +446,9 @@ reason, and a listed test that passes as an XPASS.
    register of another walk (`u_search`), and the commit pointer path into
    the table hit register is no longer the worst. An earlier state of the
    same change, at a search depth of 3, missed by 165.2 ps on the same kind
-   of path. The record cache paths of the last full-size `nfm_rcache` run
-   (-165.5 ps in `nfm_exec`, -63.6 ps and -57.6 ps from the tag RAM read
-   data into the tracker tag counts and the park record) were not run again
-   on the final record cache, whose tag stage and replay changed in this
-   release.
+   of path. The final `nfm_rcache` at full size passes (+153.2 ps WC, +11.1
+   ps BC hold), where the previous release's missed by 165.5 ps in
+   `nfm_exec` and by 63.6 ps and 57.6 ps from the tag RAM read data.
 2. Layout covers `nfm_export`, on the RTL of an earlier release, and
    `nfm_exec`, on the RTL of the previous release. Both meet the sign-off of
    `make pnr`. No unit with RAM macros has been routed: the `nfm_out` run of
@@ -620,12 +625,12 @@ reason, and a listed test that passes as an XPASS.
     adds, and about 4 % at depth 3, which is why the largest depth stayed
     at 8. The same model shows that the way index (h x 5) >> 3 maps some
     slots from twice as many hash values as others.
-18. CI meets its 60-minute aim on two cores by about 14 minutes (45.9
-    minutes with other jobs on the other cores), so the margin for added
-    tests is small. The whole run was not timed on eight cores in this
-    release. Proof tasks still prepare the command engine design
-    once per task (about 117 s of processor time that a shared preparation
-    could save), and every mutant rebuilds its whole unit model, because
+18. CI meets its 60-minute aim on two cores with 28.3 minutes in this
+    release, on a machine whose other cores ran a second CI run and a
+    synthesis job, and the earlier release took 45.9 minutes under heavier
+    load, so the figure moves with the load. The whole run was not timed on
+    eight cores. Proof tasks still prepare the command engine design once
+    per task, and every mutant rebuilds its whole unit model, because
     Verilator puts the model code of a one-job build in one compile unit.
 19. The netlists run port-only tests, which check less than the RTL tests
     of the same units. `nfm_exec` runs six port scenarios at the operation
