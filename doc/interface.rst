@@ -1263,12 +1263,15 @@ command, and *n* is the record count of a record command.
        marker has passed the record arbiter (section 7.5).
 
 Only one wait is excluded from the bounds. While the completion ring (ring 16)
-is full, the block writes no completion and starts no command, and each cycle
-in which software leaves the ring full is taken off the latency of every
-command in progress. A command that waits for a free command slot, for the
-command FIFO or for the rule-change barrier of section 13.1 gets no allowance.
-A rule command behind a fence that has record commands or flushes ahead of it
-also waits for those, and their time is added to its bound.
+is full or disabled, the block writes no completion. Commands already fetched
+take effect, and their completions wait in the order of section 13.9. No
+command is fetched once every command slot holds a command whose completion
+waits. Each cycle in which software leaves the ring full is taken off the
+latency of every command in progress. A command that waits for a free command
+slot, for the command FIFO or for the rule-change barrier of section 13.1 gets
+no allowance. A rule command behind a fence that has record commands or
+flushes ahead of it also waits for those, and their time is added to its
+bound.
 
 
 8 Host Rings
@@ -1382,8 +1385,8 @@ therefore always stays unused.
 
 A delivery that does not fit, or whose ring is disabled, is dropped and its
 frame is counted in ``RING_FULL[channel]``. An export needs a credit (section
-9.6). The completion ring does not drop. The command engine waits while it is
-full or disabled.
+9.6). The completion ring does not drop. Completions wait while it is full or
+disabled.
 
 
 9 Flow Records

@@ -703,8 +703,7 @@ hand-over order, once the range has reported every operation or the flush is
 done. Their completions are written in cycles where no rule command
 completes. A completion of a rule command waits while a table write is still
 in the output register. A fence completes only when the record queue is empty,
-so every record command ahead of it has completed. Completions go to ``nfm_out``,
-and the engine stops starting commands while the completion ring is full.
+so every record command ahead of it has completed. Completions go to ``nfm_out``.
 
 9.4 Rule-Change Barrier
 -----------------------
