@@ -2187,18 +2187,19 @@ resource. Where the order is free, the section says so.
 --------------------------------------
 
 A table write takes effect at one point in the merged order, its place in the
-lookup stream (section 6.3). A packet whose last beat was accepted before the
-command was fetched (section 7.1) is classified without the change. A packet whose first beat
-is accepted after the completion ring's tail has passed the command's
-completion is classified with it. Between those points either outcome is
-allowed, but once a packet sees the change, all later packets of the merged
-order see it. Packets of one port keep their order, so this can be checked port
-by port.
+lookup stream (section 6.3). A packet whose last beat was accepted before or
+in the cycle in which the command was fetched (section 7.1) is classified
+without the change. A packet whose first beat is accepted after the
+completion ring's tail has passed the command's completion is classified with
+it. Between those points either outcome is allowed, but once a packet sees
+the change, all later packets of the merged order see it. Packets of one port
+keep their order, so this can be checked port by port.
 
 The block holds every table write of a command until all frames whose last
-beat was accepted up to its fetch have been looked up. This holds however many
-descriptors wait in the receive queues, so under overload backlog the wait adds
-to the command's latency rather than letting the change pass those frames.
+beat was accepted in or before its fetch cycle have been looked up. This
+holds however many descriptors wait in the receive queues, so under overload
+backlog the wait adds to the command's latency rather than letting the change
+pass those frames.
 
 13.2 Displacement and Two Ports
 -------------------------------
