@@ -774,7 +774,8 @@ listed are ignored and should be written as zero.
      - 0 NetFlow, 1 NetFlow Extended, 2 TCP flag counters, 3 inter-arrival.
    * - 51:32
      - record index
-     - Record updated by a record action, 0 to 1,048,575.
+     - Record updated by a record action, 0 to 1,048,575. A build with a
+       smaller ``RECORD_COUNT`` takes the index modulo ``RECORD_COUNT``.
 
 A command that carries an invalid kind completes with bad argument. A
 ``DEFAULT_ACTION`` with an invalid kind acts as drop.
@@ -1559,13 +1560,15 @@ update re-initializes it.
 ------------
 
 When ``SCAN_CTRL.enable`` is set, the timeout scan checks the records
-``SCAN_FIRST`` to ``SCAN_FIRST`` + ``SCAN_COUNT`` - 1, modulo 2^20, in index
-order, and then starts the next pass at ``SCAN_FIRST``. It issues a check every
-``SCAN_INTERVAL`` cycles (0 acts as 1), and a check that waits for its entry
-reservation (section 9.6) or at the record path delays the ones after it. The
-walk restarts at ``SCAN_FIRST`` when the scan is enabled and when a commit
-changes ``SCAN_FIRST`` or ``SCAN_COUNT``. A ``SCAN_COUNT`` of 0 issues no
-check.
+``SCAN_FIRST`` to ``SCAN_FIRST`` + ``SCAN_COUNT`` - 1, modulo 2^20
+(``RECORD_COUNT`` in a smaller build), in index order, and then starts the
+next pass at ``SCAN_FIRST``. It issues a check every ``SCAN_INTERVAL`` cycles
+(0 acts as 1), and a check that waits for its entry reservation (section 9.6)
+or at the record path delays the ones after it. The walk restarts at
+``SCAN_FIRST`` when the scan is enabled and when a commit changes
+``SCAN_FIRST`` or ``SCAN_COUNT``. A ``SCAN_COUNT`` of 0 issues no check. In a
+smaller build the info field of a timeout export gives the scan index modulo
+2^20.
 
 A timeout check on a record that is not empty compares *now*, the value of
 ``ptp_time`` when the check reaches the record execution stage, with the
