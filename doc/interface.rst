@@ -1071,7 +1071,7 @@ opcode does not use are ignored.
      - 0 none, 1 IPv4, 2 IPv6.
    * - 54-55
      - port and VLAN
-     - Bits 11:0 VLAN ID, bit 12 rx port, bits 15:13 zero.
+     - Bits 11:0 VLAN ID, bit 12 rx port, bits 15:13 ignored.
    * - 56
      - src prefix
      - Wildcard source prefix, 0 to 128 (0 to 32 for an IPv4 rule).
@@ -1080,7 +1080,7 @@ opcode does not use are ignored.
      - Wildcard destination prefix, 0 to 128 (0 to 32 for an IPv4 rule).
    * - 58
      - field enables
-     - Wildcard field enables (section 6.5).
+     - Wildcard field enables (section 6.5), bits 7:6 ignored.
    * - 59
      - index
      - Wildcard rule index, 0 to 63.
@@ -1319,8 +1319,8 @@ An entry starts with the header listed below.
      - Deliveries: frame length. Export: record index. Completion: tag.
    * - 8-15
      - time
-     - Deliveries: frame time stamp. Export: ``ptp_time`` when the export was
-       formed. Completion: info word.
+     - Deliveries: frame time stamp. Export: the time *now* of the operation
+       (section 9.4). Completion: info word.
 
 The export reasons are 0 export command, 1 export-and-reset command, 2 inactive
 timeout and 3 active timeout.
@@ -2133,7 +2133,8 @@ the completion-ring part.
 
 A host write error is otherwise ignored and the entry counts as written. A
 command whose beat arrives with a host read error is not carried out and
-completes with bad argument.
+completes with bad argument, and its completion carries bytes 4 to 7 of the
+beat as returned.
 
 
 12 Fates
