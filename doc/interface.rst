@@ -1361,8 +1361,10 @@ Entries are written as 64-byte beats at 64-byte aligned addresses. Ring *r*
 uses write ID *r*. A burst holds at most 16 beats and does not cross a 4 KB
 boundary. A ring is 4 KB aligned and a multiple of 4 KB long, so a burst also
 stops at the ring end. The end of one entry and the start of the next share a
-beat when both are ready, and a beat is written with partial strobes when no
-further entry of that ring is waiting.
+beat when both are ready. A beat that an entry of a receive ring leaves partly
+filled is written with partial strobes once 64 cycles pass without a further
+entry of that ring. A completion is written at once unless the next completion
+shares its beat.
 
 Every byte of an entry is written once. A beat has its strobes low over every
 byte outside the entries it carries. The padding bytes that round an entry up
