@@ -1961,6 +1961,10 @@ indices are changed only while ``CMD_CTRL.enable`` is clear.
      - 0
      - Bit 0 enable.
 
+A clear of ``CMD_CTRL.enable`` stops new command reads from the second cycle
+after its write response is first presented (``BVALID``). A read already
+presented is still accepted, and its commands are carried out and completed.
+
 11.6 Ring Registers
 -------------------
 
