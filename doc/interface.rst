@@ -1161,7 +1161,7 @@ valid and become clean. ``STATUS.flush_busy`` is set while a flush runs.
 A fence completes when all earlier commands have completed and the updates of
 all packets that were ahead of it in the lookup stream have passed the record
 arbiter (section 13.7). Commands after a fence start only when it has
-completed.
+completed, which can be before its completion entry is written.
 
 7.6 Completions
 ---------------
