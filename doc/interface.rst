@@ -1566,8 +1566,11 @@ When ``SCAN_CTRL.enable`` is set, the timeout scan checks the records
 (``RECORD_COUNT`` in a smaller build), in index order, and then starts the
 next pass at ``SCAN_FIRST``. It issues a check every ``SCAN_INTERVAL`` cycles
 (0 acts as 1), and a check that waits for its entry reservation (section 9.6)
-or at the record path delays the ones after it. The walk restarts at
-``SCAN_FIRST`` when the scan is enabled and when a commit changes
+or at the record path delays the ones after it. Record command operations go
+ahead of timeout checks at the record arbiter, so a record command delays the
+scan while it issues. A check that has waited 32 cycles there goes ahead of
+packet updates and of any command operation that has waited less. The walk
+restarts at ``SCAN_FIRST`` when the scan is enabled and when a commit changes
 ``SCAN_FIRST`` or ``SCAN_COUNT``. A ``SCAN_COUNT`` of 0 issues no check. In a
 smaller build the info field of a timeout export gives the scan index modulo
 2^20.
