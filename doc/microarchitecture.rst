@@ -1411,9 +1411,11 @@ header, export and completion entries directly, and places each chunk into the
 assembly register of its ring, which holds the ring's last partial beat.
 Entries start on 16-byte boundaries, so placement rotates by whole 16-byte
 lanes (a 4-lane rotator), and the end of one entry and the start of the next
-share a beat. A partial beat is written with lane strobes when no further entry
-of the ring is waiting, and a later write into the same beat sets strobes only
-over its new lanes.
+share a beat. A partial beat of a receive ring is written with lane strobes
+once it has waited 64 cycles (``FLUSH_AGE``) with no further entry of its ring
+pending, and a partial completion beat is written at once unless the next
+completion shares it. A later write into the same beat sets strobes only over
+its new lanes.
 
 The burst builder groups consecutive beats of one ring into bursts of at most
 16 beats that end at 4 KB boundaries, which include the ring end. A burst is
