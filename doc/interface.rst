@@ -102,8 +102,19 @@ which ``rst_n`` leaves alone, and it is synchronized in the same way.
 
 ``por_n`` must be asserted together with ``rst_n`` at power-up and released no
 later than ``rst_n``. Asserted on its own, ``por_n`` clears the in-frame flags
-and nothing else. Its only purpose is to give the flags a known value before
-the first ``rst_n`` release.
+and nothing else, so ``rx_mac0_tready`` and ``rx_mac1_tready`` stay high. Its
+only purpose is to give the flags a known value before the first ``rst_n``
+release. When both resets are asserted together, as at power-up, both
+``tready`` outputs fall at once.
+
+When ``rst_n`` is asserted on its own, ``tready`` changes only at rising edges
+of ``clk``. It is still high at the second rising edge after the assertion and
+low after that edge. When ``rst_n`` falls less than a setup time before the
+first edge, this can move one edge later. The in-frame flags follow the beats
+transferred at these two or three edges. A frame whose last beat is among them
+is abandoned whole and not counted, and a frame still open after them is cut
+by the reset (section 4.4). After the reset ``tready`` rises at the rising edge
+that ends initialization (section 2.3).
 
 A reset by ``rst_n`` alone has the effects listed below.
 
@@ -209,7 +220,8 @@ signals of one port are listed below.
    * - ``rx_macP_tready``
      - out
      - 1
-     - Low in reset and initialization, high at all other times.
+     - Low in reset and initialization, high at all other times. Falls at
+       a rising clock edge after ``rst_n`` alone is asserted (section 2.2).
 
 Frames arrive without FCS. The MAC FIFO holds its data while ``tready`` is low.
 In operation ``tready`` stays high, so the block applies no flow control toward
