@@ -76,7 +76,7 @@ module nfm_rx
   assign mac_tvalid     = {mac1_rx_tvalid, mac0_rx_tvalid};
   assign rx_mac0_tready = mac_tready[0];
   assign rx_mac1_tready = mac_tready[1];
-  assign rx_csr_ready   = mac_tready[0];
+  assign rx_csr_ready   = mac_tready[0] && pbuf_ready;
 
   for (genvar port = 0; port < NFM_PORTS; port++) begin : g_port
     nfm_rx_port u_port (

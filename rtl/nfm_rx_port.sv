@@ -42,16 +42,23 @@ module nfm_rx_port
   // Input stage
   // ===========================================================================
 
+  logic ready_rst_n;
   logic ready_q;
   logic beat_accept;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ready_q <= 1'b0;
-    end else begin
-      ready_q <= pbuf_ready;
-    end
-  end
+  // tready must fall at a clock edge, as the in-frame flag sees it. pbuf_ready
+  // drops asynchronously with rst_n, so it is synchronized, and the flops are
+  // cleared only while por_n and rst_n are both asserted, as at power-up.
+  // Beats taken in the two or three cycles before tready falls reach the flag
+  // alone, because the pipeline below is already in reset.
+  assign ready_rst_n = por_n || rst_n;
+
+  nfm_sync u_ready_sync (
+      .clk     (clk),
+      .rst_n   (ready_rst_n),
+      .async_in(pbuf_ready),
+      .sync_out(ready_q)
+  );
 
   assign rx_mac_tready = ready_q;
   assign beat_accept   = mac_rx_tvalid && ready_q;

@@ -2,6 +2,7 @@ nfm_pkg.sv
 nfm_ram_1rw.sv
 nfm_ram_1r1w.sv
 nfm_reset_sync.sv
+nfm_sync.sv
 nfm_csr_counters.sv
 nfm_csr_settings.sv
 nfm_csr.sv

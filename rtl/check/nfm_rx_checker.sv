@@ -8,9 +8,17 @@ module nfm_rx_checker
 (
     input logic                                clk,
     input logic                                rst_n,
+    input logic                                por_n,
     input logic                                pbuf_ready,
     input logic                                rx_mac0_tready,
     input logic                                rx_mac1_tready,
+    input logic           [     NFM_PORTS-1:0] mac_tvalid,
+    input logic           [     NFM_PORTS-1:0] mac_tready,
+    input logic           [     NFM_PORTS-1:0] rx_pbuf_cell_request,
+    input logic           [     NFM_PORTS-1:0] rx_pbuf_write_valid,
+    input logic           [     NFM_PORTS-1:0] rx_pbuf_link_valid,
+    input logic           [     NFM_PORTS-1:0] rx_pbuf_free_valid,
+    input logic           [     NFM_PORTS-1:0] window_write_valid,
     input logic                                rx_parse_valid,
     input logic                                rx_parse_ready,
     input desc_t                               rx_parse_desc,
@@ -48,6 +56,47 @@ module nfm_rx_checker
 
   a_ports_ready_together :
   assert property (rx_mac0_tready == rx_mac1_tready);
+
+  // ===========================================================================
+  // Receive ready at a reset
+  // ===========================================================================
+
+  // These hold across an rst_n assertion, so only the power-up reset of the
+  // ready chain disables them.
+  logic ready_rst_n;
+
+  assign ready_rst_n = por_n || rst_n;
+
+  for (genvar port = 0; port < NFM_PORTS; port++) begin : g_reset_beat
+    logic       beat_in_reset;
+    logic [2:0] reset_beat_q;
+
+    assign beat_in_reset = !rst_n && mac_tvalid[port] && mac_tready[port];
+
+    // Beat taken in reset, one, two and three edges ago
+    always_ff @(posedge clk or negedge ready_rst_n) begin
+      if (!ready_rst_n) begin
+        reset_beat_q <= '0;
+      end else begin
+        reset_beat_q <= {reset_beat_q[1:0], beat_in_reset};
+      end
+    end
+
+    a_ready_synchronized :
+    assert property (disable iff (!ready_rst_n) mac_tready[port] == $past(pbuf_ready, 2));
+
+    a_reset_beat_no_cell :
+    assert property (disable iff (!ready_rst_n) reset_beat_q[0] |-> !rx_pbuf_cell_request[port]);
+
+    a_reset_beat_no_write :
+    assert property (disable iff (!ready_rst_n) reset_beat_q[1] |->
+                     !rx_pbuf_write_valid[port] && !rx_pbuf_link_valid[port] &&
+                     !window_write_valid[port] && !commit_valid[port]);
+
+    a_reset_beat_no_fate :
+    assert property (disable iff (!ready_rst_n) reset_beat_q[2] |->
+                     !rx_pbuf_free_valid[port] && port_counts[port] == '0);
+  end
 
   // ===========================================================================
   // Markers
@@ -140,9 +189,17 @@ endmodule
 bind nfm_rx nfm_rx_checker u_nfm_rx_checker (
     .clk                   (clk),
     .rst_n                 (rst_n),
+    .por_n                 (por_n),
     .pbuf_ready            (pbuf_ready),
     .rx_mac0_tready        (rx_mac0_tready),
     .rx_mac1_tready        (rx_mac1_tready),
+    .mac_tvalid            (mac_tvalid),
+    .mac_tready            (mac_tready),
+    .rx_pbuf_cell_request  (rx_pbuf_cell_request),
+    .rx_pbuf_write_valid   (rx_pbuf_write_valid),
+    .rx_pbuf_link_valid    (rx_pbuf_link_valid),
+    .rx_pbuf_free_valid    (rx_pbuf_free_valid),
+    .window_write_valid    (window_write_valid),
     .rx_parse_valid        (rx_parse_valid),
     .rx_parse_ready        (rx_parse_ready),
     .rx_parse_desc         (rx_parse_desc),

@@ -10,7 +10,8 @@ from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, ReadOnly
+from cocotb.simtime import get_sim_time
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 from bench_signals import Readers, Writers  # noqa: E402
@@ -24,6 +25,7 @@ CELL_BYTES = 256
 PORTS = 2
 FIFO_FRAMES = 32
 INIT_BOUND = 300
+CLOCK_PS = 2000
 
 # Counter indices of the package
 CNT = {
@@ -205,6 +207,7 @@ class Bench:
         self.rule_marks_seen = 0
         self.mark_items = []
         self.mark_cycles = []
+        self.reset_window = None  # first and last edge cycle with rst_n low
 
     async def start(self):
         Clock(self.dut.clk, 2, unit="ns").start()
@@ -254,6 +257,14 @@ class Bench:
         drive["pbuf_out_data_ready"].set(0)
 
     def frame_done(self, port, frame):
+        # Beats taken at the edges of an rst_n assertion reach the in-frame flag only
+        if self.reset_window is not None:
+            first, last = self.reset_window
+            if frame.last_cycle >= first and (last is None or frame.last_cycle <= last):
+                frame.fate = "abandoned"
+                return
+            if last is not None and frame.first_cycle <= last < frame.last_cycle:
+                frame.cut = True
         frame.fate = model_fate(frame)
         self.expected_counts[CNT["rx_frames"] + port] += 1
         if frame.fate == "accept":
@@ -771,9 +782,11 @@ async def reset_cut(bench, cut_port, length=1000, cut_after=5):
     await FallingEdge(dut.clk)
     dut.rst_n.value = 0
     bench.idle_inputs()
-    for _ in range(4):
+    # tready is still high at the second rising edge after the assertion
+    for index in range(4):
         await FallingEdge(dut.clk)
-        assert int(dut.rx_mac0_tready.value) == 0 and int(dut.rx_mac1_tready.value) == 0
+        ready = int(index == 0)
+        assert int(dut.rx_mac0_tready.value) == ready and int(dut.rx_mac1_tready.value) == ready
         assert int(dut.rx_parse_valid.value) == 0
     # Frames still in flight are lost with the reset.
     bench.expected_desc = [deque(), deque()]
@@ -820,6 +833,134 @@ async def test_reset_mid_frame(dut):
         assert bench.counts[CNT["err_reset_cut"] + port] == before + 1
     bench.check_counts()
     await bench.check_buffer_empty()
+
+
+class ReadyEdgeWatch:
+    """Records every change of either tready that comes between rising clock edges."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.stray = []
+        self.changes = 0
+        self.origin = None
+        self.tasks = []
+
+    async def start(self):
+        await RisingEdge(self.dut.clk)
+        self.origin = get_sim_time("ps")
+        self.tasks = [cocotb.start_soon(self.watch(signal))
+                      for signal in (self.dut.rx_mac0_tready, self.dut.rx_mac1_tready)]
+
+    async def watch(self, signal):
+        while True:
+            await signal.value_change
+            now = get_sim_time("ps")
+            self.changes += 1
+            if (now - self.origin) % CLOCK_PS:
+                self.stray.append(f"{signal._name} to {int(signal.value)} at {now} ps")
+
+    def stop(self):
+        for task in self.tasks:
+            task.cancel()
+
+
+async def reset_before_edge(bench, edge_cycle, lead_ps=300, hold=6):
+    """Asserts rst_n lead_ps before the rising edge of edge_cycle and releases it
+    hold cycles later. Returns the tready values seen at the edges in reset."""
+    dut = bench.dut
+    # Frames taken at that edge are judged against the window as they end
+    bench.reset_window = [edge_cycle, None]
+    while bench.cycle < edge_cycle:
+        await bench.step()
+    before = [int(dut.rx_mac0_tready.value), int(dut.rx_mac1_tready.value)]
+    assert before == [1, 1], f"cycle {bench.cycle}: tready {before} ahead of the reset"
+    await Timer(CLOCK_PS // 2 - lead_ps, "ps")
+    dut.rst_n.value = 0
+    await ReadOnly()
+    after = [int(dut.rx_mac0_tready.value), int(dut.rx_mac1_tready.value)]
+    assert after == before, (f"cycle {bench.cycle}: tready went from {before} to {after} "
+                             f"as rst_n fell {lead_ps} ps before the edge")
+
+    # The bench samples tready ahead of each edge, as the MAC does
+    seen = [before]
+    for _ in range(hold):
+        await bench.step()
+        seen.append([int(dut.rx_mac0_tready.value), int(dut.rx_mac1_tready.value)])
+    await Timer(CLOCK_PS // 4, "ps")
+    dut.rst_n.value = 1
+    bench.reset_window[1] = bench.cycle - 1
+    bench.expected_desc = [deque(), deque()]
+    return seen[:-1]
+
+
+@cocotb.test()
+async def test_reset_between_edges(dut):
+    """rst_n falls 300 ps before a rising edge at which a first beat, a last beat or
+    one-beat frames are presented. tready changes at clock edges only, and the beats
+    taken at the edges in reset reach the in-frame flag but nothing else."""
+    bench = Bench(dut, seed=27)
+    await bench.start()
+    watch = ReadyEdgeWatch(dut)
+    await watch.start()
+    rng = random.Random(2727)
+    macs = bench.macs
+
+    # First beat on one port and last beat on the other, then the other way round
+    for opened in range(PORTS):
+        closed = 1 - opened
+        await bench.run(limit=2000)
+        start = bench.cycle + 8
+        cut = Frame(payload(rng, 300))  # five beats
+        cut.start = start
+        ended = Frame(payload(rng, 250))  # four beats, the last at the reset edge
+        ended.start = start - 3
+        macs[opened].frames.append(cut)
+        macs[closed].frames.append(ended)
+        goods = [Frame(payload(rng, length)) for length in (200, 64, 700)]
+        for frame in goods:
+            frame.start = 0
+        seen = await reset_before_edge(bench, start)
+        assert cut.first_cycle == start and ended.last_cycle == start, \
+            f"cycle {start}: first beat at {cut.first_cycle}, last beat at {ended.last_cycle}"
+        assert seen[:2] == [[1, 1], [1, 1]] and all(ready == [0, 0] for ready in seen[2:]), \
+            f"tready at the edges in reset: {seen}"
+        assert macs[opened].frame is cut and macs[opened].beat == 2, \
+            f"port {opened}: {macs[opened].beat} beats of the cut frame taken in reset, expected 2"
+        macs[opened].frames.extend(goods[:2])
+        macs[closed].frames.extend(goods[2:])
+        await bench.run(limit=3000)
+        assert cut.fate == "err_reset_cut", f"port {opened}: frame opened at the reset ended {cut.fate}"
+        assert ended.fate == "abandoned"
+        assert all(frame.fate == "accept" for frame in goods), [frame.fate for frame in goods]
+        bench.check_counts()
+        await bench.check_buffer_empty()
+        bench.reset_window = None
+
+    # One-beat frames back to back on both ports
+    await bench.run(limit=2000)
+    start = bench.cycle + 8
+    trains = []
+    for mac in macs:
+        train = [Frame(payload(rng, rng.randint(60, 64))) for _ in range(6)]
+        for frame in train:
+            frame.start = start
+        mac.frames.extend(train)
+        trains.append(train)
+    await reset_before_edge(bench, start)
+    assert all(train[0].first_cycle == start for train in trains)
+    await bench.run(limit=3000)
+    for port, train in enumerate(trains):
+        fates = [frame.fate for frame in train]
+        assert fates == ["abandoned"] * 2 + ["accept"] * 4, f"port {port}: one-beat frames ended {fates}"
+    bench.check_counts()
+    await bench.check_buffer_empty()
+
+    watch.stop()
+    assert watch.changes >= 6, f"{watch.changes} tready changes watched"
+    assert not watch.stray, f"tready changed between clock edges: {watch.stray[:4]}"
+    for port in range(PORTS):
+        assert bench.counts[CNT["err_reset_cut"] + port] == 1
+    dut._log.info(f"reset between edges: {watch.changes} tready changes, all at rising edges")
 
 
 @cocotb.test()

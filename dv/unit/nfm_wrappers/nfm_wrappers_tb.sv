@@ -6,6 +6,8 @@ module nfm_wrappers_tb (
     input  logic        clk,
     input  logic        async_rst_n,
     output logic        sync_rst_n,
+    input  logic        level_in,
+    output logic        level_out,
     input  logic        ram_write_enable,
     input  logic [ 5:0] ram_write_address,
     input  logic [39:0] ram_write_data,
@@ -48,6 +50,13 @@ module nfm_wrappers_tb (
       .clk        (clk),
       .async_rst_n(async_rst_n),
       .sync_rst_n (sync_rst_n)
+  );
+
+  nfm_sync u_sync (
+      .clk     (clk),
+      .rst_n   (async_rst_n),
+      .async_in(level_in),
+      .sync_out(level_out)
   );
 
 endmodule

@@ -1,12 +1,12 @@
 # =============================================================================
-# test_nfm_wrappers.py : RAM and reset wrapper models
+# test_nfm_wrappers.py : RAM and synchronizer wrapper models
 # =============================================================================
 
 import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 
 DEPTH = 64
 WIDTH = 40
@@ -18,6 +18,7 @@ async def start(dut):
     dut.ram_read_enable.value = 0
     dut.single_enable.value = 0
     dut.single_write_enable.value = 0
+    dut.level_in.value = 0
     await ClockCycles(dut.clk, 2)
 
 
@@ -88,6 +89,35 @@ async def reset_sync_release(dut):
     assert int(dut.sync_rst_n.value) == 1
 
 
+@cocotb.test()
+async def sync_level_edges(dut):
+    """Level synchronizer: a change between edges reaches the output at the second rising edge"""
+    await start(dut)
+    dut.async_rst_n.value = 1
+    for level in (1, 0, 1, 0):
+        await FallingEdge(dut.clk)
+        await Timer(700, unit="ps")
+        dut.level_in.value = level
+        await Timer(100, unit="ps")
+        assert int(dut.level_out.value) == 1 - level
+        await RisingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+        assert int(dut.level_out.value) == 1 - level
+        await RisingEdge(dut.clk)
+        await Timer(1, unit="ps")
+        assert int(dut.level_out.value) == level
+    # Its own reset clears it at once
+    await FallingEdge(dut.clk)
+    dut.level_in.value = 1
+    await ClockCycles(dut.clk, 3)
+    await FallingEdge(dut.clk)
+    assert int(dut.level_out.value) == 1
+    dut.async_rst_n.value = 0
+    await Timer(100, unit="ps")
+    assert int(dut.level_out.value) == 0
+    dut.async_rst_n.value = 1
+
+
 def test_nfm_wrappers():
     import sys
     from pathlib import Path
@@ -96,6 +126,6 @@ def test_nfm_wrappers():
     import nfm_runner
 
     here = Path(__file__).resolve().parent
-    sources = [str(nfm_runner.RTL / name) for name in ("nfm_ram_1rw.sv", "nfm_ram_1r1w.sv", "nfm_reset_sync.sv")]
+    sources = [str(nfm_runner.RTL / name) for name in ("nfm_ram_1rw.sv", "nfm_ram_1r1w.sv", "nfm_reset_sync.sv", "nfm_sync.sv")]
     sources.append(str(here / "nfm_wrappers_tb.sv"))
     nfm_runner.run("nfm_wrappers_tb", "test_nfm_wrappers", sources, here)
