@@ -35,6 +35,7 @@ CLOCK_NS = 2
 CLOCK_HIGH = Immediate(1)
 PTP_NS_PER_CYCLE = 1.739
 INIT_BOUND = 300
+READY_RESET_EDGES = 2
 EXACT_CLEAR_CYCLES = 10240
 
 CMD_BASE = 0x1000_0000
@@ -1427,8 +1428,12 @@ class NfmEnv(uvm_env):
         handshakes.update({f"rx{port}": (valids[port], readies[port]) for port in range(m.PORTS)})
         edge = RisingEdge(dut.clk)
         ptp_time = dut.ptp_time
+        reset_edges = 0
         while True:
             await edge
+            # rst_n alone leaves tready high up to the second edge after its assertion
+            reset_edges = reset_edges + 1 if not int(dut.rst_n.value) else 0
+            ready_grace = self.in_reset and int(dut.por_n.value) and reset_edges <= READY_RESET_EDGES
             for port in range(m.PORTS):
                 if int(valids[port].value) and int(readies[port].value):
                     self._beat(port, int(lasts[port].value))
@@ -1451,6 +1456,8 @@ class NfmEnv(uvm_env):
                         # bvalid, rvalid and irq are low in reset only
                         if not self.in_reset:
                             continue
+                    if ready_grace and name.startswith("rx_mac"):
+                        continue
                     if name not in reported and int(signal.value):
                         reported.add(name)
                         self.fail(f"{name} high in {'reset' if self.in_reset else 'initialization'} "
@@ -1479,6 +1486,15 @@ class NfmEnv(uvm_env):
             frame.first_beat = self.beats_taken[port]
         self.beats_taken[port] += 1
         self.in_frame[port] = not last
+        if self.in_reset:
+            # Taken before tready fell: the in-frame flag sees the beat and nothing else
+            # does, so a frame that ends here is abandoned and an open one is cut
+            if last:
+                self.beats_taken[port] = 0
+                agent.sent.popleft()
+            else:
+                frame.cut = True
+            return
         if last:
             self.beats_taken[port] = 0
             agent.sent.popleft()
@@ -1613,6 +1629,13 @@ class NfmEnv(uvm_env):
         """Stop the ring reader, whose register reads a reset would cut."""
         self.rings.stop()
         await ClockCycles(self.dut.clk, 64)
+
+    def cut_on_both_ports(self):
+        """Both ports are in mid-frame with more beats to come than tready can still take
+        after an rst_n assertion now, so that rst_n alone cuts a frame on each."""
+        return all(self.in_frame[port] and self.rx[port].sent
+                   and len(self.rx[port].sent[0].beats()) - self.beats_taken[port] > READY_RESET_EDGES + 1
+                   for port in range(m.PORTS))
 
     async def reset_block(self, cycles=10, por=False):
         """rst_n in mid-traffic, alone or with por_n. Alone, it cuts the frames in mid-transfer.

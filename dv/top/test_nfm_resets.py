@@ -235,7 +235,7 @@ class ResetFullTraffic(NfmBaseTest):
         await quiet_register_port(env)
         host, dram = env.host.write_if, env.dram
         await env.wait_until(lambda: (dram.read_if.pending and dram.write_if.outstanding
-                                      and host.outstanding and all(env.in_frame)),
+                                      and host.outstanding and env.cut_on_both_ports()),
                              3000, "fills, write-backs, ring writes and open frames together", step=1)
         in_flight = (len(dram.read_if.pending), dram.write_if.outstanding, host.outstanding)
         env.check(export.tag in env.commands.pending, "the export completed before the reset")

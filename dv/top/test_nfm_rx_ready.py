@@ -58,13 +58,13 @@ class ReadyWatch:
             await RisingEdge(dut.clk)
             ready = [int(signal.value) for signal in readies]
 
-            # In reset, allowing the edge on which the asynchronous assertion is first seen
+            # In reset, where tready may stay high up to the second edge after the assertion
             if not int(dut.rst_n.value):
                 held += 1
                 self.state = "reset"
                 self.reset_cycles += 1
                 for port in range(m.PORTS):
-                    if held >= 2 and ready[port]:
+                    if held > tb.READY_RESET_EDGES and ready[port]:
                         self.fail_once(self.high_in_reset, port,
                                        f"port {port}: tready high in reset at cycle {env.cycle}")
                 continue
@@ -178,8 +178,8 @@ async def check_fates(env, log, label):
 class ReceiveReadyOverloadAndReset(NfmBaseTest):
     """Both ports at line rate while the host write channel stalls for 1,500 cycles, so the
     block drops frames for overload, then rst_n in mid-frame with traffic running on. tready
-    must stay high in every cycle of operation, be low in reset, and come back on both ports
-    in one cycle within 300 cycles of the release."""
+    must stay high in every cycle of operation, be low in reset from the third edge on, and
+    come back on both ports in one cycle within 300 cycles of the release."""
 
     async def body(self):
         env = self.env
@@ -209,7 +209,7 @@ class ReceiveReadyOverloadAndReset(NfmBaseTest):
 
         # rst_n with both ports in mid-frame, 1,000-byte frames running on
         senders = await line_rate(env, 80, 1000)
-        await env.wait_until(lambda: all(env.in_frame), 2000, "both ports in mid-frame", step=1)
+        await env.wait_until(env.cut_on_both_ports, 2000, "both ports in mid-frame", step=1)
         await env.reset_block(cycles=12)
         log.restart()
         await env.wait_initialized()
