@@ -74,8 +74,8 @@ The units are listed below. Each is a module tree under ``nfm_top``.
 Shared types, formats and the register map live in the package ``nfm_pkg``.
 RAMs are used only through ``nfm_ram_1rw`` and ``nfm_ram_1r1w`` (one-cycle read
 latency, and a 1R1W read of the word written in the same cycle returns the old
-word). The reset synchronizer is ``nfm_reset_sync``. Assertions sit in bound
-checker modules, one or more per unit.
+word). The reset synchronizer is ``nfm_reset_sync`` and the level synchronizer
+is ``nfm_sync``. Assertions sit in bound checker modules, one or more per unit.
 
 
 2 Rate Budget
@@ -257,6 +257,20 @@ ends. The exact table works this way. Its four way RAMs are written with empty
 entries in the first 10,240 cycles after reset, packets miss the ways
 meanwhile, and table operations wait for the sweep to end. The cache tags
 (1,024 sets) need the same treatment, or valid bits in flops.
+
+The receive ``tready`` of each port must agree with its in-frame flag on every
+beat, also at a reset, so it never falls between clock edges. It is the output
+of an ``nfm_sync`` (two flops) whose input is ``pbuf_ready``, the packet buffer
+flop that the core reset clears at once. Its flops are cleared only while the
+core reset and the synchronized ``por_n`` are both asserted, as at power-up, so
+either reset alone leaves them running. When ``rst_n`` alone is asserted,
+``tready`` falls at the second clock edge after it, or at the third when
+``rst_n`` falls inside the setup window of the first. The beats taken at those
+edges change the in-frame flag, while the port pipeline is already held in
+reset and drops them. After the release ``tready`` rises two edges after
+``pbuf_ready``. ``rx_csr_ready``, which opens the register port and both
+masters in ``nfm_top``, is the AND of port 0's ``tready`` and ``pbuf_ready``,
+so it rises with ``tready`` and falls at once with the core reset.
 
 
 5 Ingress

@@ -60,7 +60,10 @@ set_load $port_load [all_outputs]
 # Inside a unit, rst_n comes from the reset synchronizer in nfm_top, so its
 # release is timed as recovery and removal like any other input. At nfm_top it
 # is the raw asynchronous reset, which reaches only the synchronizer chain, so
-# the false path below is safe and nothing else is excepted.
+# the false path below is safe and nothing else is excepted. Its assertion also
+# reaches the receive ready synchronizer in nfm_rx through pbuf_ready, an
+# asynchronous path that this false path rightly leaves untimed. por_n and the
+# ready synchronizer need no exception of their own.
 if { [info exists ::env(DESIGN_NAME)] && $::env(DESIGN_NAME) eq "nfm_top" } {
   set_false_path -from [get_ports $reset_port_name]
 }
