@@ -2359,7 +2359,9 @@ complete meanwhile.
 -----------
 
 A reset in the middle of a frame loses the frame. The rest of the frame is
-discarded and counted as a reset cut (section 4.4). Frames in the buffer and
+discarded and counted as a reset cut (section 4.4), unless its last beat is
+among the beats taken before ``tready`` falls (section 2.2), in which case the
+frame is abandoned without a count. Frames in the buffer and
 the pipeline are lost without a count, because the counters are cleared.
 
 A reset in the middle of a command loses the command and its completion. The
