@@ -623,8 +623,9 @@ below with the design-review findings and requirements they cover.
        cycles, so that frames are dropped for overload, then ``rst_n`` with
        both ports in mid-frame and traffic running on. Both ``tready``
        outputs are sampled in every cycle. They must be high throughout
-       operation, low in reset after the second edge that follows the assertion of
-       ``rst_n`` and raised together within 300 cycles of the release. Every entry must equal a frame sent, and ``RX_FRAMES``,
+       operation, low in reset after the second edge that follows the
+       assertion of ``rst_n`` and raised together within 300 cycles of the
+       release. Every entry must equal a frame sent, and ``RX_FRAMES``,
        ``ERR_RESET_CUT`` and the fate identity must agree with the frames
        seen.
      - Section 3.2, no flow control toward the wire.
