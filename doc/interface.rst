@@ -2000,13 +2000,25 @@ Ring *r* (0 to 16) has six registers at 0x0800 + 0x20 x *r*, listed below.
      - Bit 0 enable.
 
 Values of ``SIZE`` and ``CMD_SIZE`` outside their ranges are reserved, and
-software programs a legal value before it enables the ring. While a receive or
-completion ring is disabled and has no entry in flight, its tail follows its
-``HEAD``, so the ring is empty when it is enabled again and its first entry
-goes to the offset that ``HEAD`` gives. The tail does not raise an interrupt
-when it follows ``HEAD``. While the command ring is disabled and no command
-read is outstanding, ``CMD_HEAD`` returns to 0, so the ring restarts at its
-base when it is enabled again.
+software programs a legal value before it enables the ring. The tail of a
+receive or completion ring only moves forward over entries written, whether the
+ring is enabled or not, and a ``HEAD`` write never moves it. A ring that is
+disabled and enabled again keeps its entries, and its next entry follows the
+last one written. A write to ``BASE_LO``, ``BASE_HI`` or ``SIZE`` marks the ring
+for restart. A marked ring counts as disabled for deliveries, export credits
+and completions (sections 8.5, 9.6 and 12) until the first cycle in which it is
+enabled and has no entry in flight. In that cycle its tail and write offset are
+set to ``HEAD`` and the mark is cleared, without an interrupt. The ring takes
+entries from the next cycle on, one cycle later than section 13.13 gives for an
+enable, and its first entry goes to the offset that ``HEAD`` gives. An entry
+is in flight from its acceptance, or from the grant of its export credit, until
+the tail has passed it. Software writes ``BASE`` and ``SIZE`` only once the
+entries decided before the disable have been written, because an entry still
+in flight is written with the new values, and under a new ``SIZE`` its end can
+miss the write offset, so that the ring does not restart until ``SIZE`` is
+written back. While the command ring is disabled and no command read is
+outstanding, ``CMD_HEAD`` returns to 0, so the ring restarts at its base when
+it is enabled again.
 
 11.7 Counters
 -------------

@@ -229,7 +229,8 @@ receiver must take the transfer. The streams are listed below.
    * - settings and ring configuration
      - ``nfm_csr``, all
      - ``settings_t`` snapshot and in-force copy, ``ring_config_t`` for 17
-       rings, ``cmd_ring_config_t``.
+       rings (with a one-cycle ``restart`` pulse for each ``BASE_LO``,
+       ``BASE_HI`` or ``SIZE`` write), ``cmd_ring_config_t``.
    * - counters and status
      - all, ``nfm_csr``
      - One increment pulse per counter (each unit drives its own bits, ORed
@@ -1440,6 +1441,14 @@ Each ring has a write ID of its own, so its B responses return in order. A
 small queue per ring holds, for each outstanding burst, the offset of the last
 entry end it completes, if any. A B response pops the queue and moves the tail
 to that offset, and a tail move sets the ring's interrupt pulse to ``nfm_csr``.
+
+The restart mark of each ring is a flop in ``nfm_out``, set by the ``restart``
+pulse of ``ring_config_t`` and cleared by the restart itself. A registered open
+flag (enabled and not marked) gates deliveries, export credits and
+completions, so the mark adds no logic to the space decision. The restart uses
+the reload path that also sets every ring to its head while the ports are
+closed after reset. It loads the tail, the write offset and the assembly state
+from the delayed head and sets the free space to the whole ring.
 
 
 14 Registers and Counters

@@ -654,8 +654,8 @@ below with the design-review findings and requirements they cover.
    * - ``RingEnableTiming``
      - 60-byte frames at line rate on both ports to one ring, which software
        disables and enables again 600 cycles later. Entry headers are taken
-       from the host writes, so an entry lost to the disable still counts as
-       delivered. Each port must switch from delivered to dropped and back
+       from the host writes, and the ring keeps every entry written across
+       the disable. Each port must switch from delivered to dropped and back
        once. A frame whose last beat comes in or after the cycle of the
        enable's first ``BVALID`` must be delivered, and one from the
        disable's first ``BVALID`` on must be dropped unless it lies in the

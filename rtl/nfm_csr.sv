@@ -308,6 +308,19 @@ module nfm_csr
 
   block_words_t             cmd_words_q;
   block_words_t [RINGS-1:0] ring_words_q;
+  logic         [RINGS-1:0] ring_restart_q;
+
+  // A BASE or SIZE write asks nfm_out to restart the ring at its head
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_restart_q <= '0;
+    end else begin
+      for (int r = 0; r < RINGS; r++) begin
+        ring_restart_q[r] <= ring_write_hit[r][BLOCK_BASE_LO] || ring_write_hit[r][BLOCK_BASE_HI]
+            || ring_write_hit[r][BLOCK_SIZE];
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -340,6 +353,7 @@ module nfm_csr
       csr_ring_config[r].size_log2 = ring_words_q[r][BLOCK_SIZE][SIZE_LOG2_W-1:0];
       csr_ring_config[r].head = 32'(ring_words_q[r][BLOCK_HEAD][RING_HEAD_W-1:0]);
       csr_ring_config[r].enable = ring_words_q[r][BLOCK_CTRL][0];
+      csr_ring_config[r].restart = ring_restart_q[r];
     end
   end
 

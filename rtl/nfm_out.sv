@@ -100,6 +100,10 @@ module nfm_out
   // ===========================================================================
 
   logic [RINGS-1:0]             ring_enable_q;
+  logic [RINGS-1:0]             ring_open_q;
+  logic [RINGS-1:0]             restart_mark_q;
+  logic [RINGS-1:0]             restart_mark_next;
+  logic [RINGS-1:0]             ring_reload;
   logic [RINGS-1:0][ADDR_W-1:0] ring_base;
   logic [RINGS-1:0][UNIT_W-1:0] unit_mask_q;
   logic [RINGS-1:0][UNIT_W-1:0] head_q;
@@ -112,15 +116,27 @@ module nfm_out
     end
   end
 
+  // A BASE or SIZE write marks the ring, which then takes no entry until it
+  // has restarted at its head
+  always_comb begin
+    for (int r = 0; r < RINGS; r++) begin
+      restart_mark_next[r] = csr_ring_config[r].restart || (restart_mark_q[r] && !ring_reload[r]);
+    end
+  end
+
   // The enables are registered so that the space decision starts from flops.
   // A CTRL write therefore reaches deliveries and claims one cycle later.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ring_enable_q <= '0;
+      ring_enable_q  <= '0;
+      ring_open_q    <= '0;
+      restart_mark_q <= '0;
     end else begin
       for (int r = 0; r < RINGS; r++) begin
         ring_enable_q[r] <= csr_ring_config[r].enable;
+        ring_open_q[r]   <= csr_ring_config[r].enable && !restart_mark_next[r];
       end
+      restart_mark_q <= restart_mark_next;
     end
   end
 
@@ -214,7 +230,6 @@ module nfm_out
   logic          [       RINGS-1:0][   UNIT_W-1:0] alloc_q;
   logic          [       RINGS-1:0][ CREDIT_W-1:0] credits_q;
   logic          [       RINGS-1:0][PENDING_W-1:0] pending_q;
-  logic          [       RINGS-1:0]                ring_reload;
   logic          [       RINGS-1:0][   UNIT_W-1:0] ring_tail;
   logic          [       RINGS-1:0]                ring_tail_advance;
   logic          [      RING_W-1:0]                d1_ring;
@@ -246,13 +261,13 @@ module nfm_out
   assign d1_ring = RING_W'(d1_delivery_q.channel);
   assign d1_fits_alone = free_q[d1_ring] >= UNIT_W'(d1_units_q);
   assign d1_fits_export = {1'b0, free_q[d1_ring]} >= (UNIT_W + 1)'(d1_units_export_q);
-  assign d1_fits = ring_enable_q[d1_ring] && d1_fits_alone;
+  assign d1_fits = ring_open_q[d1_ring] && d1_fits_alone;
   assign d1_deliver = d1_valid_q && d1_fits;
   assign d1_drop = d1_valid_q && !d1_fits;
 
   assign claim_ring = RING_W'(exec_out_claim_channel);
   assign grant = exec_out_claim_valid && port_enable_q && space_ok_q[claim_ring]
-              && ring_enable_q[claim_ring]
+              && ring_open_q[claim_ring]
               && !(d1_deliver && !d1_fits_export && (claim_ring == d1_ring));
   assign out_exec_claim_grant = grant;
   assign d1_after_grant = grant && (claim_ring == d1_ring);
@@ -278,7 +293,7 @@ module nfm_out
       after_grant      = free_q[r] + head_delta_q[r] - UNIT_W'(EXPORT_UNITS);
       after_completion = free_q[r] + head_delta_q[r] - UNIT_W'(1);
       needed           = (r == COMPLETION_RING) ? UNIT_W'(1) : UNIT_W'(EXPORT_UNITS);
-      // A reloaded ring is empty, so its space is right in the cycle it is enabled
+      // A restarted ring is empty
       if (ring_reload[r]) begin
         free_next[r]     = unit_mask_q[r];
         space_ok_next[r] = 1'b1;
@@ -368,11 +383,12 @@ module nfm_out
     end
   end
 
-  // A disabled ring with nothing in flight follows its head, so it is empty when enabled
+  // Restart at the head, once the marked ring is enabled with nothing in flight.
+  // Every ring also restarts while the ports are closed after reset.
   always_comb begin
     for (int r = 0; r < RINGS; r++) begin
-      ring_reload[r] = (!ring_enable_q[r] || !port_enable_q) && (ring_tail[r] == alloc_q[r])
-                    && (credits_q[r] == '0) && !ring_pending_q[r];
+      ring_reload[r] = ((ring_enable_q[r] && restart_mark_q[r]) || !port_enable_q)
+                    && (ring_tail[r] == alloc_q[r]) && (credits_q[r] == '0) && !ring_pending_q[r];
     end
     if (completion_count != '0) begin
       ring_reload[COMPLETION_RING] = 1'b0;
@@ -598,7 +614,7 @@ module nfm_out
   logic       completion_head_valid;
   logic       completion_pop;
 
-  assign cmd_out_completion_ready = port_enable_q && ring_enable_q[COMPLETION_RING]
+  assign cmd_out_completion_ready = port_enable_q && ring_open_q[COMPLETION_RING]
                                  && space_ok_q[COMPLETION_RING]
                                  && (completion_count < COMP_COUNT_W'(COMP_DEPTH));
   assign completion_fire = cmd_out_completion_valid && cmd_out_completion_ready;

@@ -472,6 +472,7 @@ package nfm_pkg;
     logic [4:0]        size_log2;
     logic [31:0]       head;
     logic              enable;
+    logic              restart;
   } ring_config_t;
 
   typedef struct packed {

@@ -95,7 +95,7 @@ class CompletionRingFull(NfmBaseTest):
         env.check(all(command.completion is not None for command in submitted),
                   "a command never completed")
 
-        # Disabled: commands wait, the tail follows HEAD, and nothing is written
+        # Disabled: commands wait, the tail stays at HEAD, and nothing is written
         reader.watched.discard(m.COMPLETION_RING)
         await env.csr.write(m.ring_register(m.COMPLETION_RING, m.RING_CTRL), 0)
         reader.enabled[m.COMPLETION_RING] = False

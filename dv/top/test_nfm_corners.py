@@ -109,7 +109,8 @@ def closed_group(solver, slots):
 
 
 async def place_ring(env, ring, head, size_log2=12, drain=True):
-    """A disabled ring's tail follows HEAD, so the first entry goes to unit `head`."""
+    """A SIZE write restarts the ring at HEAD when it is enabled, so the first entry goes to
+    unit `head`."""
     await env.csr.write(m.ring_register(ring, m.RING_CTRL), 0)
     await env.csr.write(m.ring_register(ring, m.RING_SIZE), size_log2)
     await env.csr.write(m.ring_register(ring, m.RING_HEAD), head)

@@ -302,8 +302,7 @@ class HeadWriteOnSpaceCheck(NfmBaseTest):
 
 class HeaderLog:
     """Entry headers of one ring as the block writes them, by port and time stamp. Entries of
-    60-byte frames take five units each and start on multiples of five from the base, so an
-    entry written and then lost to a disable is still seen."""
+    60-byte frames take five units each and start on multiples of five from the base."""
 
     def __init__(self, env, ring):
         self.env = env
@@ -328,15 +327,6 @@ class HeaderLog:
                 header = m.parse_entry_header(data[offset:offset + m.UNIT_BYTES])
                 if header["type"] == m.ENTRY_WHOLE and header["length"] == 60:
                     self.headers[(header["flags"] & 1, header["time"])] = unit
-
-    def forget_unread(self):
-        """Bytes of the ring written and never read. After a disable the tail has followed
-        HEAD, so these entries are lost to software and are cleared from the write counts."""
-        end = self.start + (1 << 20)
-        lost = [address for address in self.env.host.write_count if self.start <= address < end]
-        for address in lost:
-            del self.env.host.write_count[address]
-        return len(lost)
 
 
 def check_switches(env, frames, delivered, disable, enable):
@@ -391,7 +381,6 @@ class RingEnableTiming(NfmBaseTest):
         await ClockCycles(env.dut.clk, 400)
         await env.csr.write(ctrl, 0)
         await ClockCycles(env.dut.clk, 600)
-        lost = headers.forget_unread()
         await env.csr.write(ctrl, 1)
         for sender in senders:
             await sender
@@ -434,8 +423,7 @@ class RingEnableTiming(NfmBaseTest):
                   f"ring {SWITCH_RING}: DELIVERED {delivered} and RING_FULL {full}, {len(headers.headers)} "
                   f"entries written for {len(frames)} frames")
         report(env, [f"ring enable timing: disable BVALID at {disable}, enable BVALID at {enable}, "
-                     + ", ".join(summary) + f", RING_FULL[{SWITCH_RING}] {full}, {lost} bytes written and "
-                     f"never read before the enable"])
+                     + ", ".join(summary) + f", RING_FULL[{SWITCH_RING}] {full}"])
 
 # =============================================================================
 # 3. CMD_CTRL.enable and the command ring head

@@ -63,6 +63,10 @@ module nfm_out_checker
     input logic      [    CHANNEL_W-1:0]                  export_channel,
     input logic      [        RINGS-1:0]                  ring_reload,
     input logic      [        RINGS-1:0]                  ring_enable,
+    input logic      [        RINGS-1:0]                  restart_mark,
+    input logic      [        RINGS-1:0][     UNIT_W-1:0] ring_tail,
+    input logic      [        RINGS-1:0][     UNIT_W-1:0] ring_alloc,
+    input logic      [        RINGS-1:0][     UNIT_W-1:0] ring_unit_mask,
     input logic                                           port_enable,
     input logic                                           ring_burst_push,
     input logic                                           completion_burst_push,
@@ -171,8 +175,44 @@ module nfm_out_checker
   delivery_kinds :
   assert property (exact_out_delivery_valid |->
                    exact_out_delivery.kind inside {ACT_WHOLE, ACT_TRIM, ACT_HEADER});
-  reload_only_disabled :
-  assert property ((ring_reload & ring_enable & {RINGS{port_enable}}) == '0);
+  reload_only_restart :
+  assert property ((ring_reload & ~(ring_enable & restart_mark) & {RINGS{port_enable}}) == '0);
+
+  // ===========================================================================
+  // Tails move forward over written entries only
+  // ===========================================================================
+
+  // A tail step may not pass the write offset of the cycle before. A restart
+  // or a SIZE change starts the count again.
+  logic [RINGS-1:0]             tail_fresh_q;
+  logic [RINGS-1:0][UNIT_W-1:0] tail_last_q;
+  logic [RINGS-1:0][UNIT_W-1:0] alloc_last_q;
+  logic [RINGS-1:0][UNIT_W-1:0] mask_last_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tail_fresh_q <= '1;
+      tail_last_q  <= '0;
+      alloc_last_q <= '0;
+      mask_last_q  <= '0;
+    end else begin
+      tail_fresh_q <= ring_reload & ((ring_enable & restart_mark) | {RINGS{!port_enable}});
+      tail_last_q  <= ring_tail;
+      alloc_last_q <= ring_alloc;
+      mask_last_q  <= ring_unit_mask;
+    end
+  end
+
+  for (genvar r = 0; r < RINGS; r++) begin : g_tail
+    logic [UNIT_W-1:0] tail_step;
+    logic [UNIT_W-1:0] tail_room;
+    assign tail_step = (ring_tail[r] - tail_last_q[r]) & ring_unit_mask[r];
+    assign tail_room = (alloc_last_q[r] - tail_last_q[r]) & ring_unit_mask[r];
+
+    tail_forward :
+    assert property (!tail_fresh_q[r] && (mask_last_q[r] == ring_unit_mask[r]) |->
+                     tail_step <= tail_room);
+  end
 
   // ===========================================================================
   // Queues: read, free, completion, burst, write data, completion bursts and
@@ -455,6 +495,10 @@ bind nfm_out nfm_out_checker u_nfm_out_checker (
     .export_channel(export_q.channel),
     .ring_reload(ring_reload),
     .ring_enable(ring_enable_q),
+    .restart_mark(restart_mark_q),
+    .ring_tail(ring_tail),
+    .ring_alloc(alloc_q),
+    .ring_unit_mask(unit_mask_q),
     .port_enable(port_enable_q),
     .ring_burst_push(u_burst.u_burst_queue.push_valid),
     .completion_burst_push(u_burst.u_completion_burst_queue.push_valid),

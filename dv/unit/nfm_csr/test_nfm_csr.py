@@ -859,6 +859,54 @@ async def test_rings_and_command_ring(dut):
 
 
 @cocotb.test()
+async def test_ring_restart_pulse(dut):
+    """Each write of BASE_LO, BASE_HI or SIZE of a ring gives a restart pulse of one cycle on
+    that ring alone. HEAD, TAIL, CTRL and command-ring writes give none."""
+    env = Env(dut, SEED + 11)
+    await env.start()
+    env.attach_master(pause=0.3)
+    restart_names = ("RING_BASE_LO", "RING_BASE_HI", "RING_SIZE")
+    pulses = [0] * RINGS
+    long_pulses = []
+
+    async def watch():
+        last = 0
+        while True:
+            await RisingEdge(dut.clk)
+            packed = int(dut.csr_ring_config.value)
+            now = 0
+            for ring in range(RINGS):
+                if unpack(packed >> (RING_W * ring), RING_LAYOUT)["restart"]:
+                    now |= 1 << ring
+                    pulses[ring] += 1
+            if now & last:
+                long_pulses.append(now & last)
+            last = now
+
+    def reg_offset(ring, name):
+        return H["NFM_REG_RING_BASE"] + H["NFM_REG_RING_STRIDE"] * ring + H[f"NFM_{name}"]
+
+    async def body():
+        cocotb.start_soon(watch())
+        expected = [0] * RINGS
+        names = list(restart_names) + ["RING_HEAD", "RING_TAIL", "RING_CTRL"]
+        for _ in range(200):
+            ring = env.rng.randrange(RINGS)
+            name = env.rng.choice(names)
+            await env.write(reg_offset(ring, name), env.rng.getrandbits(32))
+            expected[ring] += int(name in restart_names)
+            if env.rng.random() < 0.2:
+                command = env.rng.choice(["CMD_BASE_LO", "CMD_BASE_HI", "CMD_SIZE", "CMD_CTRL"])
+                await env.write(H[f"NFM_REG_{command}"], env.rng.getrandbits(32))
+            await ClockCycles(dut.clk, 2)
+            assert pulses == expected, f"after {name} of ring {ring}: pulses {pulses}, expected {expected}"
+        assert not long_pulses, f"restart held for more than one cycle: {long_pulses}"
+        assert all(expected), "a ring got no restart write"
+
+    await run_with_watchdog(body(), 100_000)
+
+
+@cocotb.test()
 async def test_random_access_backpressure(dut):
     """Random reads and writes over the whole map with stalls on all five channels."""
     env = Env(dut, SEED + 8)

@@ -9,6 +9,7 @@ UNIT_BYTES = 16
 BEAT_BYTES = 64
 EXPORT_UNITS = 5
 HEAD_LAG = 3
+RESTART_HEAD_LAG = 2
 ENABLE_LAG = 1
 
 ACT_WHOLE = 0
@@ -86,6 +87,9 @@ class RingModel:
         self.head = 0
         self.head_history = [(-(10**9), 0)]
         self.enable_history = [(-(10**9), False)]
+        self.mark_from = None
+        self.mark_to = None
+        self.restarts = 0
         self.reserve = 0
         self.alloc = 0
         self.tail = 0
@@ -114,6 +118,40 @@ class RingModel:
             if when <= cycle - ENABLE_LAG:
                 value = enable
         return value
+
+    def mark(self, cycle):
+        """A BASE or SIZE write in a cycle closes the ring from the next cycle on."""
+        if self.mark_from is None or self.mark_to is not None:
+            self.mark_from = cycle + 1
+            self.mark_to = None
+
+    def marked(self, cycle):
+        """Whether the restart mark is held in a cycle, up to and including its restart."""
+        if self.mark_from is None or cycle < self.mark_from:
+            return False
+        return self.mark_to is None or cycle <= self.mark_to
+
+    def open(self, cycle):
+        """Whether the ring takes entries in a cycle: enabled and not waiting for a restart."""
+        return self.enabled(cycle) and not self.marked(cycle)
+
+    def idle(self):
+        """Nothing in flight: every entry placed is behind the tail and no credit is held."""
+        return self.tail == self.alloc and not self.expected and not self.credits
+
+    def try_restart(self, cycle):
+        """Restart in a cycle in which the marked ring is enabled with nothing in flight.
+        The tail, write offset and space start again at the head of RESTART_HEAD_LAG cycles
+        before. Returns the new tail, or None."""
+        if self.mark_to is not None or not self.marked(cycle):
+            return None
+        if not self.enabled(cycle) or not self.idle():
+            return None
+        self.mark_to = cycle
+        self.restarts += 1
+        position = self.head_at(cycle - RESTART_HEAD_LAG)
+        self.tail = self.alloc = self.reserve = position
+        return position
 
     def head_at(self, cycle):
         value = self.head_history[0][1]

@@ -30,7 +30,7 @@ ENTRY_DEPTH = 128
 EXPORT_SLOTS = 4
 RESERVE_ISSUERS = 2
 ISSUERS = ("export", "cmd")
-RING_CONFIG_W = 64 + 5 + 32 + 1
+RING_CONFIG_W = 64 + 5 + 32 + 1 + 1
 PORTS_OPEN_CYCLES = 4
 MEMORY_BYTES = 1 << 23
 RING_REGION = 0x40000
@@ -209,6 +209,7 @@ class Env:
         self.tails = [0] * RINGS
         self.tails_seen = None
         self.size_override = {}
+        self.restart_pulse = set()
 
     # -------------------------------------------------------------------------
     # Ring settings
@@ -218,7 +219,8 @@ class Env:
         value = 0
         for ring in self.rings:
             size_log2 = self.size_override.get(ring.index, ring.size_log2)
-            field = pack([(ring.base, 64), (size_log2, 5), (ring.head, 32), (int(ring.enable), 1)])
+            field = pack([(ring.base, 64), (size_log2, 5), (ring.head, 32), (int(ring.enable), 1),
+                          (int(ring.index in self.restart_pulse), 1)])
             ring.drive_enable(self.cycle)
             value |= field << (RING_CONFIG_W * ring.index)
         self.drive["csr_ring_config"].set(value)
@@ -227,6 +229,27 @@ class Env:
         for index in rings:
             self.rings[index].enable = True
         self.drive_config()
+
+    def disable_rings(self, rings):
+        for index in rings:
+            self.rings[index].enable = False
+        self.drive_config()
+
+    def restart_rings(self, rings):
+        """A BASE or SIZE write to each ring, seen by nfm_out as a restart pulse of one cycle."""
+        for index in rings:
+            self.rings[index].mark(self.cycle)
+            self.restart_pulse.add(index)
+        self.drive_config()
+
+    def resize_ring(self, index, size_log2):
+        """New SIZE for a disabled ring. Software sees the memory as it now stands."""
+        ring = self.rings[index]
+        ring.size_log2 = size_log2
+        ring.size = 1 << size_log2
+        ring.units = ring.size // UNIT_BYTES
+        ring.image = bytearray(self.ram.read(ring.base, ring.size))
+        self.restart_rings([index])
 
     # -------------------------------------------------------------------------
     # Stimulus
@@ -457,6 +480,11 @@ class Env:
                 seen = read[name]()
                 assert seen == self.ready_predicted, f"{issuer} reservation ready {seen}"
 
+        # Tails first, because a restart in this cycle needs the tail of this cycle
+        self.observe_tails(cycle)
+        for ring in self.rings:
+            ring.try_restart(cycle)
+
         # Delivery port accepted last cycle is decided in this one
         decided = self.decision
         self.decision = None
@@ -476,11 +504,11 @@ class Env:
             completion_ready = read["cmd_out_completion_ready"]()
             if not completion_ready:
                 ring = self.rings[COMPLETION_RING]
-                if ring.enabled(cycle) and ring.free_units(cycle) < 1:
+                if ring.open(cycle) and ring.free_units(cycle) < 1:
                     self.completion_stalls += 1
             else:
                 ring = self.rings[COMPLETION_RING]
-                assert ring.enabled(cycle) and ring.free_units(cycle) >= 1, \
+                assert ring.open(cycle) and ring.free_units(cycle) >= 1, \
                     "completion accepted into a full ring"
                 ring.reserve += 1
                 completion = self.completions.pop(0)
@@ -530,7 +558,8 @@ class Env:
         if read["m_host_bvalid"]() and read["m_host_bready"]() and read["m_host_bresp"]():
             self.b_errors += 1
 
-        # Counters, tails and interrupts
+    def observe_tails(self, cycle):
+        read = self.read
         increments = read["out_csr_counter_inc"]()
         while increments:
             low = increments & -increments
@@ -538,6 +567,13 @@ class Env:
             increments ^= low
         tails = read["out_csr_ring_tail"]()
         irq = read["out_csr_ring_irq"]()
+        for ring in self.rings:
+            if ring.mark_to == cycle - 1:
+                # Restarted in the cycle before, with no interrupt
+                tail = (tails >> (32 * ring.index)) & 0xFFFFFFFF
+                assert tail == ring.tail, f"ring {ring.index}: restarted to {tail}, model {ring.tail}"
+                assert not (irq >> ring.index) & 1, f"ring {ring.index}: interrupt on restart"
+                self.tails[ring.index] = tail
         # With no interrupt and the tails of the last cycle, no ring has moved
         if not irq and tails == self.tails_seen:
             return
@@ -545,13 +581,8 @@ class Env:
             tail = (tails >> (32 * ring.index)) & 0xFFFFFFFF
             moved = tail != self.tails[ring.index]
             pulse = bool((irq >> ring.index) & 1)
-            if moved and not pulse and not ring.enabled(cycle):
-                # A disabled ring with nothing in flight follows its head
-                assert not ring.expected and not ring.credits, f"ring {ring.index}: reloaded while busy"
-                assert tail == ring.head_at(cycle - 3), f"ring {ring.index}: reloaded to {tail}"
-                self.tails[ring.index] = ring.tail = ring.alloc = ring.reserve = tail
-                continue
-            assert pulse == moved, f"ring {ring.index}: interrupt and tail move disagree"
+            assert pulse == moved, (f"ring {ring.index}: tail {self.tails[ring.index]} to {tail}, "
+                                    f"interrupt {int(pulse)}")
             if moved:
                 self.tails[ring.index] = tail
                 self.tail_moved(ring, tail)
@@ -562,7 +593,7 @@ class Env:
         count = delivery_payload_bytes(delivery)
         entry = delivery_entry(delivery, self.frames[delivery["handle"]])
         units = len(entry) // UNIT_BYTES
-        if ring.enabled(cycle) and ring.free_units(cycle) >= units:
+        if ring.open(cycle) and ring.free_units(cycle) >= units:
             ring.reserve += units
             ring.place(entry)
             self.expected_counters[CNT_DELIVERED + ring.index] += 1
@@ -577,7 +608,7 @@ class Env:
 
     def check_claim(self, channel, granted, cycle):
         ring = self.rings[channel]
-        space = ring.enabled(cycle) and ring.free_units(cycle) >= EXPORT_UNITS
+        space = ring.open(cycle) and ring.free_units(cycle) >= EXPORT_UNITS
         if granted:
             assert space, f"channel {channel}: grant without space"
             ring.reserve += EXPORT_UNITS
@@ -618,6 +649,9 @@ class Env:
             self.drive_cycle()
 
     def drive_cycle(self):
+        if self.restart_pulse:
+            self.restart_pulse = set()
+            self.drive_config()
         if self.host is not None:
             self.host.drive_cycle(self.cycle)
         self.drive_heads()
@@ -668,18 +702,22 @@ class Env:
         return " ".join(out)
 
     async def quiesce(self):
-        """Disable every ring and check that each one follows a new head, so nothing is held."""
-        for ring in self.rings:
-            ring.enable = False
-        self.drive_config()
+        """Disable every ring, restart it at a new head and enable it again. A ring that
+        still held entries or credits would not restart."""
+        enabled = [ring.index for ring in self.rings if ring.enable]
+        self.disable_rings(range(RINGS))
         await self.run(5)
         for ring in self.rings:
             ring.set_head(self.cycle, self.rng.randrange(ring.units))
         self.pending_heads = {}
-        self.drive_config()
+        self.restart_rings(range(RINGS))
+        await self.run(5)
+        self.enable_rings(range(RINGS))
         await self.run(10)
         for ring in self.rings:
-            assert self.tails[ring.index] == ring.head, f"ring {ring.index}: still holds entries or credits"
+            assert ring.mark_to is not None, f"ring {ring.index}: no restart, entries or credits held"
+            assert self.tails[ring.index] == ring.head, f"ring {ring.index}: tail not at the new head"
+        self.disable_rings(set(range(RINGS)) - set(enabled))
 
     def check_final(self):
         for index in range(64):
@@ -1059,7 +1097,8 @@ async def test_jumbo_frames(dut):
 
 @cocotb.test(timeout_time=2, timeout_unit="ms")
 async def test_ring_disable_and_move(dut):
-    """A ring disabled under traffic drops, drains, follows its new head and restarts there."""
+    """A ring disabled under traffic drops, drains and keeps its tail through a HEAD write,
+    then restarts at its new head after a BASE write and the enable."""
     env = await start(dut, 9, ring_sizes=[13] * RINGS, backpressure=0.2, b_delay=0.3)
     env.enable_rings([0, 1, COMPLETION_RING])
     env.reserve_rate = 0.05
@@ -1067,19 +1106,24 @@ async def test_ring_disable_and_move(dut):
     for restart in range(3):
         await env.run(600, offer)
         ring = env.rings[1]
-        ring.enable = False
-        env.drive_config()
+        env.disable_rings([1])
         dropped = env.expected_counters[CNT_RING_FULL + 1]
         await env.run(400, offer)
         assert env.expected_counters[CNT_RING_FULL + 1] > dropped, "disabled ring took no drop"
         assert not ring.expected and not ring.credits, "disabled ring did not drain"
+        kept = env.tails[1]
+        assert kept == ring.alloc, f"disabled ring: tail {kept}, last entry ends at {ring.alloc}"
         new_head = env.rng.randrange(ring.units)
         ring.set_head(env.cycle, new_head)
         env.pending_heads.pop(1, None)
         env.drive_config()
         await env.run(10, offer)
-        assert env.tails[1] == new_head, "tail of the disabled ring does not follow its head"
+        assert env.tails[1] == kept, "HEAD write moved the tail of the disabled ring"
+        env.restart_rings([1])
+        await env.run(5, offer)
         env.enable_rings([1])
+        await env.run(10, offer)
+        assert ring.restarts == restart + 1, f"ring 1: {ring.restarts} restarts"
     await env.run(600, offer)
     await env.drain(20000)
     env.check_final()
@@ -1185,7 +1229,7 @@ async def test_reserved_size_while_disabled(dut):
 
     # Legal size first, enable afterwards
     env.size_override = {}
-    env.drive_config()
+    env.restart_rings(list(reserved))
     await env.run(10, offer)
     env.enable_rings(list(reserved))
     await env.run(2500, offer)
@@ -1230,6 +1274,105 @@ async def test_partial_beat_behind_stalled_host(dut):
     env.check_final()
     await env.quiesce()
 
+
+
+async def fill_and_stop(env, deliveries, completions):
+    """Entries written to ring 1 and the completion ring and never read, so HEAD stays."""
+    env.drain_delay = [(10**9, 10**9)] * RINGS
+    for _ in range(deliveries):
+        env.offer(env.new_delivery(1))
+    for _ in range(completions):
+        env.offer_completion()
+    await env.drain(20000)
+    env.pending_heads = {}
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def test_disabled_ring_keeps_entries(dut):
+    """Five deliveries and four completions are written and not read, software takes one
+    completion, and both rings are disabled. Their tails stay for 200 cycles."""
+    env = await start(dut, 41, ring_sizes=[14] * RINGS, backpressure=0.1)
+    env.enable_rings([1, COMPLETION_RING])
+    await fill_and_stop(env, 5, 4)
+    ring, completion = env.rings[1], env.rings[COMPLETION_RING]
+    completion.set_head(env.cycle, 1)
+    env.disable_rings([1, COMPLETION_RING])
+    await env.run(200)
+    dut._log.info("ring 1 tail %d, completion ring tail %d after 200 disabled cycles",
+                  env.tails[1], env.tails[COMPLETION_RING])
+    assert env.expected_counters[CNT_DELIVERED + 1] == 5
+    assert env.tails[1] == ring.alloc and ring.alloc != 0, f"ring 1: tail {env.tails[1]}"
+    assert env.tails[COMPLETION_RING] == completion.alloc == 4, \
+        f"completion ring: tail {env.tails[COMPLETION_RING]}"
+    env.check_final()
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def test_entries_decided_before_disable(dut):
+    """A delivery and a completion decided while the host takes no write, and both rings
+    disabled in the next cycle. Once the host takes writes, both entries are behind the
+    tails, which then stay."""
+    env = await start(dut, 42, ring_sizes=[14] * RINGS, reorder_latency=8)
+    env.enable_rings([1, COMPLETION_RING])
+    await fill_and_stop(env, 3, 2)
+    ring, completion = env.rings[1], env.rings[COMPLETION_RING]
+    env.host.backpressure = 1.0
+    env.offer(env.new_delivery(1, kind=ACT_WHOLE, frame_len=100))
+    env.offer_completion()
+    for _ in range(50):
+        await env.run(1)
+        if ring.expected and completion.expected:
+            break
+    assert ring.expected and completion.expected, "delivery or completion not decided"
+    env.disable_rings([1, COMPLETION_RING])
+    before = (env.tails[1], env.tails[COMPLETION_RING])
+    await env.run(100)
+    assert (env.tails[1], env.tails[COMPLETION_RING]) == before, "tail moved with no write taken"
+    env.host.backpressure = 0.0
+    await env.run(200)
+    assert not ring.expected and not completion.expected, "entries not behind the tails"
+    assert env.tails[1] == ring.alloc and env.tails[COMPLETION_RING] == completion.alloc == 3
+    assert env.expected_counters[CNT_DELIVERED + 1] == 4
+    env.check_final()
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def test_restart_after_size_write(dut):
+    """Rings holding written entries are disabled and get a new SIZE and HEAD. The tails stay
+    until the enable, then both rings are empty at HEAD and their next entries start there."""
+    env = await start(dut, 43, ring_sizes=[14] * RINGS, backpressure=0.1)
+    env.enable_rings([1, COMPLETION_RING])
+    await fill_and_stop(env, 5, 4)
+    ring, completion = env.rings[1], env.rings[COMPLETION_RING]
+    env.disable_rings([1, COMPLETION_RING])
+    await env.run(20)
+    before = (env.tails[1], env.tails[COMPLETION_RING])
+    heads = {1: 100, COMPLETION_RING: 7}
+    for index, head in heads.items():
+        env.resize_ring(index, 13)
+        env.rings[index].set_head(env.cycle, head)
+    env.drive_config()
+    await env.run(20)
+    assert (env.tails[1], env.tails[COMPLETION_RING]) == before, "tail moved before the enable"
+    env.enable_rings([1, COMPLETION_RING])
+    await env.run(10)
+    assert ring.restarts == 1 and completion.restarts == 1, "ring not restarted"
+    assert env.tails[1] == 100 and env.tails[COMPLETION_RING] == 7, \
+        f"tails {env.tails[1]} and {env.tails[COMPLETION_RING]} after the restart"
+
+    # The next entries start at HEAD
+    env.drain_delay = [(0, 10)] * RINGS
+    env.offer(env.new_delivery(1, kind=ACT_WHOLE, frame_len=200))
+    env.offer_completion()
+    for _ in range(20):
+        await env.run(1)
+        if ring.expected and completion.expected:
+            break
+    assert ring.expected[0][0] == 100 and completion.expected[0][0] == 7
+    await env.run(400, offer_random([1], 0.3, 0.05))
+    await env.drain(20000)
+    env.check_final()
+    await env.quiesce()
 
 
 def watch_write_rings(env):
