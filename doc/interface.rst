@@ -2012,11 +2012,11 @@ set to ``HEAD`` and the mark is cleared, without an interrupt. The ring takes
 entries from the next cycle on, one cycle later than section 13.13 gives for an
 enable, and its first entry goes to the offset that ``HEAD`` gives. An entry
 is in flight from its acceptance, or from the grant of its export credit, until
-the tail has passed it. An entry still in flight when ``BASE`` or ``SIZE`` is
-written is written with the new values, and under a new ``SIZE`` its end can
-miss the write offset, so that the ring never restarts before a reset.
-Software therefore writes ``BASE`` and ``SIZE`` only once every entry decided
-before the disable has been written. While the command ring is disabled and no
+the tail has passed it. Entries still in flight at a ``BASE`` or ``SIZE``
+write are written with the values they were decided under, and the new values
+take effect at the restart. After a ``SIZE`` write that changes the size, the
+restart also comes no earlier than three cycles after the first cycle, from
+the write on, in which the ring has no entry in flight. While the command ring is disabled and no
 command read is outstanding, ``CMD_HEAD`` returns to 0, so the ring restarts at
 its base when it is enabled again.
 

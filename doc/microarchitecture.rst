@@ -1450,6 +1450,13 @@ the reload path that also sets every ring to its head while the ports are
 closed after reset. It loads the tail, the write offset and the assembly state
 from the delayed head and sets the free space to the whole ring.
 
+``nfm_out`` keeps its own copy of each ring's base and size mask, loaded only
+in cycles in which the ring has nothing in flight. Entries decided before a
+``BASE`` or ``SIZE`` write are therefore placed, wrapped and addressed with the
+old values, and their last tail meets the write offset. A restart waits until
+the mask has matched the register for two cycles, so that the delayed head it
+loads was masked with the new size. The copy costs 17 x 52 base flip-flops.
+
 
 14 Registers and Counters
 =========================

@@ -99,20 +99,23 @@ module nfm_out
   // Ring settings and head tracking
   // ===========================================================================
 
-  logic [RINGS-1:0]             ring_enable_q;
-  logic [RINGS-1:0]             ring_open_q;
-  logic [RINGS-1:0]             restart_mark_q;
-  logic [RINGS-1:0]             restart_mark_next;
-  logic [RINGS-1:0]             ring_reload;
-  logic [RINGS-1:0][ADDR_W-1:0] ring_base;
-  logic [RINGS-1:0][UNIT_W-1:0] unit_mask_q;
-  logic [RINGS-1:0][UNIT_W-1:0] head_q;
-  logic [RINGS-1:0][UNIT_W-1:0] head_prev_q;
-  logic [RINGS-1:0][UNIT_W-1:0] head_delta_q;
+  logic [RINGS-1:0]              ring_enable_q;
+  logic [RINGS-1:0]              ring_open_q;
+  logic [RINGS-1:0]              restart_mark_q;
+  logic [RINGS-1:0]              restart_mark_next;
+  logic [RINGS-1:0]              ring_reload;
+  logic [RINGS-1:0]              ring_idle;
+  logic [RINGS-1:0][ ADDR_W-1:0] ring_base;
+  logic [RINGS-1:0][ADDR_W-1:12] base_q;
+  logic [RINGS-1:0][ UNIT_W-1:0] unit_mask_q;
+  logic [RINGS-1:0][        1:0] mask_settled_q;
+  logic [RINGS-1:0][ UNIT_W-1:0] head_q;
+  logic [RINGS-1:0][ UNIT_W-1:0] head_prev_q;
+  logic [RINGS-1:0][ UNIT_W-1:0] head_delta_q;
 
   always_comb begin
     for (int r = 0; r < RINGS; r++) begin
-      ring_base[r] = csr_ring_config[r].base;
+      ring_base[r] = {base_q[r], 12'b0};
     end
   end
 
@@ -140,16 +143,35 @@ module nfm_out
     end
   end
 
+  // BASE and SIZE are taken only while the ring has nothing in flight, so that
+  // entries decided before a write are still placed by the old values. A
+  // restart waits until the mask has reached the head pipeline.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      base_q         <= '0;
+      unit_mask_q    <= '0;
+      mask_settled_q <= '0;
+    end else begin
+      for (int r = 0; r < RINGS; r++) begin
+        if (ring_idle[r] || !port_enable_q) begin
+          base_q[r]      <= csr_ring_config[r].base[ADDR_W-1:12];
+          unit_mask_q[r] <= unit_mask(csr_ring_config[r].size_log2);
+        end
+        mask_settled_q[r] <= {
+          mask_settled_q[r][0], unit_mask_q[r] == unit_mask(csr_ring_config[r].size_log2)
+        };
+      end
+    end
+  end
+
   // Head moves reach the free space three cycles after the register write
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      unit_mask_q  <= '0;
       head_q       <= '0;
       head_prev_q  <= '0;
       head_delta_q <= '0;
     end else begin
       for (int r = 0; r < RINGS; r++) begin
-        unit_mask_q[r]  <= unit_mask(csr_ring_config[r].size_log2);
         head_q[r]       <= UNIT_W'(csr_ring_config[r].head) & unit_mask_q[r];
         head_prev_q[r]  <= head_q[r];
         head_delta_q[r] <= (head_q[r] - head_prev_q[r]) & unit_mask_q[r];
@@ -383,15 +405,21 @@ module nfm_out
     end
   end
 
+  always_comb begin
+    for (int r = 0; r < RINGS; r++) begin
+      ring_idle[r] = (ring_tail[r] == alloc_q[r]) && (credits_q[r] == '0) && !ring_pending_q[r];
+    end
+    if (completion_count != '0) begin
+      ring_idle[COMPLETION_RING] = 1'b0;
+    end
+  end
+
   // Restart at the head, once the marked ring is enabled with nothing in flight.
   // Every ring also restarts while the ports are closed after reset.
   always_comb begin
     for (int r = 0; r < RINGS; r++) begin
-      ring_reload[r] = ((ring_enable_q[r] && restart_mark_q[r]) || !port_enable_q)
-                    && (ring_tail[r] == alloc_q[r]) && (credits_q[r] == '0) && !ring_pending_q[r];
-    end
-    if (completion_count != '0) begin
-      ring_reload[COMPLETION_RING] = 1'b0;
+      ring_reload[r] = ((ring_enable_q[r] && restart_mark_q[r] && (mask_settled_q[r] == 2'b11))
+                        || !port_enable_q) && ring_idle[r];
     end
   end
 

@@ -10,6 +10,8 @@ BEAT_BYTES = 64
 EXPORT_UNITS = 5
 HEAD_LAG = 3
 RESTART_HEAD_LAG = 2
+SIZE_LOG2_MIN = 12
+SIZE_LOG2_MAX = 24
 ENABLE_LAG = 1
 
 ACT_WHOLE = 0
@@ -25,6 +27,11 @@ ENTRY_COMPLETION = 5
 CNT_DELIVERED = 16
 CNT_RING_FULL = 32
 CNT_HOST_ERROR = 58
+
+
+def size_units(size_log2):
+    """Ring size in units that the design takes from a SIZE value, reserved values clamped."""
+    return 1 << (min(max(size_log2, SIZE_LOG2_MIN), SIZE_LOG2_MAX) - 4)
 
 
 def pack(fields):
@@ -90,6 +97,10 @@ class RingModel:
         self.mark_from = None
         self.mark_to = None
         self.restarts = 0
+        self.next_base = None
+        self.next_size_log2 = None
+        self.loaded_units = None
+        self.settled = (False, False)
         self.reserve = 0
         self.alloc = 0
         self.tail = 0
@@ -119,6 +130,12 @@ class RingModel:
                 value = enable
         return value
 
+    def base_register(self):
+        return self.base if self.next_base is None else self.next_base
+
+    def size_register(self):
+        return self.size_log2 if self.next_size_log2 is None else self.next_size_log2
+
     def mark(self, cycle):
         """A BASE or SIZE write in a cycle closes the ring from the next cycle on."""
         if self.mark_from is None or self.mark_to is not None:
@@ -142,16 +159,32 @@ class RingModel:
     def try_restart(self, cycle):
         """Restart in a cycle in which the marked ring is enabled with nothing in flight.
         The tail, write offset and space start again at the head of RESTART_HEAD_LAG cycles
-        before. Returns the new tail, or None."""
+        before, and a new BASE or SIZE takes effect. Entries written before keep the values
+        they were decided with. Returns the new tail, or None."""
         if self.mark_to is not None or not self.marked(cycle):
             return None
-        if not self.enabled(cycle) or not self.idle():
+        if not self.enabled(cycle) or not self.idle() or self.settled != (True, True):
             return None
         self.mark_to = cycle
         self.restarts += 1
+        if self.next_base is not None or self.next_size_log2 is not None:
+            self.base = self.base_register()
+            self.size_log2 = self.size_register()
+            self.size = 1 << self.size_log2
+            self.units = self.size // UNIT_BYTES
+            self.next_base = self.next_size_log2 = None
+            self.image = None
         position = self.head_at(cycle - RESTART_HEAD_LAG)
         self.tail = self.alloc = self.reserve = position
         return position
+
+    def track_size(self, driven_size_log2):
+        """The design takes SIZE only in a cycle with nothing in flight, and restarts only
+        once the size it holds has matched the register for the two cycles before."""
+        target = size_units(driven_size_log2)
+        self.settled = (self.loaded_units == target, self.settled[0])
+        if self.idle():
+            self.loaded_units = target
 
     def head_at(self, cycle):
         value = self.head_history[0][1]

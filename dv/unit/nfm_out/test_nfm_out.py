@@ -218,8 +218,8 @@ class Env:
     def drive_config(self):
         value = 0
         for ring in self.rings:
-            size_log2 = self.size_override.get(ring.index, ring.size_log2)
-            field = pack([(ring.base, 64), (size_log2, 5), (ring.head, 32), (int(ring.enable), 1),
+            size_log2 = self.size_override.get(ring.index, ring.size_register())
+            field = pack([(ring.base_register(), 64), (size_log2, 5), (ring.head, 32), (int(ring.enable), 1),
                           (int(ring.index in self.restart_pulse), 1)])
             ring.drive_enable(self.cycle)
             value |= field << (RING_CONFIG_W * ring.index)
@@ -242,13 +242,13 @@ class Env:
             self.restart_pulse.add(index)
         self.drive_config()
 
-    def resize_ring(self, index, size_log2):
-        """New SIZE for a disabled ring. Software sees the memory as it now stands."""
+    def move_ring(self, index, base=None, size_log2=None):
+        """New BASE or SIZE for a disabled ring, in force from its restart."""
         ring = self.rings[index]
-        ring.size_log2 = size_log2
-        ring.size = 1 << size_log2
-        ring.units = ring.size // UNIT_BYTES
-        ring.image = bytearray(self.ram.read(ring.base, ring.size))
+        if base is not None:
+            ring.next_base = base
+        if size_log2 is not None:
+            ring.next_size_log2 = size_log2
         self.restart_rings([index])
 
     # -------------------------------------------------------------------------
@@ -483,7 +483,9 @@ class Env:
         # Tails first, because a restart in this cycle needs the tail of this cycle
         self.observe_tails(cycle)
         for ring in self.rings:
-            ring.try_restart(cycle)
+            if ring.try_restart(cycle) is not None and ring.image is None:
+                ring.image = bytearray(self.ram.read(ring.base, ring.size))
+            ring.track_size(self.size_override.get(ring.index, ring.size_register()))
 
         # Delivery port accepted last cycle is decided in this one
         decided = self.decision
@@ -1276,11 +1278,14 @@ async def test_partial_beat_behind_stalled_host(dut):
 
 
 
-async def fill_and_stop(env, deliveries, completions):
+async def fill_and_stop(env, deliveries, completions, frame_len=None):
     """Entries written to ring 1 and the completion ring and never read, so HEAD stays."""
     env.drain_delay = [(10**9, 10**9)] * RINGS
     for _ in range(deliveries):
-        env.offer(env.new_delivery(1))
+        if frame_len is None:
+            env.offer(env.new_delivery(1))
+        else:
+            env.offer(env.new_delivery(1, kind=ACT_WHOLE, frame_len=frame_len))
     for _ in range(completions):
         env.offer_completion()
     await env.drain(20000)
@@ -1349,7 +1354,7 @@ async def test_restart_after_size_write(dut):
     before = (env.tails[1], env.tails[COMPLETION_RING])
     heads = {1: 100, COMPLETION_RING: 7}
     for index, head in heads.items():
-        env.resize_ring(index, 13)
+        env.move_ring(index, size_log2=13)
         env.rings[index].set_head(env.cycle, head)
     env.drive_config()
     await env.run(20)
@@ -1369,6 +1374,52 @@ async def test_restart_after_size_write(dut):
         if ring.expected and completion.expected:
             break
     assert ring.expected[0][0] == 100 and completion.expected[0][0] == 7
+    await env.run(400, offer_random([1], 0.3, 0.05))
+    await env.drain(20000)
+    env.check_final()
+    await env.quiesce()
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def test_move_with_entries_in_flight(dut):
+    """A delivery past the end of a smaller ring and a completion are decided while the host
+    takes no write. Both rings are disabled and get a new SIZE, the completion ring also a
+    new BASE, and both are enabled again. The entries are written where they were decided,
+    and only then do the rings restart at HEAD with the new values."""
+    env = await start(dut, 44, ring_sizes=[14] * RINGS, reorder_latency=8)
+    env.enable_rings([1, COMPLETION_RING])
+    await fill_and_stop(env, 6, 2, frame_len=1500)
+    ring, completion = env.rings[1], env.rings[COMPLETION_RING]
+    assert ring.alloc >= (1 << 13) // UNIT_BYTES, f"ring 1 ends at unit {ring.alloc}"
+    env.host.backpressure = 1.0
+    env.offer(env.new_delivery(1, kind=ACT_WHOLE, frame_len=1500))
+    env.offer_completion()
+    for _ in range(50):
+        await env.run(1)
+        if ring.expected and completion.expected:
+            break
+    assert ring.expected and completion.expected, "delivery or completion not decided"
+    env.disable_rings([1, COMPLETION_RING])
+    await env.run(5)
+    env.move_ring(1, size_log2=13)
+    env.move_ring(COMPLETION_RING, base=completion.base + 0x10000, size_log2=13)
+    heads = {1: 100, COMPLETION_RING: 7}
+    for index, head in heads.items():
+        env.rings[index].set_head(env.cycle, head)
+    env.drive_config()
+    await env.run(5)
+    env.enable_rings([1, COMPLETION_RING])
+    await env.run(50)
+    assert ring.restarts == 0 and completion.restarts == 0, "restart with entries in flight"
+
+    env.host.backpressure = 0.0
+    await env.run(300)
+    assert ring.restarts == 1 and completion.restarts == 1, \
+        f"restarts {ring.restarts} and {completion.restarts}, tails {env.tails[1]} and {env.tails[COMPLETION_RING]}"
+    assert env.tails[1] == 100 and env.tails[COMPLETION_RING] == 7
+
+    # The next entries start at HEAD under the new values
+    env.drain_delay = [(0, 10)] * RINGS
     await env.run(400, offer_random([1], 0.3, 0.05))
     await env.drain(20000)
     env.check_final()
