@@ -99,16 +99,31 @@ module nfm_out
   // Ring settings and head tracking
   // ===========================================================================
 
-  logic [RINGS-1:0]             ring_enable_q;
-  logic [RINGS-1:0][ADDR_W-1:0] ring_base;
-  logic [RINGS-1:0][UNIT_W-1:0] unit_mask_q;
-  logic [RINGS-1:0][UNIT_W-1:0] head_q;
-  logic [RINGS-1:0][UNIT_W-1:0] head_prev_q;
-  logic [RINGS-1:0][UNIT_W-1:0] head_delta_q;
+  logic [RINGS-1:0]              ring_enable_q;
+  logic [RINGS-1:0]              ring_open_q;
+  logic [RINGS-1:0]              restart_mark_q;
+  logic [RINGS-1:0]              restart_mark_next;
+  logic [RINGS-1:0]              ring_reload;
+  logic [RINGS-1:0]              ring_idle;
+  logic [RINGS-1:0][ ADDR_W-1:0] ring_base;
+  logic [RINGS-1:0][ADDR_W-1:12] base_q;
+  logic [RINGS-1:0][ UNIT_W-1:0] unit_mask_q;
+  logic [RINGS-1:0][        1:0] mask_settled_q;
+  logic [RINGS-1:0][ UNIT_W-1:0] head_q;
+  logic [RINGS-1:0][ UNIT_W-1:0] head_prev_q;
+  logic [RINGS-1:0][ UNIT_W-1:0] head_delta_q;
 
   always_comb begin
     for (int r = 0; r < RINGS; r++) begin
-      ring_base[r] = csr_ring_config[r].base;
+      ring_base[r] = {base_q[r], 12'b0};
+    end
+  end
+
+  // A BASE or SIZE write marks the ring, which then takes no entry until it
+  // has restarted at its head
+  always_comb begin
+    for (int r = 0; r < RINGS; r++) begin
+      restart_mark_next[r] = csr_ring_config[r].restart || (restart_mark_q[r] && !ring_reload[r]);
     end
   end
 
@@ -116,10 +131,35 @@ module nfm_out
   // A CTRL write therefore reaches deliveries and claims one cycle later.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ring_enable_q <= '0;
+      ring_enable_q  <= '0;
+      ring_open_q    <= '0;
+      restart_mark_q <= '0;
     end else begin
       for (int r = 0; r < RINGS; r++) begin
         ring_enable_q[r] <= csr_ring_config[r].enable;
+        ring_open_q[r]   <= csr_ring_config[r].enable && !restart_mark_next[r];
+      end
+      restart_mark_q <= restart_mark_next;
+    end
+  end
+
+  // BASE and SIZE are taken only while the ring has nothing in flight, so that
+  // entries decided before a write are still placed by the old values. A
+  // restart waits until the mask has reached the head pipeline.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      base_q         <= '0;
+      unit_mask_q    <= '0;
+      mask_settled_q <= '0;
+    end else begin
+      for (int r = 0; r < RINGS; r++) begin
+        if (ring_idle[r] || !port_enable_q) begin
+          base_q[r]      <= csr_ring_config[r].base[ADDR_W-1:12];
+          unit_mask_q[r] <= unit_mask(csr_ring_config[r].size_log2);
+        end
+        mask_settled_q[r] <= {
+          mask_settled_q[r][0], unit_mask_q[r] == unit_mask(csr_ring_config[r].size_log2)
+        };
       end
     end
   end
@@ -127,13 +167,11 @@ module nfm_out
   // Head moves reach the free space three cycles after the register write
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      unit_mask_q  <= '0;
       head_q       <= '0;
       head_prev_q  <= '0;
       head_delta_q <= '0;
     end else begin
       for (int r = 0; r < RINGS; r++) begin
-        unit_mask_q[r]  <= unit_mask(csr_ring_config[r].size_log2);
         head_q[r]       <= UNIT_W'(csr_ring_config[r].head) & unit_mask_q[r];
         head_prev_q[r]  <= head_q[r];
         head_delta_q[r] <= (head_q[r] - head_prev_q[r]) & unit_mask_q[r];
@@ -214,7 +252,6 @@ module nfm_out
   logic          [       RINGS-1:0][   UNIT_W-1:0] alloc_q;
   logic          [       RINGS-1:0][ CREDIT_W-1:0] credits_q;
   logic          [       RINGS-1:0][PENDING_W-1:0] pending_q;
-  logic          [       RINGS-1:0]                ring_reload;
   logic          [       RINGS-1:0][   UNIT_W-1:0] ring_tail;
   logic          [       RINGS-1:0]                ring_tail_advance;
   logic          [      RING_W-1:0]                d1_ring;
@@ -246,13 +283,13 @@ module nfm_out
   assign d1_ring = RING_W'(d1_delivery_q.channel);
   assign d1_fits_alone = free_q[d1_ring] >= UNIT_W'(d1_units_q);
   assign d1_fits_export = {1'b0, free_q[d1_ring]} >= (UNIT_W + 1)'(d1_units_export_q);
-  assign d1_fits = ring_enable_q[d1_ring] && d1_fits_alone;
+  assign d1_fits = ring_open_q[d1_ring] && d1_fits_alone;
   assign d1_deliver = d1_valid_q && d1_fits;
   assign d1_drop = d1_valid_q && !d1_fits;
 
   assign claim_ring = RING_W'(exec_out_claim_channel);
   assign grant = exec_out_claim_valid && port_enable_q && space_ok_q[claim_ring]
-              && ring_enable_q[claim_ring]
+              && ring_open_q[claim_ring]
               && !(d1_deliver && !d1_fits_export && (claim_ring == d1_ring));
   assign out_exec_claim_grant = grant;
   assign d1_after_grant = grant && (claim_ring == d1_ring);
@@ -278,7 +315,7 @@ module nfm_out
       after_grant      = free_q[r] + head_delta_q[r] - UNIT_W'(EXPORT_UNITS);
       after_completion = free_q[r] + head_delta_q[r] - UNIT_W'(1);
       needed           = (r == COMPLETION_RING) ? UNIT_W'(1) : UNIT_W'(EXPORT_UNITS);
-      // A reloaded ring is empty, so its space is right in the cycle it is enabled
+      // A restarted ring is empty
       if (ring_reload[r]) begin
         free_next[r]     = unit_mask_q[r];
         space_ok_next[r] = 1'b1;
@@ -368,14 +405,21 @@ module nfm_out
     end
   end
 
-  // A disabled ring with nothing in flight follows its head, so it is empty when enabled
   always_comb begin
     for (int r = 0; r < RINGS; r++) begin
-      ring_reload[r] = (!ring_enable_q[r] || !port_enable_q) && (ring_tail[r] == alloc_q[r])
-                    && (credits_q[r] == '0) && !ring_pending_q[r];
+      ring_idle[r] = (ring_tail[r] == alloc_q[r]) && (credits_q[r] == '0) && !ring_pending_q[r];
     end
     if (completion_count != '0) begin
-      ring_reload[COMPLETION_RING] = 1'b0;
+      ring_idle[COMPLETION_RING] = 1'b0;
+    end
+  end
+
+  // Restart at the head, once the marked ring is enabled with nothing in flight.
+  // Every ring also restarts while the ports are closed after reset.
+  always_comb begin
+    for (int r = 0; r < RINGS; r++) begin
+      ring_reload[r] = ((ring_enable_q[r] && restart_mark_q[r] && (mask_settled_q[r] == 2'b11))
+                        || !port_enable_q) && ring_idle[r];
     end
   end
 
@@ -598,7 +642,7 @@ module nfm_out
   logic       completion_head_valid;
   logic       completion_pop;
 
-  assign cmd_out_completion_ready = port_enable_q && ring_enable_q[COMPLETION_RING]
+  assign cmd_out_completion_ready = port_enable_q && ring_open_q[COMPLETION_RING]
                                  && space_ok_q[COMPLETION_RING]
                                  && (completion_count < COMP_COUNT_W'(COMP_DEPTH));
   assign completion_fire = cmd_out_completion_valid && cmd_out_completion_ready;
