@@ -2046,9 +2046,11 @@ the tail has passed it. Entries still in flight at a ``BASE`` or ``SIZE``
 write are written with the values they were decided under, and the new values
 take effect at the restart. After a ``SIZE`` write that changes the size, the
 restart also comes no earlier than three cycles after the first cycle, from
-the write on, in which the ring has no entry in flight. While the command ring is disabled and no
-command read is outstanding, ``CMD_HEAD`` returns to 0, so the ring restarts at
-its base when it is enabled again.
+the write on, in which the ring has no entry in flight.
+
+While the command ring is disabled and no command read is outstanding,
+``CMD_HEAD`` returns to 0, so the ring restarts at its base when it is enabled
+again.
 
 11.7 Counters
 -------------
