@@ -38,6 +38,8 @@ module nfm_pbuf_checker
     input logic        [      BANKS-1:0]             free_push_valid,
     input logic        [      BANKS-1:0][SLOT_W-1:0] free_push_slot,
     input logic                                      link_hold_valid,
+    input logic                                      link_write_enable,
+    input cell_link_t                                link_write,
     input logic        [  NFM_PORTS-1:0]             rx_pbuf_free_single,
     input logic        [  NFM_PORTS-1:0][       4:0] single_count,
     input logic        [  NFM_PORTS-1:0][       4:0] chain_count
@@ -103,16 +105,6 @@ module nfm_pbuf_checker
       rx_pbuf_write[1].cell_index
   ));
 
-  a_links_apart :
-  assert property (rx_pbuf_link_valid[0] && rx_pbuf_link_valid[1] |-> cell_bank(
-      rx_pbuf_link[0].cell_index
-  ) != cell_bank(
-      rx_pbuf_link[1].cell_index
-  ));
-
-  a_link_hold_alone :
-  assert property (link_hold_valid |-> rx_pbuf_link_valid == '0);
-
   a_link_to_offer :
   assert property (rx_pbuf_link_valid[0] |-> pbuf_rx_cell_valid[0] &&
                    rx_pbuf_link[0].next == pbuf_rx_cell[0]);
@@ -135,6 +127,31 @@ module nfm_pbuf_checker
                      rx_pbuf_write[port].cell_index == pbuf_rx_cell[port] &&
                      rx_pbuf_write[port].beat == '0);
   end
+
+  // ===========================================================================
+  // Link writes
+  // ===========================================================================
+
+  // The link RAM has one write port. Port 0 writes at once, and port 1 is
+  // held for a cycle when both ports link together, whatever their banks.
+  a_link_written :
+  assert property (rx_pbuf_link_valid[0] |-> link_write_enable && link_write == rx_pbuf_link[0]);
+
+  a_link_written_1 :
+  assert property (rx_pbuf_link_valid[1] && !rx_pbuf_link_valid[0] |-> link_write_enable &&
+                   link_write == rx_pbuf_link[1]);
+
+  a_link_held_written :
+  assert property (&rx_pbuf_link_valid |=> link_hold_valid && link_write_enable &&
+                   link_write == $past(
+      rx_pbuf_link[1]
+  ));
+
+  a_link_hold_alone :
+  assert property (link_hold_valid |-> rx_pbuf_link_valid == '0);
+
+  a_link_write_source :
+  assert property (link_write_enable |-> rx_pbuf_link_valid != '0 || link_hold_valid);
 
   // ===========================================================================
   // Cell ownership
@@ -210,6 +227,8 @@ bind nfm_pbuf nfm_pbuf_checker #(
     .free_push_valid(free_push_valid),
     .free_push_slot(free_push_slot),
     .link_hold_valid(link_hold_valid_q),
+    .link_write_enable(link_write_enable),
+    .link_write(link_write),
     .rx_pbuf_free_single({rx_pbuf_free[1].single, rx_pbuf_free[0].single}),
     .single_count({
       u_free.g_queue[1].u_single_queue.count_q, u_free.g_queue[0].u_single_queue.count_q

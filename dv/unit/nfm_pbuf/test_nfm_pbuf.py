@@ -49,11 +49,12 @@ def expected_beats(data, byte_count):
 # =============================================================================
 
 class Frame:
-    def __init__(self, data, start, fate, trim=None):
+    def __init__(self, data, start, fate, trim=None, gaps=None):
         self.data = data
         self.start = start
         self.fate = fate  # read, exact, out, drop
         self.trim = trim
+        self.gaps = gaps or {}  # idle cycles ahead of a beat, by beat index
         self.cells = []
         self.no_cell = False
         self.end_cycle = None
@@ -67,6 +68,7 @@ class Writer:
         self.pending = deque()
         self.frame = None
         self.beat = 0
+        self.idle = 0
         self.requested = False
         self.open = False
         self.open_q = False
@@ -79,7 +81,7 @@ class Writer:
     def plan(self, cycle):
         """Beat to be written in the next cycle, if any: (frame, beat index)."""
         if self.frame is not None:
-            if self.beat < (len(self.frame.data) + BEAT_BYTES - 1) // BEAT_BYTES:
+            if self.idle == 0 and self.beat < (len(self.frame.data) + BEAT_BYTES - 1) // BEAT_BYTES:
                 return self.frame, self.beat
             return None
         if self.pending and self.pending[0].start <= cycle + 1:
@@ -96,7 +98,12 @@ class Writer:
         if self.frame is None and self.pending and self.pending[0].start <= cycle:
             self.frame = self.pending.popleft()
             self.beat = 0
-        if self.frame is not None:
+            self.idle = 0
+        if self.frame is not None and self.idle:
+            # No beat this cycle, and the cell stays open as in nfm_rx
+            assert not offer_valid, "offer without request"
+            self.idle -= 1
+        elif self.frame is not None:
             frame = self.frame
             beats = (len(frame.data) + BEAT_BYTES - 1) // BEAT_BYTES
             last = self.beat == beats - 1
@@ -119,6 +126,7 @@ class Writer:
             else:
                 self.open = False
             self.beat += 1
+            self.idle = frame.gaps.get(self.beat, 0)
             if last:
                 frame.end_cycle = cycle
                 if frame.no_cell:
@@ -165,6 +173,10 @@ class Bench:
         self.held_cells = set()
         self.beat_cycles = []
         self.read_cycles = []
+        self.links_together = 0
+        self.links_one_bank = 0
+        # Bank after each port's last cell, where its next search starts
+        self.search_start = [0, BANKS // 2]
 
     async def start(self, cycles_reset=5):
         dut = self.dut
@@ -233,6 +245,7 @@ class Bench:
         opens = 0
         frees = 0
         free_valid = 0
+        link_cells = []
         for port, writer in enumerate(self.writers):
             valid = (offer_valid >> port) & 1
             cell = (offer_cells >> (CELL_W * port)) & ((1 << CELL_W) - 1)
@@ -240,6 +253,7 @@ class Bench:
             if valid:
                 assert cell not in self.held_cells, f"cell {cell} offered twice"
                 self.held_cells.add(cell)
+                self.search_start[port] = (cell + 1) % BANKS
             done_before = len(writer.done)
             write, link, request, free = writer.drive(self.cycle, valid, cell)
             if write is not None:
@@ -249,6 +263,7 @@ class Bench:
             if link is not None:
                 links |= ((link[0] << CELL_W) | link[1]) << (LINK_W * port)
                 link_valid |= 1 << port
+                link_cells.append(link[0])
             if request:
                 requests |= 1 << port
             if writer.open_q:
@@ -263,6 +278,9 @@ class Bench:
                     writer.done.remove(frame)
                 else:
                     self.settle(frame, port)
+        if len(link_cells) == PORTS:
+            self.links_together += 1
+            self.links_one_bank += int(link_cells[0] % BANKS == link_cells[1] % BANKS)
         dut.rx_pbuf_write.value = writes
         dut.rx_pbuf_write_valid.value = write_valid
         dut.rx_pbuf_link.value = links
@@ -574,6 +592,65 @@ async def test_exhaust_and_recover(dut):
             bench.reads.append((frame.cells[0], 256, frame.data))
     bench.data_ready_share = 1.0
     await bench.run(limit=8 * CELLS)
+    taken = await bench.drain_allocation()
+    assert len(taken) == CELLS
+
+
+@cocotb.test()
+async def test_links_one_bank(dut):
+    """Both ports link from cells of one bank in one cycle, after a gap in the
+    frame of port 0, and then random frames with gaps between beats."""
+    bench = Bench(dut, seed=8)
+    await bench.start()
+    rng = random.Random(88)
+
+    beats = 0
+
+    def frame(length, start, gaps=None):
+        nonlocal beats
+        beats += (length + BEAT_BYTES - 1) // BEAT_BYTES
+        return Frame(bytes(rng.getrandbits(8) for _ in range(length)), start, "read", gaps=gaps)
+
+    # Port 0 fills its cell A and waits, and port 1 meanwhile gets a cell B in
+    # the bank of A, because A is no longer open. Both then open a new cell
+    # in the same cycle. A warm-up frame on port 1 first moves its search to
+    # the bank that A will take, with every bank holding free cells.
+    rounds = 8
+    for _ in range(rounds):
+        cell = rng.choice((1, 2))
+        gap = rng.randint(5, 7)
+        first = bench.search_start[0]
+        warm = (first + cell - 1 - bench.search_start[1]) % BANKS
+        origin = bench.cycle + 2
+        if warm:
+            bench.writers[1].pending.append(frame(warm * CELL_BEATS * BEAT_BYTES, origin))
+            origin += warm * CELL_BEATS + 4
+        length = rng.randint(4 * cell * BEAT_BYTES + 1, 1100)
+        bench.writers[0].pending.append(frame(length, origin, gaps={4 * cell: gap}))
+        bench.writers[1].pending.append(frame(rng.randint(257, 1100), origin + 4 * cell + gap - 4))
+        before = bench.links_one_bank
+        await bench.run(limit=600)
+        assert bench.links_one_bank > before, "the ports did not link from one bank in one cycle"
+    directed = bench.links_one_bank
+
+    # Frames of 257 to 1,100 bytes at line rate on average, with gaps of up
+    # to eight cycles between beats
+    count = 400 if os.environ.get("NFM_LONG") else 150
+    for writer in bench.writers:
+        start = bench.cycle + 2 + writer.port
+        for _ in range(count):
+            length = rng.randint(257, 1100)
+            gaps = {beat: rng.choice((0, 0, 0, 1, 2, 3, 5, 6, 7, 8))
+                    for beat in range(1, (length + BEAT_BYTES - 1) // BEAT_BYTES)}
+            writer.pending.append(frame(length, start, gaps))
+            start += int(wire_cycles(length))
+    await bench.run(limit=count * 200)
+    for writer in bench.writers:
+        assert writer.no_cell_frames == 0, "a frame found no cell"
+    assert not bench.expected
+    assert bench.beats_out == beats, f"{bench.beats_out} beats read of {beats}"
+    dut._log.info("%d cycles with links on both ports, %d from one bank (%d directed)",
+                  bench.links_together, bench.links_one_bank, directed)
     taken = await bench.drain_allocation()
     assert len(taken) == CELLS
 
