@@ -1839,7 +1839,10 @@ The same properties are written as concurrent assertions in two bound
 checkers, which the unit tests of ``nfm_rcache`` and ``nfm_cmd`` compile.
 ``nfm_rcache_order_checker`` queues every operation that passes the arbiter
 and requires each operation that reaches ``nfm_exec`` to be the oldest queued
-one of its record, and every queued operation to arrive within 8,192 cycles.
+one of its record. It also requires every queued operation to arrive within
+the arrival bound that the record cache checker asserts, under the same DRAM
+condition (below), and it takes both from that checker, so the two are
+switched off together.
 The record cache checker also requires every DRAM read and write address to
 equal the DRAM base plus 64 times the record of its tracker or write-back
 slot, because the addresses are added ahead and held per tracker and slot.

@@ -4,16 +4,18 @@
 
 // Every operation that passes the record arbiter is queued with its cycle.
 // An operation that reaches nfm_exec must be the oldest queued one of its
-// record, and none may wait past the hang limit.
+// record, and while DRAM is prompt none may wait past the arrival bound.
 /* verilator lint_off SYNCASYNCNET */
 module nfm_rcache_order_checker
   import nfm_pkg::*;
   import nfm_rcache_pkg::*;
-#(
-    parameter int unsigned HANG_LIMIT = 8192
-) (
+(
     input logic clk,
     input logic rst_n,
+
+    // Arrival bound and DRAM state, from the record cache checker
+    input logic [31:0] arrival_bound,
+    input logic        dram_prompt,
 
     // Arbiter output
     input logic       arb_tag_valid,
@@ -120,14 +122,18 @@ module nfm_rcache_order_checker
   else $error("operation reached nfm_exec ahead of an older one on its record");
 
   a_no_hang :
-  assert property (oldest_wait <= HANG_LIMIT)
-  else $error("operation never reached nfm_exec");
+  assert property (dram_prompt |-> oldest_wait <= longint'(arrival_bound))
+  else $error("operation not at nfm_exec within the arrival bound");
 
 endmodule
 
+// The bound and the DRAM state are taken from the record cache checker, so
+// that both checkers switch off together when DRAM answers late.
 bind nfm_rcache nfm_rcache_order_checker u_nfm_rcache_order_checker (
     .clk             (clk),
     .rst_n           (rst_n),
+    .arrival_bound   (32'(checker_i.RESPONSE_BOUND)),
+    .dram_prompt     (!checker_i.dram_late_q && !checker_i.dram_late),
     .arb_tag_valid   (arb_tag_valid),
     .tag_arb_ready   (tag_arb_ready),
     .arb_tag_op      (arb_tag_op),

@@ -9,7 +9,7 @@ from collections import deque
 from pathlib import Path
 
 import cocotb
-from cocotb.triggers import ReadOnly, RisingEdge
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
@@ -573,7 +573,9 @@ class ArrivalWatch:
     async def run(self):
         d = self.dut
         while True:
-            await RisingEdge(d.clk)
+            # Sampled after the testbench drives the cycle's inputs, because a
+            # command or check valid reaches the arbiter output without a flop
+            await FallingEdge(d.clk)
             await ReadOnly()
             cycle = self.env.cycle
             if int(d.arb_tag_valid.value) and int(d.tag_arb_ready.value):
@@ -689,6 +691,76 @@ async def test_hot_set_miss_waits(dut):
     if WAYS <= 4 and not claimed:
         raise CheckFailure("no parked miss claimed its set")
     watch.check("hot set")
+    await finish(env)
+
+
+@cocotb.test()
+async def test_all_miss_beside_commands(dut):
+    """Updates that all miss, offered at random at a mean of the all-miss line
+    rate, beside a command export every 97 cycles and a timeout check every
+    131 on other records that miss. This is close to what the trackers can
+    serve, so misses that find every tracker busy park, and some wait
+    thousands of cycles."""
+    env = Env(dut, SEED + 43)
+    await env.start(120_000)
+    rng = env.rng
+    flows = Flows(rng)
+    watch = ArrivalWatch(dut, env)
+    count = 12_000
+    records = rng.sample(range(SETS * WAYS, RECORDS), count + count // 10)
+    others = records[count:]
+    pending = deque(flows.update(index) for index in records[:count])
+    parked = 0
+    tick = 0
+    while pending:
+        if rng.random() < RATE:
+            env.packets.append(pending.popleft())
+        if tick % 97 == 0 and len(pending) < count:
+            env.commands.append(make_op(ROP_EXPORT, others.pop(), slot=tick // 97 % 4))
+        if tick % 131 == 0 and len(pending) < count:
+            env.checks.append(make_op(ROP_TIMEOUT, others.pop()))
+        tick += 1
+        await env.step()
+        parked = max(parked, parked_count(dut))
+    await env.settle()
+    dut._log.info(f"{count} updates in {tick} cycles, at most {parked} parked, "
+                  f"{env.export_count} exports")
+    watch.check("all miss beside commands")
+    await finish(env)
+
+
+@cocotb.test()
+async def test_dirty_set_slow_writes(dut):
+    """Ten records of one set updated in turn while DRAM takes 1,500 to 3,000
+    cycles to answer writes, so most accesses miss and evict a dirty record
+    that is wanted again soon after."""
+    env = Env(dut, SEED + 43)
+    await env.start(200_000)
+    rng = env.rng
+    flows = Flows(rng)
+    env.dram.b_latency = (1500, 3000)
+    records = one_set(17, WAYS + 2)
+    ops = [flows.update(records[k % len(records)]) for k in range(20 * len(records))]
+    for k in range(0, len(ops), 25):
+        env.commands.append(make_op(ROP_EXPORT, records[k % len(records)], slot=1))
+    parked = 0
+
+    async def count_parked():
+        nonlocal parked
+        while True:
+            await RisingEdge(dut.clk)
+            parked = max(parked, parked_count(dut))
+
+    counter = cocotb.start_soon(count_parked())
+    start = env.cycle
+    await offer_packets(env, ops, rate=1.0)
+    await env.settle()
+    counter.cancel()
+    dut._log.info(f"{len(ops)} updates in {env.cycle - start} cycles, "
+                  f"{env.counters.get(CNT_CACHE_MISS, 0)} misses, "
+                  f"{env.dram.writes_issued} write-backs, at most {parked} parked")
+    if not parked:
+        raise CheckFailure("no miss parked")
     await finish(env)
 
 
