@@ -1860,8 +1860,12 @@ out in the test from the same formula and the longest DRAM answer seen, and
 report it. At full size they saw 1,071 cycles (the other fill waited 1,046
 cycles, the closure delay of 1,024 and the closed chain) and 54 cycles, and
 at the small size (4 ways, 16 trackers) 303 and 84 cycles, where the miss
-claimed its set for 8 cycles. Their bounds are 2,296,492 and 145,132 cycles
-for the DRAM answer of 21 cycles that they saw. ``nfm_cmd_visibility_checker`` keeps a shadow of every slot written since
+claimed its set for 8 cycles. Their bounds are 2,296,472 and 145,112 cycles
+for the DRAM answer of 20 cycles that they saw. ``test_all_miss_beside_commands``
+times updates that all miss, offered at random at a mean of 0.5176 per cycle
+beside a command export every 97 cycles and a timeout check every 131. At
+full size it saw 8,921 cycles against a bound of 2,298,372, because misses
+that find every tracker busy park and wait for one. ``nfm_cmd_visibility_checker`` keeps a shadow of every slot written since
 reset and checks each table write as the proof does, for all keys at full
 size, including ``a_no_dup_after_write`` at the last write of each command.
 It also keeps the open commands in dispatch order and requires that no exact
