@@ -677,7 +677,7 @@ module nfm_rcache_checker
   logic               watch_q;
   logic        [31:0] watch_record_q;
   int unsigned        watch_ahead_q;
-  logic        [15:0] watch_age_q;
+  logic        [31:0] watch_age_q;
   logic               watch_arrive;
   logic               parked_watch_q;
   logic        [31:0] parked_record_q;
@@ -714,7 +714,7 @@ module nfm_rcache_checker
           watch_q        <= 1'b1;
           watch_record_q <= accept_record;
           watch_ahead_q  <= record_flight.exists(accept_record) ? record_flight[accept_record] : 0;
-          watch_age_q    <= 16'd1;
+          watch_age_q    <= 32'd1;
         end
         record_flight[accept_record] = (record_flight.exists(accept_record) ?
                                         record_flight[accept_record] : 0) + 1;
@@ -736,7 +736,7 @@ module nfm_rcache_checker
   end
 
   assert property (watch_q && !watch_arrive && !dram_late_q && !dram_late
-      |-> watch_age_q < 16'(RESPONSE_BOUND))
+      |-> watch_age_q < 32'(RESPONSE_BOUND))
   else $error("operation not at nfm_exec within the arrival bound");
 
   cover property (watch_arrive && !dram_late_q);
