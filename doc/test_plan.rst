@@ -216,6 +216,28 @@ below with the design-review findings and requirements they cover.
        of both masters, at power-up, after ``rst_n`` alone and after
        ``rst_n`` with ``por_n``.
      - Section 3.4, outputs in reset and initialization.
+   * - ``ResetEdgeLongFrames``
+     - 1,518-byte frames at line rate on one port, with ``rst_n`` asserted
+       300 ps before the edge that takes a first beat and, in a second
+       reset, a last beat, on each port in turn. ``tready`` must keep its
+       value 100 ps after the assertion and be high at the first edge after
+       it and at the second, or also at the third, and low from the next
+       edge through initialization. The frame open when ``tready`` falls
+       is a reset cut, a frame that ends at those edges is lost uncounted,
+       and the next frame is whole. A beat on each port and a register
+       write and read offered before initialization ends are taken in its
+       first cycle. Counters and ring entries are checked against the model
+       after each reset.
+     - Sections 2.2, 3.2 and 4.4, ``rst_n`` between clock edges.
+   * - ``ResetEdgeOneBeatFrames``
+     - The same with 60-byte frames, with ``rst_n`` before the edge of a
+       beat and before the edge after a gap in which a frame is queued.
+     - Sections 2.2 and 4.4, one-beat frames at the reset edge.
+   * - ``ResetEdgeTwoBeatFrames``
+     - The same with 100-byte frames, with ``rst_n`` before a first beat, a
+       last beat and the edge after a gap. A frame whose first beat comes at
+       the second edge is cut only when ``tready`` falls there.
+     - Sections 2.2 and 4.4, two-beat frames at the reset edge.
    * - ``WholeDelivery64``
      - Whole delivery of 60-byte frames on both ports at line rate, 2,000
        cycles, every entry checked, no overload drop.
@@ -669,6 +691,30 @@ below with the design-review findings and requirements they cover.
        cycles. Once the ring is enabled they must be read from the base and
        complete once each.
      - Sections 7.1 and 11.6, the command ring disabled and enabled again.
+   * - ``RingDisableKeepsEntries``
+     - Five frames of 60 to 300 bytes on both ports delivered whole to ring
+       5 (``TAIL`` 67, ``HEAD`` 0) and four fences behind one doorbell
+       (completion ``TAIL`` 5 over ``HEAD`` 1), nothing consumed. Both rings
+       are disabled, and 200 cycles later both tails and heads must be
+       unchanged.
+     - Sections 11.6 and 12, a disabled ring keeps its entries.
+   * - ``RingDisableInFlight``
+     - The same rings, then two deliveries and a fence decided while the
+       host write channels are held, and both rings disabled before any of
+       them is written. Once the host takes writes, the tails must move over
+       all three entries, which are checked against the model.
+     - Sections 11.6 and 13.13, entries decided before a disable.
+   * - ``RingEnableAgain``
+     - The same rings disabled. Two frames to ring 5 are counted as ring
+       full and a fence waits. Enabled again without a ``BASE`` or ``SIZE``
+       write, the next entries of both rings follow the last ones.
+     - Section 11.6, enable without a restart.
+   * - ``RingRestartAtHead``
+     - The same rings disabled, with ``SIZE`` written (ring 5 to 128 KB,
+       ring 16 unchanged) and ``HEAD`` set to 1,000 and 300. The tails must
+       not move before the enable, equal ``HEAD`` right after it and raise
+       no interrupt. The first entries must go to the ``HEAD`` offsets.
+     - Section 11.6, restart after a ``SIZE`` write.
    * - ``CompletionAheadOfBursts``
      - Six rounds in which the host write channels stall while 0 to 20
        frames to two rings and exports of up to 24 records wait, and a

@@ -1179,7 +1179,7 @@ def parse_entry_header(data):
 
 
 class Ring:
-    """Space accounting of section 8.5 in 16-byte units."""
+    """Space accounting of section 8.5 in 16-byte units, and the restart of section 11.6."""
 
     def __init__(self, number):
         self.number = number
@@ -1188,6 +1188,7 @@ class Ring:
         self.head = 0
         self.offset = 0
         self.enabled = False
+        self.restart = False
 
     @property
     def units(self):
@@ -1197,7 +1198,17 @@ class Ring:
         return (self.head - self.offset - 1) % self.units
 
     def fits(self, units):
-        return self.enabled and units <= self.space()
+        return self.enabled and not self.restart and units <= self.space()
+
+    def mark_restart(self):
+        self.restart = True
+
+    def set_enabled(self, enabled):
+        # The model has no entries in flight, so a marked ring restarts at the enable itself
+        self.enabled = enabled
+        if enabled and self.restart:
+            self.offset = self.head
+            self.restart = False
 
     def accept(self, units):
         start = self.offset
@@ -1208,7 +1219,9 @@ class Ring:
         return self.base + UNIT_BYTES * (unit % self.units)
 
     def configure(self, base, size_log2, enabled):
-        self.base, self.size_log2, self.enabled = base, size_log2, enabled
+        self.base, self.size_log2 = base, size_log2
+        self.mark_restart()
+        self.set_enabled(enabled)
 
 
 def ring_image(read, ring, start_unit, entry_units):

@@ -462,6 +462,35 @@ def test_ring_space():
     assert not ring.fits(1)
 
 
+def test_ring_disable_and_restart():
+    ring = m.Ring(0)
+    ring.configure(0x2000, 16, True)
+    ring.accept(67)
+
+    # Disabled and enabled again, the ring keeps its entries
+    ring.set_enabled(False)
+    assert not ring.fits(1) and ring.offset == 67
+    ring.head = 10
+    ring.set_enabled(True)
+    assert ring.offset == 67 and ring.fits(1)
+    assert ring.accept(5) == 67
+
+    # A SIZE write restarts it at HEAD, and it takes nothing before the enable
+    ring.set_enabled(False)
+    ring.size_log2 = 17
+    ring.mark_restart()
+    ring.head = 1000
+    assert ring.offset == 72 and not ring.fits(1)
+    ring.set_enabled(True)
+    assert ring.offset == 1000 and ring.space() == ring.units - 1 and not ring.restart
+
+    # A restart mark set while enabled holds entries off until the next enable
+    ring.mark_restart()
+    assert not ring.fits(1)
+    ring.set_enabled(True)
+    assert ring.fits(1)
+
+
 def test_deliveries_and_fates():
     model = m.NfmModel()
     for ring in range(3):

@@ -16,6 +16,7 @@ import cocotb
 import pyuvm
 from cocotb.handle import Immediate
 from cocotb.triggers import ClockCycles, Event, RisingEdge, Timer
+from cocotb.utils import get_sim_time
 from cocotbext.axi import (AxiBus, AxiLiteBus, AxiLiteMaster, AxiStreamBus, AxiStreamFrame,
                            AxiStreamSource)
 from cocotbext.axi.axi_ram import AxiRamRead, AxiRamWrite
@@ -35,6 +36,7 @@ CLOCK_NS = 2
 CLOCK_HIGH = Immediate(1)
 PTP_NS_PER_CYCLE = 1.739
 INIT_BOUND = 300
+READY_FALL_EDGES = 3
 EXACT_CLEAR_CYCLES = 10240
 
 CMD_BASE = 0x1000_0000
@@ -1025,6 +1027,11 @@ class RingReader(uvm_component):
         if enable:
             await csr.write(m.ring_register(ring, m.RING_CTRL), 1)
 
+    async def set_enable(self, ring, enable):
+        """CTRL alone, which keeps the ring's entries. The reader goes on following the tail."""
+        await self.env.csr.write(m.ring_register(ring, m.RING_CTRL), int(enable))
+        self.env.model.rings[ring].set_enabled(enable)
+
     def start(self):
         self.task = cocotb.start_soon(self._run())
 
@@ -1354,6 +1361,10 @@ class NfmEnv(uvm_env):
         self.por_ready_low = [0, 0]
         self.master_ready_quiet = False
         self.release_cycle = 0
+        self.reset_time = None
+        self.reset_edges = 0
+        self.reset_ready = ([1, 1], [1, 1])
+        self.reset_ready_edges = [[], []]
         self.first_cycle = [0, 0]
         self.max_frame_at_start = [1518, 1518]
 
@@ -1432,6 +1443,11 @@ class NfmEnv(uvm_env):
             for port in range(m.PORTS):
                 if int(valids[port].value) and int(readies[port].value):
                     self._beat(port, int(lasts[port].value))
+            if self.in_reset and self.reset_time is not None and get_sim_time("ps") > self.reset_time:
+                self.reset_edges += 1
+                for port in range(m.PORTS):
+                    if int(readies[port].value):
+                        self.reset_ready_edges[port].append(self.reset_edges)
             # A handshake's first transfer comes with or after its first valid
             if not self.in_reset and len(self.first_transfer) < len(handshakes):
                 for name, (valid, ready) in handshakes.items():
@@ -1451,6 +1467,10 @@ class NfmEnv(uvm_env):
                         # bvalid, rvalid and irq are low in reset only
                         if not self.in_reset:
                             continue
+                    # tready passes rst_n through a synchronizer, so it falls a few edges late
+                    if (name.startswith("rx_mac") and self.in_reset
+                            and self.reset_edges <= READY_FALL_EDGES):
+                        continue
                     if name not in reported and int(signal.value):
                         reported.add(name)
                         self.fail(f"{name} high in {'reset' if self.in_reset else 'initialization'} "
@@ -1616,14 +1636,27 @@ class NfmEnv(uvm_env):
 
     async def reset_block(self, cycles=10, por=False):
         """rst_n in mid-traffic, alone or with por_n. Alone, it cuts the frames in mid-transfer.
-        With por_n, the in-frame flags clear and the rest of each frame arrives as a new one."""
+        With por_n, the in-frame flags clear and the rest of each frame arrives as a new one.
+        rst_n falls at the time of the call, which may lie between two clock edges."""
         dut = self.dut
         self.rings.stop()
+        readies = [dut.rx_mac0_tready, dut.rx_mac1_tready]
+        before = [int(signal.value) for signal in readies]
         dut.rst_n.value = 0
         if por:
             dut.por_n.value = 0
         self.in_reset = True
-        await RisingEdge(dut.clk)
+        self.reset_time = get_sim_time("ps")
+        self.reset_edges = 0
+        self.reset_ready_edges = [[], []]
+        await Timer(100, "ps")
+        self.reset_ready = (before, [int(signal.value) for signal in readies])
+
+        # Beats taken while tready is still high belong to the frame that the reset cuts
+        for _ in range(READY_FALL_EDGES + 3):
+            await RisingEdge(dut.clk)
+            if not any(int(signal.value) for signal in readies):
+                break
         for port in range(m.PORTS):
             if por:
                 self.in_frame[port] = False
