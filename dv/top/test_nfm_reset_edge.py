@@ -23,6 +23,7 @@ FRAMES_BEFORE = 8
 FRAMES_AFTER = 6
 IRQ_PATTERN = 0x0F0F0
 ALLOWED_HIGH_EDGES = ([1, 2], [1, 2, 3])
+POSITIONS = {"first": "a first beat", "last": "a last beat", "next": "the edge ahead of a first beat"}
 
 # =============================================================================
 # Traffic that software can hold
@@ -119,7 +120,7 @@ def check_first_accesses(env, label):
 async def reset_episode(env, port, length, position):
     """One reset at a beat of a line-rate stream on one port, then the block set up again
     and the stream taken up. Returns a line for the report."""
-    label = f"port {port}, {length}-byte frames, rst_n before a {position} beat"
+    label = f"port {port}, {length}-byte frames, rst_n before {POSITIONS[position]}"
     flows = [Flow(port, 900 + 16 * port + number, kind=1) for number in range(8)]
     stream = [flows[number % 8].sent(length) for number in range(FRAMES_BEFORE + FRAMES_AFTER)]
     traffic = PacedTraffic(env, port, stream)
@@ -131,7 +132,7 @@ async def reset_episode(env, port, length, position):
     frame, cycle = await reset_at(env, traffic, position)
     before, after = env.reset_ready
     env.check(after == before == [1, 1],
-              f"{label}: tready {before} before rst_n and {after} {100} ps after it")
+              f"{label}: tready {before} before rst_n and {after} 100 ps after it")
     high_edges = env.reset_ready_edges[port]
     env.check(high_edges in ALLOWED_HIGH_EDGES,
               f"{label}: tready high at edges {high_edges} after rst_n, not falling at the second or third")
@@ -149,8 +150,7 @@ async def reset_episode(env, port, length, position):
                   f"{label}: last beat taken in cycle {frame.last_cycle}, edge {last_edge} expected")
 
     # Transfers offered before initialization ends
-    for other in range(m.PORTS):
-        env.rx[other].send(Flow(other, 990 + other, kind=1).sent(60))
+    offered = [env.rx[other].send(Flow(other, 990 + other, kind=1).sent(60)) for other in range(m.PORTS)]
     write = cocotb.start_soon(env.csr.write(m.REG_IRQ_ENABLE, IRQ_PATTERN))
     status = cocotb.start_soon(env.csr.read(m.REG_STATUS))
     await env.wait_initialized()
@@ -167,8 +167,9 @@ async def reset_episode(env, port, length, position):
     traffic.held = False
     await traffic.task
     counters = await env.finish()
-    after_cut = [sent for sent in stream if sent.first_cycle > env.release_cycle]
-    env.check(after_cut and after_cut[0].first_beat == 0 and not after_cut[0].cut,
+    fresh = sorted((sent for sent in stream + offered[port:port + 1] if sent.first_cycle > env.release_cycle),
+                   key=lambda sent: sent.first_cycle)
+    env.check(fresh and fresh[0].first_beat == 0 and not fresh[0].cut and fresh[0].result.fate != "error",
               f"{label}: first frame after the reset not taken whole")
     cuts = counters[m.CNT_ERR_RESET_CUT + port]
     env.check(cuts == int(cut) and counters[m.CNT_ERR_RESET_CUT + 1 - port] == 0,
