@@ -47,9 +47,12 @@ The parts of the testbench are listed below.
      - Samples every accepted beat, stamps each frame with the ``ptp_time``
        of its first beat and hands the frame to the model at its last beat.
        It keeps the in-frame state across ``rst_n``, so a cut frame is
-       predicted as a reset cut. ``por_n`` clears that state, so after a
-       reset with ``por_n`` the rest of an open frame is predicted as a frame
-       of its own, built from the beats that are still to come.
+       predicted as a reset cut. Beats taken at the edges after the
+       assertion, while ``tready`` is still high, count toward that state,
+       and a frame that ends among them is lost. ``por_n`` clears that
+       state, so after a reset with ``por_n`` the rest of an open frame is
+       predicted as a frame of its own, built from the beats that are still
+       to come.
    * - PTP driver
      - Drives ``ptp_time`` from the cycle count at 1.739 ns per cycle, with
        forward jumps on request.
@@ -101,6 +104,8 @@ The parts of the testbench are listed below.
    * - Watchdogs
      - A cycle limit per test, timeouts in cycles on every wait, and a check
        that all valid and ready outputs are low in reset and initialization.
+       The receive ``tready`` outputs may stay high up to the third edge
+       after an ``rst_n`` assertion.
        The cycle of the first valid and of the first transfer on each
        receive port and register channel is logged after every release.
    * - Resets
