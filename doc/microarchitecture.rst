@@ -74,8 +74,8 @@ The units are listed below. Each is a module tree under ``nfm_top``.
 Shared types, formats and the register map live in the package ``nfm_pkg``.
 RAMs are used only through ``nfm_ram_1rw`` and ``nfm_ram_1r1w`` (one-cycle read
 latency, and a 1R1W read of the word written in the same cycle returns the old
-word). The reset synchronizer is ``nfm_reset_sync``. Assertions sit in bound
-checker modules, one or more per unit.
+word). The reset synchronizer is ``nfm_reset_sync`` and the level synchronizer
+is ``nfm_sync``. Assertions sit in bound checker modules, one or more per unit.
 
 
 2 Rate Budget
@@ -257,6 +257,20 @@ ends. The exact table works this way. Its four way RAMs are written with empty
 entries in the first 10,240 cycles after reset, packets miss the ways
 meanwhile, and table operations wait for the sweep to end. The cache tags
 (1,024 sets) need the same treatment, or valid bits in flops.
+
+The receive ``tready`` of each port must agree with its in-frame flag on every
+beat, also at a reset, so it never falls between clock edges. It is the output
+of an ``nfm_sync`` (two flops) whose input is ``pbuf_ready``, the packet buffer
+flop that the core reset clears at once. Its flops are cleared only while the
+core reset and the synchronized ``por_n`` are both asserted, as at power-up, so
+either reset alone leaves them running. When ``rst_n`` alone is asserted,
+``tready`` falls at the second clock edge after it, or at the third when
+``rst_n`` falls inside the setup window of the first. The beats taken at those
+edges change the in-frame flag, while the port pipeline is already held in
+reset and drops them. After the release ``tready`` rises two edges after
+``pbuf_ready``. ``rx_csr_ready``, which opens the register port and both
+masters in ``nfm_top``, is the AND of port 0's ``tready`` and ``pbuf_ready``,
+so it rises with ``tready`` and falls at once with the core reset.
 
 
 5 Ingress
@@ -703,8 +717,7 @@ hand-over order, once the range has reported every operation or the flush is
 done. Their completions are written in cycles where no rule command
 completes. A completion of a rule command waits while a table write is still
 in the output register. A fence completes only when the record queue is empty,
-so every record command ahead of it has completed. Completions go to ``nfm_out``,
-and the engine stops starting commands while the completion ring is full.
+so every record command ahead of it has completed. Completions go to ``nfm_out``.
 
 9.4 Rule-Change Barrier
 -----------------------
@@ -1412,9 +1425,11 @@ header, export and completion entries directly, and places each chunk into the
 assembly register of its ring, which holds the ring's last partial beat.
 Entries start on 16-byte boundaries, so placement rotates by whole 16-byte
 lanes (a 4-lane rotator), and the end of one entry and the start of the next
-share a beat. A partial beat is written with lane strobes when no further entry
-of the ring is waiting, and a later write into the same beat sets strobes only
-over its new lanes.
+share a beat. A partial beat of a receive ring is written with lane strobes
+once it has waited 64 cycles (``FLUSH_AGE``) with no further entry of its ring
+pending, and a partial completion beat is written at once unless the next
+completion shares it. A later write into the same beat sets strobes only over
+its new lanes.
 
 The burst builder groups consecutive beats of one ring into bursts of at most
 16 beats that end at 4 KB boundaries, which include the ring end. A burst is

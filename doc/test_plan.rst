@@ -104,7 +104,7 @@ The parts of the testbench are listed below.
    * - Watchdogs
      - A cycle limit per test, timeouts in cycles on every wait, and a check
        that all valid and ready outputs are low in reset and initialization.
-       The receive ``tready`` outputs may stay high up to the third edge
+       The receive ``tready`` outputs may stay high up to the second edge
        after an ``rst_n`` assertion.
        The cycle of the first valid and of the first transfer on each
        receive port and register channel is logged after every release.
@@ -223,13 +223,13 @@ below with the design-review findings and requirements they cover.
      - Section 3.4, outputs in reset and initialization.
    * - ``ResetEdgeLongFrames``
      - 1,518-byte frames at line rate on one port, with ``rst_n`` asserted
-       300 ps before the edge that takes a first beat and, in a second
-       reset, a last beat, on each port in turn. ``tready`` must keep its
-       value 100 ps after the assertion and be high at the first edge after
-       it and at the second, or also at the third, and low from the next
-       edge through initialization. The frame open when ``tready`` falls
-       is a reset cut, a frame that ends at those edges is lost uncounted,
-       and the next frame is whole. A beat on each port and a register
+       300 ps (taken as a setup time) before the edge that takes a first
+       beat and, in a second reset, a last beat, on each port in turn.
+       ``tready`` must keep its value 100 ps after the assertion, be high at
+       the first and second edges after it and low from the third edge
+       through initialization. The frame open when ``tready`` falls is a
+       reset cut, a frame that ends at those edges is lost uncounted, and
+       the next frame is whole. A beat on each port and a register
        write and read offered before initialization ends are taken in its
        first cycle. Counters and ring entries are checked against the model
        after each reset.
@@ -241,7 +241,7 @@ below with the design-review findings and requirements they cover.
    * - ``ResetEdgeTwoBeatFrames``
      - The same with 100-byte frames, with ``rst_n`` before a first beat, a
        last beat and the edge after a gap. A frame whose first beat comes at
-       the second edge is cut only when ``tready`` falls there.
+       the second edge is cut.
      - Sections 2.2 and 4.4, two-beat frames at the reset edge.
    * - ``WholeDelivery64``
      - Whole delivery of 60-byte frames on both ports at line rate, 2,000
@@ -650,7 +650,8 @@ below with the design-review findings and requirements they cover.
        cycles, so that frames are dropped for overload, then ``rst_n`` with
        both ports in mid-frame and traffic running on. Both ``tready``
        outputs are sampled in every cycle. They must be high throughout
-       operation, low in reset and raised together within 300 cycles of the
+       operation, low in reset after the second edge that follows the
+       assertion of ``rst_n`` and raised together within 300 cycles of the
        release. Every entry must equal a frame sent, and ``RX_FRAMES``,
        ``ERR_RESET_CUT`` and the fate identity must agree with the frames
        seen.

@@ -36,7 +36,7 @@ CLOCK_NS = 2
 CLOCK_HIGH = Immediate(1)
 PTP_NS_PER_CYCLE = 1.739
 INIT_BOUND = 300
-READY_FALL_EDGES = 3
+READY_RESET_EDGES = 2
 EXACT_CLEAR_CYCLES = 10240
 
 CMD_BASE = 0x1000_0000
@@ -1362,7 +1362,7 @@ class NfmEnv(uvm_env):
         self.master_ready_quiet = False
         self.release_cycle = 0
         self.reset_time = None
-        self.reset_edges = 0
+        self.reset_edge_count = 0
         self.reset_ready = ([1, 1], [1, 1])
         self.reset_ready_edges = [[], []]
         self.first_cycle = [0, 0]
@@ -1438,16 +1438,21 @@ class NfmEnv(uvm_env):
         handshakes.update({f"rx{port}": (valids[port], readies[port]) for port in range(m.PORTS)})
         edge = RisingEdge(dut.clk)
         ptp_time = dut.ptp_time
+        reset_edges = 0
         while True:
             await edge
+            # rst_n alone leaves tready high up to the second edge after its assertion
+            reset_edges = reset_edges + 1 if not int(dut.rst_n.value) else 0
+            ready_grace = self.in_reset and int(dut.por_n.value) and reset_edges <= READY_RESET_EDGES
             for port in range(m.PORTS):
                 if int(valids[port].value) and int(readies[port].value):
                     self._beat(port, int(lasts[port].value))
+            # Edges after an rst_n assertion at which tready was still high
             if self.in_reset and self.reset_time is not None and get_sim_time("ps") > self.reset_time:
-                self.reset_edges += 1
+                self.reset_edge_count += 1
                 for port in range(m.PORTS):
                     if int(readies[port].value):
-                        self.reset_ready_edges[port].append(self.reset_edges)
+                        self.reset_ready_edges[port].append(self.reset_edge_count)
             # A handshake's first transfer comes with or after its first valid
             if not self.in_reset and len(self.first_transfer) < len(handshakes):
                 for name, (valid, ready) in handshakes.items():
@@ -1467,9 +1472,7 @@ class NfmEnv(uvm_env):
                         # bvalid, rvalid and irq are low in reset only
                         if not self.in_reset:
                             continue
-                    # tready passes rst_n through a synchronizer, so it falls a few edges late
-                    if (name.startswith("rx_mac") and self.in_reset
-                            and self.reset_edges <= READY_FALL_EDGES):
+                    if ready_grace and name.startswith("rx_mac"):
                         continue
                     if name not in reported and int(signal.value):
                         reported.add(name)
@@ -1499,6 +1502,16 @@ class NfmEnv(uvm_env):
             frame.first_beat = self.beats_taken[port]
         self.beats_taken[port] += 1
         self.in_frame[port] = not last
+        if self.in_reset:
+            # Taken before tready fell: the in-frame flag sees the beat and nothing else
+            # does, so a frame that ends here is abandoned and an open one is cut
+            if last:
+                self.beats_taken[port] = 0
+                agent.sent.popleft()
+                frame.last_cycle = self.cycle
+            else:
+                frame.cut = True
+            return
         if last:
             self.beats_taken[port] = 0
             agent.sent.popleft()
@@ -1634,10 +1647,18 @@ class NfmEnv(uvm_env):
         self.rings.stop()
         await ClockCycles(self.dut.clk, 64)
 
+    def cut_on_both_ports(self):
+        """Both ports are in mid-frame with more beats to come than tready can still take
+        after an rst_n assertion now, so that rst_n alone cuts a frame on each."""
+        return all(self.in_frame[port] and self.rx[port].sent
+                   and len(self.rx[port].sent[0].beats()) - self.beats_taken[port] > READY_RESET_EDGES + 1
+                   for port in range(m.PORTS))
+
     async def reset_block(self, cycles=10, por=False):
         """rst_n in mid-traffic, alone or with por_n. Alone, it cuts the frames in mid-transfer.
         With por_n, the in-frame flags clear and the rest of each frame arrives as a new one.
-        rst_n falls at the time of the call, which may lie between two clock edges."""
+        rst_n falls at the time of the call, which may lie between two clock edges, and
+        tready is sampled just before and 100 ps after it."""
         dut = self.dut
         self.rings.stop()
         readies = [dut.rx_mac0_tready, dut.rx_mac1_tready]
@@ -1647,16 +1668,11 @@ class NfmEnv(uvm_env):
             dut.por_n.value = 0
         self.in_reset = True
         self.reset_time = get_sim_time("ps")
-        self.reset_edges = 0
+        self.reset_edge_count = 0
         self.reset_ready_edges = [[], []]
         await Timer(100, "ps")
         self.reset_ready = (before, [int(signal.value) for signal in readies])
-
-        # Beats taken while tready is still high belong to the frame that the reset cuts
-        for _ in range(READY_FALL_EDGES + 3):
-            await RisingEdge(dut.clk)
-            if not any(int(signal.value) for signal in readies):
-                break
+        await RisingEdge(dut.clk)
         for port in range(m.PORTS):
             if por:
                 self.in_frame[port] = False

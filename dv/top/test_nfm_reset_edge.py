@@ -22,7 +22,7 @@ LEAD_PS = 300
 FRAMES_BEFORE = 8
 FRAMES_AFTER = 6
 IRQ_PATTERN = 0x0F0F0
-ALLOWED_HIGH_EDGES = ([1, 2], [1, 2, 3])
+HIGH_EDGES = [1, 2]
 POSITIONS = {"first": "a first beat", "last": "a last beat", "next": "the edge ahead of a first beat"}
 
 # =============================================================================
@@ -134,8 +134,8 @@ async def reset_episode(env, port, length, position):
     env.check(after == before == [1, 1],
               f"{label}: tready {before} before rst_n and {after} 100 ps after it")
     high_edges = env.reset_ready_edges[port]
-    env.check(high_edges in ALLOWED_HIGH_EDGES,
-              f"{label}: tready high at edges {high_edges} after rst_n, not falling at the second or third")
+    env.check(high_edges == HIGH_EDGES,
+              f"{label}: tready high at edges {high_edges} after rst_n, {HIGH_EDGES} expected")
     taken, cut = expected_cut(frame, position, high_edges)
     env.check(frame.cut == cut, f"{label}: frame with {taken} of {len(frame.beats())} beats taken "
                                 f"in reset predicted {'cut' if frame.cut else 'not cut'}")
