@@ -137,8 +137,10 @@ async def reset_episode(env, port, length, position):
     env.check(high_edges == HIGH_EDGES,
               f"{label}: tready high at edges {high_edges} after rst_n, {HIGH_EDGES} expected")
     taken, cut = expected_cut(frame, position, high_edges)
-    env.check(frame.cut == cut, f"{label}: frame with {taken} of {len(frame.beats())} beats taken "
-                                f"in reset predicted {'cut' if frame.cut else 'not cut'}")
+    agent = env.rx[port]
+    still_open = env.in_frame[port] and bool(agent.sent) and agent.sent[0] is frame and frame.cut
+    env.check(still_open == cut, f"{label}: frame with {taken} of {len(frame.beats())} beats taken "
+                                 f"in reset predicted {'cut' if still_open else 'not cut'}")
     offset = 1 if position == "next" else 0
     first_edge = cycle + offset
     if position != "last":
