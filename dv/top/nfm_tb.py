@@ -16,6 +16,7 @@ import cocotb
 import pyuvm
 from cocotb.handle import Immediate
 from cocotb.triggers import ClockCycles, Event, RisingEdge, Timer
+from cocotb.utils import get_sim_time
 from cocotbext.axi import (AxiBus, AxiLiteBus, AxiLiteMaster, AxiStreamBus, AxiStreamFrame,
                            AxiStreamSource)
 from cocotbext.axi.axi_ram import AxiRamRead, AxiRamWrite
@@ -1026,6 +1027,11 @@ class RingReader(uvm_component):
         if enable:
             await csr.write(m.ring_register(ring, m.RING_CTRL), 1)
 
+    async def set_enable(self, ring, enable):
+        """CTRL alone, which keeps the ring's entries. The reader goes on following the tail."""
+        await self.env.csr.write(m.ring_register(ring, m.RING_CTRL), int(enable))
+        self.env.model.rings[ring].set_enabled(enable)
+
     def start(self):
         self.task = cocotb.start_soon(self._run())
 
@@ -1355,6 +1361,10 @@ class NfmEnv(uvm_env):
         self.por_ready_low = [0, 0]
         self.master_ready_quiet = False
         self.release_cycle = 0
+        self.reset_time = None
+        self.reset_edge_count = 0
+        self.reset_ready = ([1, 1], [1, 1])
+        self.reset_ready_edges = [[], []]
         self.first_cycle = [0, 0]
         self.max_frame_at_start = [1518, 1518]
 
@@ -1437,6 +1447,12 @@ class NfmEnv(uvm_env):
             for port in range(m.PORTS):
                 if int(valids[port].value) and int(readies[port].value):
                     self._beat(port, int(lasts[port].value))
+            # Edges after an rst_n assertion at which tready was still high
+            if self.in_reset and self.reset_time is not None and get_sim_time("ps") > self.reset_time:
+                self.reset_edge_count += 1
+                for port in range(m.PORTS):
+                    if int(readies[port].value):
+                        self.reset_ready_edges[port].append(self.reset_edge_count)
             # A handshake's first transfer comes with or after its first valid
             if not self.in_reset and len(self.first_transfer) < len(handshakes):
                 for name, (valid, ready) in handshakes.items():
@@ -1492,6 +1508,7 @@ class NfmEnv(uvm_env):
             if last:
                 self.beats_taken[port] = 0
                 agent.sent.popleft()
+                frame.last_cycle = self.cycle
             else:
                 frame.cut = True
             return
@@ -1639,13 +1656,22 @@ class NfmEnv(uvm_env):
 
     async def reset_block(self, cycles=10, por=False):
         """rst_n in mid-traffic, alone or with por_n. Alone, it cuts the frames in mid-transfer.
-        With por_n, the in-frame flags clear and the rest of each frame arrives as a new one."""
+        With por_n, the in-frame flags clear and the rest of each frame arrives as a new one.
+        rst_n falls at the time of the call, which may lie between two clock edges, and
+        tready is sampled just before and 100 ps after it."""
         dut = self.dut
         self.rings.stop()
+        readies = [dut.rx_mac0_tready, dut.rx_mac1_tready]
+        before = [int(signal.value) for signal in readies]
         dut.rst_n.value = 0
         if por:
             dut.por_n.value = 0
         self.in_reset = True
+        self.reset_time = get_sim_time("ps")
+        self.reset_edge_count = 0
+        self.reset_ready_edges = [[], []]
+        await Timer(100, "ps")
+        self.reset_ready = (before, [int(signal.value) for signal in readies])
         await RisingEdge(dut.clk)
         for port in range(m.PORTS):
             if por:
