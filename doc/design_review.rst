@@ -434,6 +434,65 @@ listed in section 4.
        cells with their read multiplexers.
      - One link RAM of 2,048 x 11 bits for all cells, on a macro.
      - ``make synth UNIT=nfm_pbuf`` (252,113 to 127,510 cells), packet buffer unit tests (``make test``).
+   * - rx-ready-reset-edge
+     - critical
+     - ``rst_n`` asserted alone 300 ps before the edge that takes the first
+       beat of a frame. ``tready`` fell at once with the core reset, between
+       clock edges, while the in-frame flag sits on ``por_n``. A MAC that
+       samples ``tready`` late hands over a beat that the flag never sees,
+       and after initialization the rest of the cut frame is parsed and
+       classified as a frame of its own.
+     - ``tready`` is the output of a two-stage synchronizer (``nfm_sync``) of
+       the packet buffer ready flag, cleared only while ``por_n`` and
+       ``rst_n`` are both asserted. It falls at the second edge after
+       ``rst_n`` alone, and the beats taken until then reach the in-frame
+       flag only (interface specification, section 2.2).
+     - Receive unit ``test_reset_between_edges`` with the checker properties
+       on the synchronized ready, top level ``ResetEdgeLongFrames``,
+       ``ResetEdgeOneBeatFrames`` and ``ResetEdgeTwoBeatFrames`` (``make test``).
+   * - ring-disable-tail
+     - critical
+     - Five frames delivered to a ring (``TAIL`` 67, ``HEAD`` 0) and four
+       fences completed (completion ``TAIL`` 5, ``HEAD`` 1), then ``CTRL``
+       of both rings written 0. The tails followed ``HEAD`` back to 0 and 1,
+       so counted entries and completions were hidden from software, which
+       then waits for a completion for ever.
+     - A tail only moves forward over written entries. A ``BASE`` or
+       ``SIZE`` write marks the ring for restart, and the ring restarts at
+       ``HEAD`` once it is enabled with no entry in flight. ``nfm_out`` takes
+       new ``BASE`` and ``SIZE`` values only while the ring has no entry in
+       flight (interface specification, section 11.6).
+     - Unit ``test_disabled_ring_keeps_entries``,
+       ``test_entries_decided_before_disable``,
+       ``test_restart_after_size_write``, ``test_move_with_entries_in_flight``
+       with the checker property on the tail, top level
+       ``RingDisableKeepsEntries``, ``RingDisableInFlight``,
+       ``RingEnableAgain`` and ``RingRestartAtHead`` (``make test``).
+   * - links-apart-checker
+     - major
+     - A gap of five or more cycles after port 0 fills a cell lets port 1
+       take a cell in the same bank, and both ports then link from that bank
+       in one cycle. The packet buffer checker required the two link cells
+       to lie in different banks and stopped the simulation, although the
+       link RAM is one RAM and port 1's link is held for a cycle.
+     - The checker now checks the link RAM writes: each link is written in
+       its own cycle or, when both ports link, port 1's in the next.
+     - Packet buffer ``test_links_one_bank`` (``make test``).
+   * - order-hang-limit
+     - major
+     - Packet updates that all miss, offered at random at a mean of 0.5176
+       per cycle beside a command export every 97 cycles and a timeout check
+       every 131, park for trackers and arrive up to 8,921 cycles after the
+       arbiter takes them. The record order checker stopped the run at a
+       fixed 8,192 cycles, far below the arrival bound of the interface
+       specification (section 9.5). The record cache checker compared its
+       wait in 16 bits with the bound cut to 16 bits, so it would have fired
+       after 7,412 cycles at full size.
+     - Both checkers assert the arrival bound of the microarchitecture
+       (section 10.7) for the simulated size and DRAM answer limit, while
+       DRAM answers within that limit, with the wait counted in 32 bits.
+     - Record cache ``test_all_miss_beside_commands`` and
+       ``test_dirty_set_slow_writes`` (``make test``).
 
 
 3 Changes to the Architecture
