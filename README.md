@@ -141,14 +141,14 @@ Every unit below is in `nfm_top` and runs in the top-level tests.
 
 | Unit | What it does |
 |---|---|
-| `nfm_rx` | Two receive ports, time stamps at the first beat, frame checks with a counter per cause, cell writes, 256-byte window capture, descriptor FIFOs, round-robin merge with settings-commit markers and rule marks (a snapshot of both queues at each command fetch), reset-cut frames through the power-on in-frame flag |
+| `nfm_rx` | Two receive ports, time stamps at the first beat, frame checks with a counter per cause, cell writes, 256-byte window capture, descriptor FIFOs, round-robin merge with settings-commit markers and rule marks (a snapshot of both queues at each command fetch), reset-cut frames through the power-on in-frame flag, `tready` from a two-stage synchronizer so that it falls at a clock edge beside the flag |
 | `nfm_parse` | Header walk at one packet per cycle: Ethernet, two VLAN tags, four MPLS labels, IPv4 with options, IPv6 with four extension headers, fragments, TCP, UDP, ICMP, ICMPv6; flow key and the 48-byte parsed-header record |
 | `nfm_pbuf` | 2,048 cells of 256 bytes in eight 1R1W banks, writers kept in different banks by a choice searched on flops, one cell link RAM, chained reads at one beat per cycle, trimming, frees from four sources into per-bank bitmaps |
 | `nfm_exact`, `nfm_wild` | Lookup arbiter with packets first and a 32-slot age limit, four H3-hashed ways of 10,240 entries, 8-entry stash, 64 ternary rules, one read point that also reports the newest rule mark, dispatch |
 | `nfm_cmd` | Command ring fetch of no more commands than there are free command slots, started by the end of the exact table clear, every opcode, a rule mark request per fetched command with every table write held until its mark has passed the read point, duplicate check, four parallel cuckoo walks up to the depth setting (at most 8), two of them taking victims from a start way given by index bits, each walk read of a command sent in the cycle of its result, candidate reads brought up to date from a log of the last 16 writes, re-plan check of each search set against the writes made after its own read, rule commands committed by rule (ring order per rule), adds into a full candidate set placed in the stash at once and moved into the ways in the background, two moves at a time, each giving up its slot to a waiting command, move count in add completions, record ranges and flushes issued beside rule commands and paced while packet updates back up, fence |
 | `nfm_rcache`, `nfm_exec` | Record FIFO and arbiter (packet updates take trackers without a reserve, other sources wait while fewer than four are free, with one aged operation passed every 256 cycles), 1,024 x 8 tags in a two-stage tag pipeline (set state formed in T0, tag compare and a short action choice in T1, which never waits), 8,192-line 1R1W data array, 64 miss trackers with wait chains and a replay port (DRAM read issued from the tag stage, its address added a cycle ahead and held per tracker, tracker free at the pop of its last chained operation, 119 cycles for a chain of one, fills served in the order they return, chains closed to joins once a waiting fill has waited 1,024 cycles, a turn for the data stage after two replays), 16 parked operations for stalled sets, busy resources and records, with a set claimed by a miss that has retried twice without a way, write-back buffer, flush walker, DRAM master; NetFlow, NetFlow Extended, TCP flag counters and inter-arrival times with forwarding, export, export-and-reset, invalidate and timeouts that skip records with no packet since their reset |
 | `nfm_export` | Timeout scan over the configured record range, each check issued with an entry queue slot reserved |
-| `nfm_out` | Register slice on the buffer read data, 17 rings, entries packed on 16-byte boundaries through assembly registers, a 128-entry queue whose export slots are reserved at issue, so that export claims never wait and are refused only by a full or disabled ring, four queue slots kept from deliveries, a frame read queue as deep as the delivery slots, ring-full drops, bursts within 4 KB with completion bursts queued apart and written ahead of ring bursts, tails and interrupts on B responses |
+| `nfm_out` | Register slice on the buffer read data, 17 rings, entries packed on 16-byte boundaries through assembly registers, a 128-entry queue whose export slots are reserved at issue, so that export claims never wait and are refused only by a full or disabled ring, four queue slots kept from deliveries, a frame read queue as deep as the delivery slots, ring-full drops, bursts within 4 KB with completion bursts queued apart and written ahead of ring bursts, tails and interrupts on B responses, tails that move only forward over written entries, and a restart at `HEAD` after a `BASE` or `SIZE` write, whose values a ring takes only while it has no entry in flight |
 | `nfm_csr` | AXI4-Lite registers, shadow settings and commit, 64 counters of 64 bits, ring and command-ring registers, interrupts and errors |
 
 ## Measured results
@@ -356,7 +356,7 @@ runs of this release are listed below.
 |---|---|---|
 | `nfm_top`, final RTL, default sizes: 768,052 cells, of which 579,604 generic gates (280,586 `$_MUX_`, 106,751 `$_AND_`, 95,411 `$_OR_`, 60,464 `$_XOR_`, 36,392 `$_NOT_`), 188,415 flip-flops (33,317 with an asynchronous reset, 5,280 with a synchronous reset or clear that Yosys found in the logic, 149,818 without a reset) and 33 RAM wrappers | synthesis | 584 processor seconds (831 s wall), 3.5 GB peak |
 | | Verilator model | 352 processor seconds to verilate (4.9 GB), 879 C++ files compiled at -O0, 1,231 processor seconds for the model and the test together. An earlier build with every net public took 6.6 GB to verilate, and one of its files compiled at -O1 took gcc past 13 GB, so both were dropped |
-| | reset check, seeds 1 to 5, 400 cycles after release each | pass: the 18 control outputs, and the 41 payload outputs while their valid was high, were the same in every cycle of the five runs; `rx_mac0_tready` rose 3 cycles after the release; 10 processor seconds |
+| | reset check, seeds 1 to 5, 400 cycles after release each | pass: the 18 control outputs, and the 41 payload outputs while their valid was high, were the same in every cycle of the five runs; `rx_mac0_tready` rose 3 cycles after the release (RTL before the receive ready synchronizer, which adds a cycle); 10 processor seconds |
 | | `AxiErrorResponses` of `test_nfm_top` with the output monitor | pass in 13,095 cycles, with the test's own checks against the reference model. In two states the monitor cannot see an unknown output and only counts. It counted the receive handshakes in 13 cycles on port 0 and 8 on port 1, `m_host_awvalid` in 16, `m_host_wvalid` in 22, `m_host_arvalid` in 6, each DRAM channel in 1, `s_csr_rvalid` in 745 and `s_csr_bvalid` in 115 |
 | | `FrameChecksAndCommandErrors` and `WholeDelivery64`, run by name with `NFM_GATES_CASES` | both pass: every frame check on both ports and the bad commands in 11,400 cycles, with receive handshakes in 62 cycles on port 0 and 151 on port 1; 1,034 frames of 60 bytes at line rate on both ports in 1,993 cycles with no overload drop and 1,034 ring entries checked, with receive handshakes in 517 cycles on each port; 27 processor seconds for both |
 | | `OnePortEndToEnd` and `ResetMidTraffic`, run by name | both pass: 32 rule adds, 400 frames on port 0 with record updates and the export of 48 records in 19,039 cycles, with receive handshakes in 1,170 cycles; `rst_n` in the middle of a frame on each port in 3,899 cycles over 3 reset releases, with `ERR_RESET_CUT` counted once per port; 42 processor seconds for both |
@@ -692,15 +692,17 @@ reason, and a listed test that passes as an XPASS.
     `ExportRateQuiet` allows 1.1 n / R + 179 cycles, where the factor 1.1 is
     the test's allowance for tracker hold time beyond the DRAM round trip,
     a figure the specification does not give.
-23. The record cache checker asserts the arrival bound of the
-    microarchitecture (2,301,172 cycles at full size for its DRAM answer
-    limit of 255 cycles) from the arbiter to `nfm_exec`, in every simulation
-    in which DRAM takes every request at once and answers within 255 cycles.
-    No test has fired it. The bound is far above what the tests see: the
-    longest arrival in the record cache unit tests is 1,071 cycles
-    (`test_hot_chain_beside_waiting_fill`, where a chain joined in every
-    cycle keeps another fill waiting until the 1,024-cycle closure delay
-    ends it). No test runs a record range beside a hot flow, or a DRAM
+23. The record cache checker (for one watched operation at a time) and the
+    record order checker (for every operation) assert the arrival bound of
+    the microarchitecture (2,301,172 cycles at full size for their DRAM
+    answer limit of 255 cycles) from the arbiter to `nfm_exec`, in every
+    simulation in which DRAM takes every request at once and answers within
+    255 cycles. No test has fired either. The bound is far above what the
+    tests see: the longest arrival in the record cache unit tests is 8,921
+    cycles (`test_all_miss_beside_commands`, updates that all miss offered
+    at random at a mean of 0.5176 per cycle beside a command export every
+    97 cycles and a timeout check every 131, where misses park for a free
+    tracker). No test runs a record range beside a hot flow, or a DRAM
     slower than 115 cycles with one, where the closure delay is meant to
     keep the flow out of the park.
 24. The testbench DRAM model answers reads in order and never holds its
@@ -739,6 +741,24 @@ reason, and a listed test that passes as an XPASS.
     backed up: after a scan of one record every 16 cycles for 400 cycles the
     flow drops nothing (`HotFlowAfterBriefScan`, 1,552 frames), where the
     previous release dropped 511.
+27. When `rst_n` and `por_n` are asserted together, as at power-up, the
+    receive `tready` outputs fall at once, between clock edges, and the
+    in-frame flags are cleared at the same moment. A beat handed over at
+    that edge is lost, and the rest of an open frame is taken as a new frame
+    after initialization. With `rst_n` alone, `tready` falls at a clock
+    edge (section 2.2 of the specification).
+28. A ring marked for restart by a `BASE` or `SIZE` write takes its first
+    entry one cycle after its restart, one cycle later than section 13.13
+    of the specification gives for an enable, and after a `SIZE` write that
+    changes the size the restart waits three cycles after the ring first has
+    no entry in flight (both stated in section 11.6).
+29. In a build with a smaller `RECORD_COUNT` the design takes record indices
+    modulo `RECORD_COUNT` (section 6.1 of the specification), but the
+    reference model and the arrival watch of the record cache checker key
+    records by the full 20-bit index, and a timeout export reports the scan
+    index modulo 2^20 (section 9.4). No reduced-size test names an index at
+    or above `RECORD_COUNT`.
+
 ## Tools and packages
 
 All packages named by the requirements are served: cocotb 2.1.0, pyuvm 5.0.0,
