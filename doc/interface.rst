@@ -860,19 +860,25 @@ An exact add runs the steps below. All the reads come before any write.
    slot of the lowest-numbered way.
 3. Otherwise, if a stash entry is free, the rule is written to the
    lowest-numbered free stash entry. Nothing is moved.
-4. Otherwise a displacement path is searched. A path is a list of slots
-   s0, s1, ..., sd where s0 is one of the new key's slots, the rule in each
-   slot s(k-1) can move to s(k) (one of its own slots in another way), sd is
-   free and d is at most the ``CUCKOO_DEPTH`` setting. A slot already on the
-   path is rejected by the search, so no slot appears twice. Which path is
-   chosen, when several exist, is left to the design.
+4. Otherwise four walks search for a displacement path, a list of slots
+   s0, s1, ..., sd in which the rule of each slot s(k-1) moves to s(k), one
+   of its own slots, and sd is free. Walk n starts with s0 at the key's slot
+   in way n. At each step a walk reads the slots of the rule it would move.
+   A free one ends the path, and of several the one in the lowest-numbered
+   way is taken. Otherwise walks 0 and 1 go on through the lowest-numbered
+   way whose slot is not already on the walk's path, and walks 2 and 3
+   through the first such way counted upwards, modulo 4, from the way given
+   by bits 1:0 of that rule's way 0 index. A walk stops after
+   ``CUCKOO_DEPTH`` moves, or when every slot it reads is on its path. The
+   shortest path found is taken, and a tie goes to the lowest-numbered walk.
+   A path that no walk follows is not found.
 5. With a path, the rules are written from the free end back. The rule of
    s(d-1) is written to sd, then the rule of s(d-2) to s(d-1), and so on, and
    the new rule is written to s0 last. Each moved rule is written to its new
    slot before its old slot is overwritten, so it is visible in at least one
    slot at every read point.
-6. Without a path, the add completes with insertion failed, the table is
-   unchanged and ``INSERT_FAIL`` is incremented.
+6. If no walk finds a path, the add completes with insertion failed, the
+   table is unchanged and ``INSERT_FAIL`` is incremented.
 
 ``CUCKOO_DEPTH`` values of 0 act as 1 and values above 8 act as 8.
 
@@ -2286,8 +2292,10 @@ commands behind it. The orders listed below are kept.
   and is not ordered.
 * An exact add's outcome (exists, its place, its path or insertion failed) is
   that of section 6.4 applied to the table as it stands when the add takes
-  effect, after every rule command that took effect before it. Of the paths
-  its search finds, the add takes one with the fewest moves.
+  effect, after every rule command that took effect before it. A slot or
+  stash entry freed by such a command is therefore taken by step 2 or 3 even
+  while the add's walks are still searching, and a path is the one the walks
+  find on that table.
 * Rule commands complete in the order in which they take effect. When a
   completion is written, every rule command that completed before it has taken
   effect as well.

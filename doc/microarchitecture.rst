@@ -557,9 +557,12 @@ When a path is chosen the writes go from the free end back, one table
 operation each.
 
 The largest accepted depth is 8. An add that finds no path makes one
-candidate read and eight levels of walk reads, one lookup round trip each, so
-it completes after its 64-cycle bound (73 and 69 cycles without traffic in
-``InsertFailLatency``). A depth of 3 fits the bound
+candidate read and then one lookup round trip per level for as long as any
+walk goes on. The first reads of the four walks leave one per cycle, so the
+last walk ends three cycles after the first. Such an add completes after its
+64-cycle bound even when its walks end after four levels in a closed block
+of four rules (66 to 73 cycles without traffic in ``InsertFailLatency`` and
+on the ten blocks of ``InsertFailPlaces``). A depth of 3 fits the bound
 without traffic, but a table model of the specification then fails about
 4 % of adds at 85 % load over a long churn, against 0.4 % at depth 8, and
 such adds still took 64 to 66 cycles under line-rate traffic in a probe run.
@@ -572,12 +575,19 @@ stage.
 
 The commit stage handles one command at a time and picks the oldest slot that
 is ready. An exact command is ready once its reads are planned, and a wildcard
-command at once. A command is held while an older one that has not yet
-committed names the same exact key or wildcard index, which is found by
-comparing keys when the younger command enters its slot. A walk that takes
-longer than the commands behind it therefore does not hold them back. The
-re-plan check below covers the writes of younger commands as well as older
-ones. A fence is ready when every older command has committed.
+command at once. An add that is still searching also becomes ready when a
+table write clears a slot or a stash entry after its candidate read. Its plan
+takes the freed place from the replay (section 9.2) and ends the search, and
+the walk reads still in flight are dropped on return. When the replay shows
+nothing free, for example because an older command took the entry first, the
+add steps back and its search goes on undisturbed, so an add placed in a
+freed stash entry does not wait for its whole search. A command is held
+while an older one that has not yet committed names the same exact key or
+wildcard index, which is found by comparing keys when the younger command
+enters its slot. A walk that takes longer than the commands behind it
+therefore does not hold them back. The re-plan check below covers the writes
+of younger commands as well as older ones. A fence is ready when every older
+command has committed.
 
 A stash move is an internal command of its own kind. ``nfm_cmd_stash`` keeps a
 copy of every stash entry (valid bit, key and action), taken from the stash
@@ -671,13 +681,26 @@ since the read.
 * More writes were made than the log holds.
 * An add needs a path (its candidates and the stash are full after the
   replay), and a write made after a set of its search was read has touched
-  that set, or a stash write was made since the candidate read.
+  that set. A stash write alone leaves the path standing, because the walks
+  read way slots only and the replay already shows that no stash entry is
+  free.
+* An add needs a path, but its candidate read found a place that another
+  command has taken since, so no search was made.
 * A stash move, whose plan rests on every set it read and on its entry, meets
   any such write. A later command on the move's key is caught this way.
 
 A command reads only after every older command on the same key has
 committed, so no other command can write its key while it waits, except a
 path or stash move that carries the rule along, which the replay follows.
+
+A running search does not wait for its plan to find that a write has
+overtaken it. Each slot write is compared with the sets that every running
+search has read so far (``write_hits_search``), and a search whose set was
+written starts again from a new candidate read in the next cycle, with its
+reads in flight dropped on return. A search that the commit stage is
+planning restarts once the plan has stepped back. The check at the plan
+stays, because a set whose read was in flight when the write was made is
+recorded only when its result returns.
 
 The number of re-plans of one command has no bound. A priority flag that
 held back every younger exact command and every stash move after a

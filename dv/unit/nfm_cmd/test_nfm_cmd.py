@@ -689,8 +689,10 @@ class Env:
             if valid and read["cmd_out_completion_ready"]():
                 self.completion(read["cmd_out_completion"]())
             self.read_error_pulses += read["cmd_csr_read_error"]()
-            # Coverage only: how often a plan went stale and was made again
+            # Coverage only: how often a plan went stale and was made again, at its
+            # plan or as soon as a write overtook its search
             self.replans += read["u_engine.commit_stale"]()
+            self.replans += bin(read["u_engine.slot_restart"]()).count("1")
             counters = read["cmd_csr_counter_inc"]()
             self.commands_pulses += (counters >> CNT_COMMANDS) & 1
             self.insert_fail_pulses += (counters >> CNT_INSERT_FAIL) & 1
@@ -1424,6 +1426,50 @@ async def test_stash_add_latency(dut):
     assert env.stash_moves == 0, f"{env.stash_moves} rules moved out of the stash with no path"
     late, worst = late_completions(env, commands)
     dut._log.info(f"adds placed in the stash: worst {worst} cycles past 64")
+    assert not late, f"late completions (index, cycles, moves): {late}"
+
+
+@cocotb.test()
+async def test_stash_freed_during_search(dut):
+    """Adds fetched 1 to 25 cycles after a delete of a stash rule, whose slots are taken and
+    whose only path is longer than the largest depth. An add that reads the stash full before
+    the delete's write searches, takes the freed entry without waiting for its search, and
+    completes within 64 cycles of its fetch."""
+    env = Env(dut, seed=69)
+    env.exact.ready_chance = 0.48
+    env.exact.delay = (8, 12)
+    stim = Stimulus(env.rng, keys=0)
+    rows = PathRows(env)
+    await env.start()
+    cocotb.start_soon(env.producer(burst=(1, 1), gap=(0, 24)))
+
+    # Stash rules whose own sets lead nowhere within the largest depth
+    stash_keys = []
+    for i in range(STASH):
+        key = rows.rule(0, 2000, 2000)
+        env.model.stash[i], env.exact.stash[i] = rows.entry(key)
+        stash_keys.append(key)
+
+    adds = []
+    for number in range(8):
+        new_key = rows.build(2000 + 256 * number, DEPTH_MAX + 1, False)
+        entry = env.rng.randrange(STASH)
+        add = stim.exact(OP_EXACT_ADD, new_key)
+        delete = stim.exact(OP_EXACT_DELETE, stash_keys[entry])
+        replans = env.replans
+        env.add_commands([delete, add])
+        await env.wait_all(20000)
+        assert delete.result == (DONE, 0), delete.result
+        assert add.result == (DONE, WAYS + entry), (number, entry, add.result)
+        dut._log.info(f"round {number}: delete fetched {env.fetch_cycles[delete.index]} and "
+                      f"done {env.completion_cycles[delete.index]}, add fetched "
+                      f"{env.fetch_cycles[add.index]} and done {env.completion_cycles[add.index]}, "
+                      f"{env.replans - replans} plans made again")
+        stash_keys[entry] = new_key
+        adds.append(add)
+    env.final_checks()
+    late, worst = late_completions(env, adds)
+    dut._log.info(f"adds placed in a freed stash entry: worst {worst} cycles past 64")
     assert not late, f"late completions (index, cycles, moves): {late}"
 
 
