@@ -2292,10 +2292,8 @@ commands behind it. The orders listed below are kept.
   and is not ordered.
 * An exact add's outcome (exists, its place, its path or insertion failed) is
   that of section 6.4 applied to the table as it stands when the add takes
-  effect, after every rule command that took effect before it. A slot or
-  stash entry freed by such a command is therefore taken by step 2 or 3 even
-  while the add's walks are still searching, and a path is the one the walks
-  find on that table.
+  effect, after every rule command that took effect before it. A path is the
+  one that the walks of section 6.4 find on that table.
 * Rule commands complete in the order in which they take effect. When a
   completion is written, every rule command that completed before it has taken
   effect as well.

@@ -575,19 +575,12 @@ stage.
 
 The commit stage handles one command at a time and picks the oldest slot that
 is ready. An exact command is ready once its reads are planned, and a wildcard
-command at once. An add that is still searching also becomes ready when a
-table write clears a slot or a stash entry after its candidate read. Its plan
-takes the freed place from the replay (section 9.2) and ends the search, and
-the walk reads still in flight are dropped on return. When the replay shows
-nothing free, for example because an older command took the entry first, the
-add steps back and its search goes on undisturbed, so an add placed in a
-freed stash entry does not wait for its whole search. A command is held
-while an older one that has not yet committed names the same exact key or
-wildcard index, which is found by comparing keys when the younger command
-enters its slot. A walk that takes longer than the commands behind it
-therefore does not hold them back. The re-plan check below covers the writes
-of younger commands as well as older ones. A fence is ready when every older
-command has committed.
+command at once. A command is held while an older one that has not yet
+committed names the same exact key or wildcard index, which is found by
+comparing keys when the younger command enters its slot. A walk that takes
+longer than the commands behind it therefore does not hold them back. The
+re-plan check below covers the writes of younger commands as well as older
+ones. A fence is ready when every older command has committed.
 
 A stash move is an internal command of its own kind. ``nfm_cmd_stash`` keeps a
 copy of every stash entry (valid bit, key and action), taken from the stash
@@ -681,26 +674,13 @@ since the read.
 * More writes were made than the log holds.
 * An add needs a path (its candidates and the stash are full after the
   replay), and a write made after a set of its search was read has touched
-  that set. A stash write alone leaves the path standing, because the walks
-  read way slots only and the replay already shows that no stash entry is
-  free.
-* An add needs a path, but its candidate read found a place that another
-  command has taken since, so no search was made.
+  that set, or a stash write was made since the candidate read.
 * A stash move, whose plan rests on every set it read and on its entry, meets
   any such write. A later command on the move's key is caught this way.
 
 A command reads only after every older command on the same key has
 committed, so no other command can write its key while it waits, except a
 path or stash move that carries the rule along, which the replay follows.
-
-A running search does not wait for its plan to find that a write has
-overtaken it. Each slot write is compared with the sets that every running
-search has read so far (``write_hits_search``), and a search whose set was
-written starts again from a new candidate read in the next cycle, with its
-reads in flight dropped on return. A search that the commit stage is
-planning restarts once the plan has stepped back. The check at the plan
-stays, because a set whose read was in flight when the write was made is
-recorded only when its result returns.
 
 The number of re-plans of one command has no bound. A priority flag that
 held back every younger exact command and every stash move after a

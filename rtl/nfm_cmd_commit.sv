@@ -35,12 +35,9 @@ module nfm_cmd_commit
     input  logic         [  SEARCH_SETS-1:0]                                 commit_set_valid,
     input  logic         [  SEARCH_SETS-1:0][WRITE_COUNT_W-1:0]              commit_set_writes,
     input  logic                                                             commit_path_found,
-    input  logic                                                             commit_searching,
     input  action_t                                                          commit_stash_action,
     input  logic                                                             commit_yield,
     output logic                                                             commit_stale,
-    output logic                                                             commit_back,
-    output logic                                                             commit_cancel,
     output logic                                                             commit_idle,
     output logic                                                             commit_finish,
     output cmd_status_e                                                      commit_status,
@@ -101,8 +98,8 @@ module nfm_cmd_commit
   logic          [   CMD_SLOT_W-1:0] commit_pointer_q;
   logic                              overflow_q;
   logic                              hit_q;
+  logic                              stash_hit_q;
   logic                              entry_changed_q;
-  logic                              searched_q;
   logic                              op_pending_q;
   table_op_t                         op_q;
   cmd_status_e                       op_status_q;
@@ -160,12 +157,7 @@ module nfm_cmd_commit
 
   // Stale read check against the writes made since the read
   logic check_hit;
-  // A path rests on way slots only, and a stash write that leaves the stash
-  // full after the replay does not change it, so the stash flag of the log is
-  // left unread.
-  /* verilator lint_off UNUSEDSIGNAL */
   logic check_stash_hit;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic overflow;
 
   nfm_cmd_write_log #(
@@ -207,35 +199,29 @@ module nfm_cmd_commit
 
   // A stash move depends on its own entry only, which a younger command on
   // its key can clear or overwrite. Stash writes elsewhere leave it alone.
-  // The indexes are not compared
+  // Only the entry field is compared
   /* verilator lint_off UNUSEDSIGNAL */
   slot_read_t                     candidate_read;
   /* verilator lint_on UNUSEDSIGNAL */
   logic       [STASH_INDEX_W-1:0] read_entry;
   logic                           entry_changed;
-  logic                           read_searched;
 
   assign candidate_read = slot_read_t'(commit_read);
   assign read_entry = candidate_read.stash_hit_index;
   assign entry_changed  = replayed.stash_hit != candidate_read.stash_hit
       || (replayed.stash_hit && replayed.stash_hit_index != read_entry);
 
-  // The walks ran only if the candidate read itself found no place. An add
-  // whose place was taken after its read has not searched and reads again.
-  assign read_searched = candidate_read.way_valid == '1 && candidate_read.way_match == '0
-      && !candidate_read.stash_hit && candidate_read.stash_free == '0;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       overflow_q      <= 1'b0;
       hit_q           <= 1'b0;
+      stash_hit_q     <= 1'b0;
       entry_changed_q <= 1'b0;
-      searched_q      <= 1'b0;
     end else if (commit_state_q == COMMIT_IDLE) begin
       overflow_q      <= overflow;
       hit_q           <= check_hit;
+      stash_hit_q     <= check_stash_hit;
       entry_changed_q <= entry_changed;
-      searched_q      <= read_searched;
     end
   end
 
@@ -249,18 +235,13 @@ module nfm_cmd_commit
   // what a write has changed and the replay cannot redo: the path of an add
   // with its candidates and stash full, and the sets and entry of a stash move
   logic plan_needs_path;
-  logic plan_back;
   logic stale;
   logic move_yield;
 
   assign plan_needs_path = commit_cmd.kind == KIND_EXACT_ADD && !commit_found
       && !plan_read_q.stash_hit && !free_found && !stash_found;
   assign stale = overflow_q || (stash_move && (hit_q || entry_changed_q))
-      || (plan_needs_path && !commit_searching && (hit_q || !searched_q));
-
-  // An add that came in during its search to take a freed slot or stash
-  // entry, and finds none free after the replay, goes back to its search
-  assign plan_back = commit_searching && plan_needs_path && !overflow_q;
+      || (plan_needs_path && (hit_q || stash_hit_q));
 
   // A stash move that has made no write yet steps aside for a command that is
   // ready to commit. It keeps its read, which the stale check covers later.
@@ -380,7 +361,7 @@ module nfm_cmd_commit
 
       COMMIT_PLAN: begin
         state_next = COMMIT_IDLE;
-        if (!stale && !move_yield && !plan_back) begin
+        if (!stale && !move_yield) begin
           op_next.entry = new_entry;
           if (commit_cmd.kind == KIND_EXACT_ADD) begin
             if (commit_found || plan_read_q.stash_hit) begin
@@ -593,8 +574,6 @@ module nfm_cmd_commit
 
   assign commit_pointer = commit_pointer_q;
   assign commit_stale = commit_state_q == COMMIT_PLAN && stale;
-  assign commit_back = commit_state_q == COMMIT_PLAN && plan_back;
-  assign commit_cancel = commit_state_q == COMMIT_PLAN && commit_searching && !plan_back;
   assign commit_idle = commit_state_q == COMMIT_IDLE;
   assign commit_finish = finish;
   assign commit_status = finish_status;

@@ -116,8 +116,6 @@ module nfm_cmd_engine
   logic                                              commit_next_valid;
   logic          [CMD_SLOT_W-1:0]                    commit_next_slot;
   logic                                              commit_stale;
-  logic                                              commit_back;
-  logic                                              commit_cancel;
   logic                                              commit_finish;
   cmd_status_e                                       commit_status;
   logic          [    INFO_W-1:0]                    commit_info;
@@ -130,15 +128,14 @@ module nfm_cmd_engine
   logic          [     SLOTS-1:0]                    path_candidate;
   logic          [     SLOTS-1:0]                    path_start;
   logic          [     SLOTS-1:0]                    path_clear;
-  logic          [     SLOTS-1:0]                    slot_restart;
   logic          [     SLOTS-1:0]                    path_issue;
   logic          [     SLOTS-1:0]                    path_result;
   logic          [     SLOTS-1:0][ CUCKOO_WALKS-1:0] path_read_need;
   flow_key_t     [     SLOTS-1:0][ CUCKOO_WALKS-1:0] path_victim_key;
   /* verilator lint_off UNUSEDSIGNAL */
   logic          [     SLOTS-1:0][ CUCKOO_WALKS-1:0] path_read_pending;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic          [     SLOTS-1:0]                    path_searching;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic          [     SLOTS-1:0]                    path_done;
   logic          [     SLOTS-1:0]                    path_result_issue;
   logic          [     SLOTS-1:0]                    path_result_next;
@@ -349,7 +346,8 @@ module nfm_cmd_engine
       .slot_mark_passed      (slot_mark_passed_q),
       .commit_op_taken       (commit_op_taken),
       .write_pending         (write_pending),
-      .search_clear          (path_clear),
+      .move_drop             (move_drop),
+      .move_drop_slot        (move_drop_slot),
       .cmd_exact_op_valid    (cmd_exact_op_valid),
       .cmd_exact_op_ready    (cmd_exact_op_ready),
       .cmd_exact_op          (cmd_exact_op),
@@ -395,12 +393,11 @@ module nfm_cmd_engine
           || (slot_cmd_q[result_slot].kind == KIND_STASH_MOVE && result_read.stash_hit));
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_path
-    assign path_candidate[s] = result_store && result_slot == CMD_SLOT_W'(s);
-    assign path_start[s] = path_candidate[s] && result_needs_path;
-    assign path_clear[s]        = (move_drop && move_drop_slot == CMD_SLOT_W'(s))
-        || (commit_cancel && commit_pointer == CMD_SLOT_W'(s)) || slot_restart[s];
-    assign path_issue[s] = read_load && !read_candidate && read_slot == CMD_SLOT_W'(s);
-    assign path_result[s] = result_step && result_slot == CMD_SLOT_W'(s);
+    assign path_candidate[s]    = result_store && result_slot == CMD_SLOT_W'(s);
+    assign path_start[s]        = path_candidate[s] && result_needs_path;
+    assign path_clear[s]        = move_drop && move_drop_slot == CMD_SLOT_W'(s);
+    assign path_issue[s]        = read_load && !read_candidate && read_slot == CMD_SLOT_W'(s);
+    assign path_result[s]       = result_step && result_slot == CMD_SLOT_W'(s);
     assign path_result_issue[s] = fast_load && result_slot == CMD_SLOT_W'(s);
   end
 
@@ -470,12 +467,9 @@ module nfm_cmd_engine
       .commit_set_valid       (path_set_valid[commit_pointer]),
       .commit_set_writes      (path_set_writes[commit_pointer]),
       .commit_path_found      (path_found[commit_pointer]),
-      .commit_searching       (path_searching[commit_pointer]),
       .commit_stash_action    (move_action),
       .commit_yield           (command_ready),
       .commit_stale           (commit_stale),
-      .commit_back            (commit_back),
-      .commit_cancel          (commit_cancel),
       .commit_idle            (commit_idle),
       .commit_finish          (commit_finish),
       .commit_status          (commit_status),
@@ -561,77 +555,6 @@ module nfm_cmd_engine
   );
 
   // ===========================================================================
-  // Frees seen by searching adds
-  // ===========================================================================
-
-  // A slot or stash entry cleared after an add's candidate read may let the
-  // add go there without its path, so the add tries a plan at once. The
-  // commit stage steps back when the replay shows nothing free after all.
-  logic [SLOTS-1:0] slot_freed_q;
-  logic             write_frees;
-
-  assign write_frees = write_load && !commit_op.entry.valid;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      slot_freed_q <= '0;
-    end else begin
-      for (int s = 0; s < SLOTS; s++) begin
-        if ((dispatch_fire && alloc_slot == CMD_SLOT_W'(s))
-            || (read_load && read_candidate && read_slot == CMD_SLOT_W'(s))) begin
-          slot_freed_q[s] <= 1'b0;
-        end else if (write_frees) begin
-          slot_freed_q[s] <= 1'b1;
-        end else if (commit_back && commit_pointer == CMD_SLOT_W'(s)) begin
-          slot_freed_q[s] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  // ===========================================================================
-  // Searches overtaken by a write
-  // ===========================================================================
-
-  // A slot write into a set that a running search has already read would make
-  // its plan stale, so the search starts again from its candidate read at
-  // once instead of at its plan. A search the commit stage is planning
-  // restarts after the plan, if the plan leaves it running, and a slot that
-  // restarts cannot be chosen for a plan in the same cycle.
-  logic [SLOTS-1:0] write_hits_search;
-  logic [SLOTS-1:0] slot_restart_q;
-
-  always_comb begin
-    for (int s = 0; s < SLOTS; s++) begin
-      write_hits_search[s] = 1'b0;
-      for (int k = 0; k < SEARCH_SETS; k++) begin
-        if (path_set_valid[s][k]
-            && path_set_index[s][k][commit_op.way] == INDEX_W'(commit_op.index)) begin
-          write_hits_search[s] = 1'b1;
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    for (int s = 0; s < SLOTS; s++) begin
-      slot_restart[s] = slot_restart_q[s] && path_searching[s]
-          && (commit_idle || commit_pointer != CMD_SLOT_W'(s));
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      slot_restart_q <= '0;
-    end else begin
-      for (int s = 0; s < SLOTS; s++) begin
-        slot_restart_q[s] <= path_searching[s] && ((slot_restart_q[s] && !slot_restart[s])
-            || (write_load && commit_op.kind == TOP_WRITE_SLOT && write_hits_search[s]));
-      end
-    end
-  end
-
-  // ===========================================================================
   // Slot order
   // ===========================================================================
 
@@ -641,7 +564,6 @@ module nfm_cmd_engine
       .order_valid            (slot_valid_q),
       .order_issued           (slot_issued_q),
       .order_have_result      (slot_have_result_q),
-      .order_early            (slot_freed_q & path_searching & ~slot_restart),
       .order_cmd              (slot_cmd_q),
       .order_new_cmd          (dispatch_cmd),
       .order_new_conflict     (new_conflict),
@@ -700,7 +622,7 @@ module nfm_cmd_engine
           if (read_load && read_candidate && read_slot == CMD_SLOT_W'(s)) begin
             slot_need_read_q[s]    <= 1'b0;
             slot_read_pending_q[s] <= 1'b1;
-          end else if ((commit_stale && commit_pointer == CMD_SLOT_W'(s)) || slot_restart[s]) begin
+          end else if (commit_stale && commit_pointer == CMD_SLOT_W'(s)) begin
             slot_need_read_q[s]   <= 1'b1;
             slot_have_result_q[s] <= 1'b0;
           end else if (path_candidate[s]) begin

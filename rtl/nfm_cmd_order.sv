@@ -15,7 +15,6 @@ module nfm_cmd_order
     input  logic         [SLOTS-1:0] order_valid,
     input  logic         [SLOTS-1:0] order_issued,
     input  logic         [SLOTS-1:0] order_have_result,
-    input  logic         [SLOTS-1:0] order_early,
     // Only the kind, key and wildcard index are compared
     /* verilator lint_off UNUSEDSIGNAL */
     input  cmd_decoded_t [SLOTS-1:0] order_cmd,
@@ -146,10 +145,9 @@ module nfm_cmd_order
   // ===========================================================================
 
   // A command can commit when nothing older that is not yet issued names the
-  // same rule. An add still searching may try a plan once a slot or stash
-  // entry has been freed since its candidate read. Record ranges and flushes
-  // keep ring order among themselves and wait for a free entry of the record
-  // queue. A fence waits for everything older.
+  // same rule. Record ranges and flushes keep ring order among themselves and
+  // wait for a free entry of the record queue. A fence waits for everything
+  // older.
   logic [SLOTS-1:0] pending;
   logic [SLOTS-1:0] record_kind;
   logic [SLOTS-1:0] ready;
@@ -189,10 +187,7 @@ module nfm_cmd_order
         end
       end
       unique case (order_cmd[s].kind)
-        KIND_EXACT_ADD: begin
-          ready[s] = (order_have_result[s] || order_early[s]) && !blocked;
-        end
-        KIND_EXACT_DELETE, KIND_EXACT_MODIFY: begin
+        KIND_EXACT_ADD, KIND_EXACT_DELETE, KIND_EXACT_MODIFY: begin
           ready[s] = order_have_result[s] && !blocked;
         end
         KIND_STASH_MOVE: begin

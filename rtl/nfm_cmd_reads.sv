@@ -36,8 +36,9 @@ module nfm_cmd_reads
     output logic                  commit_op_taken,
     output logic                  write_pending,
 
-    // Searches ended early, whose reads are dropped
-    input logic [SLOTS-1:0] search_clear,
+    // Stash move dropped from its slot
+    input logic                  move_drop,
+    input logic [CMD_SLOT_W-1:0] move_drop_slot,
 
     // Rule table
     output logic          cmd_exact_op_valid,
@@ -211,7 +212,7 @@ module nfm_cmd_reads
   assign result_slot = tag_slot_q[result_tag];
   assign result_walk = tag_walk_q[result_tag];
   assign result_read_valid = result_valid && !result.fence && tag_busy_q[result_tag];
-  assign result_dropped = tag_drop_q[result_tag] || search_clear[result_slot];
+  assign result_dropped = tag_drop_q[result_tag] || (move_drop && result_slot == move_drop_slot);
   assign result_store = result_read_valid && tag_candidate_q[result_tag] && !result_dropped;
   assign result_step = result_read_valid && !tag_candidate_q[result_tag] && !result_dropped;
 
@@ -230,24 +231,20 @@ module nfm_cmd_reads
   end
 
   // A walk read still in flight when its search ends is dropped on return,
-  // and so is every read of a search cleared early. A read sent in the cycle
-  // its search is cleared is marked dropped as it leaves.
+  // and so is every read of a dropped stash move
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tag_busy_q <= '0;
       tag_drop_q <= '0;
     end else begin
       for (int t = 0; t < READ_TAGS; t++) begin
-        if (read_load && tag_next == CMD_SLOT_W'(t)) begin
-          tag_busy_q[t] <= 1'b1;
-          tag_drop_q[t] <= search_clear[read_slot];
-        end else if (fast_load && result_tag == CMD_SLOT_W'(t)) begin
+        if ((read_load && tag_next == CMD_SLOT_W'(t)) || (fast_load && result_tag == CMD_SLOT_W'(t))) begin
           tag_busy_q[t] <= 1'b1;
           tag_drop_q[t] <= 1'b0;
         end else if (result_read_valid && result_tag == CMD_SLOT_W'(t)) begin
           tag_busy_q[t] <= 1'b0;
           tag_drop_q[t] <= 1'b0;
-        end else if (tag_busy_q[t] && (search_clear[tag_slot_q[t]]
+        end else if (tag_busy_q[t] && ((move_drop && tag_slot_q[t] == move_drop_slot)
                                        || (!tag_candidate_q[t] && path_done[tag_slot_q[t]]))) begin
           tag_drop_q[t] <= 1'b1;
         end

@@ -689,10 +689,8 @@ class Env:
             if valid and read["cmd_out_completion_ready"]():
                 self.completion(read["cmd_out_completion"]())
             self.read_error_pulses += read["cmd_csr_read_error"]()
-            # Coverage only: how often a plan went stale and was made again, at its
-            # plan or as soon as a write overtook its search
+            # Coverage only: how often a plan went stale and was made again
             self.replans += read["u_engine.commit_stale"]()
-            self.replans += bin(read["u_engine.slot_restart"]()).count("1")
             counters = read["cmd_csr_counter_inc"]()
             self.commands_pulses += (counters >> CNT_COMMANDS) & 1
             self.insert_fail_pulses += (counters >> CNT_INSERT_FAIL) & 1
