@@ -56,7 +56,8 @@ The parts of the testbench are listed below.
    * - Register agent
      - ``AxiLiteMaster`` with counter reads in low-then-high order.
    * - Host memory
-     - AXI4 slave on ``m_host``. Command reads log their fetch cycle and can
+     - AXI4 slave on ``m_host``. Command reads log their fetch cycle, can
+       wait a set number of cycles before the first data beat and can
        return SLVERR. Ring writes count every byte written, carry random
        B latency and optional random ``awready`` and ``wready`` gaps, and can
        return SLVERR. Burst length, size, cache, 4 KB crossing and write ID
@@ -488,6 +489,49 @@ below with the design-review findings and requirements they cover.
        completions. The latency of the commands after the table fill is
        reported apart.
      - Rule update target, section 6.4.
+   * - ``SearchChurn``
+     - Random IPv4 UDP keys, whose upper hash bits are solved to zero in
+       every way so that each key and every rule it can displace stay in
+       the first 640 slots of each way. Twelve rules on one closed slot
+       tuple of that region fill four slots and the stash, and the region
+       is then filled to 85 % (2,176 rules) with at most four adds open.
+       Both ports look up 512 stable rules at line rate under ``KEY_CTRL``
+       3 while an add of a new key and a delete of a live one alternate
+       every 16 cycles for 3,000 cycles, at a ``CUCKOO_DEPTH`` of 8 and a
+       host read latency of 2 to 6 cycles. With the stash held full, an add
+       that finds its four slots taken must search a path. Every status
+       must agree with the model and every completion must meet its bound,
+       at least one add must search, fewer than 1 % of adds may fail and no
+       frame may be dropped for overload. Lookups of stable, live, deleted
+       and failed keys and of the closed tuple then check the table. The
+       long run fills the whole table to 34,816 rules with random keys and
+       no closed tuple, and runs 10,000 cycles.
+     - Section 7.7 with searching adds, rule update target.
+   * - ``SearchChurnRecords``
+     - The long run of ``SearchChurn`` at 34,816 rules for 8,000 cycles,
+       with a NetFlow record on every rule, the all-miss traffic of
+       ``NoOverloadAllMiss`` in place of the stable lookups and 115-cycle
+       DRAM. After a fence and a flush every record the traffic updated
+       must equal the model in DRAM.
+     - Section 7.7 with searching adds, no-overload target.
+   * - ``StashDeleteAdd``
+     - A closed slot tuple holds four rules and the stash eight more, so
+       no rule can move. In twelve rounds a delete of one stash rule is
+       followed 0 to 24 cycles later by an add of another key of the
+       tuple. The add moves nothing and must complete within 64 cycles of
+       its fetch. In ring order it is placed in the freed entry, after the
+       delete's completion. It may instead take effect first and fail, and
+       the delete must then complete after it. Lookups on both ports of
+       every key of the test check the table at the end.
+     - Section 6.4 step 3, sections 7.7 and 13.9.
+   * - ``InsertFailPlaces``
+     - Ten closed slot tuples at random indices. For each, the stash is
+       emptied and filled with rules of the tuple, and an add of another
+       key of the tuple must complete with insertion failed and info 0
+       within 64 cycles of its fetch. ``INSERT_FAIL`` must be 10, and
+       lookups of rules of every tuple and of the failed keys check the
+       table.
+     - Section 6.4 step 6, section 7.7, failed-search-latency.
    * - ``DeleteWithFillHeld``
      - A record rule hit from both ports, whose record's only fill is held
        for 1,500 cycles. A delete and a fence in one doorbell complete
@@ -810,6 +854,10 @@ The long runs are enabled by ``NFM_LONG=1`` and carry the pytest marker
        and an export-and-reset of 1,024 records.
    * - ``test_nfm_stash_churn_bounds_long``
      - ``StashChurnBounds`` at 34,816 rules over 20,000 cycles.
+   * - ``test_nfm_search_churn_long``
+     - ``SearchChurn`` at 34,816 rules over 10,000 cycles.
+   * - ``test_nfm_search_churn_records_long``
+     - ``SearchChurnRecords`` at 34,816 rules over 8,000 cycles.
    * - ``test_nfm_export_rate``
      - ``ExportRateQuiet`` with an export of 65,536 records, from a doorbell
        rung after the exact table clear, which must take no more than the

@@ -19,6 +19,8 @@ sys.path.insert(0, str(Path(__file__).resolve().parent / "common"))
 # tests go last. In make targets, where only the long runs are selected, the
 # longest of them starts first.
 LONG_FIRST = [
+    "test_nfm_search_latency.py::test_nfm_search_churn_long",
+    "test_nfm_search_latency.py::test_nfm_search_churn_records_long",
     "test_nfm_targets.py::test_nfm_targets_long[CompletionLatencyAllMiss]",
     "test_nfm_resets.py::test_nfm_resets",
     "test_nfm_cmd.py::test_nfm_cmd",
@@ -31,6 +33,7 @@ LONG_FIRST = [
     "test_nfm_record_load.py::test_nfm_record_load[NoOverloadDirtyCacheExport]",
     "test_nfm_exact.py::test_nfm_exact",
     "test_nfm_stress.py::test_nfm_stress_short[HostWriteStall]",
+    "test_nfm_search_latency.py::test_nfm_search_latency[SearchChurn]",
     "test_nfm_out.py::test_nfm_out",
     "test_nfm_commands.py::test_nfm_commands[RuleCommandsBehindExport]",
     "test_nfm_cmd.py::test_nfm_cmd_small",

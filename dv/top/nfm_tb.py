@@ -289,7 +289,7 @@ class DelayedWrite(AxiRamWrite):
 
 
 class HostRead(AxiRamRead):
-    """Command fetch slave with fetch-cycle log and read error injection."""
+    """Command fetch slave with fetch-cycle log, optional read latency and read error injection."""
 
     def __init__(self, bus, clock, reset, memory, env):
         self.memory = memory
@@ -297,6 +297,8 @@ class HostRead(AxiRamRead):
         self.error = None
         self.fetch_cycle = {}
         self.queued = deque()
+        # Cycles from each AR to its first R beat, none by default
+        self.latency = None
         super().__init__(bus, clock, reset, reset_active_level=False, mem=memory)
 
     def _handle_reset(self, state):
@@ -315,6 +317,8 @@ class HostRead(AxiRamRead):
             for condition, message in checks:
                 if not condition:
                     self.env.fail(f"host read: {message}")
+            if self.latency is not None:
+                await ClockCycles(self.clock, self.latency())
             for beat in range(length + 1):
                 beat_address = address + 64 * beat
                 r = self.r_channel._transaction_obj()
