@@ -280,7 +280,8 @@ class SearchChurn(NfmBaseTest):
         report(env, [
             f"{type(self).__name__}: table {table} rules ({100 * table / region_slots(hash_bits):.1f} % of "
             f"{region_slots(hash_bits)} slots), fill failures {fill_failures}, fill latency max "
-            f"{max(fill_figures['latencies'], default=None)}, late {len(fill_figures['late'])} of "
+            f"{max(fill_figures['latencies'], default=None)}, worst margin "
+            f"{min(fill_figures['margins'], default=None)}, late {len(fill_figures['late'])} of "
             f"{fill_figures['checked']}",
             f"  {len(updates)} updates in {update_cycles} cycles (one per {1 / rate:.1f} cycles), "
             f"{len(added)} adds, adds by moves {dict(sorted(moves.items()))}, stash placements "
