@@ -170,7 +170,7 @@ The requirement figures are listed below.
 | No overload drop, both ports of back-to-back 64-byte wire frames, every frame a NetFlow update, 65,536 records so every access misses, 115-cycle DRAM, 20,000 cycles | 0 drops | 0 of 10,350 frames dropped, with an export issued at cycle 6,666 (done at 16,095) and a flush (`NoOverloadAllMiss`); 0 drops with a sequential record sweep (`NoOverloadSweep`) | final | `make targets` |
 | The same traffic for 3,000 cycles on a cache whose 8,192 lines are all valid and dirty (filled by an invalidate range), so every miss writes back | 0 drops | 0 of 1,552 frames dropped; at the DRAM port 0.517 reads per cycle, outstanding reads peak 61 and mean 60.0 against 64 trackers, read lifetime 115 to 116 cycles, outstanding writes peak 37; with an export of 64 records and a flush beside it also 0 drops (outstanding reads peak 63) | final | `make test` (`NoOverloadDirtyCache`, `NoOverloadDirtyCacheExport`) |
 | Rule updates at 85 % table load with lookups at full rate | one add or delete every 16 cycles, insertion failures under 1 % of adds | seeds 20261221, 20261222 and 20261223: 34,783, 34,801 and 34,809 rules (85 %), one update per 16.0 cycles, 0 insertion failures of 609, 618 and 622 adds, 0 overload drops, at most 5, 6 and 6 of 8 stash entries in use, at the reset `CUCKOO_DEPTH` of 8; every add was placed in a free slot or the stash, so no search was needed | final | `make targets` (`RuleUpdateRate`) |
-| Completion latency under full traffic | 64 cycles from fetch, plus 64 per move of the command's own path and of the older commands it waits for by rule | **missed**: `CompletionLatencyAllMiss` (the traffic of the first row for 20,000 cycles, 34,816 rules, 85.0 %): 1,251 adds and deletes at one per 16.0 cycles, 657 adds (631 with no move, 22 with one, 3 with two, 1 with three), 0 insertion failures, 0 overload drops, every completion and record equal to the model, latency at most 127 cycles, mean 32.9, 5 of 1,251 late, the worst 48 cycles past its bound (known issue 6); its 3,000-cycle run in `make test` passes. Under the lookup traffic of `RuleUpdateRate` on seeds 20261221, 20261222 and 20261223 at most 43 cycles, worst margin 21, 0 late; `StashChurn` at most 43, 0 late; `StashChurnBounds` at most 48, 1,254 rule completions after the fill, 0 late; sixteen adds and sixteen deletes in one doorbell at most 34 cycles (`BurstFetchLatency`); **missed** by an add that fails after an eight-level search (73 and 69 cycles in `InsertFailLatency`, 100 in `ContestedAdds`) and behind an overload backlog (`BacklogRuleLatency`), known issues 3 and 5 | final | `make targets`, `make test` |
+| Completion latency under full traffic | 64 cycles from fetch, plus 64 per move of the command's own path and of the older commands it waits for by rule | **missed**: `CompletionLatencyAllMiss` (the traffic of the first row for 20,000 cycles, 34,816 rules, 85.0 %): 1,251 adds and deletes at one per 16.0 cycles, 657 adds (631 with no move, 22 with one, 3 with two, 1 with three), 0 insertion failures, 0 overload drops, every completion and record equal to the model, latency at most 127 cycles, mean 32.9, 5 of 1,251 late, the worst 48 cycles past its bound (known issue 6); its 3,000-cycle run in `make test` passes. Under the lookup traffic of `RuleUpdateRate` on seeds 20261221, 20261222 and 20261223 at most 43 cycles, worst margin 21, 0 late; `StashChurn` at most 43, 0 late; `StashChurnBounds` at most 48, 1,254 rule completions after the fill, 0 late; sixteen adds and sixteen deletes in one doorbell at most 34 cycles (`BurstFetchLatency`); **missed** by an add that fails after an eight-level search (73 and 69 cycles in `InsertFailLatency`, 100 in `ContestedAdds`) and behind an overload backlog (`BacklogRuleLatency`), known issues 3 and 5; **missed** beside adds that search a path with random keys at 85 % load: `SearchChurn` 8 of 626 updates late in 10,000 cycles, the worst 207 cycles against 128, `SearchChurnRecords` 7 of 501 late, the worst 402 against 64, and an add after a stash delete 68 to 76 cycles (`StashDeleteAdd`), known issue 30 | final | `make targets`, `make test` |
 | Rule commands behind a record export | as above | an add and a delete 32 cycles after fetch behind an export over 65,536 records (4,096 entries written) (`RuleCommandsBehindExport`) | final | `make targets` |
 | Command engine update rate at 85 % load (unit test, table model) | one per 16 cycles | one per 14.0 cycles, 0 of 200 adds failed | final | `make test` (`test_update_rate`) |
 | Export of 65,536 records without traffic | no slower than before the export reservations (368,136 cycles), and from fetch to completion write within 1.1 n / R + 179 cycles, where R = min(1, 61 / 115, 64 / 80) records per cycle is the rate that trackers, DRAM and host allow (136,085 cycles, test plan section 2) | 129,187 cycles from the doorbell rung after the exact table clear (0.5073 records per cycle) and 129,129 cycles from fetch to completion write, both met (`ExportRateQuiet`) | final | `make targets` |
@@ -470,7 +470,8 @@ reason, and a listed test that passes as an XPASS.
    levels, one set read after another, and completes with insertion failed
    73 and 69 cycles after its fetch (`InsertFailLatency`) and 100 in
    `ContestedAdds`, where a failure counts no move and its bound is 64
-   cycles. Walk reads now leave in the cycle of their result. A largest
+   cycles, and 66 to 73 cycles on ten closed slot tuples
+   (`InsertFailPlaces`). Walk reads now leave in the cycle of their result. A largest
    depth of 3 met the bound without traffic (56 and 57 cycles) but not under
    line-rate traffic (64 to 66 cycles in a probe run), and a table model of
    the specification then failed about 4 % of adds at 85 % load over a long
@@ -515,7 +516,9 @@ reason, and a listed test that passes as an XPASS.
    `InsertFailLatency`, `ExactInsertFail`, `CuckooDepthClamp` and
    `ContestedAdds` (known issue 3), `BacklogRuleLatency`,
    `BacklogRuleWrites` and `WritesBehindBacklog` (known issue 5),
-   `CompletionAheadOfBursts` and `CompletionRingFull`, whose completions
+   `StashDeleteAdd`, `InsertFailPlaces` and the short run of `SearchChurn`
+   (known issue 30), `CompletionAheadOfBursts` and `CompletionRingFull`,
+   whose completions
    wait while the test holds the host write channels (up to 521 cycles) or
    disables the completion ring (up to 3,111 cycles), waits that section
    7.7 of the specification does not exclude, and `RuleRace1`, where an
@@ -526,7 +529,8 @@ reason, and a listed test that passes as an XPASS.
    bound (by 1 to 8 cycles), while their updates under traffic meet every
    bound, and `CompletionLatencyAllMiss`, the completion target under full
    traffic, has 5 of its 1,251 updates late, the worst by 48 cycles, and one
-   late add of its fill. Which commands these are and why was not traced.
+   late add of its fill, and the long runs of `SearchChurn` and
+   `SearchChurnRecords` have late updates and fill adds (known issue 30). Which commands these are and why was not traced.
    The moves that an older command adds to the bound of a command waiting
    for it are exercised by `MovesOfWaitedCommands`, which passes (a modify
    behind a two-move add of its key 67 cycles and an add behind a fence 95
@@ -616,15 +620,16 @@ reason, and a listed test that passes as an XPASS.
     12:9 in `nfm_rcache_tag_view`, and the top bit of `m_dram_bid` and
     `m_dram_rid` in `nfm_rcache_dram`), and the fields of the data stage
     item other than its way in `nfm_rcache_tag_view`.
-17. No run measures the insertion failure rate of a long churn at 85 %
-    load. In `RuleUpdateRate`, `StashChurn` and `CompletionLatencyAllMiss`
-    every add is placed in a free slot or the stash, so the cuckoo search is
-    not exercised by the rate runs. A table model of the specification built
-    for the design review (4 ways of 10,240 slots, an 8-entry stash, the
-    walks as specified) fails 0.38 % of adds at depth 8 over 50,000 churn
-    adds, and about 4 % at depth 3, which is why the largest depth stayed
-    at 8. The same model shows that the way index (h x 5) >> 3 maps some
-    slots from twice as many hash values as others.
+17. `SearchChurn` and `SearchChurnRecords` (`make targets`) measure the
+    insertion failure rate with random keys at 85 % load: 0 of 313 and 1 of
+    251 adds failed, with 80 and 103 adds searching a path. In
+    `RuleUpdateRate`, `StashChurn` and `CompletionLatencyAllMiss` every add
+    is placed in a free slot or the stash. A table model of the
+    specification built for the design review (4 ways of 10,240 slots, an
+    8-entry stash, the walks as specified) fails 0.38 % of adds at depth 8
+    over 50,000 churn adds, and about 4 % at depth 3, which is why the
+    largest depth stayed at 8. The same model shows that the way index
+    (h x 5) >> 3 maps some slots from twice as many hash values as others.
 18. CI meets its 60-minute aim on two cores with 28.3 minutes in this
     release, on a machine whose other cores ran a second CI run and a
     synthesis job, and the earlier release took 45.9 minutes under heavier
@@ -718,15 +723,20 @@ reason, and a listed test that passes as an XPASS.
     re-plan priority flag in and the largest depth at 8, adds at the start
     of the churn and commands held behind them completed 104 to 257 cycles
     after their fetch, and two adds reported insertion failed where the
-    testbench model expected a place. Stopping an add's search as soon as a
-    stash entry is cleared was tried without the flag, and the run again
-    reported an add failed that the model expected to be placed, with three
-    adds late (104 to 144 cycles), so it was taken out. The cause of those
-    failures was not found. A shortened copy of the run
-    (`NFM_TABLE_RULES=34816 NFM_TARGET_CYCLES=2000`), which is not one of
-    the product's runs, completed a stash placement after 75 cycles and a
-    one-move add after 159 on the previous release's RTL, and was not run
-    again.
+    testbench model expected a place. Placing a searching add in a freed
+    stash entry at once, with searches restarted on a write to a set they
+    had read and stash writes left out of the path re-plan check, met the
+    bound of an add after a stash delete (at most 33 cycles in
+    `StashDeleteAdd`), cut the late updates of the long `SearchChurn` run
+    from 8 to 4 and passed the 20,000-cycle runs of
+    `CompletionLatencyAllMiss`, `StashChurn` and `RuleUpdateRate`. But the
+    long `StashChurnBounds` run then failed its check that an opening add
+    shows every stash entry held, with opening stash placements 75 to 127
+    cycles after their fetch, so the change was taken out. The cause of
+    those failures was not found. The command engine unit test
+    `test_stash_freed_during_search` (listed: adds fetched 1 to 25 cycles
+    after a stash delete complete 152 to 189 cycles after their fetch
+    against 64) checks the behaviour.
 26. One flow at line rate on both ports, every frame an update of one
     record, loses frames for overload while timeout checks or record
     commands on its cache set keep the record path busy: 4,115 of 10,350
@@ -758,6 +768,23 @@ reason, and a listed test that passes as an XPASS.
     records by the full 20-bit index, and a timeout export reports the scan
     index modulo 2^20 (section 9.4). No reduced-size test names an index at
     or above `RECORD_COUNT`.
+
+30. Under one add or delete every 16 cycles at 85 % load with random keys,
+    adds that search a path, fail after a search or are placed in the stash,
+    and commands fetched behind them on other keys, complete after their
+    bound of section 7.7 of the specification. The commit stage takes one
+    command at a time, so a command waits for every write of a long path
+    ahead of it, which section 13.9 does not order it behind. In `make
+    test` the 3,000-cycle `SearchChurn` run has 1 of 2,365 commands late
+    (an add with 2 moves at 213 cycles against 192, fetched 31 cycles behind
+    an add with 4 moves). In `make targets` the 10,000-cycle run at 34,816
+    rules has 8 of 626 updates late, the worst an add with 1 move at 207
+    cycles against 128, and 21 fill adds late, up to 143 against 64, and
+    `SearchChurnRecords` (8,000 cycles with all-miss record traffic) has 7
+    of 501 updates late, the worst an add that fails after its search at
+    402 cycles against 64. An add into a stash entry freed by a delete 1 to
+    12 cycles before its fetch takes 68 to 76 cycles (`StashDeleteAdd`).
+    The reference model searches with the four walks of section 6.4.
 
 ## Tools and packages
 
