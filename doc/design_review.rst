@@ -493,6 +493,22 @@ listed in section 4.
        DRAM answers within that limit, with the wait counted in 32 bits.
      - Record cache ``test_all_miss_beside_commands`` and
        ``test_dirty_set_slow_writes`` (``make test``).
+   * - searching-adds-latency
+     - major
+     - Random-key adds and deletes every 16 cycles at 85 % load under
+       line-rate lookups. An add with 1 or 2 moves fetched behind adds with
+       2 to 4 moves on other keys completes 207 cycles after its fetch
+       against 128, and 213 against 192. An add that fails after its search
+       completes at 402 against 64, and an add into a stash entry freed by a
+       delete 1 to 12 cycles before its fetch at 68 to 76 against 64.
+     - None yet. The commit stage takes one command at a time. Placing a
+       searching add in a freed entry at once met the stash case but broke
+       the opening of the long ``StashChurnBounds`` run, and was taken out.
+     - Top level ``SearchChurn``, ``StashDeleteAdd`` and
+       ``InsertFailPlaces`` (``make test``, known failures), the long runs of
+       ``SearchChurn`` and ``SearchChurnRecords`` (``make targets``, known
+       failures), command engine ``test_stash_freed_during_search``
+       (``make test``, known failure).
 
 
 3 Changes to the Architecture
