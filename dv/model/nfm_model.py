@@ -783,13 +783,9 @@ class AddResult:
     options: frozenset = frozenset()
 
 
-# Path enumeration gives up past this many partial paths and leaves the add open
-PATH_LIMIT = 20000
-
-
 class ExactTable:
-    """Rules by key (always exact) and a slot layout that stays exact while every add has one
-    outcome, or the design's report of an add names exactly one path."""
+    """Rules by key (always exact) and a slot layout that stays exact until a stash move or
+    a contested add leaves it to the design."""
 
     def __init__(self):
         self.hash = exact_hash()
@@ -798,7 +794,6 @@ class ExactTable:
         self.where = {}
         self.stash = [None] * STASH_ENTRIES
         self.layout_exact = True
-        self.open_add = None
         self.index_cache = {}
         self.stash_depth = 8
 
@@ -817,35 +812,33 @@ class ExactTable:
             self.index_cache[key_value] = indices
         return indices[way]
 
-    def paths(self, key_value, depth, limit=PATH_LIMIT):
-        """Every displacement path of section 6.4 within the depth, or None past the limit."""
-        found = []
-        frontier = [((way, self._index(key_value, way)),) for way in range(EXACT_WAYS)]
-        visited = 0
+    def walk(self, key_value, number, depth):
+        """Path of walk `number` of section 6.4 as a tuple of (way, index), or None."""
+        path = [(number, self._index(key_value, number))]
         for _ in range(depth):
-            following = []
-            for path in frontier:
-                way, index = path[-1]
-                occupant = self.slots[way][index]
-                for other in range(EXACT_WAYS):
-                    if other == way:
-                        continue
-                    slot = (other, self._index(occupant, other))
-                    if slot in path:
-                        continue
-                    visited += 1
-                    if visited > limit:
-                        return None
-                    if self._free(*slot):
-                        found.append(path + (slot,))
-                    else:
-                        following.append(path + (slot,))
-            frontier = following
-        return found
+            rule = self.slots[path[-1][0]][path[-1][1]]
+            slots = [(way, self._index(rule, way)) for way in range(EXACT_WAYS)]
+            free = [slot for slot in slots if self._free(*slot)]
+            if free:
+                return tuple(path) + (free[0],)
+
+            # Walks 2 and 3 start their way order at bits 1:0 of the way 0 index
+            if number >= 2:
+                first = slots[0][1] & 3
+                slots = slots[first:] + slots[:first]
+            onward = [slot for slot in slots if slot not in path]
+            if not onward:
+                return None
+            path.append(onward[0])
+        return None
+
+    def search(self, key_value, depth):
+        """Shortest path of the four walks, the lowest walk on a tie, or None."""
+        paths = [self.walk(key_value, number, depth) for number in range(EXACT_WAYS)]
+        return min((path for path in paths if path), key=len, default=None)
 
     def add(self, key_value, action_word, depth):
         depth = clamp_depth(depth)
-        self.open_add = None
         if key_value in self.rules:
             return AddResult(EXISTS)
         if self.layout_exact:
@@ -861,22 +854,11 @@ class ExactTable:
                 self.where[key_value] = ("stash", entry)
                 self._check_stash_moves(depth)
                 return AddResult(DONE, place=4 + entry)
-            paths = self.paths(key_value, depth)
-            if paths is not None and len(paths) == 1:
-                self._move_along(paths[0], key_value, action_word)
-                return AddResult(DONE, place=paths[0][0][0], displaced=len(paths[0]) - 1)
-            if paths == []:
+            path = self.search(key_value, depth)
+            if path is None:
                 return AddResult(INSERT_FAIL)
-            # Several paths: the design picks one, and its report may still name just one
-            self.layout_exact = False
-            if paths is None:
-                options = frozenset((way, moves) for way in range(EXACT_WAYS)
-                                    for moves in range(1, depth + 1))
-            else:
-                options = frozenset((path[0][0], len(path) - 1) for path in paths)
-                self.open_add = (key_value, action_word, paths)
-            return AddResult(None, place=-1, allowed=tuple(sorted({way for way, _ in options})),
-                             options=options)
+            self._move_along(path, key_value, action_word)
+            return AddResult(DONE, place=path[0][0], displaced=len(path) - 1)
         # Loose layout: the design's report is taken and checked for sense. A stash
         # move may have emptied any entry the model still fills, and adds still in
         # flight ahead of this one may have taken entries the model sees free, so
@@ -898,7 +880,7 @@ class ExactTable:
             if key_value is None:
                 continue
             free = any(self._free(way, self._index(key_value, way)) for way in range(EXACT_WAYS))
-            if free or self.paths(key_value, depth) != []:
+            if free or self.search(key_value, depth) is not None:
                 self.layout_exact = False
                 return
 
@@ -915,17 +897,10 @@ class ExactTable:
             outcomes.add((INSERT_FAIL, 0))
         return outcomes
 
-    def commit_reported(self, key_value, action_word, status, place, moves=None):
+    def commit_reported(self, key_value, action_word, status, place):
         """Take the design's outcome of an add made while the layout is loose."""
-        pending, self.open_add = self.open_add, None
         if status != DONE:
             return
-        if pending is not None and pending[0] == key_value and moves is not None:
-            chosen = [path for path in pending[2] if (path[0][0], len(path) - 1) == (place, moves)]
-            if len(chosen) == 1:
-                self._move_along(chosen[0], key_value, action_word)
-                self.layout_exact = True
-                return
         where = self.where.pop(key_value, None)
         if where and where[0] == "way" and self.slots[where[1]].get(where[2]) == key_value:
             del self.slots[where[1]][where[2]]
@@ -961,7 +936,6 @@ class ExactTable:
         self._place(key_value, action_word, *path[0])
 
     def delete(self, key_value):
-        self.open_add = None
         if key_value not in self.rules:
             return NOT_FOUND
         del self.rules[key_value]
@@ -1591,10 +1565,10 @@ class NfmModel:
             return CommandResult(None, RING_FULL if refused else DONE, info, exports=exports)
         return CommandResult(None, DONE)
 
-    def settle_add(self, data, status, place, moves=None):
+    def settle_add(self, data, status, place):
         """Take the design's outcome of an exact add that the model left open."""
         key_value = FlowKey.from_command(data).pack()
-        self.exact.commit_reported(key_value, le(data, 8, 8), status, place, moves)
+        self.exact.commit_reported(key_value, le(data, 8, 8), status, place)
         if status == INSERT_FAIL:
             self.counters[CNT_INSERT_FAIL] += 1
 

@@ -217,56 +217,117 @@ def test_exact_displacement_path():
     assert result.place == 0 and table.where[7] == ("way", 1, 1)
 
 
-def test_exact_open_add_settled_by_report():
-    # Key 8 can displace key 7 to way 1 slot 1, or key 10 to way 0 slot 2
-    slots = {7: (0, 1, 0, 0), 8: (0, 0, 0, 0), 9: (1, 0, 0, 0), 10: (2, 0, 0, 0),
-             11: (1, 0, 0, 0), 12: (1, 0, 0, 0), 13: (2, 3, 3, 3)}
-
-    def build():
-        table = m.ExactTable()
-        table.hash = TinyHash(slots)
-        for key in (7, 9, 13, 10, 11, 12):
-            table.add(key, key, 8)
-        table.delete(13)
-        assert table.where[10] == ("way", 1, 0) and table.layout_exact
-        table.stash = [100 + entry for entry in range(m.STASH_ENTRIES)]
-        return table
-
-    table = build()
-    result = table.add(8, 8, 8)
-    assert result.status is None and not table.layout_exact
-    assert {(0, 1), (1, 1), (2, 3)} <= result.options
-    table.commit_reported(8, 8, m.DONE, 1, 1)
-    assert table.layout_exact and table.where[10] == ("way", 0, 2)
-    assert table.where[8] == ("way", 1, 0) and table.where[7] == ("way", 0, 0)
-
-    # A report without the move count leaves the layout loose
-    table = build()
-    table.add(8, 8, 8)
-    table.commit_reported(8, 8, m.DONE, 1)
-    assert not table.layout_exact and table.lookup(8) == 8
-
-
-def test_exact_path_longer_than_depth():
-    # Key 30 can only move 20 to way 1 slot 5, 21 to way 0 slot 6 and 22 to way 1 slot 7
-    slots = {20: (0, 5, 9, 9), 21: (6, 5, 9, 9), 22: (6, 7, 9, 9), 30: (0, 9, 9, 9)}
-    for key in (40, 41, 42, 43):
-        slots[key] = (9, 9, 9, 9)
+def laid_out(slots, places):
+    """Table on TinyHash with each rule at its given (way, index) and the stash full."""
     table = m.ExactTable()
     table.hash = TinyHash(slots)
-    for key in (40, 41, 42, 43, 22, 21, 20):
-        table.add(key, key, 8)
-    assert [table.where[key] for key in (20, 21, 22)] == [("way", 0, 0), ("way", 1, 5),
-                                                            ("way", 0, 6)]
-    assert table.paths(30, 3) == [((0, 0), (1, 5), (0, 6), (1, 7))]
-    # With the stash full, an add searches and fails past its depth
+    for key, (way, index) in places.items():
+        table._place(key, key, way, index)
     table.stash = [100 + entry for entry in range(m.STASH_ENTRIES)]
-    assert table.add(30, 30, 2).status == m.INSERT_FAIL
-    result = table.add(30, 30, 3)
-    assert result.status == m.DONE and result.displaced == 3 and result.place == 0
+    return table
+
+
+def closed_block(base, index):
+    """Four rules that fill slot `index` of every way and have no other slot."""
+    slots = {base + way: (index,) * m.EXACT_WAYS for way in range(m.EXACT_WAYS)}
+    places = {base + way: (way, index) for way in range(m.EXACT_WAYS)}
+    return slots, places
+
+
+@pytest.mark.parametrize("new_slots, mover, blocker, path", [
+    # Rule 6 could move to way 2 and rule 11 from there to way 0, but walk 0 goes
+    # into the closed block of way 1 and no other walk reaches rule 6
+    ((10, 20, 20, 20), ((10, 30, 11, 30), (0, 10)), ((40, 40, 11, 40), (2, 11)), None),
+    ((10, 20, 20, 20), ((10, 11, 30, 30), (0, 10)), ((40, 11, 40, 40), (1, 11)),
+     ((0, 10), (1, 11), (0, 40))),
+    ((20, 10, 20, 20), ((11, 10, 30, 30), (1, 10)), ((11, 40, 40, 40), (0, 11)),
+     ((1, 10), (0, 11), (1, 40))),
+], ids=["way0_way2", "way0_way1", "way1_way0"])
+def test_exact_two_move_paths_beside_closed_block(new_slots, mover, blocker, path):
+    slots, places = closed_block(2, 20)
+    more_slots, more_places = closed_block(7, 30)
+    slots.update(more_slots)
+    places.update(more_places)
+    slots.update({1: new_slots, 6: mover[0], 11: blocker[0]})
+    places.update({6: mover[1], 11: blocker[1]})
+    table = laid_out(slots, places)
+    assert table.search(1, 8) == path
+
+    result = table.add(1, 1, 8)
+    if path is None:
+        assert result.status == m.INSERT_FAIL and table.lookup(1) is None
+        assert table.where[6] == ("way",) + mover[1] and table.where[11] == ("way",) + blocker[1]
+        assert table._free(0, 40)
+    else:
+        assert (result.status, result.place, result.displaced) == (m.DONE, path[0][0], 2)
+        assert [table.where[key] for key in (1, 6, 11)] == [("way",) + slot for slot in path]
     assert table.layout_exact
-    assert [table.where[key] for key in (30, 20, 21, 22)] == [("way", 0, 0), ("way", 1, 5),
-                                                                ("way", 0, 6), ("way", 1, 7)]
+
+
+def test_exact_shortest_path_and_tie():
+    # Walk 0 needs two moves, walks 1 and 2 one each, and walk 3 two
+    slots = {1: (10, 10, 10, 10),
+             2: (10, 21, 22, 23), 3: (50, 21, 51, 52), 12: (61, 61, 22, 61), 13: (62, 62, 62, 23),
+             4: (26, 10, 73, 74), 5: (27, 28, 10, 75), 6: (10, 10, 10, 10)}
+    places = {2: (0, 10), 3: (1, 21), 12: (2, 22), 13: (3, 23),
+              4: (1, 10), 5: (2, 10), 6: (3, 10)}
+    table = laid_out(slots, places)
+    assert table.walk(1, 0, 8) == ((0, 10), (1, 21), (0, 50))
+    assert table.walk(1, 1, 8) == ((1, 10), (0, 26))
+    assert table.walk(1, 2, 8) == ((2, 10), (0, 27))
+    assert table.walk(1, 3, 8) == ((3, 10), (2, 10), (0, 27))
+
+    result = table.add(1, 1, 8)
+    assert (result.status, result.place, result.displaced) == (m.DONE, 1, 1)
+    assert table.where[1] == ("way", 1, 10) and table.where[4] == ("way", 0, 26)
+    assert table.where[5] == ("way", 2, 10)
+
+
+def test_exact_upper_walks_start_at_way0_index_bits():
+    # Rule 2 has way 0 index 7, so walk 2 goes on through way 3 and not through rule 3,
+    # which has a free slot in way 1
+    slots, places = closed_block(20, 9)
+    slots.update({1: (9, 9, 30, 9), 2: (7, 40, 30, 41), 3: (7, 50, 60, 61), 4: (42, 40, 62, 63),
+                  5: (51, 52, 64, 41)})
+    places.update({2: (2, 30), 3: (0, 7), 4: (1, 40), 5: (3, 41)})
+    table = laid_out(slots, places)
+    assert [table.walk(1, number, 8) for number in (0, 1, 3)] == [None] * 3
+    assert table.walk(1, 2, 8) == ((2, 30), (3, 41), (0, 51))
+
+    result = table.add(1, 1, 8)
+    assert (result.status, result.place, result.displaced) == (m.DONE, 2, 2)
+    assert [table.where[key] for key in (1, 2, 5, 3)] == [("way", 2, 30), ("way", 3, 41),
+                                                          ("way", 0, 51), ("way", 0, 7)]
+
+
+def chain_table(length):
+    """Rules 1 to `length` on a single path of that many moves for key 1000, which ends
+    in ways 0 and 1 while its other ways lead into a closed block at slot 9."""
+    slots, places = closed_block(2000, 9)
+    slots[1000] = (100, 9, 9, 9)
+    for step in range(1, length + 1):
+        ways = [9] * m.EXACT_WAYS
+        ways[(step - 1) % 2] = 100 + step - 1
+        ways[step % 2] = 100 + step
+        slots[step] = tuple(ways)
+        places[step] = ((step - 1) % 2, 100 + step - 1)
+    return laid_out(slots, places), places
+
+
+@pytest.mark.parametrize("length, depth, found", [
+    (1, 0, True), (2, 0, False), (2, 1, False), (2, 2, True), (3, 2, False), (3, 3, True),
+    (8, 7, False), (8, 15, True), (9, 8, False), (9, 15, False),
+])
+def test_exact_path_depth(length, depth, found):
+    table, places = chain_table(length)
+    result = table.add(1000, 1000, depth)
+    if found:
+        assert (result.status, result.place, result.displaced) == (m.DONE, 0, length)
+        assert table.where[1000] == ("way", 0, 100)
+        assert table.where[length] == ("way", length % 2, 100 + length)
+    else:
+        assert result.status == m.INSERT_FAIL and table.lookup(1000) is None
+        assert all(table.where[key] == ("way",) + place for key, place in places.items())
 
 
 def test_depth_clamp():

@@ -809,7 +809,7 @@ class CommandAgent(uvm_component):
             if status == m.DONE and (place, command.moves) not in expected.options:
                 self.env.fail(f"exact add {tag:#x}: place {place} after {command.moves} moves, "
                               f"allowed {sorted(expected.options)}")
-            self.env.model.settle_add(command.data, status, place, command.moves)
+            self.env.model.settle_add(command.data, status, place)
         elif expected is not None:
             expected_info = m.completion_info(opcode, expected.status, expected.info, expected.displaced)
             if (status, info) == (expected.status, expected_info):

@@ -180,7 +180,7 @@ class RaceChecker:
         expected = env.model.command(command.data)
         place, moves = m.completion_place(opcode, status, info)
         if expected.status is None:
-            # The model sees several paths and leaves the choice to the design
+            # The layout is the design's, so its report is checked for sense and taken
             outcomes = env.model.exact.allowed_outcomes(m.AddResult(None, allowed=expected.allowed_places))
             env.check((status, place) in outcomes,
                       f"exact add {command.tag:#x}: status {status} place {place}, allowed {sorted(outcomes)}")
@@ -188,7 +188,7 @@ class RaceChecker:
                 env.check((place, moves) in expected.options,
                           f"exact add {command.tag:#x}: place {place} after {moves} moves, "
                           f"allowed {sorted(expected.options)}")
-            env.model.settle_add(command.data, status, place, moves)
+            env.model.settle_add(command.data, status, place)
             entry.moves = moves
         else:
             wanted = m.completion_info(opcode, expected.status, expected.info, expected.displaced)
