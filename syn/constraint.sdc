@@ -57,10 +57,12 @@ set_load $port_load [all_outputs]
 # Reset
 # -----------------------------------------------------------------------------
 
-# Inside a unit, rst_n comes from the reset synchronizer in nfm_top, so its
-# release is timed as recovery and removal like any other input. At nfm_top it
-# is the raw asynchronous reset, which reaches only the synchronizer chain, so
-# the false path below is safe and nothing else is excepted.
+# Inside a unit, rst_n comes from the reset synchronizer in nfm_top and keeps
+# the port budgets above, so its release is timed as recovery and removal at
+# the unit's reset flops. Synthesis times the reset nets as ideal, because
+# they have no buffer tree before placement. At nfm_top rst_n is the raw
+# asynchronous reset, which reaches only the synchronizer chain, so the false
+# path below is safe and nothing else is excepted.
 if { [info exists ::env(DESIGN_NAME)] && $::env(DESIGN_NAME) eq "nfm_top" } {
   set_false_path -from [get_ports $reset_port_name]
 }

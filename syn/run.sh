@@ -132,9 +132,20 @@ timing() {
 }
 setup_wc=$(timing setup_slack_WC)
 hold_bc=$(timing hold_slack_BC)
+recovery_wc=$(timing recovery_slack_WC)
+removal_wc=$(timing removal_slack_WC)
+recovery_bc=$(timing recovery_slack_BC)
+removal_bc=$(timing removal_slack_BC)
+reset_other=$(awk '$1 == "reset_other_nets" && NF == 2 && $2 ~ /^[0-9]+$/ { print $2; found = 1; exit }
+  END { exit !found }' "$reports/nfm_sta.txt") || fail "no reset_other_nets in nfm_sta.txt"
+reset_nets=$(awk '$1 == "reset_ideal_net" && NF == 2 { print $2 }' "$reports/nfm_sta.txt")
+[[ -n $reset_nets ]] || fail "no ideal reset net in nfm_sta.txt"
 unit_lines=$(grep -E '^unit ' "$reports/nfm_sta.txt") || fail "no unit paths in nfm_sta.txt"
+for check in setup hold recovery removal; do
+  grep -qE "^unit +[^ ]+ +$check " <<< "$unit_lines" || fail "no unit $check paths in nfm_sta.txt"
+done
 while read -r _ name check corner slack count rest; do
-  [[ $check =~ ^(setup|hold)$ && $corner =~ ^(WC|BC)$ && $count =~ ^[0-9]+$ \
+  [[ $check =~ ^(setup|hold|recovery|removal)$ && $corner =~ ^(WC|BC)$ && $count =~ ^[0-9]+$ \
     && ($slack == - || $slack =~ ^-?[0-9]+\.[0-9]$) ]] \
     || fail "cannot parse unit line '$name $check $corner $slack $count $rest'"
 done <<< "$unit_lines"
@@ -154,7 +165,10 @@ printf '%-20s %s\n' unit "$unit" cells "$cells" cells_logic "$logic" cells_flop 
 for type in $(printf '%s\n' "${!macro_count[@]}" | sort); do
   printf '%-20s %s\n' "macro $type" "${macro_count[$type]}"
 done
-printf '%-20s %s\n' area_um2 "$area" setup_slack_WC "$setup_wc" hold_slack_BC "$hold_bc"
+printf '%-20s %s\n' area_um2 "$area" setup_slack_WC "$setup_wc" hold_slack_BC "$hold_bc" \
+  recovery_slack_WC "$recovery_wc" removal_slack_BC "$removal_bc" \
+  recovery_slack_BC "$recovery_bc" removal_slack_WC "$removal_wc"
+printf '%-20s %s\n' reset_ideal_nets "$(paste -sd " " <<< "$reset_nets")" reset_other_nets "$reset_other"
 echo
 echo "# cells, flip-flops and macros per unit"
 echo "$cell_lines"
