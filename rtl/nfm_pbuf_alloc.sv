@@ -84,10 +84,18 @@ module nfm_pbuf_alloc
   // run on flops for every value of the open flags and of the port 0 request,
   // and those inputs only pick the result, to keep them off the search path.
   logic [NFM_PORTS-1:0][BANK_W-1:0] search_start_q;
+  logic [   BANK_W-1:0]             search_start_1;
   logic                             found_0;
   logic                             found_1;
   logic [   BANK_W-1:0]             choice_0;
   logic [   BANK_W-1:0]             choice_1;
+
+  // Port 1 holds its start with the top bit inverted, so that its flops reset
+  // to 0. An asynchronous set misses removal at WC against the reset port
+  // budget, where a reset to 0 meets it.
+  localparam logic [BANK_W-1:0] PORT1_START_OFFSET = BANK_W'(BANKS / 2);
+
+  assign search_start_1 = search_start_q[1] ^ PORT1_START_OFFSET;
 
   function automatic logic [BANK_W:0] first_from(input logic [BANKS-1:0] candidates,
                                                  input logic [BANK_W-1:0] start);
@@ -134,7 +142,7 @@ module nfm_pbuf_alloc
           & ~((open != 0) ? current_banks[0] : '0)
           & ~((taken != 0) ? taken_0_case[taken-1] : '0);
       assign {found_1_case[open][taken], choice_1_case[open][taken]} = first_from(
-          candidates_1[open][taken], search_start_q[1]
+          candidates_1[open][taken], search_start_1
       );
     end
   end
@@ -158,13 +166,13 @@ module nfm_pbuf_alloc
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       search_start_q[0] <= '0;
-      search_start_q[1] <= BANK_W'(BANKS / 2);
+      search_start_q[1] <= '0;
     end else begin
       if (rx_pbuf_cell_request[0] && found_0) begin
         search_start_q[0] <= choice_0 + 1'b1;
       end
       if (rx_pbuf_cell_request[1] && found_1) begin
-        search_start_q[1] <= choice_1 + 1'b1;
+        search_start_q[1] <= (choice_1 + 1'b1) ^ PORT1_START_OFFSET;
       end
     end
   end
