@@ -102,8 +102,19 @@ which ``rst_n`` leaves alone, and it is synchronized in the same way.
 
 ``por_n`` must be asserted together with ``rst_n`` at power-up and released no
 later than ``rst_n``. Asserted on its own, ``por_n`` clears the in-frame flags
-and nothing else. Its only purpose is to give the flags a known value before
-the first ``rst_n`` release.
+and nothing else, so ``rx_mac0_tready`` and ``rx_mac1_tready`` stay high. Its
+only purpose is to give the flags a known value before the first ``rst_n``
+release. When both resets are asserted together, as at power-up, both
+``tready`` outputs fall at once.
+
+When ``rst_n`` is asserted on its own, ``tready`` changes only at rising edges
+of ``clk``. It is still high at the second rising edge after the assertion and
+low after that edge. When ``rst_n`` falls less than a setup time before the
+first edge, this can move one edge later. The in-frame flags follow the beats
+transferred at these two or three edges. A frame whose last beat is among them
+is abandoned whole and not counted, and a frame still open after them is cut
+by the reset (section 4.4). After the reset ``tready`` rises at the rising edge
+that ends initialization (section 2.3).
 
 A reset by ``rst_n`` alone has the effects listed below.
 
@@ -209,7 +220,8 @@ signals of one port are listed below.
    * - ``rx_macP_tready``
      - out
      - 1
-     - Low in reset and initialization, high at all other times.
+     - Low in reset and initialization, high at all other times. Falls at
+       a rising clock edge after ``rst_n`` alone is asserted (section 2.2).
 
 Frames arrive without FCS. The MAC FIFO holds its data while ``tready`` is low.
 In operation ``tready`` stays high, so the block applies no flow control toward
@@ -774,7 +786,8 @@ listed are ignored and should be written as zero.
      - 0 NetFlow, 1 NetFlow Extended, 2 TCP flag counters, 3 inter-arrival.
    * - 51:32
      - record index
-     - Record updated by a record action, 0 to 1,048,575.
+     - Record updated by a record action, 0 to 1,048,575. A build with a
+       smaller ``RECORD_COUNT`` takes the index modulo ``RECORD_COUNT``.
 
 A command that carries an invalid kind completes with bad argument. A
 ``DEFAULT_ACTION`` with an invalid kind acts as drop.
@@ -1070,7 +1083,7 @@ opcode does not use are ignored.
      - 0 none, 1 IPv4, 2 IPv6.
    * - 54-55
      - port and VLAN
-     - Bits 11:0 VLAN ID, bit 12 rx port, bits 15:13 zero.
+     - Bits 11:0 VLAN ID, bit 12 rx port, bits 15:13 ignored.
    * - 56
      - src prefix
      - Wildcard source prefix, 0 to 128 (0 to 32 for an IPv4 rule).
@@ -1079,7 +1092,7 @@ opcode does not use are ignored.
      - Wildcard destination prefix, 0 to 128 (0 to 32 for an IPv4 rule).
    * - 58
      - field enables
-     - Wildcard field enables (section 6.5).
+     - Wildcard field enables (section 6.5), bits 7:6 ignored.
    * - 59
      - index
      - Wildcard rule index, 0 to 63.
@@ -1160,7 +1173,7 @@ valid and become clean. ``STATUS.flush_busy`` is set while a flush runs.
 A fence completes when all earlier commands have completed and the updates of
 all packets that were ahead of it in the lookup stream have passed the record
 arbiter (section 13.7). Commands after a fence start only when it has
-completed.
+completed, which can be before its completion entry is written.
 
 7.6 Completions
 ---------------
@@ -1263,12 +1276,18 @@ command, and *n* is the record count of a record command.
        marker has passed the record arbiter (section 7.5).
 
 Only one wait is excluded from the bounds. While the completion ring (ring 16)
-is full, the block writes no completion and starts no command, and each cycle
-in which software leaves the ring full is taken off the latency of every
-command in progress. A command that waits for a free command slot, for the
-command FIFO or for the rule-change barrier of section 13.1 gets no allowance.
-A rule command behind a fence that has record commands or flushes ahead of it
-also waits for those, and their time is added to its bound.
+is full or disabled, the block writes no completion. Commands already fetched
+take effect, and their completions wait in the order of section 13.9. Two
+kinds of command wait as well. Commands behind a fence do not start, because a
+fence does not complete while an earlier completion waits, and a record
+command or flush does not issue while four completions of record commands and
+flushes wait. No command is fetched once four fetched commands wait in the
+command slots or behind a fence. Each cycle in which software leaves the ring
+full is taken off the latency of every command in progress. A command that
+waits for a free command slot, for the command FIFO or for the rule-change
+barrier of section 13.1 gets no allowance. A rule command behind a fence that
+has record commands or flushes ahead of it also waits for those, and their
+time is added to its bound.
 
 
 8 Host Rings
@@ -1315,8 +1334,8 @@ An entry starts with the header listed below.
      - Deliveries: frame length. Export: record index. Completion: tag.
    * - 8-15
      - time
-     - Deliveries: frame time stamp. Export: ``ptp_time`` when the export was
-       formed. Completion: info word.
+     - Deliveries: frame time stamp. Export: the time *now* of the operation
+       (section 9.4). Completion: info word.
 
 The export reasons are 0 export command, 1 export-and-reset command, 2 inactive
 timeout and 3 active timeout.
@@ -1357,8 +1376,10 @@ Entries are written as 64-byte beats at 64-byte aligned addresses. Ring *r*
 uses write ID *r*. A burst holds at most 16 beats and does not cross a 4 KB
 boundary. A ring is 4 KB aligned and a multiple of 4 KB long, so a burst also
 stops at the ring end. The end of one entry and the start of the next share a
-beat when both are ready, and a beat is written with partial strobes when no
-further entry of that ring is waiting.
+beat when both are ready. A beat that an entry of a receive ring leaves partly
+filled is written with partial strobes once 64 cycles pass without a further
+entry of that ring. A completion is written at once unless the next completion
+shares its beat.
 
 Every byte of an entry is written once. A beat has its strobes low over every
 byte outside the entries it carries. The padding bytes that round an entry up
@@ -1382,8 +1403,8 @@ therefore always stays unused.
 
 A delivery that does not fit, or whose ring is disabled, is dropped and its
 frame is counted in ``RING_FULL[channel]``. An export needs a credit (section
-9.6). The completion ring does not drop. The command engine waits while it is
-full or disabled.
+9.6). The completion ring does not drop. Completions wait while it is full or
+disabled.
 
 
 9 Flow Records
@@ -1556,13 +1577,18 @@ update re-initializes it.
 ------------
 
 When ``SCAN_CTRL.enable`` is set, the timeout scan checks the records
-``SCAN_FIRST`` to ``SCAN_FIRST`` + ``SCAN_COUNT`` - 1, modulo 2^20, in index
-order, and then starts the next pass at ``SCAN_FIRST``. It issues a check every
-``SCAN_INTERVAL`` cycles (0 acts as 1), and a check that waits for its entry
-reservation (section 9.6) or at the record path delays the ones after it. The
-walk restarts at ``SCAN_FIRST`` when the scan is enabled and when a commit
-changes ``SCAN_FIRST`` or ``SCAN_COUNT``. A ``SCAN_COUNT`` of 0 issues no
-check.
+``SCAN_FIRST`` to ``SCAN_FIRST`` + ``SCAN_COUNT`` - 1, modulo 2^20
+(``RECORD_COUNT`` in a smaller build), in index order, and then starts the
+next pass at ``SCAN_FIRST``. It issues a check every ``SCAN_INTERVAL`` cycles
+(0 acts as 1), and a check that waits for its entry reservation (section 9.6)
+or at the record path delays the ones after it. Record command operations go
+ahead of timeout checks at the record arbiter, so a record command delays the
+scan while it issues. A check that has waited 32 cycles there goes ahead of
+packet updates and of any command operation that has waited less. The walk
+restarts at ``SCAN_FIRST`` when the scan is enabled and when a commit changes
+``SCAN_FIRST`` or ``SCAN_COUNT``. A ``SCAN_COUNT`` of 0 issues no check. In a
+smaller build the info field of a timeout export gives the scan index modulo
+2^20.
 
 A timeout check on a record that is not empty compares *now*, the value of
 ``ptp_time`` when the check reaches the record execution stage, with the
@@ -1953,6 +1979,10 @@ indices are changed only while ``CMD_CTRL.enable`` is clear.
      - 0
      - Bit 0 enable.
 
+A clear of ``CMD_CTRL.enable`` stops new command reads from the second cycle
+after its write response is first presented (``BVALID``). A read already
+presented is still accepted, and its commands are carried out and completed.
+
 11.6 Ring Registers
 -------------------
 
@@ -2000,13 +2030,27 @@ Ring *r* (0 to 16) has six registers at 0x0800 + 0x20 x *r*, listed below.
      - Bit 0 enable.
 
 Values of ``SIZE`` and ``CMD_SIZE`` outside their ranges are reserved, and
-software programs a legal value before it enables the ring. While a receive or
-completion ring is disabled and has no entry in flight, its tail follows its
-``HEAD``, so the ring is empty when it is enabled again and its first entry
-goes to the offset that ``HEAD`` gives. The tail does not raise an interrupt
-when it follows ``HEAD``. While the command ring is disabled and no command
-read is outstanding, ``CMD_HEAD`` returns to 0, so the ring restarts at its
-base when it is enabled again.
+software programs a legal value before it enables the ring. The tail of a
+receive or completion ring only moves forward over entries written, whether the
+ring is enabled or not, and a ``HEAD`` write never moves it. A ring that is
+disabled and enabled again keeps its entries, and its next entry follows the
+last one written. A write to ``BASE_LO``, ``BASE_HI`` or ``SIZE`` marks the ring
+for restart. A marked ring counts as disabled for deliveries, export credits
+and completions (sections 8.5, 9.6 and 12) until the first cycle in which it is
+enabled and has no entry in flight. In that cycle its tail and write offset are
+set to ``HEAD`` and the mark is cleared, without an interrupt. The ring takes
+entries from the next cycle on, one cycle later than section 13.13 gives for an
+enable, and its first entry goes to the offset that ``HEAD`` gives. An entry
+is in flight from its acceptance, or from the grant of its export credit, until
+the tail has passed it. Entries still in flight at a ``BASE`` or ``SIZE``
+write are written with the values they were decided under, and the new values
+take effect at the restart. After a ``SIZE`` write that changes the size, the
+restart also comes no earlier than three cycles after the first cycle, from
+the write on, in which the ring has no entry in flight.
+
+While the command ring is disabled and no command read is outstanding,
+``CMD_HEAD`` returns to 0, so the ring restarts at its base when it is enabled
+again.
 
 11.7 Counters
 -------------
@@ -2127,7 +2171,8 @@ the completion-ring part.
 
 A host write error is otherwise ignored and the entry counts as written. A
 command whose beat arrives with a host read error is not carried out and
-completes with bad argument.
+completes with bad argument, and its completion carries bytes 4 to 7 of the
+beat as returned.
 
 
 12 Fates
@@ -2184,18 +2229,19 @@ resource. Where the order is free, the section says so.
 --------------------------------------
 
 A table write takes effect at one point in the merged order, its place in the
-lookup stream (section 6.3). A packet whose last beat was accepted before the
-command was fetched (section 7.1) is classified without the change. A packet whose first beat
-is accepted after the completion ring's tail has passed the command's
-completion is classified with it. Between those points either outcome is
-allowed, but once a packet sees the change, all later packets of the merged
-order see it. Packets of one port keep their order, so this can be checked port
-by port.
+lookup stream (section 6.3). A packet whose last beat was accepted before or
+in the cycle in which the command was fetched (section 7.1) is classified
+without the change. A packet whose first beat is accepted after the
+completion ring's tail has passed the command's completion is classified with
+it. Between those points either outcome is allowed, but once a packet sees
+the change, all later packets of the merged order see it. Packets of one port
+keep their order, so this can be checked port by port.
 
 The block holds every table write of a command until all frames whose last
-beat was accepted up to its fetch have been looked up. This holds however many
-descriptors wait in the receive queues, so under overload backlog the wait adds
-to the command's latency rather than letting the change pass those frames.
+beat was accepted in or before its fetch cycle have been looked up. This
+holds however many descriptors wait in the receive queues, so under overload
+backlog the wait adds to the command's latency rather than letting the change
+pass those frames.
 
 13.2 Displacement and Two Ports
 -------------------------------
@@ -2327,7 +2373,9 @@ complete meanwhile.
 -----------
 
 A reset in the middle of a frame loses the frame. The rest of the frame is
-discarded and counted as a reset cut (section 4.4). Frames in the buffer and
+discarded and counted as a reset cut (section 4.4), unless its last beat is
+among the beats taken before ``tready`` falls (section 2.2), in which case the
+frame is abandoned without a count. Frames in the buffer and
 the pipeline are lost without a count, because the counters are cleared.
 
 A reset in the middle of a command loses the command and its completion. The

@@ -623,7 +623,8 @@ below with the design-review findings and requirements they cover.
        cycles, so that frames are dropped for overload, then ``rst_n`` with
        both ports in mid-frame and traffic running on. Both ``tready``
        outputs are sampled in every cycle. They must be high throughout
-       operation, low in reset and raised together within 300 cycles of the
+       operation, low in reset after the second edge that follows the
+       assertion of ``rst_n`` and raised together within 300 cycles of the
        release. Every entry must equal a frame sent, and ``RX_FRAMES``,
        ``ERR_RESET_CUT`` and the fate identity must agree with the frames
        seen.
@@ -654,8 +655,8 @@ below with the design-review findings and requirements they cover.
    * - ``RingEnableTiming``
      - 60-byte frames at line rate on both ports to one ring, which software
        disables and enables again 600 cycles later. Entry headers are taken
-       from the host writes, so an entry lost to the disable still counts as
-       delivered. Each port must switch from delivered to dropped and back
+       from the host writes, and the ring keeps every entry written across
+       the disable. Each port must switch from delivered to dropped and back
        once. A frame whose last beat comes in or after the cycle of the
        enable's first ``BVALID`` must be delivered, and one from the
        disable's first ``BVALID`` on must be dropped unless it lies in the
@@ -1839,7 +1840,10 @@ The same properties are written as concurrent assertions in two bound
 checkers, which the unit tests of ``nfm_rcache`` and ``nfm_cmd`` compile.
 ``nfm_rcache_order_checker`` queues every operation that passes the arbiter
 and requires each operation that reaches ``nfm_exec`` to be the oldest queued
-one of its record, and every queued operation to arrive within 8,192 cycles.
+one of its record. It also requires every queued operation to arrive within
+the arrival bound that the record cache checker asserts, under the same DRAM
+condition (below), and it takes both from that checker, so the two are
+switched off together.
 The record cache checker also requires every DRAM read and write address to
 equal the DRAM base plus 64 times the record of its tracker or write-back
 slot, because the addresses are added ahead and held per tracker and slot.
@@ -1857,8 +1861,12 @@ out in the test from the same formula and the longest DRAM answer seen, and
 report it. At full size they saw 1,071 cycles (the other fill waited 1,046
 cycles, the closure delay of 1,024 and the closed chain) and 54 cycles, and
 at the small size (4 ways, 16 trackers) 303 and 84 cycles, where the miss
-claimed its set for 8 cycles. Their bounds are 2,296,492 and 145,132 cycles
-for the DRAM answer of 21 cycles that they saw. ``nfm_cmd_visibility_checker`` keeps a shadow of every slot written since
+claimed its set for 8 cycles. Their bounds are 2,296,472 and 145,112 cycles
+for the DRAM answer of 20 cycles that they saw. ``test_all_miss_beside_commands``
+times updates that all miss, offered at random at a mean of 0.5176 per cycle
+beside a command export every 97 cycles and a timeout check every 131. At
+full size it saw 8,921 cycles against a bound of 2,298,372, because misses
+that find every tracker busy park and wait for one. ``nfm_cmd_visibility_checker`` keeps a shadow of every slot written since
 reset and checks each table write as the proof does, for all keys at full
 size, including ``a_no_dup_after_write`` at the last write of each command.
 It also keeps the open commands in dispatch order and requires that no exact
