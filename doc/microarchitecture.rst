@@ -572,9 +572,12 @@ When a path is chosen the writes go from the free end back, one table
 operation each.
 
 The largest accepted depth is 8. An add that finds no path makes one
-candidate read and eight levels of walk reads, one lookup round trip each, so
-it completes after its 64-cycle bound (73 and 69 cycles without traffic in
-``InsertFailLatency``). A depth of 3 fits the bound
+candidate read and then one lookup round trip per level for as long as any
+walk goes on. The first reads of the four walks leave one per cycle, so the
+last walk ends three cycles after the first. Such an add completes after its
+64-cycle bound even when its walks end after four levels in a closed block
+of four rules (66 to 73 cycles without traffic in ``InsertFailLatency`` and
+on the ten blocks of ``InsertFailPlaces``). A depth of 3 fits the bound
 without traffic, but a table model of the specification then fails about
 4 % of adds at 85 % load over a long churn, against 0.4 % at depth 8, and
 such adds still took 64 to 66 cycles under line-rate traffic in a probe run.

@@ -1428,6 +1428,50 @@ async def test_stash_add_latency(dut):
 
 
 @cocotb.test()
+async def test_stash_freed_during_search(dut):
+    """Adds fetched 1 to 25 cycles after a delete of a stash rule, whose slots are taken and
+    whose only path is longer than the largest depth. An add that reads the stash full before
+    the delete's write searches, takes the freed entry without waiting for its search, and
+    completes within 64 cycles of its fetch."""
+    env = Env(dut, seed=69)
+    env.exact.ready_chance = 0.48
+    env.exact.delay = (8, 12)
+    stim = Stimulus(env.rng, keys=0)
+    rows = PathRows(env)
+    await env.start()
+    cocotb.start_soon(env.producer(burst=(1, 1), gap=(0, 24)))
+
+    # Stash rules whose own sets lead nowhere within the largest depth
+    stash_keys = []
+    for i in range(STASH):
+        key = rows.rule(0, 2000, 2000)
+        env.model.stash[i], env.exact.stash[i] = rows.entry(key)
+        stash_keys.append(key)
+
+    adds = []
+    for number in range(8):
+        new_key = rows.build(2000 + 256 * number, DEPTH_MAX + 1, False)
+        entry = env.rng.randrange(STASH)
+        add = stim.exact(OP_EXACT_ADD, new_key)
+        delete = stim.exact(OP_EXACT_DELETE, stash_keys[entry])
+        replans = env.replans
+        env.add_commands([delete, add])
+        await env.wait_all(20000)
+        assert delete.result == (DONE, 0), delete.result
+        assert add.result == (DONE, WAYS + entry), (number, entry, add.result)
+        dut._log.info(f"round {number}: delete fetched {env.fetch_cycles[delete.index]} and "
+                      f"done {env.completion_cycles[delete.index]}, add fetched "
+                      f"{env.fetch_cycles[add.index]} and done {env.completion_cycles[add.index]}, "
+                      f"{env.replans - replans} plans made again")
+        stash_keys[entry] = new_key
+        adds.append(add)
+    env.final_checks()
+    late, worst = late_completions(env, adds)
+    dut._log.info(f"adds placed in a freed stash entry: worst {worst} cycles past 64")
+    assert not late, f"late completions (index, cycles, moves): {late}"
+
+
+@cocotb.test()
 async def test_rules_beside_export(dut):
     """A rule add and delete behind an export of 65,536 records, each within its latency."""
     env, stim, present = await loaded_bench(dut, 87)
