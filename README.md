@@ -209,22 +209,33 @@ ABC's default speed script, pre-placement buffering and OpenSTA at the WC and
 BC corners, ideal clock, port budgets of 35 % of the cycle measured from the
 clock at one of the block's own flops) is listed below. A row whose first
 column names no RTL comes from the final RTL. The target is a setup slack of
-at least 0 at WC and a hold slack of at least 0 at BC, at 575 MHz.
+at least 0 at WC and a hold slack of at least 0 at BC, at 575 MHz. The reset
+release is timed as recovery at WC and removal at BC from `rst_n`, which keeps
+the port budget of the other inputs, with the reset nets ideal because they
+have no buffer tree before placement. Its target is the same.
 
-| Unit | Cells | Flip-flops | Macros | Area (um2) | Setup slack WC (ps) | Hold slack BC (ps) |
-|---|---|---|---|---|---|---|
-| nfm_rx | 53,088 | 11,016 | 96 | 15,654 | +288.7 | +17.1 |
-| nfm_parse | 75,365 | 15,730 | 0 | 10,954 | +441.5 | +17.3 |
-| nfm_pbuf | 127,510 | 7,675 | 528 | 158,622 | +35.4 | +17.3 |
-| nfm_exact (RTL before the table clear done output) | 267,280 | 58,660 | 200 | 712,506 | +257.0 | +17.1 |
-| nfm_cmd, flat (RTL of an earlier release) | 259,034 | 32,805 | 28 | 38,196 | +87.9 | +12.0 |
-| nfm_cmd, commit, engine and search modules kept for ABC | 278,923 | 36,338 | 16 | 40,159 | -500.9, 1,216 failing endpoints, all in `u_engine`: from a walk's length register through the read selection into the need register of another walk (`u_search`) | +12.0 |
-| nfm_rcache, reduced size (64 sets, 8 ways, 32 trackers), RTL before the E1 select change of `nfm_exec` and the packet output of the record arbiter | 94,870 | 16,496 | 60 | 24,942 | +185.4 | +0.2 |
-| nfm_rcache, full size | 278,625 | 37,757 | 546 | 185,079 | +153.2 (worst path from the command operation valid input to the export operation ready output; `u_exec` +239.0, `u_tag` +215.2, `u_track` +229.4) | +11.1 |
-| nfm_exec (RTL before the unused claim-ready port was removed) | 21,919 | 4,405 | 0 | 3,316 | +207.2 (replay valid to replay ready, port to port) | +17.1 |
-| nfm_export | 1,059 | 184 | 0 | 155 | +135.3 | +17.3 |
-| nfm_out | 139,537 | 24,539 | 24 | 23,655 | +146.8 (claim channel to grant, port to port) | +12.4 |
-| nfm_csr | 40,847 | 7,318 | 0 | 5,929 | +793.9 | +17.1 |
+| Unit | Cells | Flip-flops | Macros | Area (um2) | Setup slack WC (ps) | Hold slack BC (ps) | Recovery slack WC (ps) | Removal slack BC (ps) |
+|---|---|---|---|---|---|---|---|---|
+| nfm_rx | 53,346 | 11,017 | 96 | 15,672 | +207.4 | +16.4 | +1,120.7 (from `por_n` through the reset gate of the receive ready synchronizer) | +7.5 |
+| nfm_parse | 75,365 | 15,730 | 0 | 10,954 | +441.5 | +17.3 | +1,146.7 | +12.5 |
+| nfm_pbuf | 126,617 | 7,675 | 528 | 158,531 | +44.9 | +17.3 | +1,146.7 | +12.5 |
+| nfm_exact | 267,510 | 58,660 | 200 | 712,532 | +257.2 | +17.1 | +1,140.7 | +7.5 |
+| nfm_cmd, flat (RTL of an earlier release) | 259,034 | 32,805 | 28 | 38,196 | +87.9 | +12.0 | not timed | not timed |
+| nfm_cmd, commit, engine and search modules kept for ABC | 278,923 | 36,338 | 16 | 40,159 | -500.9, 1,216 failing endpoints, all in `u_engine`: from a walk's length register through the read selection into the need register of another walk (`u_search`) | +12.0 | +1,140.7 | +7.5 |
+| nfm_rcache, reduced size (64 sets, 8 ways, 32 trackers), RTL before the E1 select change of `nfm_exec` and the packet output of the record arbiter | 94,870 | 16,496 | 60 | 24,942 | +185.4 | +0.2 | not timed | not timed |
+| nfm_rcache, full size | 278,625 | 37,757 | 546 | 185,079 | +153.2 (worst path from the command operation valid input to the export operation ready output; `u_exec` +239.0, `u_tag` +215.2, `u_track` +229.4) | +11.1 | +1,140.7 | +7.5 |
+| nfm_exec | 21,919 | 4,405 | 0 | 3,316 | +207.2 (replay valid to replay ready, port to port) | +17.1 | +1,146.7 | +12.5 |
+| nfm_export | 1,059 | 184 | 0 | 155 | +135.3 | +17.3 | +1,146.7 | +12.5 |
+| nfm_out | 145,625 | 25,491 | 24 | 24,444 | +90.7 (claim channel to grant, port to port) | +12.4 | +1,140.7 | +7.5 |
+| nfm_csr | 40,717 | 7,335 | 0 | 5,928 | +747.5 | +17.1 | +1,140.7 | +7.5 |
+
+With ideal reset nets the recovery and removal slack is set by the port
+budget and the flip-flop pin, so it is the same in every unit. Removal at WC
+is +1.0 ps at a reset pin, and misses by 10.6 ps at every set pin, in six
+units (known issue 31). Setup at WC moved from the previous release by
+-81.3 ps in `nfm_rx` (the new path from the buffer ready flag to
+`rx_csr_ready`), -56.1 ps in `nfm_out` (ring restart, still on the claim
+channel to grant), -46.4 ps in `nfm_csr` and +9.5 ps in `nfm_pbuf`.
 
 `make synth` of `nfm_top` at full size, with the larger units kept as
 modules for ABC, was timed on the RTL of an earlier release, before the
@@ -435,10 +446,11 @@ reason, and a listed test that passes as an XPASS.
    cycle ahead), 233.7 ps in the command engine (the commit pointer into the
    table hit register) and 145.9 ps in `nfm_out` (the entry queue prefetch
    into the pending register). No block run of the final RTL was made. Unit
-   runs of this release at full size: `nfm_out` passes at +146.8 ps with the
-   entry queue pop formed from flops, and `nfm_exec` at +207.2 ps with its
-   E1 source chosen by a one-hot select formed in E0 (both on the RTL before
-   the unused claim-ready port was removed from `nfm_exec`). The final
+   runs of the final RTL at full size: `nfm_out` passes at +90.7 ps with
+   the entry queue pop formed from flops and the ring restart, and
+   `nfm_exec` at +207.2 ps with its E1 source chosen by a one-hot select
+   formed in E0. Removal at WC misses by 10.6 ps in six units (known issue
+   31), and the reset release across the block is untimed. The final
    `nfm_cmd`, synthesized with its commit, engine and search modules kept
    for ABC, misses setup at WC by 500.9 ps at 1,216 endpoints, all in the
    engine: the walk reads that now leave in the cycle of their result put a
@@ -785,6 +797,26 @@ reason, and a listed test that passes as an XPASS.
     402 cycles against 64. An add into a stash entry freed by a delete 1 to
     12 cycles before its fetch takes 68 to 76 cycles (`StashDeleteAdd`).
     The reference model searches with the four walks of section 6.4.
+
+31. Removal at WC misses by 10.6 ps at every flip-flop with an
+    asynchronous set in the unit runs of `make synth`: the set pin of
+    `DFFASRHQNx1_ASAP7_75t_R` needs 40.6 ps at WC against the 30 ps minimum
+    arrival of `rst_n` from its port budget, while a reset pin needs 29.0
+    ps. Such flip-flops are 128 in `nfm_rcache` (`u_track.chain_free_q`), 44
+    in `nfm_csr` (the settings words), 25 in `nfm_rx` (`frame_max_q`,
+    `max_frame_q`, `last_port_q`), 3 in `nfm_cmd` (the fetch credits,
+    `quiet_q`, `spacing_q`), 2 in `nfm_exact` (`clear_active_q`,
+    `default_action_q.kind`) and 1 in `nfm_out` (`open_q`). Each can be
+    held inverted so that it resets to 0, as the port 1 search start of the
+    packet buffer allocator now is, which took `nfm_pbuf` from -10.6 to
+    +1.0 ps. The release of the core reset across the block, from the last
+    stage of the reset synchronizer in `nfm_top` through the reset buffer
+    tree to the flip-flops of every unit, is untimed: each unit run times
+    its own `rst_n` with an ideal net, and no `make synth` of `nfm_top`
+    (about 4 hours and 20 GB) or block layout has been run with recovery
+    and removal on. At `nfm_top` the path from `por_n` into its
+    synchronizer has no exception, so a block run would time it against
+    the port budget.
 
 ## Tools and packages
 
