@@ -509,6 +509,20 @@ listed in section 4.
        ``SearchChurn`` and ``SearchChurnRecords`` (``make targets``, known
        failures), command engine ``test_stash_freed_during_search``
        (``make test``, known failure).
+   * - reset-release-untimed
+     - major
+     - The corner timing of ``make synth`` turned recovery and removal
+       checks off, so no run timed the release of ``rst_n``. With them on,
+       removal at WC misses by 10.6 ps at every flip-flop with an
+       asynchronous set, whose set pin needs 40.6 ps against the 30 ps
+       minimum arrival of the reset port budget.
+     - Recovery and removal are timed in every unit run with the reset nets
+       ideal before placement. The port 1 search start of the packet buffer
+       allocator is held inverted so that it resets to 0. The set
+       flip-flops of six other units are not changed yet.
+     - ``make synth UNIT=...`` of all ten units (``nfm_pbuf`` -10.6 to +1.0
+       ps). The release across the block needs ``make synth`` of
+       ``nfm_top``, not run.
 
 
 3 Changes to the Architecture
