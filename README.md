@@ -67,7 +67,7 @@ cache. The tools expected on the path are Verilator 5.052, slang, Yosys with
 
 | Target | What it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang (warnings fail) on every file list in `rtl/` at full size, and again at the reduced size for `nfm_cmd`, `nfm_exact`, `nfm_pbuf`, `nfm_rcache` and `nfm_top` (waivers with reasons in `lint/waivers.vlt`, and 43 in-source `lint_off` pragmas in 28 RTL and checker files, most of them for signals read only by a checker, each beside its reason) |
+| `make lint` | Verilator `-Wall` and slang (warnings fail) on every file list in `rtl/` at full size, and again at the reduced size for `nfm_cmd`, `nfm_exact`, `nfm_pbuf`, `nfm_rcache` and `nfm_top` (waivers with reasons in `lint/waivers.vlt`, and 49 in-source `lint_off` pragmas in 31 RTL and checker files, most of them for signals read only by a checker, each beside its reason) |
 | `make format` | Verible format check with the project's alignment settings |
 | `make elab` | Yosys reads `nfm_top` and fails on a latch, a combinational loop, or an undriven or multiply driven net |
 | `make test` | Every unit test (full size and a small size) and the top-level tests, with assertions on, random initial state and line coverage |
@@ -624,7 +624,7 @@ reason, and a listed test that passes as an XPASS.
     and the proofs of `nfm_cmd` and `nfm_rcache`, the receive unit test
     (buffer free lists) and `RuleUpdateRate` (the engine's stash copy). A
     rename there breaks them. These tests run on RTL only.
-16. In-source lint pragmas (47, listed by `grep -rn lint_off rtl`) each carry
+16. In-source lint pragmas (49, listed by `grep -rn lint_off rtl`) each carry
     a reason, but they are not collected in the waiver file. Those in the
     record cache hide unused bits that appear at the reduced size only
     (`track_tag_release_line` and `wb_tag_release_line` bits 12:9 in
