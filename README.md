@@ -195,7 +195,7 @@ Coverage, proofs and mutants are listed below.
 | Re-plan write log (`nfm_cmd_write_log`) | proof | unbounded (k-induction, 20 steps), pass | `make formal` |
 | Rule visibility against an abstract table (`nfm_cmd_visibility`), 2 stash entries, 2 to 4 slots per way, 3- and 4-bit keys | proof | bounded, pass: 10 cycles for the first table writes of any exact command, 18 cycles for every write of a one-move path from a full stash, 12 cycles for a background stash move into a free slot, 26 cycles for every write of a two-move path (cuckoo depth 2, table without stalls; 4 slots per way and 4-bit keys in `make formal-long`, passed at 24 cycles on the RTL before the command engine changes of this release, in 647 s and 742 s of processor time in two runs, and not run at 26 cycles) | `make formal`, `make formal-long` |
 | Per-record order into `nfm_exec` (`nfm_rcache_order`), 2 sets x 2 ways x 2 trackers, from any cache contents with dirty lines | proof | bounded, 16 cycles, pass (149 s of processor time on the final RTL, run alone); order and at most one arrival per operation through write-backs; a miss parked behind the write-back of its own record reaches `nfm_exec` in a 14-step trace (`cover_writeback`); an arrival of exactly 26 cycles is reached (`response_cover`); the arrival task (`response`, 70 cycles against the bound of 1,980 cycles at this size, 74 cycles deep, an operation offered in every cycle) is **undecided**: no failure in steps 0 to 72, stopped after 47 minutes on step 73 (known issue 11) | `make formal`, `make formal-long` |
-| Mutants | 60 drawn, each caught or proved equivalent, at most two waived | 59 rows on the final RTL: 58 caught, row 30 proved equivalent (17,326 equivalence cells, `dv/mutants/equiv_30.ys`). Row 23 left the table in an earlier release because its line went with the old fetch space counter of the command engine. Rows 2 and 3 (`nfm_rx_port.sv`) and 18, 19, 53 and 54 (`nfm_out.sv`) carry the line numbers to which the changes of this release moved their text. Rows 22, 26, 34, 44 and 48 name the test case that catches them, so each runs that case alone | `make mutants` |
+| Mutants | 60 drawn, each caught or proved equivalent, at most two waived | 59 rows on the final RTL: 58 caught, row 30 proved equivalent (17,326 equivalence cells, `dv/mutants/equiv_30.ys`). Row 23 left the table in an earlier release because its line went with the old fetch space counter of the command engine. Rows 2 and 3 (`nfm_rx_port.sv`), 18, 53 and 54 (`nfm_out.sv`) and 19 (`nfm_csr.sv`) carry the line numbers to which the changes of this release moved their text. Rows 22, 26, 34, 44 and 48 name the test case that catches them, so each runs that case alone | `make mutants` |
 
 The coverage, proof and mutant figures come from runs of `make test`,
 `make coverage`, `make formal` and `make mutants` on the final RTL of this
