@@ -188,9 +188,9 @@ Coverage, proofs and mutants are listed below.
 
 | Check | Target | Measured | Make target |
 |---|---|---|---|
-| Line coverage of the RTL, unit and top-level tests merged | 90 % | 4,194 of 4,198 lines (99.9 %), lowest unit `nfm_rcache` at 99.6 %; the four lines no test reaches are listed in the known issues | `make coverage` |
-| Branch coverage (if, case and conditional arms) | 90 % | 1,781 of 1,785 arms (99.8 %), lowest unit `nfm_out` and `nfm_csr` at 99.1 %; the four arms no test reaches are listed in the known issues | `make coverage` |
-| Test plan cover points | every point hit | every point hit, by 107 top-level tests | `make coverage` |
+| Line coverage of the RTL, unit and top-level tests merged | 90 % | 4,222 of 4,226 lines (99.9 %), lowest unit `nfm_rcache` at 99.6 %; the four lines no test reaches are listed in the known issues | `make coverage` |
+| Branch coverage (if, case and conditional arms) | 90 % | 1,787 of 1,791 arms (99.8 %), lowest unit `nfm_out` and `nfm_csr` at 99.1 %; the four arms no test reaches are listed in the known issues | `make coverage` |
+| Test plan cover points | every point hit | every point hit, by 101 top-level tests | `make coverage` |
 | Cuckoo path (`nfm_cmd_path`) | proof | bounded, 12 cycles, pass | `make formal` |
 | Re-plan write log (`nfm_cmd_write_log`) | proof | unbounded (k-induction, 20 steps), pass | `make formal` |
 | Rule visibility against an abstract table (`nfm_cmd_visibility`), 2 stash entries, 2 to 4 slots per way, 3- and 4-bit keys | proof | bounded, pass: 10 cycles for the first table writes of any exact command, 18 cycles for every write of a one-move path from a full stash, 12 cycles for a background stash move into a free slot, 26 cycles for every write of a two-move path (cuckoo depth 2, table without stalls; 4 slots per way and 4-bit keys in `make formal-long`, passed at 24 cycles on the RTL before the command engine changes of this release, in 647 s and 742 s of processor time in two runs, and not run at 26 cycles) | `make formal`, `make formal-long` |
