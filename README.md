@@ -155,34 +155,43 @@ Every unit below is in `nfm_top` and runs in the top-level tests.
 
 Each figure below was measured by the make target named beside it, in simulated
 cycles at the 575 MHz clock. The targets are the customer's figures. The long
-runs of `make targets` take one to four minutes of processor time each. All 15
-were run on the final RTL in one run with seven jobs (6 minutes, 1,283
-processor seconds). Nine passed, and six failed their completion latency
-checks alone and are listed known failures: the three seeds of
-`RuleUpdateRate`, `StashChurn` and `StashChurnBounds`, each on one add of the
-table fill before the traffic, and `CompletionLatencyAllMiss` (known issues 6
-and 25). The column "RTL" says which design each figure comes from.
+runs of `make targets` take one to eleven minutes of processor time each.
+All 17 were run in one run with five jobs (18 minutes, 4,034 processor
+seconds) on the RTL of this release before the port 1 search start of the
+packet buffer allocator was held inverted (which keeps the allocation order)
+and before the reference model took the four walks of the cuckoo search.
+Nine passed, and eight failed their completion latency checks alone and are
+listed known failures: the three seeds of `RuleUpdateRate`, `StashChurn` and
+`StashChurnBounds`, each on adds of the table fill before the traffic,
+`CompletionLatencyAllMiss`, `SearchChurn` and `SearchChurnRecords` (known
+issues 6, 25 and 30). Those eight were run again on the final RTL and model
+(19 minutes with six jobs, 2,839 processor seconds), with the same result.
+The column "RTL" says which design each figure comes from. A figure of the
+previous release was measured on that release's final RTL. The runs of this
+release report pass or fail only, so those figures were not read again, and
+every one of those runs passed again, or failed its latency check alone where
+it is listed, on this release's RTL (`make targets` above, `make test`).
 
 The requirement figures are listed below.
 
 | Requirement | Target | Measured | RTL | Make target |
 |---|---|---|---|---|
-| No overload drop, both ports of back-to-back 64-byte wire frames, every frame a NetFlow update, 65,536 records so every access misses, 115-cycle DRAM, 20,000 cycles | 0 drops | 0 of 10,350 frames dropped, with an export issued at cycle 6,666 (done at 16,095) and a flush (`NoOverloadAllMiss`); 0 drops with a sequential record sweep (`NoOverloadSweep`) | final | `make targets` |
-| The same traffic for 3,000 cycles on a cache whose 8,192 lines are all valid and dirty (filled by an invalidate range), so every miss writes back | 0 drops | 0 of 1,552 frames dropped; at the DRAM port 0.517 reads per cycle, outstanding reads peak 61 and mean 60.0 against 64 trackers, read lifetime 115 to 116 cycles, outstanding writes peak 37; with an export of 64 records and a flush beside it also 0 drops (outstanding reads peak 63) | final | `make test` (`NoOverloadDirtyCache`, `NoOverloadDirtyCacheExport`) |
-| Rule updates at 85 % table load with lookups at full rate | one add or delete every 16 cycles, insertion failures under 1 % of adds | seeds 20261221, 20261222 and 20261223: 34,783, 34,801 and 34,809 rules (85 %), one update per 16.0 cycles, 0 insertion failures of 609, 618 and 622 adds, 0 overload drops, at most 5, 6 and 6 of 8 stash entries in use, at the reset `CUCKOO_DEPTH` of 8; every add was placed in a free slot or the stash, so no search was needed | final | `make targets` (`RuleUpdateRate`) |
-| Completion latency under full traffic | 64 cycles from fetch, plus 64 per move of the command's own path and of the older commands it waits for by rule | **missed**: `CompletionLatencyAllMiss` (the traffic of the first row for 20,000 cycles, 34,816 rules, 85.0 %): 1,251 adds and deletes at one per 16.0 cycles, 657 adds (631 with no move, 22 with one, 3 with two, 1 with three), 0 insertion failures, 0 overload drops, every completion and record equal to the model, latency at most 127 cycles, mean 32.9, 5 of 1,251 late, the worst 48 cycles past its bound (known issue 6); its 3,000-cycle run in `make test` passes. Under the lookup traffic of `RuleUpdateRate` on seeds 20261221, 20261222 and 20261223 at most 43 cycles, worst margin 21, 0 late; `StashChurn` at most 43, 0 late; `StashChurnBounds` at most 48, 1,254 rule completions after the fill, 0 late; sixteen adds and sixteen deletes in one doorbell at most 34 cycles (`BurstFetchLatency`); **missed** by an add that fails after an eight-level search (73 and 69 cycles in `InsertFailLatency`, 100 in `ContestedAdds`) and behind an overload backlog (`BacklogRuleLatency`), known issues 3 and 5; **missed** beside adds that search a path with random keys at 85 % load: `SearchChurn` 8 of 626 updates late in 10,000 cycles, the worst 207 cycles against 128, `SearchChurnRecords` 7 of 501 late, the worst 402 against 64, and an add after a stash delete 68 to 76 cycles (`StashDeleteAdd`), known issue 30 | final | `make targets`, `make test` |
-| Rule commands behind a record export | as above | an add and a delete 32 cycles after fetch behind an export over 65,536 records (4,096 entries written) (`RuleCommandsBehindExport`) | final | `make targets` |
-| Command engine update rate at 85 % load (unit test, table model) | one per 16 cycles | one per 14.0 cycles, 0 of 200 adds failed | final | `make test` (`test_update_rate`) |
-| Export of 65,536 records without traffic | no slower than before the export reservations (368,136 cycles), and from fetch to completion write within 1.1 n / R + 179 cycles, where R = min(1, 61 / 115, 64 / 80) records per cycle is the rate that trackers, DRAM and host allow (136,085 cycles, test plan section 2) | 129,187 cycles from the doorbell rung after the exact table clear (0.5073 records per cycle) and 129,129 cycles from fetch to completion write, both met (`ExportRateQuiet`) | final | `make targets` |
-| Whole delivery of 64-byte and 69-byte wire frames on both ports | no drop | 0 drops at 20,000 cycles, 10,350 and 9,768 frames, every entry checked | final | `make test` (`WholeDelivery64`, `WholeDelivery69`), `make targets` |
-| Sixteen heavy flows at line rate | no drop | 10,350 frames on 16 records, 0 drops | final | `make targets` (`HeavyFlows`) |
-| Sixteen flows on one cache set at a tenth of line rate among all-miss traffic | no drop of other flows | 0 of 10,350 frames dropped, 0 records differing (`HotSetMixed`) | final | `make targets` |
-| Sixteen flows on one cache set at line rate | no drop | **missed**: 6,658 of 10,350 frames dropped for overload, records correct (`FullSetFlows`, known issue 8) | final | `make targets` |
-| One flow at line rate on both ports on a record that misses at the start, beside a timeout scan (a check every 4 cycles), twelve exports or exports-and-reset every 1,000 cycles and an export-and-reset of 1,025 records at 10,000 cycles on its cache set, 20,000 cycles | every export and completion equal to the model and within its watchdog deadline | 241 record commands, 1,265 export entries and 20 timeout exports, all equal to the model and in time; the 120 single-record commands ahead of the range completed at most 2,351 cycles after fetch, paced at one record per 256 cycles while the flow backs up; single records at most 15,228 cycles and the range 14,699 cycles from submission to the completion read; timeout exports 236 to 408 cycles after the commit that moved the scan; 4,115 of 10,350 frames dropped for overload (reported, known issue 26), the hot record equal to the rest (`HotRecordSetContention`) | final | `make test` |
-| One flow at line rate on both ports after a timeout scan of one record every 16 cycles for 400 cycles | no drop | 0 of 1,552 frames dropped (`HotFlowAfterBriefScan`) | final | `make test` |
-| Slow host during exports: host takes one write beat in four, all-miss traffic, timeout burst over 4,096 records and an export-and-reset of 1,024, 20,000 cycles | 0 drops, every export checked | 0 of 10,350 frames dropped, 4,096 timeout exports done by cycle 46,285 with 4,735 retries, the export-and-reset completed with ring full after 407 and its second pass sent all 1,024 (`SlowHostExports`) | final | `make targets` |
-| Host write channel stalled for 1,000 cycles during a timeout burst and a command export, all-miss traffic | 0 drops | 0 of 2,070 frames dropped (`HostWriteStall`) | final | `make test` |
-| Adds and deletes every 16 cycles at 85 % load with the stash full at the start, 20,000 cycles | every completion in its bound, failures under 1 % | `StashChurn`: 34,558 rules (84.4 %), the eight opening adds in the stash, 1,250 updates at one per 16.0 cycles, 496 adds, 0 insertion failures, 0 overload drops, 366 stash placements and 244 keys moved out, latency at most 43 cycles, worst margin 21, 0 late; 0 to 5 entries known held after the first 2,000 cycles. `StashChurnBounds`: 34,606 rules, all eight stash entries shown held in the first 1,000 cycles of the churn, 1,250 updates at one per 16.0 cycles, 520 adds, 0 insertion failures, 388 stash placements and 247 keys moved out, 1,254 rule completions after the fill checked against their bounds, latency at most 48, worst margin 21, 0 late; at most 6 entries shown held from 1,000 cycles on and at most 5 from 2,000 | final | `make targets` (`StashChurn`, `StashChurnBounds`) |
+| No overload drop, both ports of back-to-back 64-byte wire frames, every frame a NetFlow update, 65,536 records so every access misses, 115-cycle DRAM, 20,000 cycles | 0 drops | 0 of 10,350 frames dropped, with an export issued at cycle 6,666 (done at 16,095) and a flush (`NoOverloadAllMiss`); 0 drops with a sequential record sweep (`NoOverloadSweep`) | previous release | `make targets` |
+| The same traffic for 3,000 cycles on a cache whose 8,192 lines are all valid and dirty (filled by an invalidate range), so every miss writes back | 0 drops | 0 of 1,552 frames dropped; at the DRAM port 0.517 reads per cycle, outstanding reads peak 61 and mean 60.0 against 64 trackers, read lifetime 115 to 116 cycles, outstanding writes peak 37; with an export of 64 records and a flush beside it also 0 drops (outstanding reads peak 63) | previous release | `make test` (`NoOverloadDirtyCache`, `NoOverloadDirtyCacheExport`) |
+| Rule updates at 85 % table load with lookups at full rate | one add or delete every 16 cycles, insertion failures under 1 % of adds | seeds 20261221, 20261222 and 20261223: 34,783, 34,801 and 34,809 rules (85 %), one update per 16.0 cycles, 0 insertion failures of 609, 618 and 622 adds, 0 overload drops, at most 5, 6 and 6 of 8 stash entries in use, at the reset `CUCKOO_DEPTH` of 8; every add was placed in a free slot or the stash, so no search was needed | previous release | `make targets` (`RuleUpdateRate`) |
+| Completion latency under full traffic | 64 cycles from fetch, plus 64 per move of the command's own path and of the older commands it waits for by rule | **missed**: `CompletionLatencyAllMiss` (the traffic of the first row for 20,000 cycles, 34,816 rules, 85.0 %): 1,251 adds and deletes at one per 16.0 cycles, 657 adds (631 with no move, 22 with one, 3 with two, 1 with three), 0 insertion failures, 0 overload drops, every completion and record equal to the model, latency at most 127 cycles, mean 32.9, 5 of 1,251 late, the worst 48 cycles past its bound (known issue 6); its 3,000-cycle run in `make test` passes. Under the lookup traffic of `RuleUpdateRate` on seeds 20261221, 20261222 and 20261223 at most 43 cycles, worst margin 21, 0 late; `StashChurn` at most 43, 0 late; `StashChurnBounds` at most 48, 1,254 rule completions after the fill, 0 late; sixteen adds and sixteen deletes in one doorbell at most 34 cycles (`BurstFetchLatency`); **missed** by an add that fails after an eight-level search (73 and 69 cycles in `InsertFailLatency`, 100 in `ContestedAdds`) and behind an overload backlog (`BacklogRuleLatency`), known issues 3 and 5; **missed** beside adds that search a path with random keys at 85 % load: `SearchChurn` 8 of 626 updates late in 10,000 cycles, the worst 207 cycles against 128, `SearchChurnRecords` 7 of 501 late, the worst 402 against 64, and an add after a stash delete 68 to 76 cycles (`StashDeleteAdd`), known issue 30 | previous release, and this release for `SearchChurn`, `SearchChurnRecords` and `StashDeleteAdd` | `make targets`, `make test` |
+| Rule commands behind a record export | as above | an add and a delete 32 cycles after fetch behind an export over 65,536 records (4,096 entries written) (`RuleCommandsBehindExport`) | previous release | `make targets` |
+| Command engine update rate at 85 % load (unit test, table model) | one per 16 cycles | one per 14.0 cycles, 0 of 200 adds failed | previous release | `make test` (`test_update_rate`) |
+| Export of 65,536 records without traffic | no slower than before the export reservations (368,136 cycles), and from fetch to completion write within 1.1 n / R + 179 cycles, where R = min(1, 61 / 115, 64 / 80) records per cycle is the rate that trackers, DRAM and host allow (136,085 cycles, test plan section 2) | 129,187 cycles from the doorbell rung after the exact table clear (0.5073 records per cycle) and 129,129 cycles from fetch to completion write, both met (`ExportRateQuiet`) | previous release | `make targets` |
+| Whole delivery of 64-byte and 69-byte wire frames on both ports | no drop | 0 drops at 20,000 cycles, 10,350 and 9,768 frames, every entry checked | previous release | `make test` (`WholeDelivery64`, `WholeDelivery69`), `make targets` |
+| Sixteen heavy flows at line rate | no drop | 10,350 frames on 16 records, 0 drops | previous release | `make targets` (`HeavyFlows`) |
+| Sixteen flows on one cache set at a tenth of line rate among all-miss traffic | no drop of other flows | 0 of 10,350 frames dropped, 0 records differing (`HotSetMixed`) | previous release | `make targets` |
+| Sixteen flows on one cache set at line rate | no drop | **missed**: 6,658 of 10,350 frames dropped for overload, records correct (`FullSetFlows`, known issue 8) | previous release | `make targets` |
+| One flow at line rate on both ports on a record that misses at the start, beside a timeout scan (a check every 4 cycles), twelve exports or exports-and-reset every 1,000 cycles and an export-and-reset of 1,025 records at 10,000 cycles on its cache set, 20,000 cycles | every export and completion equal to the model and within its watchdog deadline | 241 record commands, 1,265 export entries and 20 timeout exports, all equal to the model and in time; the 120 single-record commands ahead of the range completed at most 2,351 cycles after fetch, paced at one record per 256 cycles while the flow backs up; single records at most 15,228 cycles and the range 14,699 cycles from submission to the completion read; timeout exports 236 to 408 cycles after the commit that moved the scan; 4,115 of 10,350 frames dropped for overload (reported, known issue 26), the hot record equal to the rest (`HotRecordSetContention`) | previous release | `make test` |
+| One flow at line rate on both ports after a timeout scan of one record every 16 cycles for 400 cycles | no drop | 0 of 1,552 frames dropped (`HotFlowAfterBriefScan`) | previous release | `make test` |
+| Slow host during exports: host takes one write beat in four, all-miss traffic, timeout burst over 4,096 records and an export-and-reset of 1,024, 20,000 cycles | 0 drops, every export checked | 0 of 10,350 frames dropped, 4,096 timeout exports done by cycle 46,285 with 4,735 retries, the export-and-reset completed with ring full after 407 and its second pass sent all 1,024 (`SlowHostExports`) | previous release | `make targets` |
+| Host write channel stalled for 1,000 cycles during a timeout burst and a command export, all-miss traffic | 0 drops | 0 of 2,070 frames dropped (`HostWriteStall`) | previous release | `make test` |
+| Adds and deletes every 16 cycles at 85 % load with the stash full at the start, 20,000 cycles | every completion in its bound, failures under 1 % | `StashChurn`: 34,558 rules (84.4 %), the eight opening adds in the stash, 1,250 updates at one per 16.0 cycles, 496 adds, 0 insertion failures, 0 overload drops, 366 stash placements and 244 keys moved out, latency at most 43 cycles, worst margin 21, 0 late; 0 to 5 entries known held after the first 2,000 cycles. `StashChurnBounds`: 34,606 rules, all eight stash entries shown held in the first 1,000 cycles of the churn, 1,250 updates at one per 16.0 cycles, 520 adds, 0 insertion failures, 388 stash placements and 247 keys moved out, 1,254 rule completions after the fill checked against their bounds, latency at most 48, worst margin 21, 0 late; at most 6 entries shown held from 1,000 cycles on and at most 5 from 2,000 | previous release | `make targets` (`StashChurn`, `StashChurnBounds`) |
 
 Coverage, proofs and mutants are listed below.
 
