@@ -102,16 +102,14 @@ system time.
 
 | Machine | Run | Wall | Processor time |
 |---|---|---|---|
-| 2 cores (`taskset -c 0,1`, so `JOBS=2`), beside the 6-core run below and a synthesis job on an 8-core machine | whole `.ci/run` on a clean clone of the final RTL with an empty HOME: format 2 s, lint 37 s and elaboration 54 s beside the tests, test 675 s (156 passed, 11 xfailed, 4 xpassed, 15 skipped), coverage 2 s, formal 599 s (16 of 16), mutants 407 s (58 killed, 1 proved equivalent); passed | 1,697 s (28.3 minutes) | about 3,290 s |
-| 6 cores (`taskset -c 2-7`, so `JOBS=6`), started 100 s before the 2-core run above | whole `.ci/run` on a clean clone of the final RTL with an empty HOME: format 1 s, lint 20 s and elaboration 37 s beside the tests, test 246 s (156 passed, 11 xfailed, 4 xpassed, 15 skipped), coverage 2 s, formal 316 s (16 of 16), mutants 149 s (58 killed, 1 proved equivalent); passed | 724 s | about 3,390 s |
+| 8 cores (`JOBS=8`), beside eight long target runs on six jobs | whole `.ci/run` on a clean clone with an empty HOME, after every RTL and test change of this release: format 2 s, lint 60 s and elaboration 90 s beside the tests, test 667 s (177 passed, 14 xfailed, 4 xpassed, 17 skipped), coverage 4 s, formal 593 s (16 of 16), mutants 223 s (58 killed, 1 proved equivalent); passed | 1,507 s (25.1 minutes) | about 7,320 s |
+| 2 cores (`taskset -c 0,1`, so `JOBS=2`) | whole `.ci/run` on a clean clone with an empty HOME, alone on the machine, after every RTL and test change of this release: format 3 s, lint 50 s and elaboration 69 s beside the tests, test 1,194 s (177 passed, 14 xfailed, 4 xpassed, 17 skipped), coverage 5 s, formal 938 s (16 of 16), mutants 581 s (58 killed, 1 proved equivalent); passed | 2,734 s (45.6 minutes) | about 5,400 s |
 
 The four xpassed tests are the 3,000-cycle runs of `RuleUpdateRate`,
 `StashChurn`, `StashChurnBounds` and `CompletionLatencyAllMiss`, which pass,
-while their 20,000-cycle runs in `make targets` are listed known failures
-under the same names. The 15 skipped tests are the long runs, which `make
-targets` runs. Both runs above were made before the last commits, which
-changed the README, the test plan and one command engine unit test (two
-range pacing cases sharing one set-up, run again alone: both pass).
+while their long runs in `make targets` are listed known failures under the
+same names. The 17 skipped tests are the long runs, which `make targets`
+runs. Only the README changed after the two runs.
 
 The long target runs, the long proof tasks, the Murphi models, synthesis,
 layout and the gate-level checks are not part of `make ci`, because together
@@ -651,13 +649,14 @@ reason, and a listed test that passes as an XPASS.
     over 50,000 churn adds, and about 4 % at depth 3, which is why the
     largest depth stayed at 8. The same model shows that the way index
     (h x 5) >> 3 maps some slots from twice as many hash values as others.
-18. CI meets its 60-minute aim on two cores with 28.3 minutes in this
-    release, on a machine whose other cores ran a second CI run and a
-    synthesis job, and the earlier release took 45.9 minutes under heavier
-    load, so the figure moves with the load. The whole run was not timed on
-    eight cores. Proof tasks still prepare the command engine design once
-    per task, and every mutant rebuilds its whole unit model, because
-    Verilator puts the model code of a one-job build in one compile unit.
+18. CI meets its 60-minute aim on two cores with 45.6 minutes in this
+    release, alone on the machine, up from 28.3 minutes in the previous
+    release, mostly from the new tests (`SearchChurn` alone takes about 210
+    processor seconds) and longer proof tasks. The whole run took 25.1
+    minutes on eight cores beside long target runs, near the 30-minute aim.
+    Proof tasks still prepare the command engine design once per task, and
+    every mutant rebuilds its whole unit model, because Verilator puts the
+    model code of a one-job build in one compile unit.
 19. The netlists run port-only tests, which check less than the RTL tests
     of the same units. `nfm_exec` runs six port scenarios at the operation
     counts and rates of the six RTL tests, with E0 holds seen only as
