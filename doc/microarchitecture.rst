@@ -1498,7 +1498,9 @@ counts, so that both paths land in the same cycle and a cycle counts once.
 A commit write takes the snapshot and sends the commit request to the merge.
 The snapshot is handed to the units that switch at insertion when the marker is
 inserted, and it becomes the in-force copy when the marker leaves the dispatch.
-A commit write during a pending commit is remembered and issued after it.
+A commit write during a pending commit is remembered and issued after it. The
+shadow settings and the three copies are held XOR-ed with their reset values,
+so that all their flops reset to 0, and are decoded where they are read.
 
 
 15 RAMs

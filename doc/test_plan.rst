@@ -1048,7 +1048,7 @@ would reach them.
    * - ``nfm_rcache_tag.sv:411``
      - A flush step that finds lines still to flush but none ready, because
        every candidate line is held by a tracker or an operation in flight.
-   * - ``nfm_csr_settings.sv:186``
+   * - ``nfm_csr_settings.sv:188``
      - A commit marker inserted in the cycle in which the exact table
        reports the commit done (unit test of ``nfm_csr``).
 

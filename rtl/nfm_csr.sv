@@ -280,7 +280,7 @@ module nfm_csr
   // Settings and commit
   // ===========================================================================
 
-  setting_words_t shadow_words_q;
+  setting_words_t shadow_words;
   setting_words_t active_words;
   logic           commit_pending;
 
@@ -291,7 +291,7 @@ module nfm_csr
       .w_data_q              (w_data_q),
       .write_bits            (write_bits),
       .commit_write          (commit_write),
-      .shadow_words_q        (shadow_words_q),
+      .shadow_words          (shadow_words),
       .active_words          (active_words),
       .commit_pending        (commit_pending),
       .csr_settings_snapshot (csr_settings_snapshot),
@@ -549,7 +549,7 @@ module nfm_csr
         default:             read_word_s1 = '0;
       endcase
     end else if (read_is_shadow) begin
-      read_word_s1 = shadow_words_q[read_setting_index];
+      read_word_s1 = shadow_words[read_setting_index];
     end else if (read_is_active) begin
       read_word_s1 = active_words[read_setting_index];
     end else if (read_is_cmd) begin

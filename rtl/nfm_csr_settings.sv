@@ -18,7 +18,7 @@ module nfm_csr_settings
     input logic                     commit_write,
 
     // Register view
-    output logic [SETTING_WORDS-1:0][WORD_W-1:0] shadow_words_q,
+    output logic [SETTING_WORDS-1:0][WORD_W-1:0] shadow_words,
     output logic [SETTING_WORDS-1:0][WORD_W-1:0] active_words,
     output logic                                 commit_pending,
 
@@ -136,15 +136,17 @@ module nfm_csr_settings
   // Shadow settings
   // ===========================================================================
 
+  setting_words_t shadow_delta_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      shadow_words_q <= SETTING_RESET_WORDS;
+      shadow_delta_q <= '0;
     end else begin
       for (int k = 0; k < SETTING_WORDS; k++) begin
         if (setting_write_hit[k]) begin
-          shadow_words_q[k] <=
-              (shadow_words_q[k] & ~(write_bits & SETTING_WRITE_MASK[k]))
-              | (w_data_q & write_bits & SETTING_WRITE_MASK[k]);
+          shadow_delta_q[k] <=
+              (shadow_delta_q[k] & ~(write_bits & SETTING_WRITE_MASK[k]))
+              | ((w_data_q ^ SETTING_RESET_WORDS[k]) & write_bits & SETTING_WRITE_MASK[k]);
         end
       end
     end
@@ -158,9 +160,9 @@ module nfm_csr_settings
   logic          commit_held_q;
   logic          commit_issue;
   logic          commit_request_q;
-  settings_t     snapshot_q;
-  settings_t     inserted_q;
-  settings_t     active_q;
+  settings_t     snapshot_delta_q;
+  settings_t     inserted_delta_q;
+  settings_t     active_delta_q;
 
   assign commit_issue   = commit_state_q == COMMIT_IDLE && (commit_write || commit_held_q);
   assign commit_pending = commit_state_q != COMMIT_IDLE || commit_held_q;
@@ -200,26 +202,35 @@ module nfm_csr_settings
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      snapshot_q <= SETTINGS_RESET;
-      inserted_q <= SETTINGS_RESET;
-      active_q   <= SETTINGS_RESET;
+      snapshot_delta_q <= '0;
+      inserted_delta_q <= '0;
+      active_delta_q   <= '0;
     end else begin
       if (commit_issue) begin
-        snapshot_q <= settings_clamp(settings_from_words(shadow_words_q));
+        snapshot_delta_q <= settings_clamp(settings_from_words(shadow_words)) ^ SETTINGS_RESET;
       end
       if (rx_csr_commit_inserted) begin
-        inserted_q <= snapshot_q;
+        inserted_delta_q <= snapshot_delta_q;
       end
       if (exact_csr_commit_done) begin
-        active_q <= snapshot_q;
+        active_delta_q <= snapshot_delta_q;
       end
     end
   end
 
-  assign active_words          = settings_to_words(active_q);
-  assign csr_settings_snapshot = snapshot_q;
-  assign csr_settings_inserted = inserted_q;
-  assign csr_settings_active   = active_q;
   assign csr_rx_commit_request = commit_request_q;
+
+  // ===========================================================================
+  // Decode
+  // ===========================================================================
+
+  // The shadow words and the three copies are held XOR-ed with their reset
+  // values, so that every flop resets to 0. A flop set by reset misses removal
+  // at WC against the reset port budget.
+  assign shadow_words          = shadow_delta_q ^ SETTING_RESET_WORDS;
+  assign csr_settings_snapshot = snapshot_delta_q ^ SETTINGS_RESET;
+  assign csr_settings_inserted = inserted_delta_q ^ SETTINGS_RESET;
+  assign csr_settings_active   = active_delta_q ^ SETTINGS_RESET;
+  assign active_words          = settings_to_words(csr_settings_active);
 
 endmodule
