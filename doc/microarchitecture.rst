@@ -318,7 +318,8 @@ The merge takes the two queue heads round robin and emits at most one
 descriptor per cycle, so it does not limit the 0.5176 packet per cycle load. A
 commit request from ``nfm_csr`` is inserted as a marker descriptor in the next
 free slot. ``MAX_FRAME`` switches at the marker, for frames whose first beat
-comes afterwards.
+comes afterwards. The merge and each port hold the limit XOR-ed with its reset
+value, so that its flip-flops reset to zero.
 
 A rule mark request is delayed by three cycles, because a frame whose last beat
 is accepted in the request cycle is pushed into its queue in R2. Each port

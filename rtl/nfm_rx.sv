@@ -67,7 +67,8 @@ module nfm_rx
   frame_meta_t  [  NFM_PORTS-1:0]                    head_meta;
   logic         [  NFM_PORTS-1:0][     WINDOW_W-1:0] head_window;
   port_counts_t [  NFM_PORTS-1:0]                    port_counts;
-  logic         [FRAME_LEN_W-1:0]                    max_frame_q;
+  logic         [FRAME_LEN_W-1:0]                    max_frame_flip_q;
+  logic         [FRAME_LEN_W-1:0]                    max_frame;
 
   assign mac_tdata      = {mac1_rx_tdata, mac0_rx_tdata};
   assign mac_tkeep      = {mac1_rx_tkeep, mac0_rx_tkeep};
@@ -91,7 +92,7 @@ module nfm_rx
         .mac_rx_tvalid       (mac_tvalid[port]),
         .rx_mac_tready       (mac_tready[port]),
         .ptp_time            (ptp_time),
-        .max_frame           (max_frame_q),
+        .max_frame           (max_frame),
         .rx_pbuf_cell_request(rx_pbuf_cell_request[port]),
         .rx_pbuf_cell_open   (rx_pbuf_cell_open[port]),
         .pbuf_rx_cell_valid  (pbuf_rx_cell_valid[port]),
@@ -151,7 +152,7 @@ module nfm_rx
   // ===========================================================================
 
   logic                                                   commit_pending_q;
-  logic                                                   last_port_q;
+  logic                                                   next_port_q;
   logic                                                   parse_valid_q;
   desc_t                                                  parse_desc_q;
   logic                                                   inserted_q;
@@ -286,7 +287,7 @@ module nfm_rx
     pick_port  = 1'b0;
     if (head_valid[0] && head_valid[1]) begin
       pick_valid = 1'b1;
-      pick_port  = !last_port_q;
+      pick_port  = next_port_q;
     end else if (head_valid[0] || head_valid[1]) begin
       pick_valid = 1'b1;
       pick_port  = head_valid[1];
@@ -331,11 +332,12 @@ module nfm_rx
     end
   end
 
+  // Port to take when both heads are valid, port 0 first after reset
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      last_port_q <= 1'b1;
+      next_port_q <= 1'b0;
     end else if (|head_pop) begin
-      last_port_q <= pick_port;
+      next_port_q <= !pick_port;
     end
   end
 
@@ -355,11 +357,15 @@ module nfm_rx
     end
   end
 
+  // Held XOR-ed with MAX_FRAME_RESET, as in the ports, so that the flops
+  // reset to 0.
+  assign max_frame = max_frame_flip_q ^ MAX_FRAME_RESET;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      max_frame_q <= MAX_FRAME_RESET;
+      max_frame_flip_q <= '0;
     end else if (marker_load) begin
-      max_frame_q <= csr_rx_max_frame;
+      max_frame_flip_q <= csr_rx_max_frame ^ MAX_FRAME_RESET;
     end
   end
 

@@ -153,17 +153,22 @@ module nfm_rx_port
   // Frame position as seen by this stage
   logic [    LENGTH_W-1:0] length_q;
   logic [FRAME_BEAT_W-1:0] frame_beat_q;
-  logic [ FRAME_LEN_W-1:0] frame_max_q;
+  logic [ FRAME_LEN_W-1:0] frame_max_flip_q;
+  logic [ FRAME_LEN_W-1:0] frame_max;
   logic [    LENGTH_W-1:0] length_before_s1;
   logic [    LENGTH_W-1:0] length_after_s1;
   logic [FRAME_BEAT_W-1:0] frame_beat_s1;
   logic [ FRAME_LEN_W-1:0] frame_max_s1;
   logic                    too_long_s1;
 
+  // The limit is held XOR-ed with MAX_FRAME_RESET, so that its flops reset to
+  // 0. An asynchronous set misses removal at WC against the reset port budget.
+  assign frame_max = frame_max_flip_q ^ MAX_FRAME_RESET;
+
   assign length_before_s1 = beat_first_s1 ? '0 : length_q;
   assign frame_beat_s1 = beat_first_s1 ? '0 : frame_beat_q;
-  assign frame_max_s1 = beat_first_s1 ? max_frame : frame_max_q;
-  assign too_long_s1 = !beat_first_s1 && (length_q > {1'b0, frame_max_q});
+  assign frame_max_s1 = beat_first_s1 ? max_frame : frame_max;
+  assign too_long_s1 = !beat_first_s1 && (length_q > {1'b0, frame_max});
 
   // The length saturates once it passes the largest setting, so it stays oversize.
   assign length_after_s1 = length_before_s1[LENGTH_W-1] ? length_before_s1 :
@@ -171,13 +176,13 @@ module nfm_rx_port
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      length_q     <= '0;
-      frame_beat_q <= '0;
-      frame_max_q  <= MAX_FRAME_RESET;
+      length_q         <= '0;
+      frame_beat_q     <= '0;
+      frame_max_flip_q <= '0;
     end else if (beat_valid_s1 && !beat_discard_s1) begin
-      length_q     <= length_after_s1;
-      frame_beat_q <= (frame_beat_s1 == '1) ? frame_beat_s1 : frame_beat_s1 + 1'b1;
-      frame_max_q  <= frame_max_s1;
+      length_q         <= length_after_s1;
+      frame_beat_q     <= (frame_beat_s1 == '1) ? frame_beat_s1 : frame_beat_s1 + 1'b1;
+      frame_max_flip_q <= frame_max_s1 ^ MAX_FRAME_RESET;
     end
   end
 
