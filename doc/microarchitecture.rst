@@ -531,7 +531,8 @@ credits, so a requested command finds a slot when it reaches dispatch. A
 command requested after a move took its slot drops a move that has made no
 write, or waits for the writes of the one move that the commit stage holds.
 A burst is therefore never longer than the free slots, and commands that do
-not fit wait in the host ring.
+not fit wait in the host ring. The counter is held XOR-ed with its reset value
+of four (``credits_xor_q``), so its flops reset to zero.
 
 The read data is registered before the FIFO RAM, whose hold time a path
 straight from the port cannot meet at the fast corner. The ring
@@ -1363,11 +1364,12 @@ starving the issuers, not because a claim needs them.
        takes one when it enters the decision stage and gives it back when it
        is dropped, an export takes one when it is queued, and a pop gives one
        back.
-   * - ``open_q``
-     - ``slots_q`` less the reservations held. A delivery and a reservation
-       take one, and a dropped delivery, a return and a pop give one back. A
-       queued export leaves it unchanged, because its slot is taken as its
-       reservation ends.
+   * - ``taken_q``
+     - Entries queued, in the delivery decision stage or reserved. The open
+       entries are 128 less this count, which is ``slots_q`` less the
+       reservations held. A delivery and a reservation add one, and a dropped
+       delivery, a return and a pop take one off. A queued export leaves it
+       unchanged, because its slot is taken as its reservation ends.
 
 Command exports take their reservation in ``nfm_out_reserve``, placed in
 ``nfm_top`` between ``nfm_cmd`` and the record arbiter. It takes the

@@ -64,11 +64,13 @@ module nfm_cmd_fetch
   localparam logic [1:0] BURST_INCR = 2'b01;
   localparam int unsigned MARKS_OUTSTANDING_MAX = 127;
   localparam int unsigned MARK_COUNT_W = MARK_SEQUENCE_WIDTH + 1;
+  localparam logic [CMD_FIFO_W:0] CREDITS_RESET = (CMD_FIFO_W + 1)'(CMD_OVERLAP);
 
   fetch_state_e                      fetch_state_q;
   logic           [RING_INDEX_W-1:0] request_index_q;
   logic           [RING_INDEX_W-1:0] head_index_q;
-  logic           [    CMD_FIFO_W:0] credits_q;
+  logic           [    CMD_FIFO_W:0] credits_xor_q;
+  logic           [    CMD_FIFO_W:0] credits;
   logic           [    CMD_FIFO_W:0] outstanding_q;
   logic           [     BURST_W-1:0] burst_beats_q;
   logic           [    LOW_ADDR_W:0] low_sum_q;
@@ -116,7 +118,7 @@ module nfm_cmd_fetch
       ? BURST_W'(MAX_BURST_BEATS) : BURST_W'(to_end_s0);
   assign limit_page_s0 = (to_page_end_s0 > 7'(MAX_BURST_BEATS))
       ? BURST_W'(MAX_BURST_BEATS) : BURST_W'(to_page_end_s0);
-  assign limit_credits_s0 = BURST_W'(credits_q);
+  assign limit_credits_s0 = BURST_W'(credits);
 
   always_ff @(posedge clk) begin
     if (fetch_state_q == FETCH_IDLE) begin
@@ -173,7 +175,7 @@ module nfm_cmd_fetch
           end
         end
         FETCH_PLAN: begin
-          if (csr_cmd_ring.enable && available_q && credits_q != '0 && mark_room_q) begin
+          if (csr_cmd_ring.enable && available_q && credits_xor_q != CREDITS_RESET && mark_room_q) begin
             fetch_state_q <= FETCH_ADDRESS;
           end else begin
             fetch_state_q <= FETCH_IDLE;
@@ -249,18 +251,22 @@ module nfm_cmd_fetch
   end
 
   // One credit per command slot that no fetched command holds or has been
-  // promised, so a fetched command always finds a slot at dispatch
+  // promised, so a fetched command always finds a slot at dispatch. The count
+  // is held XOR-ed with its reset value, so that no flop is set by reset and
+  // its readers see only inverters.
+  assign credits = credits_xor_q ^ CREDITS_RESET;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      credits_q <= (CMD_FIFO_W + 1)'(CMD_OVERLAP);
+      credits_xor_q <= '0;
     end else if (request_fire || engine_fetch_slot_free != '0) begin
-      credits_q <= credits_q - (request_fire ? (CMD_FIFO_W + 1)'(burst_beats_q) : '0)
-          + (CMD_FIFO_W + 1)'(engine_fetch_slot_free);
+      credits_xor_q <= (credits - (request_fire ? (CMD_FIFO_W + 1)'(burst_beats_q) : '0)
+          + (CMD_FIFO_W + 1)'(engine_fetch_slot_free)) ^ CREDITS_RESET;
     end
   end
 
   assign cmd_csr_head         = 32'(head_index_q);
-  assign fetch_engine_credits = credits_q;
+  assign fetch_engine_credits = credits;
 
   assign m_host_arid          = HOST_ID_CMD_READ;
   assign m_host_araddr        = request_address_q;

@@ -174,24 +174,25 @@ module nfm_cmd_records
   // no packet update is the range's own misses holding the trackers, and
   // does not pace. For PACE_CYCLES after a paced wait the range offers one
   // operation per PACE_CYCLES. An offered operation stays valid until taken.
+  // Both gaps count down to zero, so that their flops reset to zero.
   localparam int unsigned PACE_WAIT = RECORD_OP_AGE_LIMIT;
   localparam int unsigned PACE_CYCLES = 256;
   localparam int unsigned PACE_W = $clog2(PACE_CYCLES + 1);
 
   logic [PACE_W-1:0] wait_q;
   logic              wait_packet_q;
-  logic [PACE_W-1:0] quiet_q;
-  logic [PACE_W-1:0] spacing_q;
+  logic [PACE_W-1:0] quiet_left_q;
+  logic [PACE_W-1:0] spacing_left_q;
   logic              offer_held_q;
   logic              pace_open;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wait_q        <= '0;
-      wait_packet_q <= 1'b0;
-      quiet_q       <= PACE_W'(PACE_CYCLES);
-      spacing_q     <= PACE_W'(PACE_CYCLES);
-      offer_held_q  <= 1'b0;
+      wait_q         <= '0;
+      wait_packet_q  <= 1'b0;
+      quiet_left_q   <= '0;
+      spacing_left_q <= '0;
+      offer_held_q   <= 1'b0;
     end else begin
       if (!range_offer || cmd_rcache_op_ready) begin
         wait_q        <= '0;
@@ -206,22 +207,22 @@ module nfm_cmd_records
       end
 
       if ((wait_q == PACE_W'(PACE_WAIT)) && wait_packet_q) begin
-        quiet_q <= '0;
-      end else if (quiet_q != PACE_W'(PACE_CYCLES)) begin
-        quiet_q <= quiet_q + 1'b1;
+        quiet_left_q <= PACE_W'(PACE_CYCLES);
+      end else if (quiet_left_q != '0) begin
+        quiet_left_q <= quiet_left_q - 1'b1;
       end
 
       if (range_fire) begin
-        spacing_q <= '0;
-      end else if (spacing_q != PACE_W'(PACE_CYCLES)) begin
-        spacing_q <= spacing_q + 1'b1;
+        spacing_left_q <= PACE_W'(PACE_CYCLES);
+      end else if (spacing_left_q != '0) begin
+        spacing_left_q <= spacing_left_q - 1'b1;
       end
 
       offer_held_q <= range_offer && !cmd_rcache_op_ready;
     end
   end
 
-  assign pace_open   = (quiet_q == PACE_W'(PACE_CYCLES)) || (spacing_q == PACE_W'(PACE_CYCLES));
+  assign pace_open   = (quiet_left_q == '0) || (spacing_left_q == '0);
   assign range_offer = range_valid_q && (pace_open || offer_held_q);
 
   // ===========================================================================

@@ -71,7 +71,8 @@ module nfm_exact
   logic                                   stage_advance;
 
   // Table clear after reset
-  logic                                   clear_active_q;
+  logic                                   clear_done_q;
+  logic                                   clear_active;
   logic           [    EXACT_INDEX_W-1:0] clear_index_q;
 
   // Stage 0 to 3
@@ -128,7 +129,8 @@ module nfm_exact
 
   logic                                   wild_hit_s6;
   action_t                                wild_action_s6;
-  action_t                                default_action_q;
+  logic           [         ACTION_W-1:0] default_action_xor_q;
+  action_t                                default_action;
   logic                                   exact_hit_s6;
   action_t                                exact_action_s6;
   resolved_item_t                         resolved_s6;
@@ -141,7 +143,7 @@ module nfm_exact
       .clk               (clk),
       .rst_n             (rst_n),
       .stage_advance     (stage_advance),
-      .table_ready       (!clear_active_q),
+      .table_ready       (clear_done_q),
       .parse_exact_valid (parse_exact_valid),
       .parse_exact_ready (parse_exact_ready),
       .parse_exact_parsed(parse_exact_parsed),
@@ -194,15 +196,17 @@ module nfm_exact
   // operations wait, so the table reads as empty from the first cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      clear_active_q <= 1'b1;
-      clear_index_q  <= '0;
-    end else if (clear_active_q) begin
+      clear_done_q  <= 1'b0;
+      clear_index_q <= '0;
+    end else if (clear_active) begin
       clear_index_q <= clear_index_q + EXACT_INDEX_W'(1);
       if (clear_index_q == CLEAR_LAST) begin
-        clear_active_q <= 1'b0;
+        clear_done_q <= 1'b1;
       end
     end
   end
+
+  assign clear_active = !clear_done_q;
 
   // ===========================================================================
   // Stage 3: read point
@@ -223,7 +227,7 @@ module nfm_exact
     way_write_data_s3.valid  = write_s3.valid;
     way_write_data_s3.key    = item_s3_q.key;
     way_write_data_s3.action = write_s3.action;
-    if (clear_active_q) begin
+    if (clear_active) begin
       way_write_data_s3 = '0;
     end
   end
@@ -232,9 +236,9 @@ module nfm_exact
     logic slot_write_way_s3;
 
     assign slot_write_way_s3 = slot_write_s3 && write_s3.way == EXACT_WAY_W'(way);
-    assign way_write_enable_s3[way] = clear_active_q || (stage_advance && slot_write_way_s3);
-    assign way_enable_s3[way] = clear_active_q || (stage_advance && (read_s3 || slot_write_way_s3));
-    assign way_address_s3[way] = clear_active_q ? clear_index_q :
+    assign way_write_enable_s3[way] = clear_active || (stage_advance && slot_write_way_s3);
+    assign way_enable_s3[way] = clear_active || (stage_advance && (read_s3 || slot_write_way_s3));
+    assign way_address_s3[way] = clear_active ? clear_index_q :
         slot_write_way_s3 ? write_s3.index : hash_index_s3[way];
 
     nfm_ram_1rw #(
@@ -324,7 +328,7 @@ module nfm_exact
   end
 
   assign exact_cmd_mark_sequence = mark_sequence_q;
-  assign exact_cmd_clear_done    = !clear_active_q;
+  assign exact_cmd_clear_done    = clear_done_q;
 
   // ===========================================================================
   // Stage 4: way read data
@@ -347,7 +351,7 @@ module nfm_exact
       item_s4_q        <= item_s3_q;
       index_s4_q       <= hash_index_s3;
       stash_s4_q       <= stash_s3;
-      table_empty_s4_q <= clear_active_q;
+      table_empty_s4_q <= clear_active;
     end
   end
 
@@ -409,7 +413,7 @@ module nfm_exact
       resolved_s6.action       = wild_action_s6;
       resolved_s6.match_source = MATCH_WILD;
     end else begin
-      resolved_s6.action       = default_action_q;
+      resolved_s6.action       = default_action;
       resolved_s6.match_source = MATCH_DEFAULT;
     end
     resolved_s6.result.fence           = item_s6_q.kind == ITEM_FENCE;
@@ -421,15 +425,25 @@ module nfm_exact
     resolved_s6.result.stash_free      = stash_s6_q.free;
   end
 
-  // Default action, switched by a commit marker in stream order
+  // Default action, switched by a commit marker in stream order. It is held
+  // XOR-ed with the reset action (drop), so that no flop is set by reset.
+  localparam action_t DEFAULT_ACTION_RESET = '{
+      kind: ACT_DROP,
+      channel: '0,
+      trim_len: '0,
+      instr: INSTR_NETFLOW,
+      record_index: '0
+  };
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      default_action_q      <= '0;
-      default_action_q.kind <= ACT_DROP;
+      default_action_xor_q <= '0;
     end else if (stage_advance && item_valid_s6_q && item_s6_q.kind == ITEM_MARKER) begin
-      default_action_q <= action_from_word(csr_exact_default_action);
+      default_action_xor_q <= action_from_word(csr_exact_default_action) ^ DEFAULT_ACTION_RESET;
     end
   end
+
+  assign default_action = action_t'(default_action_xor_q ^ DEFAULT_ACTION_RESET);
 
   // ===========================================================================
   // Dispatch

@@ -188,7 +188,7 @@ module nfm_out
   logic [ENTRY_UNITS_W-1:0] delivery_units;
   logic                     delivery_room;
   logic [       SLOT_W-1:0] slots_q;
-  logic [       SLOT_W-1:0] open_q;
+  logic [       SLOT_W-1:0] taken_q;
   logic [ SIDE_COUNT_W-1:0] free_count;
 
   always_comb begin
@@ -209,7 +209,7 @@ module nfm_out
   // a stream of deliveries cannot starve the export issuers. Frame reads need
   // no check, because their queue holds one read for every delivery slot.
   assign delivery_room = port_enable_q && !exec_out_export_valid
-                      && (open_q > SLOT_W'(EXPORT_SLOTS))
+                      && (taken_q < SLOT_W'(ENTRY_DEPTH - EXPORT_SLOTS))
                       && (free_count <= SIDE_COUNT_W'(SIDE_DEPTH - 2));
   assign exact_out_delivery_ready = delivery_room;
   assign delivery_fire = exact_out_delivery_valid && delivery_room;
@@ -428,33 +428,36 @@ module nfm_out
   // ===========================================================================
 
   // slots_q counts the queue entries not taken by a queued entry or by a
-  // delivery being decided. open_q is what remains of them after the
-  // reservations held by export operations, so reserved = slots - open.
+  // delivery being decided. taken_q counts those taken by either or by a
+  // reservation of an export operation, so open = ENTRY_DEPTH - taken and
+  // reserved = slots - open. The open count is held as taken so that no flop
+  // is set by reset.
   logic [SLOT_W-1:0] slots_kept;
-  logic [SLOT_W-1:0] open_kept;
+  logic [SLOT_W-1:0] taken_kept;
   logic [SLOT_W-1:0] slots_next;
-  logic [SLOT_W-1:0] open_next;
+  logic [SLOT_W-1:0] taken_next;
   logic              reserve_open_next;
   logic              reserve_open_q;
 
   // The sums leave out the pop, which only selects between them
   assign slots_kept = slots_q - SLOT_W'(delivery_fire) - SLOT_W'(export_push_q) + SLOT_W'(d1_drop);
-  assign open_kept = open_q - SLOT_W'(delivery_fire) - SLOT_W'(export_out_reserve)
-                   - SLOT_W'(cmd_out_reserve) + SLOT_W'(d1_drop)
-                   + SLOT_W'(exec_out_reserve_return);
+  assign taken_kept = taken_q + SLOT_W'(delivery_fire) + SLOT_W'(export_out_reserve)
+                    + SLOT_W'(cmd_out_reserve) - SLOT_W'(d1_drop)
+                    - SLOT_W'(exec_out_reserve_return);
   assign slots_next = entry_pop ? slots_kept + SLOT_W'(1) : slots_kept;
-  assign open_next = entry_pop ? open_kept + SLOT_W'(1) : open_kept;
-  assign reserve_open_next = entry_pop ? (open_kept >= SLOT_W'(RESERVE_ISSUERS - 1))
-                                       : (open_kept >= SLOT_W'(RESERVE_ISSUERS));
+  assign taken_next = entry_pop ? taken_kept - SLOT_W'(1) : taken_kept;
+  assign reserve_open_next = entry_pop
+      ? (taken_kept <= SLOT_W'(ENTRY_DEPTH - RESERVE_ISSUERS + 1))
+      : (taken_kept <= SLOT_W'(ENTRY_DEPTH - RESERVE_ISSUERS));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slots_q        <= SLOT_W'(ENTRY_DEPTH);
-      open_q         <= SLOT_W'(ENTRY_DEPTH);
+      taken_q        <= '0;
       reserve_open_q <= 1'b0;
     end else begin
       slots_q        <= slots_next;
-      open_q         <= open_next;
+      taken_q        <= taken_next;
       reserve_open_q <= port_enable_q && reserve_open_next;
     end
   end
@@ -462,6 +465,13 @@ module nfm_out
   // Each issuer may take one reservation in a cycle
   assign out_export_reserve_ready = reserve_open_q;
   assign out_cmd_reserve_ready    = reserve_open_q;
+
+  // Open entries, read by the checker and the unit testbench alone
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [SLOT_W-1:0] open_slots;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign open_slots = SLOT_W'(ENTRY_DEPTH) - taken_q;
 
   // ===========================================================================
   // Entry queue

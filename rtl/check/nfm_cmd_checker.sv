@@ -380,7 +380,7 @@ bind nfm_cmd nfm_cmd_checker #(
     .record_flush_wait       (u_engine.u_records.flush_wait_q),
     .record_entry_valid      (u_engine.u_records.entry_valid_q),
     .record_remaining        (u_engine.u_records.entry_remaining_q),
-    .fifo_credits            (u_fetch.credits_q),
+    .fifo_credits            (u_fetch.credits),
     .decode_valid            (u_decode.out_valid_q),
     .fifo_outstanding        (u_fetch.outstanding_q),
     .fifo_stored             (u_fetch.stored_q),

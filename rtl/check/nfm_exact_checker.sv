@@ -30,7 +30,7 @@ module nfm_exact_checker
 
     input logic                                               stage_advance,
     input logic                                               running,
-    input logic                                               clear_active_q,
+    input logic                                               clear_active,
     input logic           [EXACT_WAYS-1:0]                    way_enable_s3,
     input logic           [EXACT_WAYS-1:0]                    way_write_enable_s3,
     input logic                                               read_s3,
@@ -95,13 +95,13 @@ module nfm_exact_checker
   // ===========================================================================
 
   a_no_op_while_clearing :
-  assert property (clear_active_q |-> !cmd_exact_op_ready);
+  assert property (clear_active |-> !cmd_exact_op_ready);
 
   a_op_wait_limit :
   assert property (op_wait <= 6'(TABLE_OP_AGE_LIMIT));
 
   a_due_op_granted :
-  assert property (stage_advance && cmd_exact_op_valid && !clear_active_q && op_due |->
+  assert property (stage_advance && cmd_exact_op_valid && !clear_active && op_due |->
                    cmd_exact_op_ready);
 
   // ===========================================================================
@@ -113,10 +113,10 @@ module nfm_exact_checker
                    hash_index_s3[2] < INDEX_END && hash_index_s3[3] < INDEX_END);
 
   a_ways_idle_in_stall :
-  assert property (!stage_advance && !clear_active_q |-> way_enable_s3 == '0);
+  assert property (!stage_advance && !clear_active |-> way_enable_s3 == '0);
 
   a_one_way_written :
-  assert property (!clear_active_q |-> $onehot0(way_write_enable_s3));
+  assert property (!clear_active |-> $onehot0(way_write_enable_s3));
 
   a_write_enabled :
   assert property ((way_write_enable_s3 & ~way_enable_s3) == '0);
@@ -203,7 +203,7 @@ bind nfm_exact nfm_exact_checker #(
     .exact_pbuf_free_handle  (exact_pbuf_free_handle),
     .stage_advance           (stage_advance),
     .running                 (u_dispatch.running_q),
-    .clear_active_q          (clear_active_q),
+    .clear_active            (clear_active),
     .way_enable_s3           (way_enable_s3),
     .way_write_enable_s3     (way_write_enable_s3),
     .read_s3                 (read_s3),

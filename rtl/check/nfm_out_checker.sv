@@ -47,7 +47,7 @@ module nfm_out_checker
     input logic                                           d1_deliver,
     input logic                                           export_push_q,
     input logic      [  ENTRY_COUNT_W:0]                  slots_q,
-    input logic      [  ENTRY_COUNT_W:0]                  open_q,
+    input logic      [  ENTRY_COUNT_W:0]                  open_slots,
     input logic                                           d1_valid,
     input logic      [ENTRY_COUNT_W-1:0]                  entry_count,
     input logic                                           entry_pop,
@@ -411,16 +411,16 @@ module nfm_out_checker
   logic [ENTRY_COUNT_W:0] reserved;
   logic [ENTRY_COUNT_W:0] queued;
 
-  assign reserved = slots_q - open_q;
+  assign reserved = slots_q - open_slots;
   assign queued   = (ENTRY_COUNT_W + 1)'(entry_count) + (ENTRY_COUNT_W + 1)'(d1_valid);
 
   reserve_within_free :
-  assert property (open_q <= slots_q);
+  assert property (open_slots <= slots_q);
   queue_accounted :
   assert property (slots_q + queued == (ENTRY_COUNT_W + 1)'(ENTRY_DEPTH));
   reserve_ready_room :
   assert property ((out_export_reserve_ready || out_cmd_reserve_ready) |->
-                   port_enable && open_q >= (ENTRY_COUNT_W + 1)'(RESERVE_ISSUERS));
+                   port_enable && open_slots >= (ENTRY_COUNT_W + 1)'(RESERVE_ISSUERS));
   export_reserve_taken_ready :
   assert property (export_out_reserve |-> out_export_reserve_ready);
   cmd_reserve_taken_ready :
@@ -479,7 +479,7 @@ bind nfm_out nfm_out_checker u_nfm_out_checker (
     .d1_deliver(d1_deliver),
     .export_push_q(export_push_q),
     .slots_q(slots_q),
-    .open_q(open_q),
+    .open_slots(open_slots),
     .d1_valid(d1_valid_q),
     .entry_count(u_entry_queue.count_q),
     .entry_pop(entry_pop),

@@ -335,7 +335,8 @@ class Env:
         """Values read here are those of the cycle that just ended, so the registered ready
         of the coming cycle is taken from its input, and checked against the port later."""
         read = self.read
-        ready = read["port_enable_q"]() and read["open_next"]() >= RESERVE_ISSUERS
+        open_next = ENTRY_DEPTH - read["taken_next"]()
+        ready = read["port_enable_q"]() and open_next >= RESERVE_ISSUERS
         self.ready_predicted = ready
         return ready
 
@@ -691,7 +692,7 @@ class Env:
         names = ["u_burst.outstanding_q", "u_burst.released_q", "u_burst.write_count", "u_burst.burst_count",
                  "m_host_awvalid", "m_host_wvalid", "m_host_awready", "m_host_wready", "m_host_bvalid",
                  "u_burst.response_seq_q", "u_burst.issue_seq_q", "u_burst.checkpoint_count_q",
-                 "u_writer.fill_q", "u_writer.written_q", "pending_q", "slots_q", "open_q",
+                 "u_writer.fill_q", "u_writer.written_q", "pending_q", "slots_q", "open_slots",
                  "u_burst.tail_q",
                  "free_q", "unit_mask_q", "u_writer.pos_q"]
         out = [f"counters {[(i, c) for i, c in enumerate(self.counters) if c]}"]
@@ -739,8 +740,8 @@ class Env:
 
     def check_design_reservations(self):
         dut = self.dut
-        assert int(dut.open_q.value) == int(dut.slots_q.value), \
-            f"design holds {int(dut.slots_q.value) - int(dut.open_q.value)} reservations"
+        assert int(dut.open_slots.value) == int(dut.slots_q.value), \
+            f"design holds {int(dut.slots_q.value) - int(dut.open_slots.value)} reservations"
 
 
 # =============================================================================
@@ -918,7 +919,7 @@ async def test_export_slots_kept(dut):
     await env.run(600, offer)
     assert env.delivery_valid and not int(dut.exact_out_delivery_ready.value), \
         "deliveries still taken with the host stopped"
-    assert int(dut.open_q.value) == EXPORT_SLOTS, f"open entries {int(dut.open_q.value)}"
+    assert int(dut.open_slots.value) == EXPORT_SLOTS, f"open entries {int(dut.open_slots.value)}"
 
     # One issuer takes reservations until one open entry is left, as two may take at once
     env.reserve_rate = 1.0
@@ -928,7 +929,7 @@ async def test_export_slots_kept(dut):
                   env.reserve_takes, env.reserve_waits)
     assert env.reserve_takes == EXPORT_SLOTS - RESERVE_ISSUERS + 1, \
         f"{env.reserve_takes} reservations taken"
-    assert env.reserve_waits > 0 and int(dut.open_q.value) == RESERVE_ISSUERS - 1
+    assert env.reserve_waits > 0 and int(dut.open_slots.value) == RESERVE_ISSUERS - 1
 
     env.reserve_rate = 0.0
     for op in env.ops:
@@ -964,7 +965,7 @@ async def test_reserve_pool_and_reset(dut):
     await env.run(40)
     # Four entries open, taken two a cycle down to none
     assert env.reserve_takes == ENTRY_DEPTH - 1 + 4, f"{env.reserve_takes} taken after returns"
-    assert int(dut.open_q.value) == 0 and int(dut.out_export_reserve_ready.value) == 0
+    assert int(dut.open_slots.value) == 0 and int(dut.out_export_reserve_ready.value) == 0
 
     # Reset with every entry reserved
     dut.rst_n.value = 0
@@ -987,7 +988,7 @@ async def test_reserve_pool_and_reset(dut):
     await env.drain(20000)
     env.check_final()
     assert env.claim_grants > 0 and env.returns > 0
-    assert int(dut.open_q.value) == ENTRY_DEPTH, f"open entries {int(dut.open_q.value)} when idle"
+    assert int(dut.open_slots.value) == ENTRY_DEPTH, f"open entries {int(dut.open_slots.value)} when idle"
 
 
 @cocotb.test(timeout_time=2, timeout_unit="ms")
