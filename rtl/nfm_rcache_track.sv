@@ -107,17 +107,22 @@ module nfm_rcache_track
   // Chain buffer
   // ===========================================================================
 
-  logic [CHAIN_COUNT-1:0]              chain_free_q;
+  logic [CHAIN_COUNT-1:0]              chain_used_q;
+  logic [CHAIN_COUNT-1:0]              chain_free;
   logic [CHAIN_COUNT-1:0][CHAIN_W-1:0] next_q;
   logic [    CHAIN_W-1:0]              chain_slot;
   logic                                chain_slot_valid;
   logic                                chain_write;
 
+  // Entries are held as used flags so that their flops reset to 0, because an
+  // asynchronous set misses removal at WC.
+  assign chain_free = ~chain_used_q;
+
   always_comb begin
     chain_slot_valid = 1'b0;
     chain_slot       = '0;
     for (int e = CHAIN_COUNT - 1; e >= 0; e--) begin
-      if (chain_free_q[e]) begin
+      if (chain_free[e]) begin
         chain_slot_valid = 1'b1;
         chain_slot       = CHAIN_W'(e);
       end
@@ -188,14 +193,14 @@ module nfm_rcache_track
       started_q        <= '0;
       victim_pending_q <= '0;
       returned_q       <= '0;
-      chain_free_q     <= '1;
+      chain_used_q     <= '0;
     end else begin
       if (pop) begin
-        chain_free_q[pop_entry] <= 1'b1;
+        chain_used_q[pop_entry] <= 1'b0;
         started_q[current_q]    <= 1'b1;
       end
       if (chain_write) begin
-        chain_free_q[chain_slot] <= 1'b0;
+        chain_used_q[chain_slot] <= 1'b1;
       end
       if (pop_last) begin
         valid_q[current_q] <= 1'b0;
@@ -422,7 +427,7 @@ module nfm_rcache_track
       track_tag_free_count += (TRACKER_INDEX_W + 1)'(!valid_q[t]);
     end
     for (int e = 0; e < CHAIN_COUNT; e++) begin
-      track_tag_chain_free_count += CHAIN_COUNT_W'(chain_free_q[e]);
+      track_tag_chain_free_count += CHAIN_COUNT_W'(chain_free[e]);
     end
   end
   assign track_tag_pop_valid     = pop;

@@ -794,7 +794,7 @@ bind nfm_rcache nfm_rcache_checker #(
     .chain_pop_tracker(u_track.current_q),
     .chain_write_entry(u_track.chain_slot),
     .alloc_id(u_track.free_id),
-    .chain_free(u_track.chain_free_q),
+    .chain_free(u_track.chain_free),
     .fill_write(u_track.fill_write_q),
     .fill_write_id(u_track.fill_id_q),
     .fill_read(u_track.pop && !u_track.started_q[u_track.current_q]),
