@@ -244,6 +244,61 @@ below with the design-review findings and requirements they cover.
        last beat and the edge after a gap. A frame whose first beat comes at
        the second edge is cut.
      - Sections 2.2 and 4.4, two-beat frames at the reset edge.
+   * - ``ResetReuseFrameLimit``
+     - ``MAX_FRAME`` is committed at 9,000 and, in a second round, at 200,
+       and frames on both ports are checked against it before ``rst_n``.
+       After the reset a 1,518-byte frame on each port passes its checks and
+       a 1,519-byte frame is oversize, first under the reset value in force
+       and then after a commit of the default action alone, which copies the
+       shadow reset value. ``ERR_OVERSIZE`` counts two frames per port.
+     - Sections 2.2, 4.2 and 11.3, the frame length limit after a reset in
+       use.
+   * - ``ResetReuseSettings``
+     - ``CUCKOO_DEPTH`` 1, ``SCAN_INTERVAL`` 9 and both timeouts with high
+       words are in force, and the scan runs, when ``rst_n`` comes. With no
+       commit afterwards, an add whose only path has 8 moves behind a full
+       stash is placed and one with 9 moves fails. A commit that leaves
+       ``SCAN_INTERVAL`` and the high words alone then enables a scan of
+       eight due records, whose checks must come 64 cycles apart (within 3
+       cycles).
+     - Sections 6.4, 9.4 and 11.3, settings in force after a reset in use.
+   * - ``ResetReuseExactTable``
+     - Exact rules and a whole-delivery default action are in use when
+       ``rst_n`` comes. An add of an old key, a delete of another old key
+       and a second add of the first key are rung from the first cycle after
+       initialization. Frames of the old rules sent meanwhile take the reset
+       default action. The commands must be fetched no earlier than 10,240
+       cycles after the release and complete with done, not found and
+       exists, and afterwards only the new rule matches. The model applies
+       each of these commands when it completes.
+     - Sections 2.3 and 7.1, the exact table after a reset in use.
+   * - ``ResetReuseCommandRing``
+     - ``rst_n`` comes while a doorbell of 20 commands is being fetched.
+       After the ring is set up again, 24 adds, deletes, single-record
+       exports, invalidates, a flush and a fence behind one doorbell must
+       each be fetched once, in ring order and in bursts of at most four,
+       and complete with the model's statuses in the order of section 13.9.
+       ``CMD_HEAD`` ends at 24.
+     - Sections 7.1 and 13.9, the command fetch after a reset in use.
+   * - ``ResetReuseRecordPath``
+     - All-miss traffic at line rate on both ports paces an export of 256
+       records (at most four exports in 768 cycles), and ``rst_n`` comes
+       with at least 32 DRAM reads outstanding. Without traffic, the first
+       export of 128 records after the reset must complete within the limit
+       of ``ExportRateQuiet`` (``1.1 n / R + 64 + 115`` cycles of its
+       fetch). A burst of 192 new flows at line rate, each with its own
+       record, must then miss on every record, and after a flush every
+       record in DRAM equals the model.
+     - Sections 9.5 and 13.10, range pacing and the miss trackers after a
+       reset in use.
+   * - ``ResetReuseDeliveryQueue``
+     - 144 frames to one ring are offered while both host write channels
+       stall, at power-up and again after an ``rst_n`` that came while 30
+       deliveries to each of four rings waited behind the stalled host. The
+       deliveries accepted after the reset must equal those at power-up and
+       be at least 124 (the 128 queue entries less the four kept), and once
+       writes resume every frame is delivered and equals the model.
+     - Sections 8.5 and 9.6, the entry queue after a reset in use.
    * - ``WholeDelivery64``
      - Whole delivery of 60-byte frames on both ports at line rate, 2,000
        cycles, every entry checked, no overload drop.
