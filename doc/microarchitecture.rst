@@ -248,7 +248,14 @@ in the same way and resets only the two in-frame flags of ``nfm_rx``.
 Initialization ends at most 300 cycles after the release, and until then all
 ports hold their ready and valid outputs low. Each unit reports when it is
 ready, and ``STATUS.ready`` is the AND of those reports. Control state in flops
-is cleared by the reset itself. The packet buffer free lists hand out
+is cleared by the reset itself.
+
+Every flip-flop with a reset resets to 0. The set pin of the ASAP7 reset
+flip-flop needs 40.6 ps of removal time at the slow corner, more than the 30 ps
+minimum arrival of the reset, while the reset pin needs 29.0 ps. A register
+whose reset value has 1 bits is therefore held inverted, XOR-ed with its reset
+value, or as the complementary quantity (credits taken, chains used), and
+``make elab`` fails on any flip-flop that the reset sets. The packet buffer free lists hand out
 never-used cells from a counter before they take freed cells from their RAM, so
 they need no initialization pass.
 
