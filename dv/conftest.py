@@ -32,6 +32,7 @@ LONG_FIRST = [
     "test_nfm_rx.py::test_nfm_rx",
     "test_nfm_record_load.py::test_nfm_record_load[NoOverloadDirtyCacheExport]",
     "test_nfm_exact.py::test_nfm_exact",
+    "test_nfm_reset_reuse.py::test_nfm_reset_reuse[ResetReuseRecordPath]",
     "test_nfm_stress.py::test_nfm_stress_short[HostWriteStall]",
     "test_nfm_search_latency.py::test_nfm_search_latency[SearchChurn]",
     "test_nfm_out.py::test_nfm_out",
