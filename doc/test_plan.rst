@@ -2131,8 +2131,8 @@ replaced as listed below.
    * - ``nfm_out``
      - ``test_nfm_out_ports``, 2 tests of 2,500 cycles of traffic each, the
        length of the RTL tests. ``make test`` runs 700 cycles.
-     - All 17 tests of ``test_nfm_out`` read the reservation count registers
-       (``open_q``, ``slots_q``, ``open_next``, ``port_enable_q``). The port
+     - Every test of ``test_nfm_out`` reads the reservation count registers
+       (``open_slots``, ``slots_q``, ``taken_next``, ``port_enable_q``). The port
        tests drive each cycle just after the clock edge and read the
        registered reservation ready from its port, so the ready is not
        predicted, and the final check that the design holds no reservation

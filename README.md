@@ -67,9 +67,9 @@ cache. The tools expected on the path are Verilator 5.052, slang, Yosys with
 
 | Target | What it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang (warnings fail) on every file list in `rtl/` at full size, and again at the reduced size for `nfm_cmd`, `nfm_exact`, `nfm_pbuf`, `nfm_rcache` and `nfm_top` (waivers with reasons in `lint/waivers.vlt`, and 49 in-source `lint_off` pragmas in 31 RTL and checker files, most of them for signals read only by a checker, each beside its reason) |
+| `make lint` | Verilator `-Wall` and slang (warnings fail) on every file list in `rtl/` at full size, and again at the reduced size for `nfm_cmd`, `nfm_exact`, `nfm_pbuf`, `nfm_rcache` and `nfm_top` (waivers with reasons in `lint/waivers.vlt`, and 50 in-source `lint_off` pragmas in 31 RTL and checker files, most of them for signals read only by a checker, each beside its reason) |
 | `make format` | Verible format check with the project's alignment settings |
-| `make elab` | Yosys reads `nfm_top` and fails on a latch, a combinational loop, or an undriven or multiply driven net |
+| `make elab` | Yosys reads `nfm_top` and fails on a latch, a combinational loop, an undriven or multiply driven net, or a flip-flop that the reset sets (which it lists) |
 | `make test` | Every unit test (full size and a small size) and the top-level tests, with assertions on, random initial state and line coverage |
 | `make coverage` | Line and branch coverage of the unit and top-level tests, per unit and for the block, against 90 % each (exclusions with reasons in `dv/coverage_exclusions.txt`), and the test plan's cover points |
 | `make formal` | SymbiYosys proofs of the cuckoo path, the re-plan write log, rule visibility against an abstract table and per-record order in the record cache, side by side from the core count; a task listed in `dv/known_failures.txt` may fail and is reported |
@@ -153,20 +153,16 @@ Every unit below is in `nfm_top` and runs in the top-level tests.
 
 Each figure below was measured by the make target named beside it, in simulated
 cycles at the 575 MHz clock. The targets are the customer's figures. The long
-runs of `make targets` take one to eleven minutes of processor time each.
-All 17 were run in one run with five jobs (18 minutes, 4,034 processor
-seconds) on the RTL of this release before the port 1 search start of the
-packet buffer allocator was held inverted (which keeps the allocation order)
-and before the reference model took the four walks of the cuckoo search.
-Nine passed, and eight failed their completion latency checks alone and are
+runs of `make targets` take one to ten minutes of processor time each.
+All 17 were run in one run with six jobs (27 minutes, 4,455 processor
+seconds, beside CI and synthesis) on the final RTL of this release. Nine
+passed, and eight failed their completion latency checks alone and are
 listed known failures: the three seeds of `RuleUpdateRate`, `StashChurn` and
 `StashChurnBounds`, each on adds of the table fill before the traffic,
 `CompletionLatencyAllMiss`, `SearchChurn` and `SearchChurnRecords` (known
-issues 6, 25 and 30). Those eight were run again on the final RTL and model
-(19 minutes with six jobs, 2,839 processor seconds), with the same result.
-The column "RTL" says which design each figure comes from. A figure of the
-previous release was measured on that release's final RTL. The runs of this
-release report pass or fail only, so those figures were not read again, and
+issues 6, 25 and 30). The column "RTL" says which design each figure comes
+from. A figure of an earlier release was measured on that release's final
+RTL. The runs of this release report pass or fail only, so those figures were not read again, and
 every one of those runs passed again, or failed its latency check alone where
 it is listed, on this release's RTL (`make targets` above, `make test`).
 
@@ -174,35 +170,35 @@ The requirement figures are listed below.
 
 | Requirement | Target | Measured | RTL | Make target |
 |---|---|---|---|---|
-| No overload drop, both ports of back-to-back 64-byte wire frames, every frame a NetFlow update, 65,536 records so every access misses, 115-cycle DRAM, 20,000 cycles | 0 drops | 0 of 10,350 frames dropped, with an export issued at cycle 6,666 (done at 16,095) and a flush (`NoOverloadAllMiss`); 0 drops with a sequential record sweep (`NoOverloadSweep`) | previous release | `make targets` |
-| The same traffic for 3,000 cycles on a cache whose 8,192 lines are all valid and dirty (filled by an invalidate range), so every miss writes back | 0 drops | 0 of 1,552 frames dropped; at the DRAM port 0.517 reads per cycle, outstanding reads peak 61 and mean 60.0 against 64 trackers, read lifetime 115 to 116 cycles, outstanding writes peak 37; with an export of 64 records and a flush beside it also 0 drops (outstanding reads peak 63) | previous release | `make test` (`NoOverloadDirtyCache`, `NoOverloadDirtyCacheExport`) |
-| Rule updates at 85 % table load with lookups at full rate | one add or delete every 16 cycles, insertion failures under 1 % of adds | seeds 20261221, 20261222 and 20261223: 34,783, 34,801 and 34,809 rules (85 %), one update per 16.0 cycles, 0 insertion failures of 609, 618 and 622 adds, 0 overload drops, at most 5, 6 and 6 of 8 stash entries in use, at the reset `CUCKOO_DEPTH` of 8; every add was placed in a free slot or the stash, so no search was needed | previous release | `make targets` (`RuleUpdateRate`) |
-| Completion latency under full traffic | 64 cycles from fetch, plus 64 per move of the command's own path and of the older commands it waits for by rule | **missed**: `CompletionLatencyAllMiss` (the traffic of the first row for 20,000 cycles, 34,816 rules, 85.0 %): 1,251 adds and deletes at one per 16.0 cycles, 657 adds (631 with no move, 22 with one, 3 with two, 1 with three), 0 insertion failures, 0 overload drops, every completion and record equal to the model, latency at most 127 cycles, mean 32.9, 5 of 1,251 late, the worst 48 cycles past its bound (known issue 6); its 3,000-cycle run in `make test` passes. Under the lookup traffic of `RuleUpdateRate` on seeds 20261221, 20261222 and 20261223 at most 43 cycles, worst margin 21, 0 late; `StashChurn` at most 43, 0 late; `StashChurnBounds` at most 48, 1,254 rule completions after the fill, 0 late; sixteen adds and sixteen deletes in one doorbell at most 34 cycles (`BurstFetchLatency`); **missed** by an add that fails after an eight-level search (73 and 69 cycles in `InsertFailLatency`, 100 in `ContestedAdds`) and behind an overload backlog (`BacklogRuleLatency`), known issues 3 and 5; **missed** beside adds that search a path with random keys at 85 % load: `SearchChurn` 8 of 626 updates late in 10,000 cycles, the worst 207 cycles against 128, `SearchChurnRecords` 7 of 501 late, the worst 402 against 64, and an add after a stash delete 68 to 76 cycles (`StashDeleteAdd`), known issue 30 | previous release, and this release for `SearchChurn`, `SearchChurnRecords` and `StashDeleteAdd` | `make targets`, `make test` |
-| Rule commands behind a record export | as above | an add and a delete 32 cycles after fetch behind an export over 65,536 records (4,096 entries written) (`RuleCommandsBehindExport`) | previous release | `make targets` |
-| Command engine update rate at 85 % load (unit test, table model) | one per 16 cycles | one per 14.0 cycles, 0 of 200 adds failed | previous release | `make test` (`test_update_rate`) |
-| Export of 65,536 records without traffic | no slower than before the export reservations (368,136 cycles), and from fetch to completion write within 1.1 n / R + 179 cycles, where R = min(1, 61 / 115, 64 / 80) records per cycle is the rate that trackers, DRAM and host allow (136,085 cycles, test plan section 2) | 129,187 cycles from the doorbell rung after the exact table clear (0.5073 records per cycle) and 129,129 cycles from fetch to completion write, both met (`ExportRateQuiet`) | previous release | `make targets` |
-| Whole delivery of 64-byte and 69-byte wire frames on both ports | no drop | 0 drops at 20,000 cycles, 10,350 and 9,768 frames, every entry checked | previous release | `make test` (`WholeDelivery64`, `WholeDelivery69`), `make targets` |
-| Sixteen heavy flows at line rate | no drop | 10,350 frames on 16 records, 0 drops | previous release | `make targets` (`HeavyFlows`) |
-| Sixteen flows on one cache set at a tenth of line rate among all-miss traffic | no drop of other flows | 0 of 10,350 frames dropped, 0 records differing (`HotSetMixed`) | previous release | `make targets` |
-| Sixteen flows on one cache set at line rate | no drop | **missed**: 6,658 of 10,350 frames dropped for overload, records correct (`FullSetFlows`, known issue 8) | previous release | `make targets` |
-| One flow at line rate on both ports on a record that misses at the start, beside a timeout scan (a check every 4 cycles), twelve exports or exports-and-reset every 1,000 cycles and an export-and-reset of 1,025 records at 10,000 cycles on its cache set, 20,000 cycles | every export and completion equal to the model and within its watchdog deadline | 241 record commands, 1,265 export entries and 20 timeout exports, all equal to the model and in time; the 120 single-record commands ahead of the range completed at most 2,351 cycles after fetch, paced at one record per 256 cycles while the flow backs up; single records at most 15,228 cycles and the range 14,699 cycles from submission to the completion read; timeout exports 236 to 408 cycles after the commit that moved the scan; 4,115 of 10,350 frames dropped for overload (reported, known issue 26), the hot record equal to the rest (`HotRecordSetContention`) | previous release | `make test` |
-| One flow at line rate on both ports after a timeout scan of one record every 16 cycles for 400 cycles | no drop | 0 of 1,552 frames dropped (`HotFlowAfterBriefScan`) | previous release | `make test` |
-| Slow host during exports: host takes one write beat in four, all-miss traffic, timeout burst over 4,096 records and an export-and-reset of 1,024, 20,000 cycles | 0 drops, every export checked | 0 of 10,350 frames dropped, 4,096 timeout exports done by cycle 46,285 with 4,735 retries, the export-and-reset completed with ring full after 407 and its second pass sent all 1,024 (`SlowHostExports`) | previous release | `make targets` |
-| Host write channel stalled for 1,000 cycles during a timeout burst and a command export, all-miss traffic | 0 drops | 0 of 2,070 frames dropped (`HostWriteStall`) | previous release | `make test` |
-| Adds and deletes every 16 cycles at 85 % load with the stash full at the start, 20,000 cycles | every completion in its bound, failures under 1 % | `StashChurn`: 34,558 rules (84.4 %), the eight opening adds in the stash, 1,250 updates at one per 16.0 cycles, 496 adds, 0 insertion failures, 0 overload drops, 366 stash placements and 244 keys moved out, latency at most 43 cycles, worst margin 21, 0 late; 0 to 5 entries known held after the first 2,000 cycles. `StashChurnBounds`: 34,606 rules, all eight stash entries shown held in the first 1,000 cycles of the churn, 1,250 updates at one per 16.0 cycles, 520 adds, 0 insertion failures, 388 stash placements and 247 keys moved out, 1,254 rule completions after the fill checked against their bounds, latency at most 48, worst margin 21, 0 late; at most 6 entries shown held from 1,000 cycles on and at most 5 from 2,000 | previous release | `make targets` (`StashChurn`, `StashChurnBounds`) |
+| No overload drop, both ports of back-to-back 64-byte wire frames, every frame a NetFlow update, 65,536 records so every access misses, 115-cycle DRAM, 20,000 cycles | 0 drops | 0 of 10,350 frames dropped, with an export issued at cycle 6,666 (done at 16,095) and a flush (`NoOverloadAllMiss`); 0 drops with a sequential record sweep (`NoOverloadSweep`) | an earlier release | `make targets` |
+| The same traffic for 3,000 cycles on a cache whose 8,192 lines are all valid and dirty (filled by an invalidate range), so every miss writes back | 0 drops | 0 of 1,552 frames dropped; at the DRAM port 0.517 reads per cycle, outstanding reads peak 61 and mean 60.0 against 64 trackers, read lifetime 115 to 116 cycles, outstanding writes peak 37; with an export of 64 records and a flush beside it also 0 drops (outstanding reads peak 63) | an earlier release | `make test` (`NoOverloadDirtyCache`, `NoOverloadDirtyCacheExport`) |
+| Rule updates at 85 % table load with lookups at full rate | one add or delete every 16 cycles, insertion failures under 1 % of adds | seeds 20261221, 20261222 and 20261223: 34,783, 34,801 and 34,809 rules (85 %), one update per 16.0 cycles, 0 insertion failures of 609, 618 and 622 adds, 0 overload drops, at most 5, 6 and 6 of 8 stash entries in use, at the reset `CUCKOO_DEPTH` of 8; every add was placed in a free slot or the stash, so no search was needed | an earlier release | `make targets` (`RuleUpdateRate`) |
+| Completion latency under full traffic | 64 cycles from fetch, plus 64 per move of the command's own path and of the older commands it waits for by rule | **missed**: `CompletionLatencyAllMiss` (the traffic of the first row for 20,000 cycles, 34,816 rules, 85.0 %): 1,251 adds and deletes at one per 16.0 cycles, 657 adds (631 with no move, 22 with one, 3 with two, 1 with three), 0 insertion failures, 0 overload drops, every completion and record equal to the model, latency at most 127 cycles, mean 32.9, 5 of 1,251 late, the worst 48 cycles past its bound (known issue 6); its 3,000-cycle run in `make test` passes. Under the lookup traffic of `RuleUpdateRate` on seeds 20261221, 20261222 and 20261223 at most 43 cycles, worst margin 21, 0 late; `StashChurn` at most 43, 0 late; `StashChurnBounds` at most 48, 1,254 rule completions after the fill, 0 late; sixteen adds and sixteen deletes in one doorbell at most 34 cycles (`BurstFetchLatency`); **missed** by an add that fails after an eight-level search (73 and 69 cycles in `InsertFailLatency`, 100 in `ContestedAdds`) and behind an overload backlog (`BacklogRuleLatency`), known issues 3 and 5; **missed** beside adds that search a path with random keys at 85 % load: `SearchChurn` 8 of 626 updates late in 10,000 cycles, the worst 207 cycles against 128, `SearchChurnRecords` 7 of 501 late, the worst 402 against 64, and an add after a stash delete 68 to 76 cycles (`StashDeleteAdd`), known issue 30 | an earlier release, and the previous release for `SearchChurn`, `SearchChurnRecords` and `StashDeleteAdd` | `make targets`, `make test` |
+| Rule commands behind a record export | as above | an add and a delete 32 cycles after fetch behind an export over 65,536 records (4,096 entries written) (`RuleCommandsBehindExport`) | an earlier release | `make targets` |
+| Command engine update rate at 85 % load (unit test, table model) | one per 16 cycles | one per 14.0 cycles, 0 of 200 adds failed | an earlier release | `make test` (`test_update_rate`) |
+| Export of 65,536 records without traffic | no slower than before the export reservations (368,136 cycles), and from fetch to completion write within 1.1 n / R + 179 cycles, where R = min(1, 61 / 115, 64 / 80) records per cycle is the rate that trackers, DRAM and host allow (136,085 cycles, test plan section 2) | 129,187 cycles from the doorbell rung after the exact table clear (0.5073 records per cycle) and 129,129 cycles from fetch to completion write, both met (`ExportRateQuiet`) | an earlier release | `make targets` |
+| Whole delivery of 64-byte and 69-byte wire frames on both ports | no drop | 0 drops at 20,000 cycles, 10,350 and 9,768 frames, every entry checked | an earlier release | `make test` (`WholeDelivery64`, `WholeDelivery69`), `make targets` |
+| Sixteen heavy flows at line rate | no drop | 10,350 frames on 16 records, 0 drops | an earlier release | `make targets` (`HeavyFlows`) |
+| Sixteen flows on one cache set at a tenth of line rate among all-miss traffic | no drop of other flows | 0 of 10,350 frames dropped, 0 records differing (`HotSetMixed`) | an earlier release | `make targets` |
+| Sixteen flows on one cache set at line rate | no drop | **missed**: 6,658 of 10,350 frames dropped for overload, records correct (`FullSetFlows`, known issue 8) | an earlier release | `make targets` |
+| One flow at line rate on both ports on a record that misses at the start, beside a timeout scan (a check every 4 cycles), twelve exports or exports-and-reset every 1,000 cycles and an export-and-reset of 1,025 records at 10,000 cycles on its cache set, 20,000 cycles | every export and completion equal to the model and within its watchdog deadline | 241 record commands, 1,265 export entries and 20 timeout exports, all equal to the model and in time; the 120 single-record commands ahead of the range completed at most 2,351 cycles after fetch, paced at one record per 256 cycles while the flow backs up; single records at most 15,228 cycles and the range 14,699 cycles from submission to the completion read; timeout exports 236 to 408 cycles after the commit that moved the scan; 4,115 of 10,350 frames dropped for overload (reported, known issue 26), the hot record equal to the rest (`HotRecordSetContention`) | an earlier release | `make test` |
+| One flow at line rate on both ports after a timeout scan of one record every 16 cycles for 400 cycles | no drop | 0 of 1,552 frames dropped (`HotFlowAfterBriefScan`) | an earlier release | `make test` |
+| Slow host during exports: host takes one write beat in four, all-miss traffic, timeout burst over 4,096 records and an export-and-reset of 1,024, 20,000 cycles | 0 drops, every export checked | 0 of 10,350 frames dropped, 4,096 timeout exports done by cycle 46,285 with 4,735 retries, the export-and-reset completed with ring full after 407 and its second pass sent all 1,024 (`SlowHostExports`) | an earlier release | `make targets` |
+| Host write channel stalled for 1,000 cycles during a timeout burst and a command export, all-miss traffic | 0 drops | 0 of 2,070 frames dropped (`HostWriteStall`) | an earlier release | `make test` |
+| Adds and deletes every 16 cycles at 85 % load with the stash full at the start, 20,000 cycles | every completion in its bound, failures under 1 % | `StashChurn`: 34,558 rules (84.4 %), the eight opening adds in the stash, 1,250 updates at one per 16.0 cycles, 496 adds, 0 insertion failures, 0 overload drops, 366 stash placements and 244 keys moved out, latency at most 43 cycles, worst margin 21, 0 late; 0 to 5 entries known held after the first 2,000 cycles. `StashChurnBounds`: 34,606 rules, all eight stash entries shown held in the first 1,000 cycles of the churn, 1,250 updates at one per 16.0 cycles, 520 adds, 0 insertion failures, 388 stash placements and 247 keys moved out, 1,254 rule completions after the fill checked against their bounds, latency at most 48, worst margin 21, 0 late; at most 6 entries shown held from 1,000 cycles on and at most 5 from 2,000 | an earlier release | `make targets` (`StashChurn`, `StashChurnBounds`) |
 
 Coverage, proofs and mutants are listed below.
 
 | Check | Target | Measured | Make target |
 |---|---|---|---|
-| Line coverage of the RTL, unit and top-level tests merged | 90 % | 4,222 of 4,226 lines (99.9 %), lowest unit `nfm_rcache` at 99.6 %; the four lines no test reaches are listed in the known issues | `make coverage` |
+| Line coverage of the RTL, unit and top-level tests merged | 90 % | 4,221 of 4,225 lines (99.9 %), lowest unit `nfm_rcache` at 99.6 %; the four lines no test reaches are listed in the known issues | `make coverage` |
 | Branch coverage (if, case and conditional arms) | 90 % | 1,787 of 1,791 arms (99.8 %), lowest unit `nfm_out` and `nfm_csr` at 99.1 %; the four arms no test reaches are listed in the known issues | `make coverage` |
-| Test plan cover points | every point hit | every point hit, by 101 top-level tests | `make coverage` |
+| Test plan cover points | every point hit | every point hit, by 107 top-level tests | `make coverage` |
 | Cuckoo path (`nfm_cmd_path`) | proof | bounded, 12 cycles, pass | `make formal` |
 | Re-plan write log (`nfm_cmd_write_log`) | proof | unbounded (k-induction, 20 steps), pass | `make formal` |
 | Rule visibility against an abstract table (`nfm_cmd_visibility`), 2 stash entries, 2 to 4 slots per way, 3- and 4-bit keys | proof | bounded, pass: 10 cycles for the first table writes of any exact command, 18 cycles for every write of a one-move path from a full stash, 12 cycles for a background stash move into a free slot, 26 cycles for every write of a two-move path (cuckoo depth 2, table without stalls; 4 slots per way and 4-bit keys in `make formal-long`, passed at 24 cycles on the RTL before the command engine changes of this release, in 647 s and 742 s of processor time in two runs, and not run at 26 cycles) | `make formal`, `make formal-long` |
-| Per-record order into `nfm_exec` (`nfm_rcache_order`), 2 sets x 2 ways x 2 trackers, from any cache contents with dirty lines | proof | bounded, 16 cycles, pass (149 s of processor time on the final RTL, run alone); order and at most one arrival per operation through write-backs; a miss parked behind the write-back of its own record reaches `nfm_exec` in a 14-step trace (`cover_writeback`); an arrival of exactly 26 cycles is reached (`response_cover`); the arrival task (`response`, 70 cycles against the bound of 1,980 cycles at this size, 74 cycles deep, an operation offered in every cycle) is **undecided**: no failure in steps 0 to 72, stopped after 47 minutes on step 73 (known issue 11) | `make formal`, `make formal-long` |
-| Mutants | 60 drawn, each caught or proved equivalent, at most two waived | 59 rows on the final RTL: 58 caught, row 30 proved equivalent (17,326 equivalence cells, `dv/mutants/equiv_30.ys`). Row 23 left the table in an earlier release because its line went with the old fetch space counter of the command engine. Rows 2 and 3 (`nfm_rx_port.sv`), 18, 53 and 54 (`nfm_out.sv`) and 19 (`nfm_csr.sv`) carry the line numbers to which the changes of this release moved their text. Rows 22, 26, 34, 44 and 48 name the test case that catches them, so each runs that case alone | `make mutants` |
+| Per-record order into `nfm_exec` (`nfm_rcache_order`), 2 sets x 2 ways x 2 trackers, from any cache contents with dirty lines | proof | bounded, 16 cycles, pass (273 s of processor time on the final RTL, beside other jobs); order and at most one arrival per operation through write-backs; a miss parked behind the write-back of its own record reaches `nfm_exec` in a 14-step trace (`cover_writeback`); an arrival of exactly 26 cycles is reached (`response_cover`); the arrival task (`response`, 70 cycles against the bound of 1,980 cycles at this size, 74 cycles deep, an operation offered in every cycle) is **undecided**: no failure in steps 0 to 72, stopped after 47 minutes on step 73 (known issue 11) | `make formal`, `make formal-long` |
+| Mutants | 60 drawn, each caught or proved equivalent, at most two waived | 59 rows on the final RTL: 58 caught, row 30 proved equivalent (17,326 equivalence cells, `dv/mutants/equiv_30.ys`). Row 23 left the table in an earlier release because its line went with the old fetch space counter of the command engine. Rows 2 and 3 (`nfm_rx_port.sv`), 34 and 36 (`nfm_cmd_records.sv`), 53 (`nfm_out.sv`) and 59 and 60 (`nfm_exact.sv`) carry the line numbers to which the changes of this release moved their text, and rows 34 and 54 are rewritten to the same mutation of the new code (the pacing gap that counts down to zero, and the entry count compare on the slots taken). Rows 22, 26, 34, 44 and 48 name the test case that catches them, so each runs that case alone | `make mutants` |
 
 The coverage, proof and mutant figures come from runs of `make test`,
 `make coverage`, `make formal` and `make mutants` on the final RTL of this
@@ -223,26 +219,32 @@ have no buffer tree before placement. Its target is the same.
 
 | Unit | Cells | Flip-flops | Macros | Area (um2) | Setup slack WC (ps) | Hold slack BC (ps) | Recovery slack WC (ps) | Removal slack BC (ps) |
 |---|---|---|---|---|---|---|---|---|
-| nfm_rx | 53,346 | 11,017 | 96 | 15,672 | +207.4 | +16.4 | +1,120.7 (from `por_n` through the reset gate of the receive ready synchronizer) | +7.5 |
+| nfm_rx | 51,415 | 11,017 | 96 | 15,554 | +292.5 | +16.4 | +1,120.7 (from `por_n` through the reset gate of the receive ready synchronizer) | +12.5 |
 | nfm_parse | 75,365 | 15,730 | 0 | 10,954 | +441.5 | +17.3 | +1,146.7 | +12.5 |
 | nfm_pbuf | 126,617 | 7,675 | 528 | 158,531 | +44.9 | +17.3 | +1,146.7 | +12.5 |
-| nfm_exact | 267,510 | 58,660 | 200 | 712,532 | +257.2 | +17.1 | +1,140.7 | +7.5 |
+| nfm_exact | 265,488 | 58,660 | 200 | 712,371 | +252.2 | +17.1 | +1,146.7 | +12.5 |
 | nfm_cmd, flat (RTL of an earlier release) | 259,034 | 32,805 | 28 | 38,196 | +87.9 | +12.0 | not timed | not timed |
-| nfm_cmd, commit, engine and search modules kept for ABC | 278,923 | 36,338 | 16 | 40,159 | -500.9, 1,216 failing endpoints, all in `u_engine`: from a walk's length register through the read selection into the need register of another walk (`u_search`) | +12.0 | +1,140.7 | +7.5 |
+| nfm_cmd, commit, engine and search modules kept for ABC | 277,213 | 36,338 | 16 | 40,080 | -470.2, 1,217 failing endpoints, all in `u_engine`: from a walk's length register through the read selection into the need register of another walk (`u_search`) | +12.0 | +1,146.7 | +12.5 |
 | nfm_rcache, reduced size (64 sets, 8 ways, 32 trackers), RTL before the E1 select change of `nfm_exec` and the packet output of the record arbiter | 94,870 | 16,496 | 60 | 24,942 | +185.4 | +0.2 | not timed | not timed |
-| nfm_rcache, full size | 278,625 | 37,757 | 546 | 185,079 | +153.2 (worst path from the command operation valid input to the export operation ready output; `u_exec` +239.0, `u_tag` +215.2, `u_track` +229.4) | +11.1 | +1,140.7 | +7.5 |
+| nfm_rcache, full size | 277,959 | 37,757 | 546 | 185,034 | +102.5 (worst path from `m_dram_bvalid` into the spare register of `u_tag`; `u_exec` +306.6, `u_track` +251.3) | +10.8 | +1,146.7 | +12.5 |
 | nfm_exec | 21,919 | 4,405 | 0 | 3,316 | +207.2 (replay valid to replay ready, port to port) | +17.1 | +1,146.7 | +12.5 |
 | nfm_export | 1,059 | 184 | 0 | 155 | +135.3 | +17.3 | +1,146.7 | +12.5 |
-| nfm_out | 145,625 | 25,491 | 24 | 24,444 | +90.7 (claim channel to grant, port to port) | +12.4 | +1,140.7 | +7.5 |
-| nfm_csr | 40,717 | 7,335 | 0 | 5,928 | +747.5 | +17.1 | +1,140.7 | +7.5 |
+| nfm_out | 142,024 | 25,491 | 24 | 24,138 | +157.6 (a beat of `u_writer` into its position register) | +12.4 | +1,146.7 | +12.5 |
+| nfm_csr | 41,751 | 7,335 | 0 | 5,995 | +748.5 | +17.1 | +1,146.7 | +12.5 |
 
 With ideal reset nets the recovery and removal slack is set by the port
-budget and the flip-flop pin, so it is the same in every unit. Removal at WC
-is +1.0 ps at a reset pin, and misses by 10.6 ps at every set pin, in six
-units (known issue 31). Setup at WC moved from the previous release by
--81.3 ps in `nfm_rx` (the new path from the buffer ready flag to
-`rx_csr_ready`), -56.1 ps in `nfm_out` (ring restart, still on the claim
-channel to grant), -46.4 ps in `nfm_csr` and +9.5 ps in `nfm_pbuf`.
+budget and the flip-flop pin, so it is the same in every unit. No flip-flop
+is set by the reset (`make elab` fails on one), so every reset pin is a
+RESETN pin, and removal at WC is +1.0 ps in every unit: the pin needs 29.0 ps
+against the 30 ps minimum arrival of `rst_n`. The registers of `nfm_rx`,
+`nfm_csr`, `nfm_cmd`, `nfm_exact`, `nfm_out` and `nfm_rcache` whose reset
+value has 1 bits are held inverted, XOR-ed with that value or as the
+complementary quantity in this release. Setup at WC moved from the previous
+release by +85.1 ps in `nfm_rx`, +66.9 ps in `nfm_out`, +30.7 ps in
+`nfm_cmd` (same path), -5.0 ps in `nfm_exact`, +1.0 ps in `nfm_csr` and
+-50.7 ps in `nfm_rcache`, whose worst path moved from the command
+operation valid input to the DRAM write response into the tag stage, a path
+that this release did not change.
 
 `make synth` of `nfm_top` at full size, with the larger units kept as
 modules for ABC, was timed on the RTL of an earlier release, before the
@@ -299,9 +301,9 @@ the macros over the core area. The unit layouts are listed below.
 | Unit | RTL | Size | Cells | Macros | Utilization | Nets routed / unrouted | Router DRC | WC setup / hold (ps) | BC setup / hold (ps) |
 |---|---|---|---|---|---|---|---|---|---|
 | nfm_export | an earlier release | no size parameters | 1,168 | 0 | 43.4 % | 1,393 / 0 | 0 | +465.1 / +26.3 | +826.3 / +26.7 |
-| nfm_exec | the previous release | no size parameters | 26,027 | 0 | 42.8 % | 27,027 / 0 | 0 | +182.2 / +18.6 | +351.1 / +22.5 |
-| nfm_csr | the previous release | no size parameters | 40,847 after synthesis | 0 | 45 % after global routing | not finished: global routing left no overflow (18.3 % of the routing resource in use), detailed routing left 11,409 violations after its first pass and 1,103 after its second, and the run was stopped for time in the third (747 at 60 %) | | after global routing +426.1 / no hold violation | |
-| nfm_rx | final | no size parameters, so at full size | 53,088 after synthesis | 96 `fakeregfile_32x46` | 43 % after clock tree synthesis | not finished: global routing left overflow on about 10,100 congested routing cells and was still in its extra iterations (15 of 30) after 1 hour 45 minutes, when the run was stopped | | after clock tree synthesis +42.5 / 0 hold violations | |
+| nfm_exec | an earlier release | no size parameters | 26,027 | 0 | 42.8 % | 27,027 / 0 | 0 | +182.2 / +18.6 | +351.1 / +22.5 |
+| nfm_csr | an earlier release | no size parameters | 40,847 after synthesis | 0 | 45 % after global routing | not finished: global routing left no overflow (18.3 % of the routing resource in use), detailed routing left 11,409 violations after its first pass and 1,103 after its second, and the run was stopped for time in the third (747 at 60 %) | | after global routing +426.1 / no hold violation | |
+| nfm_rx | the previous release | no size parameters, so at full size | 53,088 after synthesis | 96 `fakeregfile_32x46` | 43 % after clock tree synthesis | not finished: global routing left overflow on about 10,100 congested routing cells and was still in its extra iterations (15 of 30) after 1 hour 45 minutes, when the run was stopped | | after clock tree synthesis +42.5 / 0 hold violations | |
 
 The `nfm_exec`, `nfm_csr` and `nfm_rx` runs used the default floorplan
 settings of the config (`CORE_UTILIZATION` 40, `PLACE_DENSITY` 0.55). The `nfm_exec` layout meets
@@ -315,7 +317,7 @@ at the second iteration, when netlist compiles of other jobs filled the
 machine, and was started again from the global routing result. The completed
 flow took about 52 minutes of wall time, 40 of them in detailed routing,
 besides the 44 minutes of the killed attempt. Changes to `nfm_exec` made
-after the previous release are not in this layout. The `nfm_csr` router
+after that release are not in this layout. The `nfm_csr` router
 peaked at 15.2 GB in its second iteration, and the run had taken 55 minutes
 when it was stopped.
 
@@ -333,25 +335,28 @@ The runs of this release are listed below.
 | Unit | RTL | Netlist | Reset check from all-X | Port-only tests on the netlist, with the output monitor |
 |---|---|---|---|---|
 | nfm_export | final | 1,337 cells, 184 flip-flops, 100 of them with a reset | pass: the 100 known, the 84 data flip-flops X, both control outputs known for 200 cycles | `test_nfm_export`, 8 of 8 pass; 6,944 cycles checked, `export_rcache_op` in 1,600 with its valid high; no unknown output |
-| nfm_exec | previous release | 28,478 cells, 4,404 flip-flops, 10 of them with a reset | pass: the 10 known, 3,906 data flip-flops X, 10 control outputs known for 200 cycles | `test_nfm_exec_ports` with `NFM_PORTS_FULL=1`, 6 of 6 pass at the operation counts of the 6 RTL tests (16,504 line writes checked against the model); 22,625 cycles checked, with `exec_write_valid` high in 16,498, `exec_out_claim_valid` in 2,487, `exec_out_export_valid` in 1,775 and `exec_cmd_done_valid` in 2,881; no unknown output; 514 processor seconds for both checks, 119 for synthesis |
+| nfm_exec | an earlier release | 28,478 cells, 4,404 flip-flops, 10 of them with a reset | pass: the 10 known, 3,906 data flip-flops X, 10 control outputs known for 200 cycles | `test_nfm_exec_ports` with `NFM_PORTS_FULL=1`, 6 of 6 pass at the operation counts of the 6 RTL tests (16,504 line writes checked against the model); 22,625 cycles checked, with `exec_write_valid` high in 16,498, `exec_out_claim_valid` in 2,487, `exec_out_export_valid` in 1,775 and `exec_cmd_done_valid` in 2,881; no unknown output; 514 processor seconds for both checks, 119 for synthesis |
 | nfm_parse | final | 68,348 cells, 15,730 flip-flops, 13 of them with a reset | pass: the 13 known, 15,717 data flip-flops X, both control outputs known for 200 cycles | `test_nfm_parse`, 8 of 8 pass; 8,421 cycles checked, `parse_exact_parsed` in 7,622 with its valid high; no unknown output |
-| nfm_csr | final | 44,839 cells, 7,318 flip-flops, 7,144 of them with a reset | pass: the 7,144 known, 174 data flip-flops X, 12 control outputs known for 200 cycles | `test_nfm_csr_ports` (counters), 1 of 1 pass; 1,072 cycles checked, read data in 239 with `s_csr_rvalid` high, write response in 4; no unknown output; 570 s wall for synthesis and both checks. On the netlist of the previous release's RTL (45,430 cells, before the host error count was added), run by name as well, 10 of the 11 other tests of `test_nfm_csr` pass (all but `test_counters`, which is RTL only, and `test_walking_patterns`), with 15,068 cycles checked and no unknown output. `test_walking_patterns` ran by name on a second netlist of that RTL with the same cell and flip-flop counts, after its reset check passed with the same counts: 1 of 1 pass; 31,614 cycles checked, read data in 3,577 with `s_csr_rvalid` high, write response in 3,432; no unknown output; 2,150 processor seconds with the reset check |
-| nfm_out | previous release | 137,531 cells, 24,505 flip-flops, 4,796 of them with a reset, 24 macros | pass: the 4,796 known, 19,709 data flip-flops X, 15 control outputs known for 200 cycles | `test_nfm_out_ports` with `NFM_PORTS_FULL=1`, 2 of 2 pass at 2,500 cycles of traffic each, the length of the matching RTL tests; 5,654 cycles checked, with `m_host_awvalid` high in 3,482, `m_host_wvalid` in 3,713, `out_pbuf_read_valid` in 1,006 and `out_pbuf_free_valid` in 2,203; no unknown output; about 2,080 processor seconds for synthesis and both checks |
-| nfm_rcache, small size | previous release | 110,387 cells, 20,088 flip-flops, 1,038 of them with a reset, 40 macros | pass: the 1,038 known, 18,319 data flip-flops X at the release and 18,267 after 200 cycles, 18 control outputs known for 200 cycles | `test_nfm_rcache_ports`, 3 of 3 pass; 5,562 cycles checked, with `m_dram_awvalid` high in 278, `m_dram_wvalid` in 296, `m_dram_arvalid` in 191, `exec_out_claim_valid` in 127, `exec_out_export_valid` in 97 and `rcache_cmd_done_valid` in 85; no unknown output. Of these, `test_ports_streams_race` (three streams at once) checked 3,236 cycles, with 600 packet updates, 73 record commands and 60 timeout checks taken, 66 exports and 92 write-backs; the whole run (synthesis and both checks) took 2,130 s wall beside other jobs |
-| nfm_rx | final | 50,626 cells, 11,016 flip-flops, 202 of them with a reset, 96 macros | pass: the 202 known, 10,814 data flip-flops X, 11 control outputs known for 200 cycles; 25 processor seconds, 171 for synthesis | none of its own (known issue 19). Its logic ran inside the `nfm_top` netlist below, where five top-level tests took 1,795 beats on receive port 0 and 709 on port 1 |
+| nfm_csr | final | 45,987 cells, 7,335 flip-flops, 7,161 of them with a reset | pass: the 7,161 known, 174 data flip-flops X, 12 control outputs known for 200 cycles | `test_nfm_csr_ports` (counters), 1 of 1 pass; 1,072 cycles checked, read data in 239 with `s_csr_rvalid` high, write response in 4; no unknown output; 404 s wall for synthesis and both checks. `test_reset_values` and `test_first_cycle_after_reset` of `test_nfm_csr`, run by name on the same netlist, 2 of 2 pass; 1,402 cycles checked with read data in 279, and 29 cycles over 3 reset releases; no unknown output |
+| nfm_out | final | 144,234 cells, 25,491 flip-flops, 5,782 of them with a reset, 24 macros | pass: the 5,782 known, 19,709 data flip-flops X, 15 control outputs known for 200 cycles | `test_nfm_out_ports` with `NFM_PORTS_FULL=1`, 2 of 2 pass at 2,500 cycles of traffic each, the length of the matching RTL tests; 5,622 cycles checked, with `m_host_awvalid` high in 3,443, `m_host_wvalid` in 3,673, `out_pbuf_read_valid` in 988 and `out_pbuf_free_valid` in 2,195; no unknown output; about 1,870 processor seconds for synthesis and both checks |
+| nfm_rcache, small size | final | 107,335 cells, 20,167 flip-flops, 1,115 of them with a reset, 40 macros | pass: the 1,115 known, 18,320 data flip-flops X at the release and 18,268 after 200 cycles, 19 control outputs known for 200 cycles | `test_nfm_rcache_ports`, 3 of 3 pass; 6,309 cycles checked, with `m_dram_awvalid` high in 301, `m_dram_wvalid` in 335, `m_dram_arvalid` in 234, `exec_out_claim_valid` in 137, `exec_out_export_valid` in 106 and `rcache_cmd_done_valid` in 100; no unknown output. Of these, `test_ports_streams_race` (three streams at once) checked 3,992 cycles, with 600 packet updates, 88 record commands and 74 timeout checks taken, 74 exports and 113 write-backs; the whole run (synthesis and both checks) took 1,195 s wall beside other jobs |
+| nfm_rx | final | 54,393 cells, 11,017 flip-flops, 203 of them with a reset, 96 macros | pass: the 203 known, 10,814 data flip-flops X, 11 control outputs known for 200 cycles; 270 processor seconds for synthesis, timing and the check | none of its own (known issue 19). Its logic ran inside the `nfm_top` netlist below, of the RTL before the frame limit and merge port change, where five top-level tests took 1,795 beats on receive port 0 and 709 on port 1 |
 
-The netlists of `nfm_export`, `nfm_parse`, `nfm_rx` and `nfm_csr` come from
-earlier releases whose RTL of those units is the final RTL, synthesized with
-ABC's area script. The `nfm_exec`, `nfm_out` and `nfm_rcache` rows come from
-the previous release's RTL, and the changes of this release to those units
-(the `nfm_exec` E1 select, the `nfm_out` entry pop, the record cache replay
-order and set claim) have not been run at gate level. The extra runs by name of
-the `nfm_csr` tests named in its row used netlists of the previous release's
-RTL, before the host error count was added.
+The netlists of `nfm_export` and `nfm_parse` come from earlier releases whose
+RTL of those units is the final RTL, synthesized with ABC's area script. The
+`nfm_exec` row comes from the RTL of an earlier release, and its E1 select
+change has not been run at gate level. The `nfm_csr`, `nfm_out`, `nfm_rcache` and
+`nfm_rx` rows come from the final RTL, in which no flip-flop is set by the
+reset, and ran two at a time beside other jobs. `nfm_cmd` and `nfm_exact`
+have no gate-level run, because their unit tests read internal signals and
+`dv/gates/gates_ports.py` has no output classes for them. A copy of the
+`nfm_csr` netlist in which one flip-flop of `MAX_FRAME` resets to 0 instead
+of 1 passes the reset check and fails `test_reset_values` (0x1ee read against
+1,518), so a wrong reset value is found only where a port-only test reads it.
 The `nfm_rcache` netlist is at the small size of its own tests (64 sets, 4
 ways, 16 trackers, 65,536 records) rather than at the reduced size of the
-layout. Processor times are user plus system time of `make gates` steps run
-one at a time on a shared machine. No netlist left a control output unknown
+layout. Processor times are user plus system time of `make gates` steps on a
+shared machine. No netlist left a control output unknown
 in any cycle after reset, or a payload output unknown while its valid was
 high. A copy of the
 `nfm_export` netlist with `export_out_reserve` driven from an undriven net
@@ -368,11 +373,11 @@ rest. The netlist runs in Verilator with only the ports of `nfm_top` visible.
 It runs without the bound checker modules, because a flat netlist has no unit
 for them to bind into. Verilator has two states, so the reset check compares
 five random initial states instead of starting from X. The netlist and the
-runs of this release are listed below.
+runs, of the previous release's RTL, are listed below.
 
 | Netlist | Check | Result |
 |---|---|---|
-| `nfm_top`, final RTL, default sizes: 768,052 cells, of which 579,604 generic gates (280,586 `$_MUX_`, 106,751 `$_AND_`, 95,411 `$_OR_`, 60,464 `$_XOR_`, 36,392 `$_NOT_`), 188,415 flip-flops (33,317 with an asynchronous reset, 5,280 with a synchronous reset or clear that Yosys found in the logic, 149,818 without a reset) and 33 RAM wrappers | synthesis | 584 processor seconds (831 s wall), 3.5 GB peak |
+| `nfm_top`, the previous release's RTL, default sizes: 768,052 cells, of which 579,604 generic gates (280,586 `$_MUX_`, 106,751 `$_AND_`, 95,411 `$_OR_`, 60,464 `$_XOR_`, 36,392 `$_NOT_`), 188,415 flip-flops (33,317 with an asynchronous reset, 5,280 with a synchronous reset or clear that Yosys found in the logic, 149,818 without a reset) and 33 RAM wrappers | synthesis | 584 processor seconds (831 s wall), 3.5 GB peak |
 | | Verilator model | 352 processor seconds to verilate (4.9 GB), 879 C++ files compiled at -O0, 1,231 processor seconds for the model and the test together. An earlier build with every net public took 6.6 GB to verilate, and one of its files compiled at -O1 took gcc past 13 GB, so both were dropped |
 | | reset check, seeds 1 to 5, 400 cycles after release each | pass: the 18 control outputs, and the 41 payload outputs while their valid was high, were the same in every cycle of the five runs; `rx_mac0_tready` rose 3 cycles after the release (RTL before the receive ready synchronizer, which adds a cycle); 10 processor seconds |
 | | `AxiErrorResponses` of `test_nfm_top` with the output monitor | pass in 13,095 cycles, with the test's own checks against the reference model. In two states the monitor cannot see an unknown output and only counts. It counted the receive handshakes in 13 cycles on port 0 and 8 on port 1, `m_host_awvalid` in 16, `m_host_wvalid` in 22, `m_host_arvalid` in 6, each DRAM channel in 1, `s_csr_rvalid` in 745 and `s_csr_bvalid` in 115 |
@@ -469,7 +474,7 @@ reason, and a listed test that passes as an XPASS.
    ps BC hold), where the previous release's missed by 165.5 ps in
    `nfm_exec` and by 63.6 ps and 57.6 ps from the tag RAM read data.
 2. Layout covers `nfm_export`, on the RTL of an earlier release, and
-   `nfm_exec`, on the RTL of the previous release. Both meet the sign-off of
+   `nfm_exec`, on the RTL of an earlier release. Both meet the sign-off of
    `make pnr`. No unit with RAM macros has been routed: the `nfm_out` run of
    an earlier release stopped in floorplanning, and the `nfm_rx` run (53,088
    cells, 96 macros) at the default settings passed floorplanning with its
@@ -482,15 +487,17 @@ reason, and a listed test that passes as an XPASS.
    routing with no overflow and was stopped for time in its third detailed
    routing iteration, with 1,103 violations left after the second.
    `nfm_parse`, `nfm_pbuf`, `nfm_rcache`, `nfm_out`, `nfm_exact` with
-   `nfm_wild` and `nfm_cmd` have no finished layout, and the `nfm_exec`
-   changes of this release have not been laid out.
+   `nfm_wild` and `nfm_cmd` have no finished layout, and the later
+   `nfm_exec` changes have not been laid out. The `nfm_rx` and `nfm_csr`
+   runs are of earlier RTL than the final.
    So `make pnr` sign-off, and with it a release, is not reached.
 3. An exact add that finds no slot, path or stash entry searches eight
    levels, one set read after another, and completes with insertion failed
    73 and 69 cycles after its fetch (`InsertFailLatency`) and 100 in
    `ContestedAdds`, where a failure counts no move and its bound is 64
-   cycles, and 66 to 73 cycles on ten closed slot tuples
-   (`InsertFailPlaces`). Walk reads now leave in the cycle of their result. A largest
+   cycles, 66 to 73 cycles on ten closed slot tuples
+   (`InsertFailPlaces`), and 98 cycles for a nine-move path at the reset
+   depth after an `rst_n` that follows use (`ResetReuseSettings`). Walk reads now leave in the cycle of their result. A largest
    depth of 3 met the bound without traffic (56 and 57 cycles) but not under
    line-rate traffic (64 to 66 cycles in a probe run), and a table model of
    the specification then failed about 4 % of adds at 85 % load over a long
@@ -513,7 +520,7 @@ reason, and a listed test that passes as an XPASS.
    not state a host read latency. Commands fetched in one burst behind a
    fence still wait for its marker trip (68 cycles against 64 behind two
    fences in `RuleRace1` with the shared latency check of the testbench, on
-   the previous release's RTL).
+   the RTL of an earlier release).
 5. A table write waits for the rule mark of its fetch, which waits behind
    every descriptor queued at the fetch, and then for a slot at the lookup
    arbiter. Behind 13 to 41 queued descriptors a wildcard add and an exact
@@ -532,8 +539,8 @@ reason, and a listed test that passes as an XPASS.
    record port, which the testbench does not see, and it does not take off
    the cycles in which the completion ring is full. A test that fails this
    check alone is listed with the latency scope. In `make test` these are
-   `InsertFailLatency`, `ExactInsertFail`, `CuckooDepthClamp` and
-   `ContestedAdds` (known issue 3), `BacklogRuleLatency`,
+   `InsertFailLatency`, `ExactInsertFail`, `CuckooDepthClamp`,
+   `ResetReuseSettings` and `ContestedAdds` (known issue 3), `BacklogRuleLatency`,
    `BacklogRuleWrites` and `WritesBehindBacklog` (known issue 5),
    `StashDeleteAdd`, `InsertFailPlaces` and the short run of `SearchChurn`
    (known issue 30), `CompletionAheadOfBursts` and `CompletionRingFull`,
@@ -595,12 +602,12 @@ reason, and a listed test that passes as an XPASS.
     bound of the microarchitecture is 1,980 cycles at the size of the
     record order proof, where task `response` of `nfm_rcache_order` asserts
     a tighter 70 cycles, 74 cycles deep, with an operation offered in every
-    cycle and DRAM answering 1 to 3 cycles after each address. On the final
-    RTL the task was not decided: `abc bmc3` found no failure in steps 0 to
+    cycle and DRAM answering 1 to 3 cycles after each address. On the RTL
+    of an earlier release the task was not decided: `abc bmc3` found no failure in steps 0 to
     72 and was stopped after 47 minutes on step 73, and an `abc pdr` run
     after 28 minutes, so it stays in `make formal-long` and is listed as a
     known failure, and the bound is checked in simulation only (known issue
-    23). Before this release the task failed at any bound (26, 40 and 56 cycles, at steps
+    23). Before an earlier release's change the task failed at any bound (26, 40 and 56 cycles, at steps
     28, 42 and 58), because a returned fill waited while the chain ahead of
     it was joined as fast as it replayed, and a miss parked for a way was
     held off while hits kept every way of its set in flight. Fills are now
@@ -631,7 +638,7 @@ reason, and a listed test that passes as an XPASS.
     and the proofs of `nfm_cmd` and `nfm_rcache`, the receive unit test
     (buffer free lists) and `RuleUpdateRate` (the engine's stash copy). A
     rename there breaks them. These tests run on RTL only.
-16. In-source lint pragmas (49, listed by `grep -rn lint_off rtl`) each carry
+16. In-source lint pragmas (50, listed by `grep -rn lint_off rtl`) each carry
     a reason, but they are not collected in the waiver file. Those in the
     record cache hide unused bits that appear at the reduced size only
     (`track_tag_release_line` and `wb_tag_release_line` bits 12:9 in
@@ -769,8 +776,8 @@ reason, and a listed test that passes as an XPASS.
     packet updates are not affected does not hold for this traffic. The
     cause was not found. A short disturbance no longer leaves the flow
     backed up: after a scan of one record every 16 cycles for 400 cycles the
-    flow drops nothing (`HotFlowAfterBriefScan`, 1,552 frames), where the
-    previous release dropped 511.
+    flow drops nothing (`HotFlowAfterBriefScan`, 1,552 frames), where an
+    earlier release dropped 511.
 27. When `rst_n` and `por_n` are asserted together, as at power-up, the
     receive `tready` outputs fall at once, between clock edges, and the
     in-frame flags are cleared at the same moment. A beat handed over at
