@@ -516,13 +516,23 @@ listed in section 4.
        removal at WC misses by 10.6 ps at every flip-flop with an
        asynchronous set, whose set pin needs 40.6 ps against the 30 ps
        minimum arrival of the reset port budget.
-     - Recovery and removal are timed in every unit run with the reset nets
-       ideal before placement. The port 1 search start of the packet buffer
-       allocator is held inverted so that it resets to 0. The set
-       flip-flops of six other units are not changed yet.
-     - ``make synth UNIT=...`` of all ten units (``nfm_pbuf`` -10.6 to +1.0
-       ps). The release across the block needs ``make synth`` of
-       ``nfm_top``, not run.
+     - Recovery and removal are timed in every run with the reset nets
+       ideal before placement. No flip-flop is set by the reset. A register
+       whose reset value has 1 bits is held inverted, XOR-ed with that value
+       or as the complementary quantity: the port 1 search start of the
+       packet buffer allocator, the frame limits and merge port of
+       ``nfm_rx``, the settings words of ``nfm_csr``, the fetch credits and
+       pacing gaps of ``nfm_cmd``, the table clear flag and default action
+       of ``nfm_exact``, the open entry count of ``nfm_out`` and the chain
+       flags of ``nfm_rcache``. ``make elab`` fails on a flip-flop set by
+       the reset.
+     - ``make synth UNIT=...`` of all ten units (removal at WC +1.0 ps in
+       each, from -10.6 ps). ``make synth`` of ``nfm_top`` on the RTL before
+       the storage change (the release from the reset synchronizer at
+       recovery WC +1,662.8 ps and removal BC +13.2 ps at worst). ``make
+       elab``. ``make gates UNIT=...`` of ``nfm_csr``, ``nfm_rx``,
+       ``nfm_out`` and ``nfm_rcache``. Top level ``test_nfm_reset_reuse``
+       (``make test``).
 
 
 3 Changes to the Architecture

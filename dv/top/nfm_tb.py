@@ -1778,14 +1778,19 @@ class NfmEnv(uvm_env):
     # Quiescence and final checks
     # -------------------------------------------------------------------------
 
-    async def send_both(self, frames, rate=0.5):
-        """Frames sent on their own ports at the same time, paced, then drained."""
+    async def send_both(self, frames, rate=0.5, drain=True):
+        """Frames sent on their own ports at the same time, paced, then drained, or without
+        drain up to the last beat of each port."""
         senders = [cocotb.start_soon(agent.send_paced([frame for frame in frames if frame.port == port],
                                                       self, rate=rate))
                    for port, agent in enumerate(self.rx)]
         for sender in senders:
             await sender
-        await self.drain()
+        if drain:
+            await self.drain()
+        else:
+            for agent in self.rx:
+                await agent.idle()
 
     async def drain(self, timeout=50000):
         for agent in self.rx:

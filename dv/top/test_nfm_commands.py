@@ -165,6 +165,32 @@ def target_flows(solver, count, first_number):
     return flows
 
 
+async def chains_behind_full_stash(env, rng, lengths, flow_base):
+    """Displacement chains of the given lengths, set up behind a stash that is full with no
+    way out for a stash move, each rule checked at its planned place."""
+    solver, pool = SlotSolver(rng), SlotPool(rng)
+    flows = target_flows(solver, len(lengths), flow_base)
+    for flow in flows:
+        for way, index in enumerate(solver.hash.indices(flow.key().pack())):
+            pool.claim(way, index)
+    chains = [DisplacementChain(solver, pool, flow.key(), length, 1) for flow, length in zip(flows, lengths)]
+
+    # Stash full
+    closed = tuple(pool.fresh(way) for way in range(m.EXACT_WAYS))
+    for _ in range(m.EXACT_WAYS + m.STASH_ENTRIES):
+        await env.add_exact(solver.key(closed), m.Action(kind=m.ACT_DROP))
+
+    # Chains in place
+    for chain in chains:
+        for key in chain.setup_order():
+            await env.add_exact(key, m.Action(kind=m.ACT_DROP))
+        for step, key in enumerate(chain.chain, start=1):
+            where = env.model.exact.where.get(key.pack())
+            if where != chain.planned(step):
+                raise CheckFailure(f"chain of {chain.length}: rule {step} at {where}, planned {chain.planned(step)}")
+    return chains
+
+
 def latency_lines(commands):
     return [f"    {command.data[0]:#04x} tag {command.tag:#x}: status {command.completion['flags']}, "
             f"info {command.completion['time']:#x}, {command.moves} moves, latency {command.latency} "

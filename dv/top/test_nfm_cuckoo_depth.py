@@ -13,10 +13,11 @@ import pyuvm
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 from nfm_stimulus import m  # noqa: E402
-from nfm_tb import CheckFailure, NfmBaseTest, report  # noqa: E402
-from test_nfm_commands import DisplacementChain, SlotPool, SlotSolver, target_flows  # noqa: E402
+from nfm_tb import NfmBaseTest, report  # noqa: E402
+from test_nfm_commands import chains_behind_full_stash  # noqa: E402
 
 SEED = 20261228
+
 
 # =============================================================================
 # 1. Depth 0 acts as 1 and depth 15 as 8
@@ -34,25 +35,7 @@ class CuckooDepthClamp(NfmBaseTest):
         rng = random.Random(SEED)
         await env.configure(commit={m.REG_CUCKOO_DEPTH: 0})
         await env.wait_exact_clear()
-        solver, pool = SlotSolver(rng), SlotPool(rng)
-        lengths = (1, 2, 8, 9)
-        flows = target_flows(solver, len(lengths), 4000)
-        for flow in flows:
-            for way, index in enumerate(solver.hash.indices(flow.key().pack())):
-                pool.claim(way, index)
-        chains = [DisplacementChain(solver, pool, flow.key(), length, 1) for flow, length in zip(flows, lengths)]
-
-        # Stash full, with no way out for a stash move
-        closed = tuple(pool.fresh(way) for way in range(m.EXACT_WAYS))
-        for _ in range(m.EXACT_WAYS + m.STASH_ENTRIES):
-            await env.add_exact(solver.key(closed), m.Action(kind=m.ACT_DROP))
-        for chain in chains:
-            for key in chain.setup_order():
-                await env.add_exact(key, m.Action(kind=m.ACT_DROP))
-            for step, key in enumerate(chain.chain, start=1):
-                where = env.model.exact.where.get(key.pack())
-                if where != chain.planned(step):
-                    raise CheckFailure(f"chain of {chain.length}: rule {step} at {where}, planned {chain.planned(step)}")
+        chains = await chains_behind_full_stash(env, rng, (1, 2, 8, 9), 4000)
 
         outcomes = []
         for depth, pair in ((0, chains[:2]), (15, chains[2:])):

@@ -16,8 +16,8 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 import nfm_tb as tb  # noqa: E402
 from nfm_stimulus import Flow, delivery_action, m, record_action, spread_record  # noqa: E402
-from nfm_tb import CheckFailure, NfmBaseTest, report  # noqa: E402
-from test_nfm_commands import DisplacementChain, SlotPool, SlotSolver, target_flows  # noqa: E402
+from nfm_tb import NfmBaseTest, report  # noqa: E402
+from test_nfm_commands import chains_behind_full_stash  # noqa: E402
 from test_nfm_record_edges import EXPORT_RING, ScanLog, due_image  # noqa: E402
 from test_nfm_resets import quiet_register_port  # noqa: E402
 from test_nfm_targets import add_rules, all_miss_traffic, check_touched_records  # noqa: E402
@@ -67,13 +67,7 @@ def hold_host_writes(env, held):
 
 async def send_frames(env, frames, rate=0.5):
     """Frames on their own ports at once, up to their last beats but not their entries."""
-    senders = [cocotb.start_soon(agent.send_paced([frame for frame in frames if frame.port == port],
-                                                  env, rate=rate))
-               for port, agent in enumerate(env.rx)]
-    for sender in senders:
-        await sender
-    for agent in env.rx:
-        await agent.idle()
+    await env.send_both(frames, rate, drain=False)
 
 
 def model_at_completion(env):
@@ -199,23 +193,7 @@ class ResetReuseSettings(NfmBaseTest):
         await rings_without_commit(env, [m.COMPLETION_RING, EXPORT_RING])
 
         # Paths of 8 and 9 moves behind a full stash
-        solver, pool = SlotSolver(rng), SlotPool(rng)
-        lengths = (RESET_DEPTH, RESET_DEPTH + 1)
-        flows = target_flows(solver, len(lengths), 4200)
-        for flow in flows:
-            for way, index in enumerate(solver.hash.indices(flow.key().pack())):
-                pool.claim(way, index)
-        chains = [DisplacementChain(solver, pool, flow.key(), length, 1) for flow, length in zip(flows, lengths)]
-        closed = tuple(pool.fresh(way) for way in range(m.EXACT_WAYS))
-        for _ in range(m.EXACT_WAYS + m.STASH_ENTRIES):
-            await env.add_exact(solver.key(closed), m.Action(kind=m.ACT_DROP))
-        for chain in chains:
-            for key in chain.setup_order():
-                await env.add_exact(key, m.Action(kind=m.ACT_DROP))
-            for step, key in enumerate(chain.chain, start=1):
-                where = env.model.exact.where.get(key.pack())
-                if where != chain.planned(step):
-                    raise CheckFailure(f"chain of {chain.length}: rule {step} at {where}, planned {chain.planned(step)}")
+        chains = await chains_behind_full_stash(env, rng, (RESET_DEPTH, RESET_DEPTH + 1), 4200)
         outcomes = []
         for chain, expected in zip(chains, (m.DONE, m.INSERT_FAIL)):
             command = await env.add_exact(chain.new_key, m.Action(kind=m.ACT_DROP))

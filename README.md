@@ -102,7 +102,7 @@ system time.
 
 | Machine | Run | Wall | Processor time |
 |---|---|---|---|
-| 8 cores (`JOBS=8`), beside eight long target runs on six jobs | whole `.ci/run` on a clean clone with an empty HOME, after every RTL and test change of this release: format 2 s, lint 60 s and elaboration 90 s beside the tests, test 667 s (177 passed, 14 xfailed, 4 xpassed, 17 skipped), coverage 4 s, formal 593 s (16 of 16), mutants 223 s (58 killed, 1 proved equivalent); passed | 1,507 s (25.1 minutes) | about 7,320 s |
+| 8 cores (`JOBS=8`), beside the 17 long target runs on six jobs and the block synthesis | whole `.ci/run` on a clean clone with an empty HOME, after every RTL and test change of this release: format 3 s, lint 61 s and elaboration 107 s beside the tests, test 979 s (182 passed, 15 xfailed, 4 xpassed, 17 skipped), coverage 14 s, formal 713 s (16 of 16), mutants 299 s (58 killed, 1 proved equivalent); passed | 2,025 s (33.8 minutes) | about 7,990 s |
 | 2 cores (`taskset -c 0,1`, so `JOBS=2`) | whole `.ci/run` on a clean clone with an empty HOME, alone on the machine, after every RTL and test change of this release: format 3 s, lint 50 s and elaboration 69 s beside the tests, test 1,194 s (177 passed, 14 xfailed, 4 xpassed, 17 skipped), coverage 5 s, formal 938 s (16 of 16), mutants 581 s (58 killed, 1 proved equivalent); passed | 2,734 s (45.6 minutes) | about 5,400 s |
 
 The four xpassed tests are the 3,000-cycle runs of `RuleUpdateRate`,
@@ -247,37 +247,35 @@ operation valid input to the DRAM write response into the tag stage, a path
 that this release did not change.
 
 `make synth` of `nfm_top` at full size, with the larger units kept as
-modules for ABC, was timed on the RTL of an earlier release, before the
-record cache DRAM address change, the `nfm_out` completion queues, the host
-error count and every change of this release (synthesis about
-3 hours at a machine load of about 15, corner timing about 1 hour more). The
-timing script counts cells per instance before the pre-placement repair,
-which then added 165,671 buffers. The per-instance figures are listed below.
+modules for ABC, was run on the previous release's RTL, before the registers
+whose reset value has 1 bits were held in forms that reset to 0 (a change of
+storage only, run in the unit runs above). It took 1 hour 53 minutes of wall
+time with `NUM_CORES=2` beside other jobs, at a peak of 7.7 GB. The timing
+script counts cells per instance before the pre-placement repair, which then
+added 164,396 buffers. The reset release is timed from the last stage of the
+reset synchronizer, whose output net is ideal, to every reset pin of the
+block. The per-instance figures are listed below.
 
-| Instance | Cells | Flip-flops | Macros | Setup slack WC (ps), failing endpoints | Hold slack BC (ps) |
-|---|---|---|---|---|---|
-| nfm_top (whole block) | 1,207,923 | 190,471 | 1,422 | -309.4, 124 | +12.0 |
-| u_rx | 41,000 | 11,016 | 96 | +208.3 | +31.1 |
-| u_parse | 75,147 | 15,730 | 0 | +651.8 | +46.1 |
-| u_pbuf | 129,844 | 7,675 | 528 | +165.1 | +36.7 |
-| u_exact | 260,555 | 58,660 | 200 | +577.4 | +36.2 |
-| u_cmd | 262,234 | 34,120 | 28 | -233.7, 1 (commit pointer into the table hit register) | +12.0 |
-| u_rcache | 262,260 | 35,425 | 546 | -309.4, 41 (DRAM read address from the read FIFO, the tracker records and the base add) | +12.0 |
-| u_export | 184 | 184 | 0 | +721.7 | +40.7 |
-| u_out | 117,189 | 20,339 | 24 | -145.9, 82 (entry queue prefetch into the pending register) | +12.0 |
-| u_csr | 45,473 | 7,317 | 0 | +870.2 | +29.3 |
+| Instance | Cells | Flip-flops | Macros | Setup slack WC (ps), failing endpoints | Hold slack BC (ps) | Recovery slack WC (ps) | Removal slack BC (ps) |
+|---|---|---|---|---|---|---|---|
+| nfm_top (whole block) | 1,269,462 | 201,664 | 1,410 | -476.6, 2,574 | +11.0 | +1,146.7 (`por_n` into its synchronizer, from the port budget) | +12.5 (the same path) |
+| u_rx | 41,001 | 11,017 | 96 | +245.7 | +31.1 | +1,662.8 | +13.2 |
+| u_parse | 75,232 | 15,730 | 0 | +667.3 | +46.1 | +1,675.7 | +17.9 |
+| u_pbuf | 129,523 | 7,675 | 528 | +131.9 | +36.6 | +1,675.7 | +17.9 |
+| u_exact | 260,461 | 58,660 | 200 | +614.1 | +36.2 | +1,668.6 | +13.2 |
+| u_cmd | 269,668 | 36,286 | 16 | -476.6, 1,573 (a walk's free register through the read selection into the need register of another walk, `u_search`) | +12.0 | +1,668.6 | +13.2 |
+| u_rcache | 277,454 | 39,101 | 546 | -122.6, 1,001 (the tracker's current id into the read enables of the record data RAM macros) | +11.0 | +1,668.6 | +13.2 |
+| u_export | 184 | 184 | 0 | +762.8 | +40.7 | +1,675.7 | +17.9 |
+| u_out | 145,514 | 25,671 | 24 | +125.1 | +12.4 | +1,668.6 | +13.2 |
+| u_csr | 45,206 | 7,335 | 0 | +749.7 | +29.4 | +1,668.6 | +13.2 |
 
-The record cache path above is the one that the later DRAM address change
-removes: the read and write-back addresses are now added a cycle
-ahead and held per tracker and per write-back slot, so the address registers
-load through selects only. At the reduced size the slack of `m_dram_araddr`
-went from +213.3 ps (38 cells) to +761.8 ps (23 cells) in the unit runs
-listed above, and the full-size unit run of the previous release's
-`nfm_rcache` passes them. The `nfm_out` and command engine paths above were
-changed in this release (known issue 1). No timed block run of the final RTL
-was made. Every
-array over 4,096 bits sits on macros in every run above, as the RAM mapping
-step of `make synth` reports.
+Removal at WC is +1.0 ps at worst in the block run, on the `por_n` input,
+so the release from the reset synchronizer is no worse at either corner.
+Removal at BC is +13.2 ps at the asynchronous-set flip-flops of that RTL and
++17.9 ps at a reset pin. The full-size unit run of `nfm_rcache` meets the
+record cache path above (+327.8 ps in `u_data`). No electrical violation
+was left after the repair. Every array over 4,096 bits sits on macros in
+every run above, as the RAM mapping step of `make synth` reports.
 
 Most cells of the larger units are accounted for as follows (from the
 synthesis reports of the unit runs). In `nfm_pbuf` a 64:1 x 512-bit read
@@ -453,26 +451,22 @@ others. An accepted failure is reported in the CI output as an xfail with its
 reason, and a listed test that passes as an XPASS.
 
 1. Timing closure is incomplete at full size. The timed `make synth` of
-   `nfm_top` comes from the RTL of an earlier release, and missed setup at
-   WC by 309.4 ps in the record cache (the DRAM read address, since added a
-   cycle ahead), 233.7 ps in the command engine (the commit pointer into the
-   table hit register) and 145.9 ps in `nfm_out` (the entry queue prefetch
-   into the pending register). No block run of the final RTL was made. Unit
-   runs of the final RTL at full size: `nfm_out` passes at +90.7 ps with
-   the entry queue pop formed from flops and the ring restart, and
-   `nfm_exec` at +207.2 ps with its E1 source chosen by a one-hot select
-   formed in E0. Removal at WC misses by 10.6 ps in six units (known issue
-   31), and the reset release across the block is untimed. The final
-   `nfm_cmd`, synthesized with its commit, engine and search modules kept
-   for ABC, misses setup at WC by 500.9 ps at 1,216 endpoints, all in the
-   engine: the walk reads that now leave in the cycle of their result put a
-   walk's length compare into the read selection and back into the need
-   register of another walk (`u_search`), and the commit pointer path into
-   the table hit register is no longer the worst. An earlier state of the
+   `nfm_top`, on the previous release's RTL, misses setup at WC by 476.6 ps
+   at 1,573 endpoints in the command engine (a walk's free register through
+   the read selection into the need register of another walk, `u_search`)
+   and by 122.6 ps at 1,001 endpoints in the record cache (the tracker's
+   current id into the read enables of the record data RAM macros, which the
+   full-size unit run of `nfm_rcache` meets). Every other instance passes,
+   `nfm_out` at +125.1 ps and `nfm_pbuf` at +131.9 ps. In the unit runs of
+   the final RTL at full size, `nfm_cmd`, synthesized with its commit,
+   engine and search modules kept for ABC, misses setup at WC by 470.2 ps at
+   1,217 endpoints, all in the engine: the walk reads that leave in the
+   cycle of their result put a walk's length compare into the read selection
+   and back into the need register of another walk. An earlier state of the
    same change, at a search depth of 3, missed by 165.2 ps on the same kind
-   of path. The final `nfm_rcache` at full size passes (+153.2 ps WC, +11.1
-   ps BC hold), where the previous release's missed by 165.5 ps in
-   `nfm_exec` and by 63.6 ps and 57.6 ps from the tag RAM read data.
+   of path. Every other unit passes, `nfm_rcache` at +102.5 ps, `nfm_out` at
+   +157.6 ps and `nfm_pbuf` at +44.9 ps. Recovery and removal pass in every
+   run (known issue 31).
 2. Layout covers `nfm_export`, on the RTL of an earlier release, and
    `nfm_exec`, on the RTL of an earlier release. Both meet the sign-off of
    `make pnr`. No unit with RAM macros has been routed: the `nfm_out` run of
@@ -813,25 +807,20 @@ reason, and a listed test that passes as an XPASS.
     12 cycles before its fetch takes 68 to 76 cycles (`StashDeleteAdd`).
     The reference model searches with the four walks of section 6.4.
 
-31. Removal at WC misses by 10.6 ps at every flip-flop with an
-    asynchronous set in the unit runs of `make synth`: the set pin of
-    `DFFASRHQNx1_ASAP7_75t_R` needs 40.6 ps at WC against the 30 ps minimum
-    arrival of `rst_n` from its port budget, while a reset pin needs 29.0
-    ps. Such flip-flops are 128 in `nfm_rcache` (`u_track.chain_free_q`), 44
-    in `nfm_csr` (the settings words), 25 in `nfm_rx` (`frame_max_q`,
-    `max_frame_q`, `last_port_q`), 3 in `nfm_cmd` (the fetch credits,
-    `quiet_q`, `spacing_q`), 2 in `nfm_exact` (`clear_active_q`,
-    `default_action_q.kind`) and 1 in `nfm_out` (`open_q`). Each can be
-    held inverted so that it resets to 0, as the port 1 search start of the
-    packet buffer allocator now is, which took `nfm_pbuf` from -10.6 to
-    +1.0 ps. The release of the core reset across the block, from the last
-    stage of the reset synchronizer in `nfm_top` through the reset buffer
-    tree to the flip-flops of every unit, is untimed: each unit run times
-    its own `rst_n` with an ideal net, and no `make synth` of `nfm_top`
-    (about 4 hours and 20 GB) or block layout has been run with recovery
-    and removal on. At `nfm_top` the path from `por_n` into its
-    synchronizer has no exception, so a block run would time it against
-    the port budget.
+31. The reset release is timed before placement only, with ideal reset
+    nets. In the unit runs of `make synth` removal at WC passes by 1.0 ps,
+    the 30 ps minimum arrival of the port budget against the 29.0 ps that a
+    reset pin needs. The reset buffer tree, and the clock skew between the
+    reset synchronizer and the flip-flops, are timed only in a layout, and
+    only the layouts of `nfm_export` and `nfm_exec`, of earlier RTL, have
+    them. The block run of `make synth`, on the previous release's RTL,
+    times the release from the last stage of the reset synchronizer with
+    an ideal net to every unit (recovery at WC +1,662.8 ps and removal at BC
+    +13.2 ps at worst). The reset of the receive ready synchronizer is
+    formed as `por_n` OR `rst_n` by a gate inside each receive port, so it
+    is timed with its real load (`reset_other_nets` 1) rather than as an
+    ideal net, and it belongs next to the reset synchronizers in
+    `nfm_top`.
 
 ## Tools and packages
 
