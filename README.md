@@ -162,9 +162,10 @@ listed known failures: the three seeds of `RuleUpdateRate`, `StashChurn` and
 `CompletionLatencyAllMiss`, `SearchChurn` and `SearchChurnRecords` (known
 issues 6, 25 and 30). The column "RTL" says which design each figure comes
 from. A figure of an earlier release was measured on that release's final
-RTL. The runs of this release report pass or fail only, so those figures were not read again, and
-every one of those runs passed again, or failed its latency check alone where
-it is listed, on this release's RTL (`make targets` above, `make test`).
+RTL. The runs of this release report pass or fail only, so those figures
+were not read again, and every one of those runs passed again, or failed its
+latency check alone where it is listed, on this release's RTL (`make
+targets` above, `make test`).
 
 The requirement figures are listed below.
 
