@@ -254,10 +254,11 @@ Every flip-flop with a reset resets to 0. The set pin of the ASAP7 reset
 flip-flop needs 40.6 ps of removal time at the slow corner, more than the 30 ps
 minimum arrival of the reset, while the reset pin needs 29.0 ps. A register
 whose reset value has 1 bits is therefore held inverted, XOR-ed with its reset
-value, or as the complementary quantity (credits taken, chains used), and
-``make elab`` fails on any flip-flop that the reset sets. The packet buffer free lists hand out
-never-used cells from a counter before they take freed cells from their RAM, so
-they need no initialization pass.
+value, or as the complementary quantity (entries taken, chains used), and
+``make elab`` fails on any flip-flop that the reset sets.
+
+The packet buffer free lists hand out never-used cells from a counter before
+they take freed cells from their RAM, so they need no initialization pass.
 
 A RAM whose words must be empty after reset but cannot be swept within the
 bound is swept in the background instead, and it reads as empty until the sweep

@@ -103,7 +103,7 @@ system time.
 | Machine | Run | Wall | Processor time |
 |---|---|---|---|
 | 8 cores (`JOBS=8`), beside the 17 long target runs on six jobs and the block synthesis | whole `.ci/run` on a clean clone with an empty HOME, after every RTL and test change of this release: format 3 s, lint 61 s and elaboration 107 s beside the tests, test 979 s (182 passed, 15 xfailed, 4 xpassed, 17 skipped), coverage 14 s, formal 713 s (16 of 16), mutants 299 s (58 killed, 1 proved equivalent); passed | 2,025 s (33.8 minutes) | about 7,990 s |
-| 2 cores (`taskset -c 0,1`, so `JOBS=2`) | whole `.ci/run` on a clean clone with an empty HOME, alone on the machine, after every RTL and test change of this release: format 3 s, lint 50 s and elaboration 69 s beside the tests, test 1,194 s (177 passed, 14 xfailed, 4 xpassed, 17 skipped), coverage 5 s, formal 938 s (16 of 16), mutants 581 s (58 killed, 1 proved equivalent); passed | 2,734 s (45.6 minutes) | about 5,400 s |
+| 2 cores (`taskset -c 0,1`, so `JOBS=2`) | whole `.ci/run` on a clean clone with an empty HOME, on the final RTL before two top-level test steps were shared as helpers (test code only, run again in the 8-core run), beside the block timing on other cores for its first 12 minutes: format 3 s, lint 56 s and elaboration 96 s beside the tests, test 1,315 s (182 passed, 15 xfailed, 4 xpassed, 17 skipped), coverage 4 s, formal 887 s (16 of 16), mutants 663 s (58 killed, 1 proved equivalent); passed | 2,888 s (48.1 minutes) | about 5,700 s |
 
 The four xpassed tests are the 3,000-cycle runs of `RuleUpdateRate`,
 `StashChurn`, `StashChurnBounds` and `CompletionLatencyAllMiss`, which pass,
