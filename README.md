@@ -102,14 +102,15 @@ system time.
 
 | Machine | Run | Wall | Processor time |
 |---|---|---|---|
-| 8 cores (`JOBS=8`), beside the 17 long target runs on six jobs and the block synthesis | whole `.ci/run` on a clean clone with an empty HOME, after every RTL and test change of this release: format 3 s, lint 61 s and elaboration 107 s beside the tests, test 979 s (182 passed, 15 xfailed, 4 xpassed, 17 skipped), coverage 14 s, formal 713 s (16 of 16), mutants 299 s (58 killed, 1 proved equivalent); passed | 2,025 s (33.8 minutes) | about 7,990 s |
+| 8 cores (`JOBS=8`), alone on the machine | whole `.ci/run` on a clean clone with an empty HOME, after every RTL and test change of this release: format 3 s, lint 39 s and elaboration 81 s beside the tests, test 453 s (182 passed, 15 xfailed, 4 xpassed, 17 skipped), coverage 5 s, formal 348 s (16 of 16), mutants 216 s (58 killed, 1 proved equivalent); passed | 1,043 s (17.4 minutes) | about 6,980 s |
 | 2 cores (`taskset -c 0,1`, so `JOBS=2`) | whole `.ci/run` on a clean clone with an empty HOME, on the final RTL before two top-level test steps were shared as helpers (test code only, run again in the 8-core run), beside the block timing on other cores for its first 12 minutes: format 3 s, lint 56 s and elaboration 96 s beside the tests, test 1,315 s (182 passed, 15 xfailed, 4 xpassed, 17 skipped), coverage 4 s, formal 887 s (16 of 16), mutants 663 s (58 killed, 1 proved equivalent); passed | 2,888 s (48.1 minutes) | about 5,700 s |
 
 The four xpassed tests are the 3,000-cycle runs of `RuleUpdateRate`,
 `StashChurn`, `StashChurnBounds` and `CompletionLatencyAllMiss`, which pass,
 while their long runs in `make targets` are listed known failures under the
 same names. The 17 skipped tests are the long runs, which `make targets`
-runs. Only the README changed after the two runs.
+runs. Only the README and one paragraph of the microarchitecture document
+changed after the 8-core run.
 
 The long target runs, the long proof tasks, the Murphi models, synthesis,
 layout and the gate-level checks are not part of `make ci`, because together
