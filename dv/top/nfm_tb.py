@@ -487,10 +487,14 @@ class HostMemory(uvm_component):
             self.write_if.aw_channel.set_pause_generator(pauses())
             self.write_if.w_channel.set_pause_generator(pauses())
         else:
-            # Stopping the generator keeps its last value, which may be a pause
-            for channel in (self.write_if.aw_channel, self.write_if.w_channel):
-                channel.clear_pause_generator()
-                channel.pause = False
+            self.hold_writes(False)
+
+    def hold_writes(self, held):
+        """Write address and data channels held not ready, or released, with no random gaps.
+        Stopping a pause generator keeps its last value, which may be a pause."""
+        for channel in (self.write_if.aw_channel, self.write_if.w_channel):
+            channel.clear_pause_generator()
+            channel.pause = held
 
 
 class DramMemory(uvm_component):

@@ -59,12 +59,6 @@ async def rings_without_commit(env, rings):
     env.rings.start()
 
 
-def hold_host_writes(env, held):
-    for channel in (env.host.write_if.aw_channel, env.host.write_if.w_channel):
-        channel.clear_pause_generator()
-        channel.pause = held
-
-
 async def send_frames(env, frames, rate=0.5):
     """Frames on their own ports at once, up to their last beats but not their entries."""
     await env.send_both(frames, rate, drain=False)
@@ -468,7 +462,7 @@ async def fill_behind_stall(env, ring, first_number):
     """144 frames to one ring while the host takes no write. Returns the frames and the
     deliveries accepted, read twice 200 cycles apart."""
     base = await env.csr.counter(m.CNT_DELIVERED + ring)
-    hold_host_writes(env, True)
+    env.host.hold_writes(True)
     frames = [Flow(port, first_number + number, kind=number % 3).sent(60) for number in range(72)
               for port in range(m.PORTS)]
     await send_frames(env, frames)
@@ -476,7 +470,7 @@ async def fill_behind_stall(env, ring, first_number):
     accepted = await env.csr.counter(m.CNT_DELIVERED + ring) - base
     await ClockCycles(env.dut.clk, 200)
     settled = await env.csr.counter(m.CNT_DELIVERED + ring) - base
-    hold_host_writes(env, False)
+    env.host.hold_writes(False)
     await env.drain()
     return frames, accepted, settled
 
@@ -498,7 +492,7 @@ class ResetReuseDeliveryQueue(NfmBaseTest):
         _, power_up, _ = await fill_behind_stall(env, ring_after, 2700)
 
         # Open entries on four rings behind a stalled host
-        hold_host_writes(env, True)
+        env.host.hold_writes(True)
         for number, ring in enumerate(rings_before):
             await env.commit({m.REG_DEFAULT_ACTION_LO: whole_to(ring)})
             await send_frames(env, [Flow(port, 2600 + 16 * number + index, kind=1).sent(60 + 8 * index)
@@ -509,7 +503,7 @@ class ResetReuseDeliveryQueue(NfmBaseTest):
         open_entries = [await env.csr.counter(m.CNT_DELIVERED + ring) for ring in rings_before]
         env.check(open_entries == [30] * len(rings_before), f"DELIVERED {open_entries} before the reset")
         await reset_in_use(env)
-        hold_host_writes(env, False)
+        env.host.hold_writes(False)
 
         # The same fill after the reset
         await env.configure(rings=[ring_after], commit={m.REG_DEFAULT_ACTION_LO: whole_to(ring_after)})

@@ -109,10 +109,6 @@ class RingSetup:
         return any(self.env.rings.broken[ring] for ring in (DELIVERY_RING, m.COMPLETION_RING))
 
 
-def hold_host_writes(env, hold):
-    for channel in (env.host.write_if.aw_channel, env.host.write_if.w_channel):
-        channel.pause = hold
-
 # =============================================================================
 # 1. Disable with entries written
 # =============================================================================
@@ -154,7 +150,7 @@ class RingDisableInFlight(NfmBaseTest):
         await setup.fill()
 
         # Decided with the host writes held
-        hold_host_writes(env, True)
+        env.host.hold_writes(True)
         frames = setup.frames(((0, 120), (1, 240)))
         for frame in frames:
             env.rx[frame.port].send(frame)
@@ -174,7 +170,7 @@ class RingDisableInFlight(NfmBaseTest):
         held = await setup.pointers()
         env.check(held[0] == FIRST_UNITS and held[2] == 5,
                   f"TAIL {held[0]} and {held[2]} moved with the host writes held")
-        hold_host_writes(env, False)
+        env.host.hold_writes(False)
         await ClockCycles(env.dut.clk, HOLD_CYCLES)
         setup.completions += 1
         tails = await setup.check_tails("after the held writes")
