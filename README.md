@@ -109,8 +109,11 @@ The four xpassed tests are the 3,000-cycle runs of `RuleUpdateRate`,
 `StashChurn`, `StashChurnBounds` and `CompletionLatencyAllMiss`, which pass,
 while their long runs in `make targets` are listed known failures under the
 same names. The 17 skipped tests are the long runs, which `make targets`
-runs. Only the README and one paragraph of the microarchitecture document
-changed after the 8-core run.
+runs. After the 8-core run only the README, one paragraph of the
+microarchitecture document and the host write hold step of the testbench
+changed, which became one helper. The four top-level test files that use it
+were run again (21 passed, 1 skipped long run and the listed
+`ResetReuseSettings`).
 
 The long target runs, the long proof tasks, the Murphi models, synthesis,
 layout and the gate-level checks are not part of `make ci`, because together
