@@ -1286,9 +1286,10 @@ is full or disabled, the block writes no completion. Commands already fetched
 take effect, and their completions wait in the order of section 13.9. Two
 kinds of command wait as well. Commands behind a fence do not start, because a
 fence does not complete while an earlier completion waits, and a record
-command or flush does not issue while four completions of record commands and
-flushes wait. No command is fetched once four fetched commands wait in the
-command slots or behind a fence. Each cycle in which software leaves the ring
+command or flush does not issue while four handed-over record commands and
+flushes wait for their completions. The completion of one more command, of any
+kind, waits apart from the command slots. No command is fetched once four
+fetched commands wait in the command slots or behind a fence. Each cycle in which software leaves the ring
 full is taken off the latency of every command in progress. A command that
 waits for a free command slot, for the command FIFO or for the rule-change
 barrier of section 13.1 gets no allowance. A rule command behind a fence that
