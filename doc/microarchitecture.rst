@@ -573,24 +573,41 @@ twice. The shortest path wins, and a tie goes to the lowest
 walk. The decision is taken as soon as it is certain, and reads still in flight
 then are dropped when they return. Candidate reads go ahead of walk reads, and
 the oldest slot goes first within each kind, so a short command is not held
-behind a long search. The ``cmd_slot`` field of table operations
-and results is used as a read tag. The four tags are shared by all commands and
+behind a long search. Within a slot, the first read of every walk goes ahead
+of the deeper reads of its other walks. The ``cmd_slot`` field of table
+operations and results is used as a read tag. The four tags are shared by all commands and
 walks, while record operations still carry the command slot. Walk nodes are
 held in a 128 x 355-bit 1R1W RAM, read one cycle ahead of each move. The node
 write is registered, because the victim choice of the step selects its data.
 When a path is chosen the writes go from the free end back, one table
 operation each.
 
-The largest accepted depth is 8. An add that finds no path makes one
-candidate read and then one lookup round trip per level for as long as any
-walk goes on. The first reads of the four walks leave one per cycle, so the
-last walk ends three cycles after the first. Such an add completes after its
-64-cycle bound even when its walks end after four levels in a closed block
-of four rules (66 to 73 cycles without traffic in ``InsertFailLatency`` and
-on the ten blocks of ``InsertFailPlaces``). A depth of 3 fits the bound
-without traffic, but a table model of the specification then fails about
-4 % of adds at 85 % load over a long churn, against 0.4 % at depth 8, and
-such adds still took 64 to 66 cycles under line-rate traffic in a probe run.
+A search on a closed block ends after its first level. Such a block is a
+candidate set whose four slots hold four rules that have all their slots in
+that set. The first read of walk *n* returns the slot set of the rule in way
+*n* of the candidate set. When this set is the candidate set itself, with all
+four slots taken, for each of the four walks, every later read of every walk
+would return the same full set, and no walk can find a free slot. A flag per
+walk (``closed_q``) is registered with its first result, and the search ends
+with no path in the cycle after the last of the four flags is set. The flag is
+registered, because the victim choice in the cycle of the result is the
+longest path of the block. The decision rests only on the candidate set, and a
+write to that set after the candidate read makes the plan stale (section 9.2),
+so the outcome is always that of the walks run to their end. A stash move of a
+rule of such a block ends in the same way, with about seven reads in place of
+seventeen.
+
+The largest accepted depth is 8. An add that finds no path outside a closed
+block makes one candidate read and then one lookup round trip per level for as
+long as any walk goes on. The first reads of the four walks leave one per
+cycle, so the last walk ends three cycles after the first. Such an add can
+complete after its 64-cycle bound when its walks run four levels or more. On a
+closed block the add completes with insertion failed 38 to 43 cycles after its
+fetch without traffic (``InsertFailLatency`` and the ten blocks of
+``InsertFailPlaces``). A depth of 3 would bound the longer failed searches
+without traffic, but a table model of the specification then fails about 4 %
+of adds at 85 % load over a long churn, against 0.4 % at depth 8, and such
+adds still took 64 to 66 cycles under line-rate traffic in a probe run.
 
 The engine (``nfm_cmd_engine``) holds the slots, dispatch and completions.
 ``nfm_cmd_reads`` holds the table operation register, the read tags and the

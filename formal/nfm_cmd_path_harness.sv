@@ -399,6 +399,37 @@ module nfm_cmd_path_harness
   logic                                     path_found_q;
   logic [      PATH_W:0]                    moves_q;
 
+  // First set of each walk, and whether it was the full candidate set
+  logic [CUCKOO_WALKS-1:0]                  first_seen_q;
+  logic [CUCKOO_WALKS-1:0]                  first_closed_q;
+  logic                                     first_closed;
+  logic                                     early_end_q;
+
+  always_comb begin
+    first_closed = 1'b1;
+    for (int w = 0; w < EXACT_WAYS; w++) begin
+      if (!path_result_entry[w].valid || path_result_index[w] != candidate_index_q[w]) begin
+        first_closed = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || path_start) begin
+      first_seen_q   <= '0;
+      first_closed_q <= '0;
+      early_end_q    <= 1'b0;
+    end else begin
+      if (path_result && !first_seen_q[path_result_walk]) begin
+        first_seen_q[path_result_walk]   <= 1'b1;
+        first_closed_q[path_result_walk] <= first_closed;
+      end
+      if (path_done) begin
+        early_end_q <= path_read_pending != '0 || queue_count_q != '0;
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (path_start) begin
       candidate_index_q <= candidate_index;
@@ -461,6 +492,14 @@ module nfm_cmd_path_harness
       if (phase_q == PHASE_DONE && path_found_q) begin
         a_new_rule_written : assert (new_rule_written_q);
       end
+
+      // A search ends with no path while reads are out only on a closed block
+      if (phase_q == PHASE_PLAN && !path_found && early_end_q) begin
+        a_early_end_closed : assert (first_closed_q == '1);
+      end
+      if (phase_q == PHASE_PLAN && first_closed_q == '1) begin
+        a_closed_no_path : assert (!path_found);
+      end
     end
   end
 
@@ -478,6 +517,7 @@ module nfm_cmd_path_harness
       c_rule_moved_twice : cover (move_write && copies_next == COPIES_W'(2) && moves_q != '0);
       c_no_path : cover (phase_q == PHASE_DONE && !path_found_q);
       c_path_found : cover (phase_q == PHASE_DONE && path_found_q);
+      c_closed_early : cover (phase_q == PHASE_PLAN && !path_found && early_end_q);
     end
   end
 

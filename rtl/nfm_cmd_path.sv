@@ -76,9 +76,11 @@ module nfm_cmd_path
   slot_address_t [CUCKOO_WALKS-1:0]                                    free_address_q;
   logic          [CUCKOO_WALKS-1:0][          PATH_W-1:0]              length_q;
   logic          [CUCKOO_WALKS-1:0]                                    need_q;
+  logic          [CUCKOO_WALKS-1:0]                                    opening_q;
   logic          [CUCKOO_WALKS-1:0]                                    pending_q;
   logic          [CUCKOO_WALKS-1:0]                                    ended_q;
   logic          [CUCKOO_WALKS-1:0]                                    free_q;
+  logic          [CUCKOO_WALKS-1:0]                                    closed_q;
   logic                                                                searching_q;
   logic                                                                found_q;
   logic          [      WALK_W-1:0]                                    chosen_q;
@@ -152,6 +154,18 @@ module nfm_cmd_path
 
   assign result_extend = !free_found && victim_found && (result_length < path_depth_limit);
 
+  // Set that is the rule's own candidate set, all taken
+  logic result_closed;
+
+  always_comb begin
+    result_closed = 1'b1;
+    for (int w = 0; w < EXACT_WAYS; w++) begin
+      if (!path_result_entry[w].valid || path_result_index[w] != node_address_q[w][0].index) begin
+        result_closed = 1'b0;
+      end
+    end
+  end
+
   // Set 0 is the candidate set, then one set per walk and level
   assign result_set = SET_INDEX_W'(1) + SET_INDEX_W'(path_result_walk)
       + SET_INDEX_W'(CUCKOO_WALKS) * SET_INDEX_W'(result_length - 1'b1);
@@ -167,6 +181,7 @@ module nfm_cmd_path
   logic [      WALK_W-1:0] best_walk;
   logic [      PATH_W-1:0] best_length;
   logic [CUCKOO_WALKS-1:0] walk_settled;
+  logic                    closed;
   logic                    decide;
 
   always_comb begin
@@ -194,7 +209,18 @@ module nfm_cmd_path
     end
   end
 
-  assign decide = searching_q && (best_found ? (walk_settled == '1) : (ended_q == '1));
+  // When the first set of every walk is the candidate set, all taken, its four
+  // rules have no slot outside it and every later read would return the same
+  // full set. The search then ends with no path at once. A write to the set
+  // makes the plan stale, so the outcome is still that of the full walks.
+  assign closed = closed_q == '1;
+  assign decide = searching_q && (closed || (best_found ? (walk_settled == '1) : (ended_q == '1)));
+
+  // First reads go ahead of deeper ones, so that a closed block is seen even
+  // while other slots hold most read tags
+  logic [CUCKOO_WALKS-1:0] need_open;
+
+  assign need_open = (opening_q != '0) ? opening_q : need_q;
 
   // ===========================================================================
   // Walk state
@@ -207,34 +233,41 @@ module nfm_cmd_path
       chosen_q    <= '0;
       length_q    <= '0;
       need_q      <= '0;
+      opening_q   <= '0;
       pending_q   <= '0;
       ended_q     <= '0;
       free_q      <= '0;
+      closed_q    <= '0;
     end else if (path_clear) begin
       searching_q <= 1'b0;
       need_q      <= '0;
+      opening_q   <= '0;
       pending_q   <= '0;
     end else if (path_start) begin
       searching_q <= 1'b1;
       found_q     <= 1'b0;
       length_q    <= {CUCKOO_WALKS{PATH_W'(1)}};
       need_q      <= '1;
+      opening_q   <= '1;
       pending_q   <= '0;
       ended_q     <= '0;
       free_q      <= '0;
+      closed_q    <= '0;
     end else if (path_candidate) begin
       found_q <= 1'b0;
     end else if (decide) begin
       // Reads still in flight are dropped by the engine
       searching_q <= 1'b0;
-      found_q     <= best_found;
+      found_q     <= best_found && !closed;
       chosen_q    <= best_walk;
       need_q      <= '0;
+      opening_q   <= '0;
       pending_q   <= '0;
     end else begin
       for (int n = 0; n < CUCKOO_WALKS; n++) begin
         if (path_issue && path_issue_walk == WALK_W'(n)) begin
           need_q[n]    <= 1'b0;
+          opening_q[n] <= 1'b0;
           pending_q[n] <= 1'b1;
         end
         if (path_result && path_result_walk == WALK_W'(n)) begin
@@ -243,6 +276,9 @@ module nfm_cmd_path
           ended_q[n]   <= !result_extend;
           free_q[n]    <= free_found;
           length_q[n]  <= result_extend ? result_length + 1'b1 : result_length;
+          if (result_length == PATH_W'(1)) begin
+            closed_q[n] <= result_closed;
+          end
         end
       end
     end
@@ -314,7 +350,7 @@ module nfm_cmd_path
   logic [NODE_W-1:0] move_source_next;
   logic              move_start;
 
-  assign move_start       = decide && best_found;
+  assign move_start       = decide && best_found && !closed;
   assign move_source      = NODE_W'(move_left_q - 1'b1);
   assign move_source_next = path_move_next ? move_source - 1'b1 : move_source;
 
@@ -347,7 +383,7 @@ module nfm_cmd_path
   assign path_result_key       = path_result_entry[victim_way].key;
 
   // A walk settled for the decision needs no further reads
-  assign path_read_need        = decide ? '0 : best_found ? need_q & ~walk_settled : need_q;
+  assign path_read_need        = decide ? '0 : best_found ? need_open & ~walk_settled : need_open;
   assign path_read_pending     = pending_q;
   assign path_victim_key       = victim_key_q;
   assign path_searching        = searching_q;
