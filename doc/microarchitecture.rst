@@ -607,6 +607,23 @@ longer than the commands behind it therefore does not hold them back. The
 re-plan check below covers the writes of younger commands as well as older
 ones. A fence is ready when every older command has committed.
 
+An add that is searching gives up its search once a table write made after its
+candidate read frees a place it can take at once, which is a slot of its
+candidate set or any stash entry. Its plan then finds that place through the
+replay, so the add is placed without a move instead of after its last walk
+level. The freed flag of each slot is a register. A slot write with a valid bit
+of 0 sets it when its way and index are in the stored candidate set, and a
+stash write with a valid bit of 0 sets it for every add. A write made while the
+candidate read is still out cannot be compared until the read is stored, so in
+the cycle after the result the replay log is searched for such slot writes
+since the read, and an overflowed log counts as a freed place. The flag ends
+the walks (``path_clear``) in the next cycle without a walk result or decision
+of the slot's own, and the slot is then ready to commit. Walk reads in flight
+are dropped on return through the ``path_done`` input of ``nfm_cmd_reads``, and
+no walk read of the slot goes out while the flag is set, so no read tag
+outlives the search. A stash move gives up its search in the same way when a
+slot of its candidate set is freed.
+
 A stash move is an internal command of its own kind. ``nfm_cmd_stash`` keeps a
 copy of every stash entry (valid bit, key and action), taken from the stash
 writes as the output register takes them, a tried bit and a moving bit per
@@ -700,8 +717,16 @@ since the read.
 * An add needs a path (its candidates and the stash are full after the
   replay), and a write made after a set of its search was read has touched
   that set, or a stash write was made since the candidate read.
-* A stash move, whose plan rests on every set it read and on its entry, meets
-  any such write. A later command on the move's key is caught this way.
+* A stash move finds its entry changed, or it has no free candidate slot
+  after the replay and a write has touched a set it read. A later command on
+  the move's key is caught this way. A move with a free candidate slot rests
+  only on that slot and its entry, which the replay gives exactly.
+
+A search given up for a freed place (section 9.1) always has the write that
+freed it in the log, as a slot write to the candidate set or as a stash write.
+When another write takes the place again before the plan, the add therefore
+reads and plans again by the second case, and it never reports insertion
+failed for a search that did not run to its end.
 
 A command reads only after every older command on the same key has
 committed, so no other command can write its key while it waits, except a

@@ -35,6 +35,10 @@ module nfm_cmd_commit
     input  logic         [  SEARCH_SETS-1:0]                                 commit_set_valid,
     input  logic         [  SEARCH_SETS-1:0][WRITE_COUNT_W-1:0]              commit_set_writes,
     input  logic                                                             commit_path_found,
+    // Stored read of a slot that has just started its search
+    input  logic         [       READ_W-1:0]                                 commit_check_read,
+    input  logic         [WRITE_COUNT_W-1:0]                                 commit_check_writes,
+    output logic                                                             commit_check_freed,
     input  action_t                                                          commit_stash_action,
     input  logic                                                             commit_yield,
     output logic                                                             commit_stale,
@@ -192,7 +196,10 @@ module nfm_cmd_commit
       .replay_slot       (commit_pointer_q),
       .replay_writes     (commit_writes),
       .replay_read       (commit_read),
-      .replay_result     (replayed)
+      .replay_result     (replayed),
+      .check_read        (commit_check_read),
+      .check_writes      (commit_check_writes),
+      .check_freed       (commit_check_freed)
   );
 
   assign overflow = commit_writes > WRITE_COUNT_W'(WRITE_LOG_DEPTH);
@@ -233,14 +240,18 @@ module nfm_cmd_commit
 
   // A plan reads again only when the log has overflowed, or when it rests on
   // what a write has changed and the replay cannot redo: the path of an add
-  // with its candidates and stash full, and the sets and entry of a stash move
+  // with its candidates and stash full, and the entry and sets of a stash
+  // move that has no free slot. A search given up for a freed place has the
+  // write that freed it in the log, so it reads again if the place was taken.
   logic plan_needs_path;
+  logic move_free;
   logic stale;
   logic move_yield;
 
   assign plan_needs_path = commit_cmd.kind == KIND_EXACT_ADD && !commit_found
       && !plan_read_q.stash_hit && !free_found && !stash_found;
-  assign stale = overflow_q || (stash_move && (hit_q || entry_changed_q))
+  assign move_free = plan_read_q.stash_hit && !commit_found && free_found;
+  assign stale = overflow_q || (stash_move && (entry_changed_q || (hit_q && !move_free)))
       || (plan_needs_path && (hit_q || stash_hit_q));
 
   // A stash move that has made no write yet steps aside for a command that is

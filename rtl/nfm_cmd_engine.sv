@@ -134,9 +134,11 @@ module nfm_cmd_engine
   flow_key_t     [     SLOTS-1:0][ CUCKOO_WALKS-1:0] path_victim_key;
   /* verilator lint_off UNUSEDSIGNAL */
   logic          [     SLOTS-1:0][ CUCKOO_WALKS-1:0] path_read_pending;
-  logic          [     SLOTS-1:0]                    path_searching;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic          [     SLOTS-1:0]                    path_searching;
   logic          [     SLOTS-1:0]                    path_done;
+  logic          [     SLOTS-1:0]                    abandon;
+  logic          [     SLOTS-1:0][ CUCKOO_WALKS-1:0] path_read_open;
   logic          [     SLOTS-1:0]                    path_result_issue;
   logic          [     SLOTS-1:0]                    path_result_next;
   flow_key_t     [     SLOTS-1:0]                    path_result_key;
@@ -336,11 +338,11 @@ module nfm_cmd_engine
       .read_candidate        (read_candidate),
       .read_walk             (read_walk),
       .fast_load             (fast_load),
-      .path_read_need        (path_read_need),
+      .path_read_need        (path_read_open),
       .path_victim_key       (path_victim_key),
       .path_result_next      (path_result_next),
       .path_result_key       (path_result_key),
-      .path_done             (path_done),
+      .path_done             (path_done | abandon),
       .commit_op_pending     (commit_op_pending),
       .commit_op             (commit_op),
       .slot_mark_passed      (slot_mark_passed_q),
@@ -395,7 +397,7 @@ module nfm_cmd_engine
   for (genvar s = 0; s < SLOTS; s++) begin : g_path
     assign path_candidate[s]    = result_store && result_slot == CMD_SLOT_W'(s);
     assign path_start[s]        = path_candidate[s] && result_needs_path;
-    assign path_clear[s]        = move_drop && move_drop_slot == CMD_SLOT_W'(s);
+    assign path_clear[s]        = (move_drop && move_drop_slot == CMD_SLOT_W'(s)) || abandon[s];
     assign path_issue[s]        = read_load && !read_candidate && read_slot == CMD_SLOT_W'(s);
     assign path_result[s]       = result_step && result_slot == CMD_SLOT_W'(s);
     assign path_result_issue[s] = fast_load && result_slot == CMD_SLOT_W'(s);
@@ -403,6 +405,89 @@ module nfm_cmd_engine
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_move
     assign path_move_next[s] = commit_move_next && commit_pointer == CMD_SLOT_W'(s);
+  end
+
+  // ===========================================================================
+  // Places freed during a search
+  // ===========================================================================
+
+  logic                  write_frees_slot;
+  logic                  write_frees_stash;
+  logic [     SLOTS-1:0] slot_read_held;
+  logic [     SLOTS-1:0] slot_freed_now;
+  logic [     SLOTS-1:0] slot_freed_q;
+  logic [     SLOTS-1:0] slot_abandon_want;
+  // Searches given up since the candidate read, read by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [     SLOTS-1:0] slot_abandoned_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                  check_valid_q;
+  logic [CMD_SLOT_W-1:0] check_slot_q;
+  logic                  check_freed;
+
+  // Writes that free a place for the slot
+  assign write_frees_slot = write_load && commit_op.kind == TOP_WRITE_SLOT && !commit_op.entry.valid;
+  assign write_frees_stash = write_load && commit_op.kind == TOP_WRITE_STASH
+      && !commit_op.entry.valid;
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      slot_read_held[s] = slot_valid_q[s] && !slot_need_read_q[s] && !slot_read_pending_q[s];
+      slot_freed_now[s] = (write_frees_stash && slot_cmd_q[s].kind == KIND_EXACT_ADD)
+          || (write_frees_slot && slot_read_held[s]
+              && slot_read_q[s].index[commit_op.way] == INDEX_W'(commit_op.index));
+    end
+  end
+
+  // A slot write made while the candidate read was out cannot be compared
+  // with the read, so the replay log is searched in the cycle after the result
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_valid_q <= 1'b0;
+    end else begin
+      check_valid_q <= path_start != '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (path_start != '0) begin
+      check_slot_q <= result_slot;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_freed_q     <= '0;
+      slot_abandoned_q <= '0;
+    end else begin
+      for (int s = 0; s < SLOTS; s++) begin
+        if ((dispatch_fire && alloc_slot == CMD_SLOT_W'(s))
+            || (read_load && read_candidate && read_slot == CMD_SLOT_W'(s))) begin
+          slot_freed_q[s]     <= 1'b0;
+          slot_abandoned_q[s] <= 1'b0;
+        end else begin
+          if (slot_freed_now[s] || (check_valid_q && check_slot_q == CMD_SLOT_W'(s)
+                                    && check_freed)) begin
+            slot_freed_q[s] <= 1'b1;
+          end
+          if (abandon[s]) begin
+            slot_abandoned_q[s] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // The search is given up in a cycle without a walk result or decision of
+  // its own, and no walk read of the slot goes out while it waits, so that no
+  // read tag outlives the search. Reads in flight are dropped on return.
+  assign slot_abandon_want = slot_freed_q & path_searching;
+  assign abandon           = slot_abandon_want & ~path_done & ~path_result;
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      path_read_open[s] = slot_abandon_want[s] ? '0 : path_read_need[s];
+    end
   end
 
   nfm_cmd_search #(
@@ -467,6 +552,9 @@ module nfm_cmd_engine
       .commit_set_valid       (path_set_valid[commit_pointer]),
       .commit_set_writes      (path_set_writes[commit_pointer]),
       .commit_path_found      (path_found[commit_pointer]),
+      .commit_check_read      (slot_read_q[check_slot_q]),
+      .commit_check_writes    (slot_writes_q[check_slot_q]),
+      .commit_check_freed     (check_freed),
       .commit_stash_action    (move_action),
       .commit_yield           (command_ready),
       .commit_stale           (commit_stale),
@@ -628,7 +716,7 @@ module nfm_cmd_engine
           end else if (path_candidate[s]) begin
             slot_read_pending_q[s] <= 1'b0;
             slot_have_result_q[s]  <= !path_start[s];
-          end else if (path_done[s]) begin
+          end else if (path_done[s] || abandon[s]) begin
             slot_have_result_q[s] <= 1'b1;
           end
 

@@ -29,7 +29,12 @@ module nfm_cmd_replay
     input  logic [   CMD_SLOT_W-1:0] replay_slot,
     input  logic [WRITE_COUNT_W-1:0] replay_writes,
     input  logic [       READ_W-1:0] replay_read,
-    output logic [       READ_W-1:0] replay_result
+    output logic [       READ_W-1:0] replay_result,
+
+    // Slot writes since a stored read that cleared one of its places
+    input  logic [       READ_W-1:0] check_read,
+    input  logic [WRITE_COUNT_W-1:0] check_writes,
+    output logic                     check_freed
 );
 
   typedef struct packed {
@@ -143,5 +148,27 @@ module nfm_cmd_replay
   end
 
   assign replay_result = READ_W'(result);
+
+  // ===========================================================================
+  // Freed candidate slots
+  // ===========================================================================
+
+  // Only the candidate set of the read is compared
+  /* verilator lint_off UNUSEDSIGNAL */
+  slot_read_t                       check;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic       [WRITE_LOG_DEPTH-1:0] freed;
+
+  assign check = slot_read_t'(check_read);
+
+  always_comb begin
+    for (int e = 0; e < WRITE_LOG_DEPTH; e++) begin
+      freed[e] = WRITE_COUNT_W'(e) < check_writes && log_q[e].slot_write && !log_q[e].valid
+          && log_q[e].index == check.index[log_q[e].way];
+    end
+  end
+
+  // Writes that no longer fit in the log could have freed a place
+  assign check_freed = freed != '0 || check_writes > WRITE_COUNT_W'(WRITE_LOG_DEPTH);
 
 endmodule

@@ -85,7 +85,13 @@ module nfm_cmd_checker
     input logic                                  move_drop,
     input logic [CMD_SLOT_W-1:0]                 move_drop_slot,
     input logic                                  commit_idle,
-    input logic [ READ_TAGS-1:0][CMD_SLOT_W-1:0] tag_slot
+    input logic [ READ_TAGS-1:0][CMD_SLOT_W-1:0] tag_slot,
+    input logic [ READ_TAGS-1:0]                 tag_candidate,
+
+    input logic        [CMD_OVERLAP-1:0] slot_abandon,
+    input logic        [CMD_OVERLAP-1:0] slot_abandoned,
+    input logic                          commit_finish,
+    input cmd_status_e                   commit_status
 );
 
   default clocking cb @(posedge clk);
@@ -303,6 +309,31 @@ module nfm_cmd_checker
   assert property ((slot_conflict & {CMD_OVERLAP{move_slots}}) == '0);
 
   // ===========================================================================
+  // Searches given up for a freed place
+  // ===========================================================================
+
+  // The search ends with its walk reads dropped, and the plan that follows
+  // either takes a place or reads again
+  for (genvar s = 0; s < CMD_OVERLAP; s++) begin : g_abandon
+    a_abandon_searching :
+    assert property (slot_abandon[s] |-> slot_search[s]);
+
+    a_abandon_ends :
+    assert property (slot_abandon[s] && !(move_drop && move_drop_slot == CMD_SLOT_W'(s))
+                     |=> !slot_search[s] && slot_have_result[s] && walk_pending[s] == '0);
+  end
+
+  for (genvar t = 0; t < READ_TAGS; t++) begin : g_abandon_reads
+    a_abandon_reads :
+    assert property (slot_abandon[tag_slot[t]] && tag_busy[t] && !tag_candidate[t]
+                     |=> tag_drop[t] || !tag_busy[t]);
+  end
+
+  a_abandoned_no_fail :
+  assert property (commit_finish && commit_status == STATUS_INSERT_FAIL
+                   |-> !slot_abandoned[commit_pointer]);
+
+  // ===========================================================================
   // Rule-change barrier
   // ===========================================================================
 
@@ -396,5 +427,10 @@ bind nfm_cmd nfm_cmd_checker #(
     .move_drop               (u_engine.move_drop),
     .move_drop_slot          (u_engine.move_drop_slot),
     .commit_idle             (u_engine.commit_idle),
-    .tag_slot                (u_engine.u_reads.tag_slot_q)
+    .tag_slot                (u_engine.u_reads.tag_slot_q),
+    .tag_candidate           (u_engine.u_reads.tag_candidate_q),
+    .slot_abandon            (u_engine.abandon),
+    .slot_abandoned          (u_engine.slot_abandoned_q),
+    .commit_finish           (u_engine.commit_finish),
+    .commit_status           (u_engine.commit_status)
 );
