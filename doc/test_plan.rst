@@ -596,6 +596,15 @@ below with the design-review findings and requirements they cover.
        DRAM. After a fence and a flush every record the traffic updated
        must equal the model in DRAM.
      - Section 7.7 with searching adds, no-overload target.
+   * - ``ReducedSearchChurn``
+     - ``SearchChurn`` on the exact table of the layout runs, four ways of
+       256 slots and four stash entries. The design is built with
+       ``NFM_REDUCED_PARAMS`` of ``syn/config.mk``, sharing the build of the
+       reduced top-level test, and the model takes the same sizes. The table
+       is filled to 85 % (870 rules) with random IPv4 UDP keys and no closed
+       slot tuple, because at this size the stash fills by itself. The churn
+       runs for 5,000 cycles under the checks of ``SearchChurn``.
+     - Section 7.7 with searching adds at the layout size, rule update target.
    * - ``StashDeleteAdd``
      - A closed slot tuple holds four rules and the stash eight more, so
        no rule can move. In twelve rounds a delete of one stash rule is
@@ -965,6 +974,8 @@ The long runs are enabled by ``NFM_LONG=1`` and carry the pytest marker
      - ``SearchChurn`` at 34,816 rules over 10,000 cycles.
    * - ``test_nfm_search_churn_records_long``
      - ``SearchChurnRecords`` at 34,816 rules over 8,000 cycles.
+   * - ``test_nfm_reduced_churn_long``
+     - ``ReducedSearchChurn`` at 870 rules over 10,000 cycles.
    * - ``test_nfm_export_rate``
      - ``ExportRateQuiet`` with an export of 65,536 records, from a doorbell
        rung after the exact table clear, which must take no more than the

@@ -35,6 +35,7 @@ LONG_FIRST = [
     "test_nfm_reset_reuse.py::test_nfm_reset_reuse[ResetReuseRecordPath]",
     "test_nfm_stress.py::test_nfm_stress_short[HostWriteStall]",
     "test_nfm_search_latency.py::test_nfm_search_latency[SearchChurn]",
+    "test_nfm_reduced_churn.py::test_nfm_reduced_churn",
     "test_nfm_out.py::test_nfm_out",
     "test_nfm_commands.py::test_nfm_commands[RuleCommandsBehindExport]",
     "test_nfm_cmd.py::test_nfm_cmd_small",

@@ -199,13 +199,21 @@ class SearchChurn(NfmBaseTest):
     failed keys at the end must agree with the model's table."""
 
     records = False
+    seed = SEED
+    cycles = SHORT_CYCLES
+    hash_bits = SHORT_HASH_BITS
+    closed_stash = 1
+
+    def table_slots(self, hash_bits):
+        return region_slots(hash_bits)
 
     async def body(self):
         env = self.env
-        cycles = setting("NFM_TARGET_CYCLES", SHORT_CYCLES)
-        hash_bits = setting("NFM_REGION_HASH_BITS", HASH_BITS if self.records else SHORT_HASH_BITS)
-        load = setting("NFM_TABLE_RULES", round(TABLE_LOAD * region_slots(hash_bits)))
-        rng = random.Random(SEED + self.records)
+        cycles = setting("NFM_TARGET_CYCLES", self.cycles)
+        hash_bits = setting("NFM_REGION_HASH_BITS", self.hash_bits)
+        slots = self.table_slots(hash_bits)
+        load = setting("NFM_TABLE_RULES", round(TABLE_LOAD * slots))
+        rng = random.Random(self.seed + self.records)
         env.cycle_limit = 40_000_000
         whole = delivery_action(m.ACT_WHOLE, DEFAULT_CHANNEL).word()
         # The record traffic keeps rx_port in its keys, as the all-miss target does
@@ -215,7 +223,7 @@ class SearchChurn(NfmBaseTest):
                                                   m.REG_DEFAULT_ACTION_HI: whole >> 32})
         await env.commands.configure(size_log2=12)
         await env.wait_exact_clear()
-        host_read_latency(env, random.Random(SEED + 100))
+        host_read_latency(env, random.Random(self.seed + 100))
         source = RegionKeys(rng, hash_bits)
         per_port = int(cycles / tb.wire_cycles(60))
 
@@ -223,7 +231,7 @@ class SearchChurn(NfmBaseTest):
         # four slots taken must search a path. The short run has too few adds for the
         # stash to fill by itself.
         block = None
-        if setting("NFM_CLOSED_STASH", 1):
+        if setting("NFM_CLOSED_STASH", self.closed_stash):
             block = ClosedBlock(SlotSolver(rng), RegionPool(rng, hash_bits))
             await block.fill(env, m.Action(kind=m.ACT_DROP))
         held = len(block.given) if block else 0
@@ -278,8 +286,8 @@ class SearchChurn(NfmBaseTest):
         overload = overload_drops(counters)
         rate = len(updates) / max(update_cycles, 1)
         report(env, [
-            f"{type(self).__name__}: table {table} rules ({100 * table / region_slots(hash_bits):.1f} % of "
-            f"{region_slots(hash_bits)} slots), fill failures {fill_failures}, fill latency max "
+            f"{type(self).__name__}: table {table} rules ({100 * table / slots:.1f} % of "
+            f"{slots} slots), fill failures {fill_failures}, fill latency max "
             f"{max(fill_figures['latencies'], default=None)}, worst margin "
             f"{min(fill_figures['margins'], default=None)}, late {len(fill_figures['late'])} of "
             f"{fill_figures['checked']}",
@@ -310,7 +318,7 @@ class SearchChurn(NfmBaseTest):
             return rules, [[flow.sent(60, 0x18) for flow in flows[port]] for port in range(m.PORTS)]
         keys = [source.key() for _ in range(STABLE_RULES)]
         data = [ipv4_frame(key, 0) for key in keys]
-        rng = random.Random(SEED + 1)
+        rng = random.Random(self.seed + 1)
         traffic = [[SentFrame(port, rng.choice(data)) for _ in range(per_port)] for port in range(m.PORTS)]
         return [(key, m.Action(kind=m.ACT_DROP)) for key in keys], traffic
 
@@ -359,6 +367,7 @@ class SearchChurnRecords(SearchChurn):
     fence and a flush every record the traffic updated must equal the model in DRAM."""
 
     records = True
+    hash_bits = HASH_BITS
 
 # =============================================================================
 # 3. Add into a stash entry freed by a delete
