@@ -614,6 +614,36 @@ below with the design-review findings and requirements they cover.
        lookups of rules of every tuple and of the failed keys check the
        table.
      - Section 6.4 step 6, section 7.7, failed-search-latency.
+   * - ``FreedWaySlot``
+     - A closed slot tuple holds four rules and the stash eight more. In
+       twelve rounds a delete of one of the four way rules is followed 0
+       to 24 cycles later by an add of another key of the tuple. Each
+       outcome must be that of the model's section 6.4 on one of the
+       tables the add can meet. Taken after the delete, the add is placed
+       in the freed slot with no move, or in the stash entry of a rule
+       that a stash move carried into that slot first, and it completes
+       after the delete. Taken first, it fails and completes before the
+       delete, and a further add closes the tuple again. Both completions
+       must meet their bound, and the model's rules must equal those of
+       the rounds. Lookups on both ports of every key of the test check
+       the table at the end.
+     - Section 6.4 steps 2 and 6 and stash moves, sections 7.7 and 13.9.
+   * - ``FreedPlacesLineRate``
+     - The rounds of ``StashDeleteAdd`` and ``FreedWaySlot`` at each of
+       their twelve delays, 24 in all, while both ports send 80-byte
+       frames at line rate, starting in the same cycles, that look up the
+       tuple's rules under ``KEY_CTRL`` 1. The two rules of a round leave
+       the lookups before its delete is submitted and return once both
+       completions have been read, so that every frame has one expected
+       outcome, and the rules that a stash move carries stay in them.
+     - Sections 6.3, 6.4, 7.7 and 13.9 under traffic.
+   * - ``InsertFailLineRate``
+     - ``InsertFailPlaces`` on five closed slot tuples while both ports
+       look up the tuples' rules, the deleted stash rules and the failed
+       keys at line rate. Each failed add must complete with insertion
+       failed and info 0 within 64 cycles of its fetch, and
+       ``INSERT_FAIL`` must be 5.
+     - Section 6.4 step 6, section 7.7, failed-search-latency.
    * - ``DeleteWithFillHeld``
      - A record rule hit from both ports, whose record's only fill is held
        for 1,500 cycles. A delete and a fence in one doorbell complete
