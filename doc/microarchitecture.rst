@@ -562,8 +562,9 @@ slots overlap the writes of the one that commits.
 The table result is registered at the engine's input, which leaves the victim
 choice and the node write a whole cycle. A command's walk step that goes on loads its
 next read into the output register in that same cycle when the register is
-free, so a walk level takes one round trip through the lookup pipeline (nine
-cycles without packets). An add first reads its key's slot set. When all four slots and the stash are full it starts one walk per way, and walk *n* leaves through way *n*. Each walk reads one slot
+free and no slot ahead of it in the walk order below waited for a read in the
+cycle before, so a walk level takes one round trip through the lookup pipeline
+(nine cycles without packets). An add first reads its key's slot set. When all four slots and the stash are full it starts one walk per way, and walk *n* leaves through way *n*. Each walk reads one slot
 set per step and runs ahead on its own. A later step of walks 0 and 1 takes
 the lowest-numbered way whose slot is not already on that walk's path. Walks
 2 and 3 take the first such way counted from the way given by the low two
@@ -571,22 +572,47 @@ bits of the set's way 0 index, because four walks that all take low ways keep me
 sets, and at 85 % load the stash then stays full. No path visits a slot
 twice. The shortest path wins, and a tie goes to the lowest
 walk. The decision is taken as soon as it is certain, and reads still in flight
-then are dropped when they return. Candidate reads go ahead of walk reads, and
-the oldest slot goes first within each kind, so a short command is not held
-behind a long search. The ``cmd_slot`` field of table operations
-and results is used as a read tag. The four tags are shared by all commands and
-walks, while record operations still carry the command slot. Walk nodes are
+then are dropped when they return. Walk nodes are
 held in a 128 x 355-bit 1R1W RAM, read one cycle ahead of each move. The node
 write is registered, because the victim choice of the step selects its data.
 When a path is chosen the writes go from the free end back, one table
 operation each.
+
+A table read carries its command slot and walk in the ``cmd_slot`` and
+``walk`` fields of the table operation, and the result returns both, so every
+slot has four read tags of its own (16 in all). Walk *n* reads under tag *n*,
+and a candidate read takes the lowest free tag of its slot. The lookup
+pipeline answers reads in order and a search starts only once its candidate
+read has returned, so a walk that needs a read finds its tag free. Only a read
+dropped with an ended search can still hold a tag, and such a tag is not
+used until that read returns.
+
+Candidate reads go first, oldest slot first, so a short command is not held
+behind a long search. Walk reads of commands come next and stash move reads
+last. A walk read that finds a free slot ends a path of one move more than
+the reads its walk has made, and each move adds 64 cycles to the command's
+bound. Slots with waiting walks are therefore ordered by 64 x *k* less their
+age, *k* being the fewest reads made by any of their waiting walks, and then
+by slot number. The age is counted from the cycle in which the command's
+marker passes (section 9.4) and held at 1,023. Under full traffic the lookup
+slots left by packets (about 0.48 per cycle) are shared by all searches, and
+an add that was fetched late but needs a short path goes ahead of the deeper
+levels of an older search.
+
+The order is registered, and so are the first two waiting walks in it, which
+are chosen one cycle ahead. The second goes out when the first has already
+left or no longer needs a read. Between a walk's need and the load of the
+output register there is then only the check of the two picked walks, not
+the ordering of every waiting walk. When a command's candidate read finds all
+four slots taken, its walks 0 and 1 are picked for the next cycle at once, so
+the first walk read follows the candidate result by one cycle.
 
 The largest accepted depth is 8. An add that finds no path makes one
 candidate read and then one lookup round trip per level for as long as any
 walk goes on. The first reads of the four walks leave one per cycle, so the
 last walk ends three cycles after the first. Such an add completes after its
 64-cycle bound even when its walks end after four levels in a closed block
-of four rules (66 to 73 cycles without traffic in ``InsertFailLatency`` and
+of four rules (65 to 66 cycles without traffic in ``InsertFailLatency`` and
 on the ten blocks of ``InsertFailPlaces``). A depth of 3 fits the bound
 without traffic, but a table model of the specification then fails about
 4 % of adds at 85 % load over a long churn, against 0.4 % at depth 8, and
@@ -619,10 +645,9 @@ free. The entry choice is registered, so a move can name a rule that
 has just left the stash and then ends without a write. The move reads and
 searches like an add whose stash is full. Its reads go after every command
 read, and the moves keep at most three reads in flight between them, so a
-command always finds a free read tag. Unlike a command's walk, a move's walk
-step gives its tag back with its result and reads again behind every
-command read, so that moves searching at full depth never keep the tags
-that a command's four walks need. The commit stage takes
+dropped move leaves its slot a free tag for the next candidate read. Unlike a
+command's walk, a move's walk step reads again behind every command read
+instead of at once. The commit stage takes
 the move in a cycle in which no command is ready to commit, and a move that is
 still in its plan cycle when a command becomes ready steps back and keeps its
 read, which the re-plan check covers later. Under a steady command stream the

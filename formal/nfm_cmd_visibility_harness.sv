@@ -77,6 +77,7 @@ module nfm_cmd_visibility_harness
 
   typedef struct packed {
     logic [CMD_SLOT_W-1:0]        tag;
+    logic [EXACT_WAY_W-1:0]       walk;
     logic [WAYS-1:0][DEPTH_W-1:0] index;
     small_entry_t [WAYS-1:0]      way_entry;
     logic                         stash_hit;
@@ -455,8 +456,9 @@ module nfm_cmd_visibility_harness
 
   // Reads see every write ahead of them in the stream
   always_comb begin
-    read_answer     = '0;
-    read_answer.tag = cmd_exact_op.cmd_slot;
+    read_answer      = '0;
+    read_answer.tag  = cmd_exact_op.cmd_slot;
+    read_answer.walk = cmd_exact_op.walk;
     for (int w = 0; w < WAYS; w++) begin
       read_answer.index[w]     = hash_index[read_key][w];
       read_answer.way_entry[w] = table_q[w][hash_index[read_key][w]];
@@ -508,6 +510,7 @@ module nfm_cmd_visibility_harness
   always_comb begin
     exact_cmd_result                 = '0;
     exact_cmd_result.cmd_slot        = head_answer.tag;
+    exact_cmd_result.walk            = head_answer.walk;
     exact_cmd_result.stash_hit       = head_answer.stash_hit;
     exact_cmd_result.stash_hit_index = head_answer.stash_hit_index;
     exact_cmd_result.stash_free      = STASH_ENTRIES'(head_answer.stash_free);

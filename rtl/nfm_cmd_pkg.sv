@@ -28,7 +28,8 @@ package nfm_cmd_pkg;
   localparam int unsigned WALK_W = $clog2(CUCKOO_WALKS);
   localparam int unsigned SEARCH_SETS = 1 + CUCKOO_WALKS * CUCKOO_DEPTH_MAX;
   localparam int unsigned SET_INDEX_W = $clog2(SEARCH_SETS);
-  localparam int unsigned READ_TAGS = CMD_OVERLAP;
+  localparam int unsigned READ_TAGS = CMD_OVERLAP * CUCKOO_WALKS;
+  localparam int unsigned READ_TAG_W = $clog2(READ_TAGS);
   localparam int unsigned NODE_W = $clog2(CUCKOO_DEPTH_MAX);
 
   // ===========================================================================

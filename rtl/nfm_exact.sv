@@ -379,6 +379,7 @@ module nfm_exact
     if (stage_advance) begin
       item_s6_q.kind     <= item_s5_q.kind;
       item_s6_q.cmd_slot <= item_s5_q.cmd_slot;
+      item_s6_q.walk     <= item_s5_q.walk;
       item_s6_q.packet   <= item_s5_q.packet;
       index_s6_q         <= index_s5_q;
       stash_s6_q         <= stash_s5_q;
@@ -418,6 +419,7 @@ module nfm_exact
     end
     resolved_s6.result.fence           = item_s6_q.kind == ITEM_FENCE;
     resolved_s6.result.cmd_slot        = item_s6_q.cmd_slot;
+    resolved_s6.result.walk            = item_s6_q.walk;
     resolved_s6.result.index           = index_s6_q;
     resolved_s6.result.way_entry       = entry_s6_q;
     resolved_s6.result.stash_hit       = stash_s6_q.hit;

@@ -88,16 +88,19 @@ module nfm_exact_arb
     if (op_grant_s0) begin
       arb_item_s0.kind     = item_kind_e'(cmd_exact_op.kind);
       arb_item_s0.cmd_slot = cmd_exact_op.cmd_slot;
+      arb_item_s0.walk     = cmd_exact_op.walk;
       arb_item_s0.packet   = packet_info_t'(PACKET_INFO_W'(op_write_s0));
       arb_item_s0.key      = op_key_s0;
     end else if (parse_exact_parsed.rule_mark) begin
       arb_item_s0.kind     = ITEM_RULE_MARK;
       arb_item_s0.cmd_slot = '0;
+      arb_item_s0.walk     = '0;
       arb_item_s0.packet   = packet_info_t'(PACKET_INFO_W'(parse_exact_parsed.mark_sequence));
       arb_item_s0.key      = parse_exact_parsed.key;
     end else begin
       arb_item_s0.kind             = parse_exact_parsed.marker ? ITEM_MARKER : ITEM_PACKET;
       arb_item_s0.cmd_slot         = '0;
+      arb_item_s0.walk             = '0;
       arb_item_s0.packet.rx_port   = parse_exact_parsed.rx_port;
       arb_item_s0.packet.timestamp = parse_exact_parsed.timestamp;
       arb_item_s0.packet.frame_len = parse_exact_parsed.frame_len;

@@ -32,16 +32,18 @@ package nfm_exact_pkg;
 
   // Key is the packet key, the entry key of a table op, or the rule value
   typedef struct packed {
-    item_kind_e            kind;
-    logic [CMD_SLOT_W-1:0] cmd_slot;
-    packet_info_t          packet;
-    flow_key_t             key;
+    item_kind_e             kind;
+    logic [CMD_SLOT_W-1:0]  cmd_slot;
+    logic [EXACT_WAY_W-1:0] walk;
+    packet_info_t           packet;
+    flow_key_t              key;
   } lookup_item_t;
 
   typedef struct packed {
-    item_kind_e            kind;
-    logic [CMD_SLOT_W-1:0] cmd_slot;
-    packet_info_t          packet;
+    item_kind_e             kind;
+    logic [CMD_SLOT_W-1:0]  cmd_slot;
+    logic [EXACT_WAY_W-1:0] walk;
+    packet_info_t           packet;
   } tail_item_t;
 
   // Table write fields, needed up to the read point only. A table operation

@@ -257,6 +257,7 @@ package nfm_pkg;
   typedef struct packed {
     table_op_kind_e           kind;
     logic [CMD_SLOT_W-1:0]    cmd_slot;
+    logic [EXACT_WAY_W-1:0]   walk;
     logic [EXACT_WAY_W-1:0]   way;
     logic [EXACT_INDEX_W-1:0] index;
     logic [STASH_W-1:0]       stash_index;
@@ -268,6 +269,7 @@ package nfm_pkg;
   typedef struct packed {
     logic                                     fence;
     logic [CMD_SLOT_W-1:0]                    cmd_slot;
+    logic [EXACT_WAY_W-1:0]                   walk;
     logic [EXACT_WAYS-1:0][EXACT_INDEX_W-1:0] index;
     exact_entry_t [EXACT_WAYS-1:0]            way_entry;
     logic                                     stash_hit;

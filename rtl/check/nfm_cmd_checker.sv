@@ -28,7 +28,7 @@ module nfm_cmd_checker
     input table_op_t                  cmd_exact_op,
     input logic                       exact_cmd_result_valid,
     input logic                       exact_cmd_result_fence,
-    input logic      [CMD_SLOT_W-1:0] exact_cmd_result_slot,
+    input logic      [READ_TAG_W-1:0] exact_cmd_result_tag,
 
     input logic                        cmd_rcache_op_valid,
     input logic                        cmd_rcache_op_ready,
@@ -46,6 +46,11 @@ module nfm_cmd_checker
     input logic         [CMD_OVERLAP-1:0][CUCKOO_WALKS-1:0] walk_pending,
     input logic         [  READ_TAGS-1:0]                   tag_busy,
     input logic         [  READ_TAGS-1:0]                   tag_drop,
+    input logic         [  READ_TAGS-1:0]                   tag_move,
+    input logic                                             read_load,
+    input logic         [ READ_TAG_W-1:0]                   read_tag,
+    input logic                                             read_move_walk,
+    input logic                                             command_walk_want,
     input logic         [CMD_OVERLAP-1:0]                   slot_valid,
     input logic         [CMD_OVERLAP-1:0]                   slot_issued,
     // Only the kinds are read
@@ -82,10 +87,9 @@ module nfm_cmd_checker
     input logic                             commit_op_taken,
     input table_op_t                        commit_op,
 
-    input logic                                  move_drop,
-    input logic [CMD_SLOT_W-1:0]                 move_drop_slot,
-    input logic                                  commit_idle,
-    input logic [ READ_TAGS-1:0][CMD_SLOT_W-1:0] tag_slot
+    input logic                  move_drop,
+    input logic [CMD_SLOT_W-1:0] move_drop_slot,
+    input logic                  commit_idle
 );
 
   default clocking cb @(posedge clk);
@@ -159,7 +163,7 @@ module nfm_cmd_checker
 
   a_result_expected :
   assert property (exact_cmd_result_valid && !exact_cmd_result_fence
-                   |-> tag_busy[exact_cmd_result_slot]);
+                   |-> tag_busy[exact_cmd_result_tag]);
 
   // Every busy tag belongs to exactly one outstanding or dropped read
   a_tags_match_reads :
@@ -175,6 +179,16 @@ module nfm_cmd_checker
 
   a_drop_busy :
   assert property ((tag_drop & ~tag_busy) == '0);
+
+  // A read never takes a busy tag, and stash moves keep at most three reads out
+  a_tag_free :
+  assert property (read_load |-> !tag_busy[read_tag]);
+
+  a_move_reads :
+  assert property ($countones(tag_busy & tag_move) <= 3);
+
+  a_move_walk_last :
+  assert property (read_load && read_move_walk |-> !command_walk_want);
 
   a_done_expected :
   assert property (rcache_cmd_done_valid |-> record_entry_valid[rcache_cmd_done_slot]
@@ -292,7 +306,7 @@ module nfm_cmd_checker
 
   for (genvar t = 0; t < READ_TAGS; t++) begin : g_drop_reads
     a_drop_reads :
-    assert property (move_drop && tag_busy[t] && tag_slot[t] == move_drop_slot
+    assert property (move_drop && tag_busy[t] && CMD_SLOT_W'(t / CUCKOO_WALKS) == move_drop_slot
                      |=> tag_drop[t] || !tag_busy[t]);
   end
 
@@ -347,7 +361,7 @@ bind nfm_cmd nfm_cmd_checker #(
     .cmd_exact_op            (cmd_exact_op),
     .exact_cmd_result_valid  (exact_cmd_result_valid),
     .exact_cmd_result_fence  (exact_cmd_result.fence),
-    .exact_cmd_result_slot   (exact_cmd_result.cmd_slot),
+    .exact_cmd_result_tag    ({exact_cmd_result.cmd_slot, exact_cmd_result.walk}),
     .cmd_rcache_op_valid     (cmd_rcache_op_valid),
     .cmd_rcache_op_ready     (cmd_rcache_op_ready),
     .cmd_rcache_op           (cmd_rcache_op),
@@ -362,6 +376,11 @@ bind nfm_cmd nfm_cmd_checker #(
     .walk_pending            (u_engine.path_read_pending),
     .tag_busy                (u_engine.u_reads.tag_busy_q),
     .tag_drop                (u_engine.u_reads.tag_drop_q),
+    .tag_move                (u_engine.u_reads.tag_move_q),
+    .read_load               (u_engine.read_load),
+    .read_tag                (u_engine.u_reads.read_tag),
+    .read_move_walk          (!u_engine.read_candidate && u_engine.slot_move[u_engine.read_slot]),
+    .command_walk_want       (u_engine.u_reads.command_walk_any),
     .slot_valid              (u_engine.slot_valid_q),
     .slot_issued             (u_engine.slot_issued_q),
     .slot_cmd                (u_engine.slot_cmd_q),
@@ -395,6 +414,5 @@ bind nfm_cmd nfm_cmd_checker #(
     .commit_op               (u_engine.commit_op),
     .move_drop               (u_engine.move_drop),
     .move_drop_slot          (u_engine.move_drop_slot),
-    .commit_idle             (u_engine.commit_idle),
-    .tag_slot                (u_engine.u_reads.tag_slot_q)
+    .commit_idle             (u_engine.commit_idle)
 );

@@ -81,9 +81,9 @@ ACTION = Packed([("kind", 3), ("channel", 4), ("trim_len", 14), ("instr", 2), ("
 EXACT_ENTRY = Packed([("valid", 1), ("key", FLOW_KEY.width), ("action", ACTION.width)])
 WILD_RULE = Packed([("valid", 1), ("value", FLOW_KEY.width), ("mask", FLOW_KEY.width),
                     ("action", ACTION.width)])
-TABLE_OP = Packed([("kind", 3), ("cmd_slot", 2), ("way", 2), ("index", 14), ("stash_index", 3),
+TABLE_OP = Packed([("kind", 3), ("cmd_slot", 2), ("walk", 2), ("way", 2), ("index", 14), ("stash_index", 3),
                    ("wild_index", 6), ("entry", EXACT_ENTRY.width), ("rule", WILD_RULE.width)])
-TABLE_RESULT = Packed([("fence", 1), ("cmd_slot", 2), ("index", (14, 4)),
+TABLE_RESULT = Packed([("fence", 1), ("cmd_slot", 2), ("walk", 2), ("index", (14, 4)),
                        ("way_entry", (EXACT_ENTRY.width, 4)), ("stash_hit", 1),
                        ("stash_hit_index", 3), ("stash_free", 8)])
 RECORD_OP = Packed([("kind", 3), ("record_index", 20), ("instr", 2), ("channel", 4),

@@ -118,7 +118,8 @@ class ExactModel:
                 stash_hit, stash_hit_index = 1, i
             if not (word >> ENTRY_VALID_LSB) & 1:
                 stash_free |= 1 << i
-        return TABLE_RESULT.pack({"fence": 0, "cmd_slot": op["cmd_slot"], "index": index,
+        return TABLE_RESULT.pack({"fence": 0, "cmd_slot": op["cmd_slot"], "walk": op["walk"],
+                                  "index": index,
                                   "way_entry": entries, "stash_hit": stash_hit,
                                   "stash_hit_index": stash_hit_index, "stash_free": stash_free})
 
@@ -1273,6 +1274,39 @@ async def test_replan_bound(dut):
     env.final_checks()
     assert env.replans > 0, "no plan went stale"
     assert env.stash_moves > 0, "no stash move ran beside the adds"
+    assert not late_adds, f"late adds (index, cycles, moves): {late_adds}"
+
+
+@cocotb.test()
+async def test_walk_read_order(dut):
+    """A young add with a short path beside an older add searching a long one. Walk reads go
+    by the bound each read can still meet, so the short search is not held behind the long
+    one: both complete as the model gives and within 64 cycles of fetch plus 64 per move,
+    with table operations getting 48 % of lookup slots."""
+    env = Env(dut, seed=71)
+    env.exact.ready_chance = 0.48
+    env.exact.delay = (8, 12)
+    env.completion_ready_chance = 1.0
+    stim = Stimulus(env.rng, keys=0)
+    rows = PathRows(env)
+    await env.start()
+    cocotb.start_soon(env.producer(burst=(1, 1), gap=(12, 20)))
+    late_adds = []
+    for number, (long_moves, short_moves) in enumerate(((8, 1), (7, 2), (8, 2), (6, 1))):
+        base = 1000 + 512 * number
+        long_key = rows.build(base, long_moves, True)
+        short_key = rows.build(base + 256, short_moves, True)
+        adds = [stim.exact(OP_EXACT_ADD, long_key), stim.exact(OP_EXACT_ADD, short_key)]
+        env.add_commands(adds)
+        await env.wait_all(20000)
+        for add, moves in zip(adds, (long_moves, short_moves)):
+            assert add.result[0] == DONE, add.result
+            assert add.result[1] >> INFO_MOVES_LSB == moves, add.result
+        late, worst = late_completions(env, adds)
+        dut._log.info(f"round {number}: paths of {long_moves} and {short_moves} moves, worst "
+                      f"margin {-worst} cycles")
+        late_adds += late
+    env.final_checks()
     assert not late_adds, f"late adds (index, cycles, moves): {late_adds}"
 
 

@@ -58,9 +58,9 @@ KEY_FIELDS = [("l3_type", 2), ("ip_proto", 8), ("src_addr", 128), ("dst_addr", 1
 ACTION_FIELDS = [("kind", 3), ("channel", 4), ("trim_len", 14), ("instr", 2), ("record_index", 20)]
 PARSED_FIELDS = [("rule_mark", 1), ("mark_sequence", 8), ("marker", 1), ("rx_port", 1), ("timestamp", 64), ("frame_len", 14),
                  ("handle", 11), ("key", KEY_W), ("header", 384)]
-OP_FIELDS = [("kind", 3), ("cmd_slot", 2), ("way", 2), ("index", 14), ("stash_index", 3),
+OP_FIELDS = [("kind", 3), ("cmd_slot", 2), ("walk", 2), ("way", 2), ("index", 14), ("stash_index", 3),
              ("wild_index", 6), ("entry", ENTRY_W), ("rule", 1 + 2 * KEY_W + ACTION_W)]
-RESULT_FIELDS = [("fence", 1), ("cmd_slot", 2), ("index", 4 * 14), ("way_entry", 4 * ENTRY_W),
+RESULT_FIELDS = [("fence", 1), ("cmd_slot", 2), ("walk", 2), ("index", 4 * 14), ("way_entry", 4 * ENTRY_W),
                  ("stash_hit", 1), ("stash_hit_index", 3), ("stash_free", 8)]
 RECORD_OP_FIELDS = [("kind", 3), ("record_index", 20), ("instr", 2), ("channel", 4),
                     ("frame_len", 14), ("timestamp", 64), ("tcp_flags", 8), ("cmd_slot", 2)]
@@ -173,7 +173,7 @@ class TableModel:
                     return action, MATCH_WILD
         return self.default, MATCH_DEFAULT
 
-    def read(self, key, cmd_slot):
+    def read(self, key, cmd_slot, walk):
         indices = [h3_index(key, way) for way in range(WAYS)]
         entries = [self.ways[way].get(indices[way], 0) for way in range(WAYS)]
         index, _ = self.stash_lookup(key)
@@ -181,7 +181,7 @@ class TableModel:
         for entry, word in enumerate(self.stash):
             if not word >> (KEY_W + ACTION_W):
                 free |= 1 << entry
-        return {"fence": 0, "cmd_slot": cmd_slot,
+        return {"fence": 0, "cmd_slot": cmd_slot, "walk": walk,
                 "index": sum(value << (14 * way) for way, value in enumerate(indices)),
                 "way_entry": sum(value << (ENTRY_W * way) for way, value in enumerate(entries)),
                 "stash_hit": int(index is not None), "stash_hit_index": index or 0,
@@ -281,8 +281,8 @@ class Bench:
         self.ops.append({"kind": TOP_WRITE_WILD, "wild_index": index,
                          "rule": rule_word(valid, value, mask, action)})
 
-    def read(self, key, cmd_slot=0):
-        self.ops.append({"kind": TOP_READ, "cmd_slot": cmd_slot,
+    def read(self, key, cmd_slot=0, walk=0):
+        self.ops.append({"kind": TOP_READ, "cmd_slot": cmd_slot, "walk": walk,
                          "entry": entry_word(0, key, 0)})
 
     def fence(self, cmd_slot):
@@ -333,7 +333,7 @@ class Bench:
         kind = op["kind"]
         if kind == TOP_READ:
             key = (op["entry"] >> ACTION_W) & ((1 << KEY_W) - 1)
-            self.expect_append("result", ("read", self.model.read(key, op.get("cmd_slot", 0))))
+            self.expect_append("result", ("read", self.model.read(key, op.get("cmd_slot", 0), op.get("walk", 0))))
         elif kind == TOP_WRITE_SLOT:
             self.model.ways[op["way"]][op["index"]] = op["entry"]
         elif kind == TOP_WRITE_STASH:
@@ -562,15 +562,37 @@ async def hash_index_and_read(dut):
     keys = [bench.random_key() for _ in range(48)]
     keys += [0, (1 << KEY_W) - 1] + [1 << bit for bit in range(0, KEY_W, 37)]
     for key in keys:
-        bench.read(key, cmd_slot=bench.rng.randrange(4))
+        bench.read(key, cmd_slot=bench.rng.randrange(4), walk=bench.rng.randrange(WAYS))
     for number, key in enumerate(keys[:24]):
         bench.insert(key, bench.random_action(), way=number % WAYS)
     for index in range(0, STASH_ENTRIES, 2):
         bench.write_stash(index, 1, keys[24 + index], bench.random_action())
     for key in keys:
-        bench.read(key, cmd_slot=bench.rng.randrange(4))
+        bench.read(key, cmd_slot=bench.rng.randrange(4), walk=bench.rng.randrange(WAYS))
     await bench.run(4000)
     assert bench.handled["op"] == 2 * len(keys) + 24 + STASH_ENTRIES // 2
+
+
+@cocotb.test()
+async def read_tags_returned(dut):
+    """Reads of every slot and walk tag, back to back and among writes of their keys, each
+    return their own tag with the table as the model holds it at their place in the stream"""
+    bench = await start(dut, 111)
+    keys = [bench.random_key() for _ in range(16)]
+    tags = [(slot, walk) for slot in range(4) for walk in range(WAYS)]
+    for slot, walk in tags:
+        bench.read(keys[4 * slot + walk], cmd_slot=slot, walk=walk)
+    for round_number in range(6):
+        bench.rng.shuffle(tags)
+        for number, (slot, walk) in enumerate(tags):
+            key = keys[(number + round_number) % len(keys)]
+            if number % 3 == 0:
+                bench.insert(key, bench.random_action(), way=walk)
+            elif number % 3 == 1:
+                bench.write_stash(number % STASH_ENTRIES, round_number % 2, key, bench.random_action())
+            bench.read(key, cmd_slot=slot, walk=walk)
+    await bench.run(4000)
+    assert bench.handled["op"] == 16 + 6 * (16 + 11)
 
 
 @cocotb.test()
@@ -653,7 +675,7 @@ async def writes_meet_packets(dut):
                 bench.rng.getrandbits(KEY_W)
             bench.write_wild(bench.rng.randrange(WILD_RULES), 1, key, mask, bench.random_action())
         else:
-            bench.read(key, cmd_slot=bench.rng.randrange(4))
+            bench.read(key, cmd_slot=bench.rng.randrange(4), walk=bench.rng.randrange(WAYS))
         for _ in range(bench.rng.randrange(1, 4)):
             bench.send_packet(bench.rng.choice(keys))
     bench.packet_rate = 1.0
