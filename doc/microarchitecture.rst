@@ -644,10 +644,13 @@ command stream, and a second move starts only while it leaves one more slot
 free. The entry choice is registered, so a move can name a rule that
 has just left the stash and then ends without a write. The move reads and
 searches like an add whose stash is full. Its reads go after every command
-read, and the moves keep at most three reads in flight between them, so a
-dropped move leaves its slot a free tag for the next candidate read. Unlike a
-command's walk, a move's walk step reads again behind every command read
-instead of at once. The commit stage takes
+read, and only while no walk read of a command waits or is in flight. A move
+that clears its stash entry while an add searches makes that add plan again
+(section 9.2), and moves that read beside searches did so often enough in
+``SearchChurn`` to make fill adds late. The moves keep at most three reads in
+flight between them, so a dropped move leaves its slot a free tag for the
+next candidate read. Unlike a command's walk, a move's walk step reads again
+behind every command read instead of at once. The commit stage takes
 the move in a cycle in which no command is ready to commit, and a move that is
 still in its plan cycle when a command becomes ready steps back and keeps its
 read, which the re-plan check covers later. Under a steady command stream the

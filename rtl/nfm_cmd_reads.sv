@@ -143,8 +143,14 @@ module nfm_cmd_reads
   end
 
   // No move read goes out while a command waits for a slot, so that a move
-  // dropped in that cycle has no read to lose
-  assign move_read_open = !slot_wait && move_reads < MOVE_READS && !command_walk_any;
+  // dropped in that cycle has no read to lose. Nor does one go out while a
+  // command's walk read waits or is in flight, because a move that clears its
+  // stash entry under a running search makes that search start again.
+  logic command_walk_busy;
+
+  assign command_walk_busy = (tag_busy_q & ~tag_move_q & ~tag_candidate_q) != '0;
+  assign move_read_open = !slot_wait && move_reads < MOVE_READS && !command_walk_any
+      && !command_walk_busy;
 
   // ===========================================================================
   // Walk read order

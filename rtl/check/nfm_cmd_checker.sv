@@ -47,8 +47,10 @@ module nfm_cmd_checker
     input logic         [  READ_TAGS-1:0]                   tag_busy,
     input logic         [  READ_TAGS-1:0]                   tag_drop,
     input logic         [  READ_TAGS-1:0]                   tag_move,
+    input logic         [  READ_TAGS-1:0]                   tag_candidate,
     input logic                                             read_load,
     input logic         [ READ_TAG_W-1:0]                   read_tag,
+    input logic                                             read_move,
     input logic                                             read_move_walk,
     input logic                                             command_walk_want,
     input logic         [CMD_OVERLAP-1:0]                   slot_valid,
@@ -189,6 +191,9 @@ module nfm_cmd_checker
 
   a_move_walk_last :
   assert property (read_load && read_move_walk |-> !command_walk_want);
+
+  a_move_read_alone :
+  assert property (read_load && read_move |-> (tag_busy & ~tag_move & ~tag_candidate) == '0);
 
   a_done_expected :
   assert property (rcache_cmd_done_valid |-> record_entry_valid[rcache_cmd_done_slot]
@@ -377,8 +382,10 @@ bind nfm_cmd nfm_cmd_checker #(
     .tag_busy                (u_engine.u_reads.tag_busy_q),
     .tag_drop                (u_engine.u_reads.tag_drop_q),
     .tag_move                (u_engine.u_reads.tag_move_q),
+    .tag_candidate           (u_engine.u_reads.tag_candidate_q),
     .read_load               (u_engine.read_load),
     .read_tag                (u_engine.u_reads.read_tag),
+    .read_move               (u_engine.slot_move[u_engine.read_slot]),
     .read_move_walk          (!u_engine.read_candidate && u_engine.slot_move[u_engine.read_slot]),
     .command_walk_want       (u_engine.u_reads.command_walk_any),
     .slot_valid              (u_engine.slot_valid_q),
