@@ -710,37 +710,74 @@ receive FIFOs. The pacing keeps the priority order of the record arbiter
 -----------------
 
 A command keeps the addresses it read: candidate slots, every slot set that
-any of its walks read (up to 1 + 4 x depth sets), the slots of its duplicate
-check and the stash entry it chose. Two logs hold the last 16 table writes, and
-each command counts the writes made since its candidate read. Each set that a
-walk reads keeps that count as it stood when its read was issued. Reads and
-writes leave through one output register in order, so a set's read has seen
-every write counted before it, and only the later writes are checked against
-that set.
+any of its walks read (up to 1 + 4 x depth sets) and the stash entry that
+holds its key. Reads and writes leave through one output register in order,
+so a read has seen every write taken before it, and only later writes can
+make it stale. The state kept per command slot is listed below.
 
-``nfm_cmd_replay`` brings the candidate read up to date instead of reading
-again. Each logged write keeps its place, its valid bit and, per slot, whether
-its entry holds that slot's key, compared once as the write is taken. In the
-cycle before the plan the newest write since the read decides each candidate
-slot and each stash entry, so the plan sees the table as it stands. A command
-that re-plans after another key's write therefore costs one cycle, not a
-second table read.
+.. list-table::
+   :header-rows: 1
+   :widths: 28 14 58
 
-The command reads and plans again only in the cases listed below, which
-``nfm_cmd_write_log`` detects by comparing the read addresses with the writes
-since the read.
+   * - Register
+     - Width
+     - Meaning
+   * - ``slot_read_q``
+     - 76
+     - Candidate read: set index, valid and key match per way, stash holder
+       and stash free map, kept up to date with every write.
+   * - ``slot_writes_q``
+     - 5
+     - Writes since the candidate read left, saturating at 17.
+   * - ``walk_writes_q``
+     - 4 x 5
+     - Writes since each walk's last read left, saturating at 17.
+   * - ``touched_q``
+     - 1
+     - A slot write has fallen in a set of the search since that set's read
+       left.
+   * - ``stash_written_q``
+     - 1
+     - A stash write was made since the candidate read left.
+   * - ``slot_lost_q``
+     - 1
+     - More writes passed the candidate read while it was out than the log
+       holds.
 
-* More writes were made than the log holds.
+``nfm_cmd_replay`` brings the candidate reads up to date instead of reading
+again. Each write is compared with the key of every slot as the output
+register takes it. In the next cycle its place is compared with the
+candidate slots of every stored read, which then takes the write's valid bit
+and key match, or the free bit and holder of the stash entry. A candidate
+read is stored without the writes made while it was out. In the cycle after
+it is stored, those writes are found in a log of the last 16 writes, so the
+plan sees the table as it stands. A command that re-plans after another
+key's write therefore costs one cycle, not a second table read.
+
+``nfm_cmd_write_log`` keeps the touched and stash flags, which are cleared
+when the candidate read leaves. A slot write taken after a set is stored is
+compared with every stored set of every slot in the cycle after it is taken.
+The writes made while a set's read was out are found in the log in the cycle
+after the set is stored, counted from the read's issue, so only writes that
+the read did not see set the flag. Any stash write sets the stash flag.
+No write is taken in the cycle before a plan, and no set of the planning
+slot is stored in that cycle, so the flags are complete when the plan uses
+them. The bound checker asserts both.
+
+The command reads and plans again only in the cases listed below. The number
+of writes made during a search does not count.
+
+* More writes passed its candidate read while it was out than the log holds
+  (``slot_lost_q``).
 * An add needs a path (its candidates and the stash are full after the
-  replay), and a write made after a set of its search was read has touched
-  that set, or a stash write was made since the candidate read.
+  replay), and its touched flag or its stash flag is set.
 * A stash move finds its entry changed, or it has no free candidate slot
-  after the replay and a write has touched a set it read. A later command on
-  the move's key is caught this way. A move with a free candidate slot rests
+  after the replay and its touched flag is set. A later command on the
+  move's key is caught this way. A move with a free candidate slot rests
   only on that slot and its entry, which the replay gives exactly.
 
-A search given up for a freed place (section 9.1) always has the write that
-freed it in the log, as a slot write to the candidate set or as a stash write.
+A search given up for a freed place (section 9.1) is ended by a slot write to
+the candidate set or by a stash write, which sets its touched or stash flag.
 When another write takes the place again before the plan, the add therefore
 reads and plans again by the second case, and it never reports insertion
 failed for a search that did not run to its end.

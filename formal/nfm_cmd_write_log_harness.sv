@@ -1,40 +1,41 @@
 // =============================================================================
-// nfm_cmd_write_log_harness.sv : stale-read check of the write log
+// nfm_cmd_write_log_harness.sv : sticky touched and stash flags of the write log
 // =============================================================================
 
-// A write to a slot of a read set made since that set was read must be
-// reported as a hit, and any stash write made since the candidate read as a
-// stash hit. The log moves only on a write, so a write every cycle gives every
-// sequence of log states, and the proof closes by induction once the log has
-// been refilled. The log treats all ways, sets and index
-// values alike, so way 0, index 0 of set 0 stands for every slot and set.
+// One slot reads one set, stores it some cycles later and then keeps it. A
+// slot write to the set taken after the read left must set the touched flag
+// two cycles later, once the set is stored, and any stash write after the read
+// the stash flag one cycle later. Conversely the touched flag is set only by
+// such a write or by a read that more writes passed than the log holds. A
+// write is taken in every cycle, of either kind or neither, so the log is
+// refilled within its depth and the proof closes by induction. The log
+// treats all ways and index values alike, so a set of index 0 in every way
+// and four bits of write index give every case.
 module nfm_cmd_write_log_harness
   import nfm_pkg::*;
   import nfm_cmd_pkg::*;
 (
     input logic clk,
 
-    input logic                                                           log_write_slot,
-    input logic                                                           log_write_stash,
-    input logic [  EXACT_WAY_W-1:0]                                       log_write_way,
-    input logic [EXACT_INDEX_W-1:0]                                       log_write_index,
-    input logic [  SEARCH_SETS-1:0][   EXACT_WAYS-1:0][EXACT_INDEX_W-1:0] check_sets,
-    input logic [  SEARCH_SETS-1:0]                                       check_set_valid,
-    input logic [  SEARCH_SETS-1:0][WRITE_COUNT_W-1:0]                    check_set_writes,
-    input logic [WRITE_COUNT_W-1:0]                                       check_writes
+    input logic                     log_write_slot,
+    input logic                     log_write_stash,
+    input logic [  EXACT_WAY_W-1:0] log_write_way,
+    input logic [EXACT_INDEX_W-1:0] log_write_index,
+    input logic                     read_issue,
+    input logic                     read_store
 );
 
-  localparam int unsigned AGE_W = $clog2(WRITE_LOG_DEPTH + 2);
-  localparam logic [AGE_W-1:0] AGE_NONE = AGE_W'(WRITE_LOG_DEPTH + 1);
+  localparam int unsigned SLOTS = CMD_OVERLAP;
 
   // ===========================================================================
-  // Reset and the checked slot
+  // Reset and the read of slot 0
   // ===========================================================================
 
   logic                     rst_n;
-  logic [  EXACT_WAY_W-1:0] slot_way;
-  logic [EXACT_INDEX_W-1:0] slot_index;
-  logic [  SET_INDEX_W-1:0] set;
+  logic                     out_q;
+  logic                     held_q;
+  logic [WRITE_COUNT_W-1:0] since_q;
+  logic [WRITE_COUNT_W-1:0] since_next;
 
   initial rst_n = 1'b0;
 
@@ -42,70 +43,98 @@ module nfm_cmd_write_log_harness
     rst_n <= 1'b1;
   end
 
-  assign slot_way   = '0;
-  assign slot_index = '0;
-  assign set        = '0;
-
   always_comb begin
-    // Other sets and ways can only add hits, and slot indices are only
-    // compared, so four bits of index give every case.
-    assume (check_set_valid == SEARCH_SETS'(1) << set || check_set_valid == '0);
-    for (int k = 0; k < SEARCH_SETS; k++) begin
-      for (int w = 0; w < EXACT_WAYS; w++) begin
-        if (SET_INDEX_W'(k) != set || EXACT_WAY_W'(w) != slot_way) begin
-          assume (check_sets[k][w] == '0);
-        end
-      end
-    end
-    // A set is read at or after the candidate read
-    assume (check_set_writes[set] <= check_writes);
     assume (log_write_index < EXACT_INDEX_W'(16));
     assume (!(log_write_slot && log_write_stash));
+    assume (!(read_issue && read_store));
+    if (!out_q) begin
+      assume (!read_store);
+    end
+  end
+
+  // Writes taken since the read left, saturating past the log depth. A write
+  // in the cycle of the issue is ahead of the read.
+  assign since_next = since_q + WRITE_COUNT_W'(since_q <= WRITE_COUNT_W'(WRITE_LOG_DEPTH));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_q   <= 1'b0;
+      held_q  <= 1'b0;
+      since_q <= '0;
+    end else if (read_issue) begin
+      out_q   <= 1'b1;
+      held_q  <= 1'b0;
+      since_q <= '0;
+    end else begin
+      since_q <= since_next;
+      if (read_store) begin
+        out_q  <= 1'b0;
+        held_q <= 1'b1;
+      end
+    end
   end
 
   // ===========================================================================
   // Design under test
   // ===========================================================================
 
-  logic check_hit;
-  logic check_stash_hit;
+  logic [SLOTS-1:0]                                                     slot_touched;
+  logic [SLOTS-1:0]                                                     slot_stash_written;
+  logic [SLOTS-1:0][SEARCH_SETS-1:0][ EXACT_WAYS-1:0][EXACT_INDEX_W-1:0] slot_sets;
+  logic [SLOTS-1:0][SEARCH_SETS-1:0]                                    slot_set_valid;
+
+  always_comb begin
+    slot_sets         = '0;
+    slot_set_valid    = '0;
+    slot_set_valid[0] = SEARCH_SETS'(held_q);
+  end
 
   nfm_cmd_write_log u_write_log (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .log_write_valid (rst_n),
-      .log_write_slot  (log_write_slot),
-      .log_write_stash (log_write_stash),
-      .log_write_way   (log_write_way),
-      .log_write_index (log_write_index),
-      .check_sets      (check_sets),
-      .check_set_valid (check_set_valid),
-      .check_set_writes(check_set_writes),
-      .check_writes    (check_writes),
-      .check_hit       (check_hit),
-      .check_stash_hit (check_stash_hit)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .log_write_valid   (rst_n),
+      .log_write_slot    (log_write_slot),
+      .log_write_stash   (log_write_stash),
+      .log_write_way     (log_write_way),
+      .log_write_index   (log_write_index),
+      .slot_clear        (SLOTS'(read_issue)),
+      .slot_held         (SLOTS'(held_q)),
+      .slot_sets         (slot_sets),
+      .slot_set_valid    (slot_set_valid),
+      .set_store         (read_store),
+      .set_store_slot    ('0),
+      .set_store_index   ('0),
+      .set_store_writes  (since_next),
+      .slot_touched      (slot_touched),
+      .slot_stash_written(slot_stash_written),
+      .newest_pending    (),
+      .store_pending     (),
+      .store_pending_slot()
   );
 
   // ===========================================================================
-  // Ages of the last slot write and the last stash write
+  // Writes seen since the read
   // ===========================================================================
 
-  // Age 0 is the newest write in the log
-  logic [AGE_W-1:0] slot_age_q;
-  logic [AGE_W-1:0] stash_age_q;
-  logic             slot_written;
-
-  assign slot_written = log_write_slot && log_write_way == slot_way
-      && log_write_index == slot_index;
+  logic written_q;
+  logic written_late_q;
+  logic stash_q;
+  logic overflow_q;
+  logic held_late_q;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      slot_age_q  <= AGE_NONE;
-      stash_age_q <= AGE_NONE;
+    if (!rst_n || read_issue) begin
+      written_q      <= 1'b0;
+      written_late_q <= 1'b0;
+      stash_q        <= 1'b0;
+      overflow_q     <= 1'b0;
+      held_late_q    <= 1'b0;
     end else begin
-      slot_age_q <= slot_written ? '0 : (slot_age_q >= AGE_NONE ? AGE_NONE : slot_age_q + 1'b1);
-      stash_age_q <= log_write_stash ? '0
-          : (stash_age_q >= AGE_NONE ? AGE_NONE : stash_age_q + 1'b1);
+      written_q      <= written_q || (log_write_slot && log_write_index == '0);
+      written_late_q <= written_q;
+      stash_q        <= stash_q || log_write_stash;
+      overflow_q     <= overflow_q || (read_store && since_next > WRITE_COUNT_W'(WRITE_LOG_DEPTH));
+      held_late_q    <= held_q;
     end
   end
 
@@ -113,40 +142,25 @@ module nfm_cmd_write_log_harness
   // Properties
   // ===========================================================================
 
-  logic                     slot_in_set;
-  logic [WRITE_COUNT_W-1:0] set_since;
-
-  assign slot_in_set = check_set_valid[set] && check_sets[set][slot_way] == slot_index;
-  assign set_since   = check_writes - check_set_writes[set];
-
   always_comb begin
     if (rst_n) begin
-      if (slot_in_set && AGE_W'(slot_age_q) < AGE_W'(set_since)) begin
-        a_slot_write_seen : assert (check_hit);
+      if (held_late_q && written_late_q) begin
+        a_write_seen : assert (slot_touched[0]);
       end
-      if (AGE_W'(stash_age_q) < AGE_W'(check_writes)) begin
-        a_stash_write_seen : assert (check_stash_hit);
+      if (slot_touched[0]) begin
+        a_write_exact : assert (written_q || overflow_q);
       end
-      if (check_writes > WRITE_COUNT_W'(WRITE_LOG_DEPTH)) begin
-        a_overflow_seen : assert (check_hit);
-      end
+      a_stash_seen : assert (slot_stash_written[0] == stash_q);
+      a_other_slots : assert (slot_touched[SLOTS-1:1] == '0);
     end
   end
 
   always_comb begin
     if (rst_n) begin
-      c_slot_write_seen :
-      cover (slot_in_set && slot_age_q == AGE_W'(WRITE_LOG_DEPTH - 1)
-                                 && check_writes == WRITE_COUNT_W'(WRITE_LOG_DEPTH));
-      c_stash_write_seen :
-      cover (stash_age_q == AGE_W'(WRITE_LOG_DEPTH - 1)
-                                  && check_writes == WRITE_COUNT_W'(WRITE_LOG_DEPTH));
-      c_no_hit :
-      cover (slot_in_set && slot_age_q == AGE_W'(3) && check_writes == WRITE_COUNT_W'(3)
-                        && !check_hit);
-      c_seen_by_read :
-      cover (slot_in_set && slot_age_q == AGE_W'(2) && check_writes == WRITE_COUNT_W'(5)
-                        && set_since == WRITE_COUNT_W'(2) && !check_hit);
+      c_write_while_out : cover (held_late_q && written_late_q && since_q == WRITE_COUNT_W'(8)
+                                 && !overflow_q);
+      c_overflow : cover (held_q && overflow_q);
+      c_not_touched : cover (held_late_q && !slot_touched[0] && since_q > WRITE_COUNT_W'(WRITE_LOG_DEPTH));
     end
   end
 

@@ -20,35 +20,30 @@ module nfm_cmd_commit
     input logic rst_n,
 
     // Command at the commit pointer, and the slot to take next
-    output logic         [   CMD_SLOT_W-1:0]                                 commit_pointer,
-    input  logic                                                             commit_ready,
-    input  logic                                                             commit_next_valid,
-    input  logic         [   CMD_SLOT_W-1:0]                                 commit_next_slot,
+    output logic         [ CMD_SLOT_W-1:0] commit_pointer,
+    input  logic                           commit_ready,
+    input  logic                           commit_next_valid,
+    input  logic         [ CMD_SLOT_W-1:0] commit_next_slot,
     // The tag is only needed at completion
     /* verilator lint_off UNUSEDSIGNAL */
-    input  cmd_decoded_t                                                     commit_cmd,
+    input  cmd_decoded_t                   commit_cmd,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic         [       READ_W-1:0]                                 commit_read,
-    input  flow_key_t    [  CMD_OVERLAP-1:0]                                 commit_slot_keys,
-    input  logic         [WRITE_COUNT_W-1:0]                                 commit_writes,
-    input  logic         [  SEARCH_SETS-1:0][   EXACT_WAYS-1:0][INDEX_W-1:0] commit_sets,
-    input  logic         [  SEARCH_SETS-1:0]                                 commit_set_valid,
-    input  logic         [  SEARCH_SETS-1:0][WRITE_COUNT_W-1:0]              commit_set_writes,
-    input  logic                                                             commit_path_found,
-    // Stored read of a slot that has just started its search
-    input  logic         [       READ_W-1:0]                                 commit_check_read,
-    input  logic         [WRITE_COUNT_W-1:0]                                 commit_check_writes,
-    output logic                                                             commit_check_freed,
-    input  action_t                                                          commit_stash_action,
-    input  logic                                                             commit_yield,
-    output logic                                                             commit_stale,
-    output logic                                                             commit_idle,
-    output logic                                                             commit_finish,
-    output cmd_status_e                                                      commit_status,
-    output logic         [       INFO_W-1:0]                                 commit_info,
-    output logic                                                             commit_issued,
-    output logic                                                             commit_records_range,
-    output logic                                                             commit_records_flush,
+    input  logic         [     READ_W-1:0] commit_read,
+    input  logic         [STASH_INDEX_W:0] commit_entry,
+    input  logic                           commit_lost,
+    input  logic                           commit_touched,
+    input  logic                           commit_stash_written,
+    input  logic                           commit_path_found,
+    input  action_t                        commit_stash_action,
+    input  logic                           commit_yield,
+    output logic                           commit_stale,
+    output logic                           commit_idle,
+    output logic                           commit_finish,
+    output cmd_status_e                    commit_status,
+    output logic         [     INFO_W-1:0] commit_info,
+    output logic                           commit_issued,
+    output logic                           commit_records_range,
+    output logic                           commit_records_flush,
 
     // Table operations, through the engine's output register
     output logic      commit_op_pending,
@@ -95,15 +90,10 @@ module nfm_cmd_commit
     logic [EXACT_STASH_DEPTH-1:0]       stash_free;
   } slot_read_t;
 
-  slot_read_t                        replayed;
   slot_read_t                        plan_read_q;
 
   commit_state_e                     commit_state_q;
   logic          [   CMD_SLOT_W-1:0] commit_pointer_q;
-  logic                              overflow_q;
-  logic                              hit_q;
-  logic                              stash_hit_q;
-  logic                              entry_changed_q;
   logic                              op_pending_q;
   table_op_t                         op_q;
   cmd_status_e                       op_status_q;
@@ -159,100 +149,45 @@ module nfm_cmd_commit
   assign new_entry.key    = commit_cmd.key;
   assign new_entry.action = stash_move ? commit_stash_action : commit_cmd.action;
 
-  // Stale read check against the writes made since the read
-  logic check_hit;
-  logic check_stash_hit;
-  logic overflow;
-
-  nfm_cmd_write_log #(
-      .EXACT_WAY_DEPTH(EXACT_WAY_DEPTH)
-  ) u_write_log (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .log_write_valid (commit_write_load),
-      .log_write_slot  (op_q.kind == TOP_WRITE_SLOT),
-      .log_write_stash (op_q.kind == TOP_WRITE_STASH),
-      .log_write_way   (op_q.way),
-      .log_write_index (INDEX_W'(op_q.index)),
-      .check_sets      (commit_sets),
-      .check_set_valid (commit_set_valid),
-      .check_set_writes(commit_set_writes),
-      .check_writes    (commit_writes),
-      .check_hit       (check_hit),
-      .check_stash_hit (check_stash_hit)
-  );
-
-  // The writes made since the candidate read are replayed onto it, so that a
-  // command plans on the table as it stands without reading again
-  nfm_cmd_replay #(
-      .EXACT_WAY_DEPTH  (EXACT_WAY_DEPTH),
-      .EXACT_STASH_DEPTH(EXACT_STASH_DEPTH)
-  ) u_replay (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .replay_write_valid(commit_write_load),
-      .replay_write_op   (op_q),
-      .replay_slot_keys  (commit_slot_keys),
-      .replay_slot       (commit_pointer_q),
-      .replay_writes     (commit_writes),
-      .replay_read       (commit_read),
-      .replay_result     (replayed),
-      .check_read        (commit_check_read),
-      .check_writes      (commit_check_writes),
-      .check_freed       (commit_check_freed)
-  );
-
-  assign overflow = commit_writes > WRITE_COUNT_W'(WRITE_LOG_DEPTH);
-
   // A stash move depends on its own entry only, which a younger command on
   // its key can clear or overwrite. Stash writes elsewhere leave it alone.
-  // Only the entry field is compared
-  /* verilator lint_off UNUSEDSIGNAL */
-  slot_read_t                     candidate_read;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic       [STASH_INDEX_W-1:0] read_entry;
-  logic                           entry_changed;
+  typedef struct packed {
+    logic                     hit;
+    logic [STASH_INDEX_W-1:0] index;
+  } entry_hit_t;
 
-  assign candidate_read = slot_read_t'(commit_read);
-  assign read_entry = candidate_read.stash_hit_index;
-  assign entry_changed  = replayed.stash_hit != candidate_read.stash_hit
-      || (replayed.stash_hit && replayed.stash_hit_index != read_entry);
+  entry_hit_t read_entry;
+  logic       entry_changed;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      overflow_q      <= 1'b0;
-      hit_q           <= 1'b0;
-      stash_hit_q     <= 1'b0;
-      entry_changed_q <= 1'b0;
-    end else if (commit_state_q == COMMIT_IDLE) begin
-      overflow_q      <= overflow;
-      hit_q           <= check_hit;
-      stash_hit_q     <= check_stash_hit;
-      entry_changed_q <= entry_changed;
-    end
-  end
+  assign read_entry = entry_hit_t'(commit_entry);
+  assign entry_changed = plan_read_q.stash_hit != read_entry.hit
+      || (plan_read_q.stash_hit && plan_read_q.stash_hit_index != read_entry.index);
 
+  // The read as it stands after the last write before the plan
   always_ff @(posedge clk) begin
     if (commit_state_q == COMMIT_IDLE) begin
-      plan_read_q <= replayed;
+      plan_read_q <= commit_read;
     end
   end
 
-  // A plan reads again only when the log has overflowed, or when it rests on
-  // what a write has changed and the replay cannot redo: the path of an add
-  // with its candidates and stash full, and the entry and sets of a stash
-  // move that has no free slot. A search given up for a freed place has the
-  // write that freed it in the log, so it reads again if the place was taken.
+  // A plan reads again only when a write has changed what the replay cannot
+  // redo: the path of an add with its candidates and stash full, and the
+  // entry and sets of a stash move that has no free slot. A search given up
+  // for a freed place has the write that freed it among the writes since the
+  // read, so it reads again if the place was taken. The flags are complete
+  // in the plan cycle, because no write is taken in the cycle before.
+  logic plan_cycle;
   logic plan_needs_path;
   logic move_free;
   logic stale;
   logic move_yield;
 
+  assign plan_cycle = commit_state_q == COMMIT_PLAN;
   assign plan_needs_path = commit_cmd.kind == KIND_EXACT_ADD && !commit_found
       && !plan_read_q.stash_hit && !free_found && !stash_found;
   assign move_free = plan_read_q.stash_hit && !commit_found && free_found;
-  assign stale = overflow_q || (stash_move && (entry_changed_q || (hit_q && !move_free)))
-      || (plan_needs_path && (hit_q || stash_hit_q));
+  assign stale = commit_lost || (stash_move && (entry_changed || (commit_touched && !move_free)))
+      || (plan_needs_path && (commit_touched || commit_stash_written));
 
   // A stash move that has made no write yet steps aside for a command that is
   // ready to commit. It keeps its read, which the stale check covers later.
@@ -584,7 +519,7 @@ module nfm_cmd_commit
   // ===========================================================================
 
   assign commit_pointer = commit_pointer_q;
-  assign commit_stale = commit_state_q == COMMIT_PLAN && stale;
+  assign commit_stale = plan_cycle && stale;
   assign commit_idle = commit_state_q == COMMIT_IDLE;
   assign commit_finish = finish;
   assign commit_status = finish_status;

@@ -73,6 +73,14 @@ module nfm_cmd_engine
     logic [EXACT_STASH_DEPTH-1:0] stash_free;
   } slot_read_t;
 
+  localparam int unsigned READ_W = $bits(slot_read_t);
+
+  // Stash entry that holds the key, as first read
+  typedef struct packed {
+    logic                     hit;
+    logic [STASH_INDEX_W-1:0] index;
+  } entry_hit_t;
+
   logic          [     SLOTS-1:0]                    slot_valid_q;
   cmd_decoded_t  [     SLOTS-1:0]                    slot_cmd_q;
   logic          [     SLOTS-1:0]                    slot_need_read_q;
@@ -109,7 +117,6 @@ module nfm_cmd_engine
 
   // Commit interface
   cmd_decoded_t                                      commit_cmd;
-  slot_read_t                                        commit_read;
   logic                                              commit_records_range;
   logic                                              commit_records_flush;
   logic          [     SLOTS-1:0]                    commit_ready;
@@ -154,8 +161,7 @@ module nfm_cmd_engine
   logic          [     SLOTS-1:0][       PATH_W-1:0] path_move_count;
   logic                                              commit_move_next;
 
-  assign commit_cmd  = slot_cmd_q[commit_pointer];
-  assign commit_read = slot_read_q[commit_pointer];
+  assign commit_cmd = slot_cmd_q[commit_pointer];
 
   flow_key_t [SLOTS-1:0] slot_keys;
   logic                  command_ready;
@@ -385,7 +391,11 @@ module nfm_cmd_engine
   // ===========================================================================
 
   logic                                                 result_needs_path;
+  // Each set is checked against the log as it is stored, so the walks' own
+  // counts are not needed
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [SLOTS-1:0][SEARCH_SETS-1:0][WRITE_COUNT_W-1:0] path_set_writes;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // An add whose candidates and stash are all taken searches for a path
   // before commit, and so does a stash move whose candidates are all taken
@@ -422,8 +432,10 @@ module nfm_cmd_engine
   logic [     SLOTS-1:0] slot_abandoned_q;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                  check_valid_q;
+  logic                  catch_up_q;
   logic [CMD_SLOT_W-1:0] check_slot_q;
   logic                  check_freed;
+  logic                  check_lost;
 
   // Writes that free a place for the slot
   assign write_frees_slot = write_load && commit_op.kind == TOP_WRITE_SLOT && !commit_op.entry.valid;
@@ -444,13 +456,15 @@ module nfm_cmd_engine
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       check_valid_q <= 1'b0;
+      catch_up_q    <= 1'b0;
     end else begin
       check_valid_q <= path_start != '0;
+      catch_up_q    <= path_candidate != '0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (path_start != '0) begin
+    if (path_candidate != '0) begin
       check_slot_q <= result_slot;
     end
   end
@@ -530,6 +544,125 @@ module nfm_cmd_engine
   );
 
   // ===========================================================================
+  // Candidate reads and the sets each plan rests on
+  // ===========================================================================
+
+  logic       [        SLOTS-1:0][CUCKOO_WALKS-1:0][WRITE_COUNT_W-1:0] walk_writes_q;
+  logic       [        SLOTS-1:0][      READ_W-1:0]                    slot_read_next;
+  logic       [        SLOTS-1:0]                                      slot_read_clear;
+  logic       [        SLOTS-1:0]                                      slot_touched;
+  logic       [        SLOTS-1:0]                                      slot_stash_written;
+  logic       [        SLOTS-1:0]                                      slot_lost_q;
+  entry_hit_t [        SLOTS-1:0]                                      slot_entry_q;
+  logic       [WRITE_COUNT_W-1:0]                                      store_writes;
+  logic       [WRITE_COUNT_W-1:0]                                      store_writes_next;
+  // Compares still to come, read by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                                                touch_newest_pending;
+  logic                                                                touch_store_pending;
+  logic       [   CMD_SLOT_W-1:0]                                      touch_store_slot;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      slot_read_clear[s] = (dispatch_fire && alloc_slot == CMD_SLOT_W'(s))
+          || (read_load && read_candidate && read_slot == CMD_SLOT_W'(s));
+    end
+  end
+
+  // Writes made since each walk's read left, saturating past the log depth
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_writes_q <= '0;
+    end else begin
+      for (int s = 0; s < SLOTS; s++) begin
+        for (int n = 0; n < CUCKOO_WALKS; n++) begin
+          if ((path_issue[s] && read_walk == WALK_W'(n))
+              || (path_result_issue[s] && result_walk == WALK_W'(n))) begin
+            walk_writes_q[s][n] <= '0;
+          end else if (write_load && walk_writes_q[s][n] <= WRITE_COUNT_W'(WRITE_LOG_DEPTH)) begin
+            walk_writes_q[s][n] <= walk_writes_q[s][n] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // A read and a write never leave in one cycle, so a write in the cycle of
+  // the result is one more since the read
+  assign store_writes = result_store ? slot_writes_q[result_slot]
+      : walk_writes_q[result_slot][result_walk];
+  assign store_writes_next = (write_load && store_writes <= WRITE_COUNT_W'(WRITE_LOG_DEPTH))
+      ? store_writes + 1'b1 : store_writes;
+
+  nfm_cmd_replay #(
+      .EXACT_WAY_DEPTH  (EXACT_WAY_DEPTH),
+      .EXACT_STASH_DEPTH(EXACT_STASH_DEPTH)
+  ) u_replay (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .replay_write_valid (write_load),
+      .replay_write_op    (commit_op),
+      .replay_slot_keys   (slot_keys),
+      .replay_reads       (slot_read_q),
+      .replay_reads_next  (slot_read_next),
+      .replay_check_valid (catch_up_q),
+      .replay_check_slot  (check_slot_q),
+      .replay_check_writes(slot_writes_q[check_slot_q]),
+      .replay_check_freed (check_freed),
+      .replay_check_lost  (check_lost)
+  );
+
+  nfm_cmd_write_log #(
+      .EXACT_WAY_DEPTH(EXACT_WAY_DEPTH)
+  ) u_write_log (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .log_write_valid   (write_load),
+      .log_write_slot    (commit_op.kind == TOP_WRITE_SLOT),
+      .log_write_stash   (commit_op.kind == TOP_WRITE_STASH),
+      .log_write_way     (commit_op.way),
+      .log_write_index   (INDEX_W'(commit_op.index)),
+      .slot_clear        (slot_read_clear),
+      .slot_held         (slot_read_held),
+      .slot_sets         (path_set_index),
+      .slot_set_valid    (path_set_valid),
+      .set_store         (result_store || result_step),
+      .set_store_slot    (result_slot),
+      .set_store_index   (result_index),
+      .set_store_writes  (store_writes_next),
+      .slot_touched      (slot_touched),
+      .slot_stash_written(slot_stash_written),
+      .newest_pending    (touch_newest_pending),
+      .store_pending     (touch_store_pending),
+      .store_pending_slot(touch_store_slot)
+  );
+
+  // The stash entry a read found, for a stash move's plan, and reads that
+  // more writes passed than the log holds
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < SLOTS; s++) begin
+      if (path_candidate[s]) begin
+        slot_entry_q[s] <= '{hit: result_read.stash_hit, index: result_read.stash_hit_index};
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_lost_q <= '0;
+    end else begin
+      for (int s = 0; s < SLOTS; s++) begin
+        if (slot_read_clear[s]) begin
+          slot_lost_q[s] <= 1'b0;
+        end else if (catch_up_q && check_slot_q == CMD_SLOT_W'(s) && check_lost) begin
+          slot_lost_q[s] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
   // Commit
   // ===========================================================================
 
@@ -545,16 +678,12 @@ module nfm_cmd_engine
       .commit_next_valid      (commit_next_valid),
       .commit_next_slot       (commit_next_slot),
       .commit_cmd             (commit_cmd),
-      .commit_read            (commit_read),
-      .commit_slot_keys       (slot_keys),
-      .commit_writes          (slot_writes_q[commit_pointer]),
-      .commit_sets            (path_set_index[commit_pointer]),
-      .commit_set_valid       (path_set_valid[commit_pointer]),
-      .commit_set_writes      (path_set_writes[commit_pointer]),
+      .commit_read            (slot_read_next[commit_pointer]),
+      .commit_entry           (slot_entry_q[commit_pointer]),
+      .commit_lost            (slot_lost_q[commit_pointer]),
+      .commit_touched         (slot_touched[commit_pointer]),
+      .commit_stash_written   (slot_stash_written[commit_pointer]),
       .commit_path_found      (path_found[commit_pointer]),
-      .commit_check_read      (slot_read_q[check_slot_q]),
-      .commit_check_writes    (slot_writes_q[check_slot_q]),
-      .commit_check_freed     (check_freed),
       .commit_stash_action    (move_action),
       .commit_yield           (command_ready),
       .commit_stale           (commit_stale),
@@ -638,7 +767,7 @@ module nfm_cmd_engine
       .stash_move_drop      (move_drop),
       .stash_move_drop_index(slot_move_index_q[move_drop_slot]),
       .stash_move_busy      (move_busy),
-      .stash_action_index   (commit_read.stash_hit_index),
+      .stash_action_index   (slot_entry_q[commit_pointer].index),
       .stash_action         (move_action)
   );
 
@@ -743,10 +872,13 @@ module nfm_cmd_engine
     end
   end
 
+  // A stored read follows every later write
   always_ff @(posedge clk) begin
     for (int s = 0; s < SLOTS; s++) begin
       if (path_candidate[s]) begin
         slot_read_q[s] <= result_read;
+      end else if (slot_read_held[s]) begin
+        slot_read_q[s] <= slot_read_t'(slot_read_next[s]);
       end
       if (commit_finish && commit_pointer == CMD_SLOT_W'(s)) begin
         slot_status_q[s] <= commit_status;

@@ -1,5 +1,5 @@
 // =============================================================================
-// nfm_cmd_replay.sv : candidate read brought up to date
+// nfm_cmd_replay.sv : candidate reads kept up to date with table writes
 // =============================================================================
 
 module nfm_cmd_replay
@@ -25,16 +25,16 @@ module nfm_cmd_replay
     /* verilator lint_on UNUSEDSIGNAL */
     input flow_key_t [SLOTS-1:0] replay_slot_keys,
 
-    // Candidate read of one slot and the writes made since
-    input  logic [   CMD_SLOT_W-1:0] replay_slot,
-    input  logic [WRITE_COUNT_W-1:0] replay_writes,
-    input  logic [       READ_W-1:0] replay_read,
-    output logic [       READ_W-1:0] replay_result,
+    // Stored candidate reads and their next values
+    input  logic [SLOTS-1:0][READ_W-1:0] replay_reads,
+    output logic [SLOTS-1:0][READ_W-1:0] replay_reads_next,
 
-    // Slot writes since a stored read that cleared one of its places
-    input  logic [       READ_W-1:0] check_read,
-    input  logic [WRITE_COUNT_W-1:0] check_writes,
-    output logic                     check_freed
+    // Read stored in the previous cycle and the writes made since it was issued
+    input  logic                     replay_check_valid,
+    input  logic [   CMD_SLOT_W-1:0] replay_check_slot,
+    input  logic [WRITE_COUNT_W-1:0] replay_check_writes,
+    output logic                     replay_check_freed,
+    output logic                     replay_check_lost
 );
 
   typedef struct packed {
@@ -61,9 +61,10 @@ module nfm_cmd_replay
   // ===========================================================================
 
   // Each write keeps whether its entry holds the key of each slot. The key
-  // compare is made here, once per write, instead of at commit.
+  // compare is made here, once per write, and used a cycle later.
   replay_entry_t [WRITE_LOG_DEPTH-1:0] log_q;
   replay_entry_t                       log_next;
+  logic                                newest_valid_q;
 
   always_comb begin
     log_next             = '0;
@@ -82,23 +83,58 @@ module nfm_cmd_replay
   // Newest write in entry 0
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      log_q <= '0;
-    end else if (replay_write_valid) begin
-      log_q <= {log_q[WRITE_LOG_DEPTH-2:0], log_next};
+      log_q          <= '0;
+      newest_valid_q <= 1'b0;
+    end else begin
+      newest_valid_q <= replay_write_valid;
+      if (replay_write_valid) begin
+        log_q <= {log_q[WRITE_LOG_DEPTH-2:0], log_next};
+      end
     end
   end
 
   // ===========================================================================
-  // Replay
+  // Newest write on every stored read
+  // ===========================================================================
+
+  // A read is taken one write at a time, so the stash entry that holds the
+  // key stays the lowest one seen
+  slot_read_t [SLOTS-1:0] stepped;
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      stepped[s] = slot_read_t'(replay_reads[s]);
+      if (newest_valid_q && log_q[0].slot_write
+          && log_q[0].index == stepped[s].index[log_q[0].way]) begin
+        stepped[s].way_valid[log_q[0].way] = log_q[0].valid;
+        stepped[s].way_match[log_q[0].way] = log_q[0].match[s];
+      end
+      if (newest_valid_q && log_q[0].stash_write) begin
+        stepped[s].stash_free[log_q[0].stash_index] = !log_q[0].valid;
+        if (log_q[0].match[s]) begin
+          if (!stepped[s].stash_hit || stepped[s].stash_hit_index > log_q[0].stash_index) begin
+            stepped[s].stash_hit       = 1'b1;
+            stepped[s].stash_hit_index = log_q[0].stash_index;
+          end
+        end else if (stepped[s].stash_hit_index == log_q[0].stash_index) begin
+          stepped[s].stash_hit = 1'b0;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Writes made while a read was out
   // ===========================================================================
 
   // The newest write since the read decides each candidate slot and each
-  // stash entry. The caller reads again when more writes were made than the
-  // log holds.
-  slot_read_t read;
-  slot_read_t result;
+  // stash entry. A read that saw fewer writes than the log holds is caught
+  // up here in the cycle after it is stored, so the newest write is already
+  // in it.
+  slot_read_t check_read;
+  slot_read_t caught_up;
 
-  assign read = slot_read_t'(replay_read);
+  assign check_read = slot_read_t'(replay_reads[replay_check_slot]);
 
   always_comb begin
     logic [EXACT_STASH_DEPTH-1:0] stash_found;
@@ -106,14 +142,14 @@ module nfm_cmd_replay
     logic [EXACT_STASH_DEPTH-1:0] stash_match;
     logic [EXACT_STASH_DEPTH-1:0] holder;
 
-    result = read;
+    caught_up = check_read;
 
     for (int w = 0; w < EXACT_WAYS; w++) begin
       for (int e = WRITE_LOG_DEPTH - 1; e >= 0; e--) begin
-        if (WRITE_COUNT_W'(e) < replay_writes && log_q[e].slot_write
-            && log_q[e].way == EXACT_WAY_W'(w) && log_q[e].index == read.index[w]) begin
-          result.way_valid[w] = log_q[e].valid;
-          result.way_match[w] = log_q[e].match[replay_slot];
+        if (WRITE_COUNT_W'(e) < replay_check_writes && log_q[e].slot_write
+            && log_q[e].way == EXACT_WAY_W'(w) && log_q[e].index == check_read.index[w]) begin
+          caught_up.way_valid[w] = log_q[e].valid;
+          caught_up.way_match[w] = log_q[e].match[replay_check_slot];
         end
       end
     end
@@ -123,52 +159,55 @@ module nfm_cmd_replay
     stash_match = '0;
     for (int j = 0; j < EXACT_STASH_DEPTH; j++) begin
       for (int e = WRITE_LOG_DEPTH - 1; e >= 0; e--) begin
-        if (WRITE_COUNT_W'(e) < replay_writes && log_q[e].stash_write
+        if (WRITE_COUNT_W'(e) < replay_check_writes && log_q[e].stash_write
             && log_q[e].stash_index == STASH_INDEX_W'(j)) begin
           stash_found[j] = 1'b1;
           stash_valid[j] = log_q[e].valid;
-          stash_match[j] = log_q[e].match[replay_slot];
+          stash_match[j] = log_q[e].match[replay_check_slot];
         end
       end
     end
 
-    result.stash_hit       = 1'b0;
-    result.stash_hit_index = '0;
+    caught_up.stash_hit       = 1'b0;
+    caught_up.stash_hit_index = '0;
     for (int j = EXACT_STASH_DEPTH - 1; j >= 0; j--) begin
       holder[j] = stash_found[j] ? stash_match[j]
-          : (read.stash_hit && read.stash_hit_index == STASH_INDEX_W'(j));
+          : (check_read.stash_hit && check_read.stash_hit_index == STASH_INDEX_W'(j));
       if (stash_found[j]) begin
-        result.stash_free[j] = !stash_valid[j];
+        caught_up.stash_free[j] = !stash_valid[j];
       end
       if (holder[j]) begin
-        result.stash_hit       = 1'b1;
-        result.stash_hit_index = STASH_INDEX_W'(j);
+        caught_up.stash_hit       = 1'b1;
+        caught_up.stash_hit_index = STASH_INDEX_W'(j);
       end
     end
   end
 
-  assign replay_result = READ_W'(result);
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      replay_reads_next[s] = READ_W'(stepped[s]);
+      if (replay_check_valid && replay_check_slot == CMD_SLOT_W'(s)) begin
+        replay_reads_next[s] = READ_W'(caught_up);
+      end
+    end
+  end
 
   // ===========================================================================
-  // Freed candidate slots
+  // Freed candidate slots and lost reads
   // ===========================================================================
 
-  // Only the candidate set of the read is compared
-  /* verilator lint_off UNUSEDSIGNAL */
-  slot_read_t                       check;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic       [WRITE_LOG_DEPTH-1:0] freed;
-
-  assign check = slot_read_t'(check_read);
+  logic [WRITE_LOG_DEPTH-1:0] freed;
 
   always_comb begin
     for (int e = 0; e < WRITE_LOG_DEPTH; e++) begin
-      freed[e] = WRITE_COUNT_W'(e) < check_writes && log_q[e].slot_write && !log_q[e].valid
-          && log_q[e].index == check.index[log_q[e].way];
+      freed[e] = WRITE_COUNT_W'(e) < replay_check_writes && log_q[e].slot_write && !log_q[e].valid
+          && log_q[e].index == check_read.index[log_q[e].way];
     end
   end
 
-  // Writes that no longer fit in the log could have freed a place
-  assign check_freed = freed != '0 || check_writes > WRITE_COUNT_W'(WRITE_LOG_DEPTH);
+  // A read that more writes passed than the log holds cannot be caught up,
+  // and any of those writes could have freed a place
+  assign replay_check_lost  = replay_check_writes > WRITE_COUNT_W'(WRITE_LOG_DEPTH);
+  assign replay_check_freed = freed != '0 || replay_check_lost;
 
 endmodule

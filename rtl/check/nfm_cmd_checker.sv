@@ -88,6 +88,11 @@ module nfm_cmd_checker
     input logic [ READ_TAGS-1:0][CMD_SLOT_W-1:0] tag_slot,
     input logic [ READ_TAGS-1:0]                 tag_candidate,
 
+    input logic                  plan_cycle,
+    input logic                  touch_newest_pending,
+    input logic                  touch_store_pending,
+    input logic [CMD_SLOT_W-1:0] touch_store_slot,
+
     input logic        [CMD_OVERLAP-1:0] slot_abandon,
     input logic        [CMD_OVERLAP-1:0] slot_abandoned,
     input logic                          commit_finish,
@@ -334,6 +339,18 @@ module nfm_cmd_checker
                    |-> !slot_abandoned[commit_pointer]);
 
   // ===========================================================================
+  // Plan flags
+  // ===========================================================================
+
+  // The write and set compares land a cycle after the write or the read
+  // result, so the plan cycle must follow a cycle with neither for its slot
+  a_plan_write_compared :
+  assert property (plan_cycle |-> !touch_newest_pending);
+
+  a_plan_set_compared :
+  assert property (plan_cycle |-> !(touch_store_pending && touch_store_slot == commit_pointer));
+
+  // ===========================================================================
   // Rule-change barrier
   // ===========================================================================
 
@@ -429,6 +446,10 @@ bind nfm_cmd nfm_cmd_checker #(
     .commit_idle             (u_engine.commit_idle),
     .tag_slot                (u_engine.u_reads.tag_slot_q),
     .tag_candidate           (u_engine.u_reads.tag_candidate_q),
+    .plan_cycle              (u_engine.u_commit.plan_cycle),
+    .touch_newest_pending    (u_engine.touch_newest_pending),
+    .touch_store_pending     (u_engine.touch_store_pending),
+    .touch_store_slot        (u_engine.touch_store_slot),
     .slot_abandon            (u_engine.abandon),
     .slot_abandoned          (u_engine.slot_abandoned_q),
     .commit_finish           (u_engine.commit_finish),
