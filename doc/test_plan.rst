@@ -601,9 +601,12 @@ below with the design-review findings and requirements they cover.
        256 slots and four stash entries. The design is built with
        ``NFM_REDUCED_PARAMS`` of ``syn/config.mk``, sharing the build of the
        reduced top-level test, and the model takes the same sizes. The table
-       is filled to 85 % (870 rules) with random IPv4 UDP keys and no closed
-       slot tuple, because at this size the stash fills by itself. The churn
-       runs for 5,000 cycles under the checks of ``SearchChurn``.
+       is filled to 85 % (870 rules), led by a closed slot tuple that holds
+       its four slots and two stash entries, and then random IPv4 UDP keys.
+       Adds whose slots are taken share the two other stash entries, so
+       some are placed in the stash and some must search. The closed rules
+       must take their six places, and the churn runs for 5,000 cycles
+       under the checks of ``SearchChurn``.
      - Section 7.7 with searching adds at the layout size, rule update target.
    * - ``StashDeleteAdd``
      - A closed slot tuple holds four rules and the stash eight more, so

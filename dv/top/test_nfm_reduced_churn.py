@@ -3,6 +3,7 @@
 # =============================================================================
 
 import os
+import random
 import sys
 from pathlib import Path
 
@@ -13,9 +14,11 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 # The reduced module sets the model and testbench to the layout size on import
 # in the simulation, so it is imported before the modules that build on them.
-from test_nfm_reduced import reduced_sizes  # noqa: E402
+from test_nfm_reduced import HASH_W, reduced_sizes  # noqa: E402
 from nfm_stimulus import m  # noqa: E402
-from test_nfm_commands import HASH_BITS  # noqa: E402
+from nfm_tb import CheckFailure  # noqa: E402
+from test_nfm_commands import HASH_BITS, SlotPool, SlotSolver  # noqa: E402
+from test_nfm_corners import closed_group  # noqa: E402
 from test_nfm_search_latency import SearchChurn, setting  # noqa: E402
 
 SEED = 20261230
@@ -23,6 +26,42 @@ LONG = os.environ.get("NFM_LONG") == "1"
 
 SHORT_CYCLES = 5000
 LONG_CYCLES = "10000"
+CLOSED_STASH_RULES = 2
+
+# =============================================================================
+# Closed slot tuple at the reduced size
+# =============================================================================
+
+
+class ReducedSolver(SlotSolver):
+    """SlotSolver for ways of fewer slots, whose index is the top bits of the hash."""
+
+    def key(self, indices):
+        shift = HASH_W - (m.EXACT_WAY_ENTRIES.bit_length() - 1)
+        target = sum((index << shift) << (HASH_BITS * way) for way, index in enumerate(indices))
+        guess = self.rng.getrandbits(self.ADDRESS_BITS)
+        value = self.base ^ (guess << self.ADDRESS_LOW)
+        remainder = target ^ self.hash_vector(value)
+        while remainder:
+            vector, combination = self.basis[remainder.bit_length() - 1]
+            remainder ^= vector
+            value ^= combination << self.ADDRESS_LOW
+        if self.hash.indices(value) != list(indices):
+            raise CheckFailure(f"solved key has slots {self.hash.indices(value)}, wanted {indices}")
+        return m.FlowKey.unpack(value)
+
+
+def partly_closed_rules(rng):
+    """Keys of one slot tuple for its four slots and CLOSED_STASH_RULES stash entries."""
+    solver = ReducedSolver(rng)
+    pool = SlotPool(rng)
+    slots = tuple(pool.fresh(way) for way in range(m.EXACT_WAYS))
+    keys = closed_group(solver, slots)
+    while len(keys) < m.EXACT_WAYS + CLOSED_STASH_RULES:
+        key = solver.key(slots)
+        if key not in keys:
+            keys.append(key)
+    return keys
 
 # =============================================================================
 # Adds and deletes every 16 cycles on the reduced table at 85 % load
@@ -32,8 +71,10 @@ LONG_CYCLES = "10000"
 @pyuvm.test()
 class ReducedSearchChurn(SearchChurn):
     """SearchChurn on the exact table of the layout runs, four ways of 256 slots and a stash
-    of four entries, filled to 85 % (870 rules) with random IPv4 keys. At this size the
-    stash fills without a closed slot tuple, so none is added."""
+    of four entries, filled to 85 % (870 rules). The stable rules start with a closed slot
+    tuple that holds its four slots and two stash entries, and random IPv4 keys make up the
+    rest. Adds whose slots are taken share the other two stash entries, so some are placed
+    there and some must search while both are in use."""
 
     seed = setting("NFM_CHURN_SEED", SEED)
     cycles = SHORT_CYCLES
@@ -42,6 +83,23 @@ class ReducedSearchChurn(SearchChurn):
 
     def table_slots(self, hash_bits):
         return m.EXACT_WAYS * m.EXACT_WAY_ENTRIES
+
+    def stable_rules(self, source, per_port):
+        """The stable rules, led by the partly closed tuple, and the traffic on the others."""
+        rules, traffic = super().stable_rules(source, per_port)
+        self.closed = partly_closed_rules(random.Random(self.seed + 2))
+        return [(key, m.Action(kind=m.ACT_DROP)) for key in self.closed] + rules, traffic
+
+    async def lookups(self, env, keys, block_keys):
+        adds = [command for command in env.commands.history if command.data[0] == m.OP_EXACT_ADD]
+        places = [command.completion["time"] & 0xF for command in adds[:len(self.closed)]]
+        env.check(sorted(places) == list(range(len(self.closed))),
+                  f"closed tuple {self.closed[0]}: adds took places {places}")
+
+        # The closed rules are IPv6 keys, so they go out in their own frames
+        closed = set(self.closed)
+        await super().lookups(env, [key for key in keys if key not in closed],
+                              block_keys + self.closed)
 
 # =============================================================================
 # pytest entries

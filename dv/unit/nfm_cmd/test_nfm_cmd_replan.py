@@ -99,10 +99,13 @@ def latency(env, cmd):
 
 @cocotb.test()
 async def test_search_beside_many_writes(dut):
-    """An add searches a seven-move path with a read latency of 30 cycles while younger
+    """An add searches a seven-move path with a read latency of 120 cycles while younger
     modifies on a row off its path make more writes than the write log holds. The add
     plans once, and its outcome is that of the unit model."""
-    env, replan = await start(dut, seed=81, delay=(30, 30))
+    # Three slots of modifies make about three writes per read latency, and each modify
+    # also spends about 17 cycles outside its read. Only a long latency makes the search,
+    # about eight reads in turn, outlast more than 16 of them.
+    env, replan = await start(dut, seed=81, delay=(120, 120))
     cocotb.start_soon(env.producer(burst=(4, 4), gap=(0, 0)))
     for number in range(4):
         base, new_key, _ = replan.path(7, number == 0)
