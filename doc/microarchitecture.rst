@@ -640,7 +640,9 @@ The engine (``nfm_cmd_engine``) holds the slots, dispatch and completions.
 ``nfm_cmd_reads`` holds the table operation register, the read tags and the
 registered results, ``nfm_cmd_search`` the walks of every slot
 (``nfm_cmd_path``) and their node RAM, and ``nfm_cmd_commit`` the commit
-stage.
+stage. ``nfm_cmd_track`` holds what each plan rests on: the freed and lost
+flags, the write counts of the walk reads, and the replay and write log of the
+re-plan check.
 
 The commit stage handles one command at a time and picks the oldest slot that
 is ready. An exact command is ready once its reads are planned, and a wildcard

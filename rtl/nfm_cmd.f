@@ -9,6 +9,7 @@ nfm_cmd_write_log.sv
 nfm_cmd_replay.sv
 nfm_cmd_path.sv
 nfm_cmd_search.sv
+nfm_cmd_track.sv
 nfm_cmd_reads.sv
 nfm_cmd_commit.sv
 nfm_cmd_records.sv

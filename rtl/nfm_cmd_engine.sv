@@ -390,12 +390,7 @@ module nfm_cmd_engine
   // Cuckoo paths
   // ===========================================================================
 
-  logic                                                 result_needs_path;
-  // Each set is checked against the log as it is stored, so the walks' own
-  // counts are not needed
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [SLOTS-1:0][SEARCH_SETS-1:0][WRITE_COUNT_W-1:0] path_set_writes;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic result_needs_path;
 
   // An add whose candidates and stash are all taken searches for a path
   // before commit, and so does a stash move whose candidates are all taken
@@ -417,93 +412,6 @@ module nfm_cmd_engine
     assign path_move_next[s] = commit_move_next && commit_pointer == CMD_SLOT_W'(s);
   end
 
-  // ===========================================================================
-  // Places freed during a search
-  // ===========================================================================
-
-  logic                  write_frees_slot;
-  logic                  write_frees_stash;
-  logic [     SLOTS-1:0] slot_read_held;
-  logic [     SLOTS-1:0] slot_freed_now;
-  logic [     SLOTS-1:0] slot_freed_q;
-  logic [     SLOTS-1:0] slot_abandon_want;
-  // Searches given up since the candidate read, read by the bound checker
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [     SLOTS-1:0] slot_abandoned_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                  check_valid_q;
-  logic                  catch_up_q;
-  logic [CMD_SLOT_W-1:0] check_slot_q;
-  logic                  check_freed;
-  logic                  check_lost;
-
-  // Writes that free a place for the slot
-  assign write_frees_slot = write_load && commit_op.kind == TOP_WRITE_SLOT && !commit_op.entry.valid;
-  assign write_frees_stash = write_load && commit_op.kind == TOP_WRITE_STASH
-      && !commit_op.entry.valid;
-
-  always_comb begin
-    for (int s = 0; s < SLOTS; s++) begin
-      slot_read_held[s] = slot_valid_q[s] && !slot_need_read_q[s] && !slot_read_pending_q[s];
-      slot_freed_now[s] = (write_frees_stash && slot_cmd_q[s].kind == KIND_EXACT_ADD)
-          || (write_frees_slot && slot_read_held[s]
-              && slot_read_q[s].index[commit_op.way] == INDEX_W'(commit_op.index));
-    end
-  end
-
-  // A slot write made while the candidate read was out cannot be compared
-  // with the read, so the replay log is searched in the cycle after the result
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      check_valid_q <= 1'b0;
-      catch_up_q    <= 1'b0;
-    end else begin
-      check_valid_q <= path_start != '0;
-      catch_up_q    <= path_candidate != '0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (path_candidate != '0) begin
-      check_slot_q <= result_slot;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      slot_freed_q     <= '0;
-      slot_abandoned_q <= '0;
-    end else begin
-      for (int s = 0; s < SLOTS; s++) begin
-        if ((dispatch_fire && alloc_slot == CMD_SLOT_W'(s))
-            || (read_load && read_candidate && read_slot == CMD_SLOT_W'(s))) begin
-          slot_freed_q[s]     <= 1'b0;
-          slot_abandoned_q[s] <= 1'b0;
-        end else begin
-          if (slot_freed_now[s] || (check_valid_q && check_slot_q == CMD_SLOT_W'(s)
-                                    && check_freed)) begin
-            slot_freed_q[s] <= 1'b1;
-          end
-          if (abandon[s]) begin
-            slot_abandoned_q[s] <= 1'b1;
-          end
-        end
-      end
-    end
-  end
-
-  // The search is given up in a cycle without a walk result or decision of
-  // its own, and no walk read of the slot goes out while it waits, so that no
-  // read tag outlives the search. Reads in flight are dropped on return.
-  assign slot_abandon_want = slot_freed_q & path_searching;
-  assign abandon           = slot_abandon_want & ~path_done & ~path_result;
-
-  always_comb begin
-    for (int s = 0; s < SLOTS; s++) begin
-      path_read_open[s] = slot_abandon_want[s] ? '0 : path_read_need[s];
-    end
-  end
-
   nfm_cmd_search #(
       .EXACT_WAY_DEPTH(EXACT_WAY_DEPTH)
   ) u_search (
@@ -517,7 +425,6 @@ module nfm_cmd_engine
       .path_result         (path_result),
       .path_result_issue   (path_result_issue),
       .path_move_next      (path_move_next),
-      .path_issue_writes   (slot_writes_q),
       .path_issue_walk     (read_walk),
       .result_slot         (result_slot),
       .result_walk         (result_walk),
@@ -534,7 +441,6 @@ module nfm_cmd_engine
       .path_found          (path_found),
       .path_set_index      (path_set_index),
       .path_set_valid      (path_set_valid),
-      .path_set_writes     (path_set_writes),
       .path_move_way       (path_move_way),
       .path_move_index     (path_move_index),
       .path_move_new_rule  (path_move_new_rule),
@@ -544,123 +450,70 @@ module nfm_cmd_engine
   );
 
   // ===========================================================================
-  // Candidate reads and the sets each plan rests on
+  // Plan tracking
   // ===========================================================================
 
-  logic       [        SLOTS-1:0][CUCKOO_WALKS-1:0][WRITE_COUNT_W-1:0] walk_writes_q;
-  logic       [        SLOTS-1:0][      READ_W-1:0]                    slot_read_next;
-  logic       [        SLOTS-1:0]                                      slot_read_clear;
-  logic       [        SLOTS-1:0]                                      slot_touched;
-  logic       [        SLOTS-1:0]                                      slot_stash_written;
-  logic       [        SLOTS-1:0]                                      slot_lost_q;
-  entry_hit_t [        SLOTS-1:0]                                      slot_entry_q;
-  logic       [WRITE_COUNT_W-1:0]                                      store_writes;
-  logic       [WRITE_COUNT_W-1:0]                                      store_writes_next;
-  // Compares still to come, read by the bound checker
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                                                                touch_newest_pending;
-  logic                                                                touch_store_pending;
-  logic       [   CMD_SLOT_W-1:0]                                      touch_store_slot;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic       [SLOTS-1:0]             slot_start;
+  logic       [SLOTS-1:0]             slot_candidate_issue;
+  logic       [SLOTS-1:0]             slot_add;
+  logic       [SLOTS-1:0]             slot_read_held;
+  logic       [SLOTS-1:0][READ_W-1:0] slot_read_next;
+  entry_hit_t [SLOTS-1:0]             slot_entry;
+  logic       [SLOTS-1:0]             slot_lost;
+  logic       [SLOTS-1:0]             slot_touched;
+  logic       [SLOTS-1:0]             slot_stash_written;
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
-      slot_read_clear[s] = (dispatch_fire && alloc_slot == CMD_SLOT_W'(s))
-          || (read_load && read_candidate && read_slot == CMD_SLOT_W'(s));
+      slot_start[s]           = dispatch_fire && alloc_slot == CMD_SLOT_W'(s);
+      slot_candidate_issue[s] = read_load && read_candidate && read_slot == CMD_SLOT_W'(s);
+      slot_add[s]             = slot_cmd_q[s].kind == KIND_EXACT_ADD;
     end
   end
 
-  // Writes made since each walk's read left, saturating past the log depth
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      walk_writes_q <= '0;
-    end else begin
-      for (int s = 0; s < SLOTS; s++) begin
-        for (int n = 0; n < CUCKOO_WALKS; n++) begin
-          if ((path_issue[s] && read_walk == WALK_W'(n))
-              || (path_result_issue[s] && result_walk == WALK_W'(n))) begin
-            walk_writes_q[s][n] <= '0;
-          end else if (write_load && walk_writes_q[s][n] <= WRITE_COUNT_W'(WRITE_LOG_DEPTH)) begin
-            walk_writes_q[s][n] <= walk_writes_q[s][n] + 1'b1;
-          end
-        end
-      end
-    end
-  end
-
-  // A read and a write never leave in one cycle, so a write in the cycle of
-  // the result is one more since the read
-  assign store_writes = result_store ? slot_writes_q[result_slot]
-      : walk_writes_q[result_slot][result_walk];
-  assign store_writes_next = (write_load && store_writes <= WRITE_COUNT_W'(WRITE_LOG_DEPTH))
-      ? store_writes + 1'b1 : store_writes;
-
-  nfm_cmd_replay #(
+  nfm_cmd_track #(
       .EXACT_WAY_DEPTH  (EXACT_WAY_DEPTH),
       .EXACT_STASH_DEPTH(EXACT_STASH_DEPTH)
-  ) u_replay (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .replay_write_valid (write_load),
-      .replay_write_op    (commit_op),
-      .replay_slot_keys   (slot_keys),
-      .replay_reads       (slot_read_q),
-      .replay_reads_next  (slot_read_next),
-      .replay_check_valid (catch_up_q),
-      .replay_check_slot  (check_slot_q),
-      .replay_check_writes(slot_writes_q[check_slot_q]),
-      .replay_check_freed (check_freed),
-      .replay_check_lost  (check_lost)
+  ) u_track (
+      .clk                           (clk),
+      .rst_n                         (rst_n),
+      .commit_track_write_valid      (write_load),
+      .commit_track_write_op         (commit_op),
+      .engine_track_slot_start       (slot_start),
+      .engine_track_slot_valid       (slot_valid_q),
+      .engine_track_slot_need_read   (slot_need_read_q),
+      .engine_track_slot_read_pending(slot_read_pending_q),
+      .engine_track_slot_add         (slot_add),
+      .engine_track_slot_keys        (slot_keys),
+      .engine_track_slot_reads       (slot_read_q),
+      .engine_track_slot_writes      (slot_writes_q),
+      .engine_track_candidate_issue  (slot_candidate_issue),
+      .engine_track_walk_issue       (path_issue),
+      .engine_track_walk_result_issue(path_result_issue),
+      .engine_track_candidate        (path_candidate),
+      .engine_track_search_start     (path_start),
+      .engine_track_walk_result      (path_result),
+      .engine_track_result_entry     ({result_read.stash_hit, result_read.stash_hit_index}),
+      .engine_track_result_index     (result_index),
+      .reads_track_walk              (read_walk),
+      .reads_track_result_store      (result_store),
+      .reads_track_result_step       (result_step),
+      .reads_track_result_slot       (result_slot),
+      .reads_track_result_walk       (result_walk),
+      .search_track_searching        (path_searching),
+      .search_track_done             (path_done),
+      .search_track_read_need        (path_read_need),
+      .search_track_set_index        (path_set_index),
+      .search_track_set_valid        (path_set_valid),
+      .track_engine_abandon          (abandon),
+      .track_engine_read_held        (slot_read_held),
+      .track_reads_walk_open         (path_read_open),
+      .track_engine_read_next        (slot_read_next),
+      .track_commit_entry            (slot_entry),
+      .track_commit_lost             (slot_lost),
+      .track_commit_touched          (slot_touched),
+      .track_commit_stash_written    (slot_stash_written)
   );
-
-  nfm_cmd_write_log #(
-      .EXACT_WAY_DEPTH(EXACT_WAY_DEPTH)
-  ) u_write_log (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .log_write_valid   (write_load),
-      .log_write_slot    (commit_op.kind == TOP_WRITE_SLOT),
-      .log_write_stash   (commit_op.kind == TOP_WRITE_STASH),
-      .log_write_way     (commit_op.way),
-      .log_write_index   (INDEX_W'(commit_op.index)),
-      .slot_clear        (slot_read_clear),
-      .slot_held         (slot_read_held),
-      .slot_sets         (path_set_index),
-      .slot_set_valid    (path_set_valid),
-      .set_store         (result_store || result_step),
-      .set_store_slot    (result_slot),
-      .set_store_index   (result_index),
-      .set_store_writes  (store_writes_next),
-      .slot_touched      (slot_touched),
-      .slot_stash_written(slot_stash_written),
-      .newest_pending    (touch_newest_pending),
-      .store_pending     (touch_store_pending),
-      .store_pending_slot(touch_store_slot)
-  );
-
-  // The stash entry a read found, for a stash move's plan, and reads that
-  // more writes passed than the log holds
-  always_ff @(posedge clk) begin
-    for (int s = 0; s < SLOTS; s++) begin
-      if (path_candidate[s]) begin
-        slot_entry_q[s] <= '{hit: result_read.stash_hit, index: result_read.stash_hit_index};
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      slot_lost_q <= '0;
-    end else begin
-      for (int s = 0; s < SLOTS; s++) begin
-        if (slot_read_clear[s]) begin
-          slot_lost_q[s] <= 1'b0;
-        end else if (catch_up_q && check_slot_q == CMD_SLOT_W'(s) && check_lost) begin
-          slot_lost_q[s] <= 1'b1;
-        end
-      end
-    end
-  end
 
   // ===========================================================================
   // Commit
@@ -679,8 +532,8 @@ module nfm_cmd_engine
       .commit_next_slot       (commit_next_slot),
       .commit_cmd             (commit_cmd),
       .commit_read            (slot_read_next[commit_pointer]),
-      .commit_entry           (slot_entry_q[commit_pointer]),
-      .commit_lost            (slot_lost_q[commit_pointer]),
+      .commit_entry           (slot_entry[commit_pointer]),
+      .commit_lost            (slot_lost[commit_pointer]),
       .commit_touched         (slot_touched[commit_pointer]),
       .commit_stash_written   (slot_stash_written[commit_pointer]),
       .commit_path_found      (path_found[commit_pointer]),
@@ -767,7 +620,7 @@ module nfm_cmd_engine
       .stash_move_drop      (move_drop),
       .stash_move_drop_index(slot_move_index_q[move_drop_slot]),
       .stash_move_busy      (move_busy),
-      .stash_action_index   (slot_entry_q[commit_pointer].index),
+      .stash_action_index   (slot_entry[commit_pointer].index),
       .stash_action         (move_action)
   );
 

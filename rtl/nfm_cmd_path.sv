@@ -23,30 +23,28 @@ module nfm_cmd_path
     input logic path_start,
 
     // Walk reads of this slot
-    input  logic                                          path_issue,
-    input  logic         [       WALK_W-1:0]              path_issue_walk,
-    input  logic         [WRITE_COUNT_W-1:0]              path_issue_writes,
-    input  logic                                          path_result,
-    input  logic         [       WALK_W-1:0]              path_result_walk,
-    input  logic         [   EXACT_WAYS-1:0][INDEX_W-1:0] path_result_index,
-    input  exact_entry_t [   EXACT_WAYS-1:0]              path_result_entry,
-    input  logic                                          path_result_issue,
-    output logic                                          path_result_next,
-    output flow_key_t                                     path_result_key,
-    output logic         [ CUCKOO_WALKS-1:0]              path_read_need,
-    output logic         [ CUCKOO_WALKS-1:0]              path_read_pending,
-    output flow_key_t    [ CUCKOO_WALKS-1:0]              path_victim_key,
-    output logic                                          path_node_write,
-    output logic         [  EXACT_WAY_W-1:0]              path_node_way,
-    output logic         [       NODE_W-1:0]              path_node_write_index,
-    output logic                                          path_searching,
-    output logic                                          path_done,
-    output logic                                          path_found,
+    input  logic                                         path_issue,
+    input  logic         [      WALK_W-1:0]              path_issue_walk,
+    input  logic                                         path_result,
+    input  logic         [      WALK_W-1:0]              path_result_walk,
+    input  logic         [  EXACT_WAYS-1:0][INDEX_W-1:0] path_result_index,
+    input  exact_entry_t [  EXACT_WAYS-1:0]              path_result_entry,
+    input  logic                                         path_result_issue,
+    output logic                                         path_result_next,
+    output flow_key_t                                    path_result_key,
+    output logic         [CUCKOO_WALKS-1:0]              path_read_need,
+    output logic         [CUCKOO_WALKS-1:0]              path_read_pending,
+    output flow_key_t    [CUCKOO_WALKS-1:0]              path_victim_key,
+    output logic                                         path_node_write,
+    output logic         [ EXACT_WAY_W-1:0]              path_node_way,
+    output logic         [      NODE_W-1:0]              path_node_write_index,
+    output logic                                         path_searching,
+    output logic                                         path_done,
+    output logic                                         path_found,
 
     // Every candidate set read for the plan, for the stale-read check
-    output logic [SEARCH_SETS-1:0][   EXACT_WAYS-1:0][INDEX_W-1:0] path_set_index,
-    output logic [SEARCH_SETS-1:0]                                 path_set_valid,
-    output logic [SEARCH_SETS-1:0][WRITE_COUNT_W-1:0]              path_set_writes,
+    output logic [SEARCH_SETS-1:0][EXACT_WAYS-1:0][INDEX_W-1:0] path_set_index,
+    output logic [SEARCH_SETS-1:0]                              path_set_valid,
 
     // Moves, free end first. Nodes past the first are read from the node RAM.
     output logic         [     WALK_W-1:0] path_node_walk,
@@ -86,8 +84,6 @@ module nfm_cmd_path
   logic          [      WALK_W-1:0]                                    chosen_q;
   logic          [ SEARCH_SETS-1:0][      EXACT_WAYS-1:0][INDEX_W-1:0] set_index_q;
   logic          [ SEARCH_SETS-1:0]                                    set_valid_q;
-  logic          [ SEARCH_SETS-1:0][   WRITE_COUNT_W-1:0]              set_writes_q;
-  logic          [CUCKOO_WALKS-1:0][   WRITE_COUNT_W-1:0]              issue_writes_q;
   slot_address_t                                                       move_address_q;
   logic          [      PATH_W-1:0]                                    move_left_q;
   logic          [      PATH_W-1:0]                                    move_count_q;
@@ -320,22 +316,10 @@ module nfm_cmd_path
     end
   end
 
-  // Each set keeps the count of writes made between the candidate read and
-  // its own read, so that only the writes its read did not see make it stale.
   always_ff @(posedge clk) begin
     for (int k = 0; k < SEARCH_SETS; k++) begin
       if (path_candidate ? k == 0 : path_result && result_set == SET_INDEX_W'(k)) begin
-        set_index_q[k]  <= path_result_index;
-        set_writes_q[k] <= path_candidate ? '0 : issue_writes_q[path_result_walk];
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int n = 0; n < CUCKOO_WALKS; n++) begin
-      if ((path_issue && path_issue_walk == WALK_W'(n))
-          || (path_result_issue && path_result_walk == WALK_W'(n))) begin
-        issue_writes_q[n] <= path_issue_writes;
+        set_index_q[k] <= path_result_index;
       end
     end
   end
@@ -391,7 +375,6 @@ module nfm_cmd_path
   assign path_found            = found_q;
   assign path_set_index        = set_index_q;
   assign path_set_valid        = set_valid_q;
-  assign path_set_writes       = set_writes_q;
   assign path_move_way         = move_address_q.way;
   assign path_move_index       = move_address_q.index;
   assign path_move_new_rule    = move_left_q == '0;

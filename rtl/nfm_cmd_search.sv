@@ -24,8 +24,7 @@ module nfm_cmd_search
     input logic [SLOTS-1:0] path_result_issue,
     input logic [SLOTS-1:0] path_move_next,
 
-    input logic [ SLOTS-1:0][WRITE_COUNT_W-1:0] path_issue_writes,
-    input logic [WALK_W-1:0]                    path_issue_walk,
+    input logic [WALK_W-1:0] path_issue_walk,
 
     // Table result of a walk read
     input logic         [CMD_SLOT_W-1:0]              result_slot,
@@ -44,9 +43,8 @@ module nfm_cmd_search
     output logic      [SLOTS-1:0]                   path_done,
     output logic      [SLOTS-1:0]                   path_found,
 
-    output logic [SLOTS-1:0][SEARCH_SETS-1:0][   EXACT_WAYS-1:0][INDEX_W-1:0] path_set_index,
-    output logic [SLOTS-1:0][SEARCH_SETS-1:0]                                 path_set_valid,
-    output logic [SLOTS-1:0][SEARCH_SETS-1:0][WRITE_COUNT_W-1:0]              path_set_writes,
+    output logic [SLOTS-1:0][SEARCH_SETS-1:0][EXACT_WAYS-1:0][INDEX_W-1:0] path_set_index,
+    output logic [SLOTS-1:0][SEARCH_SETS-1:0]                              path_set_valid,
 
     output logic         [SLOTS-1:0][EXACT_WAY_W-1:0] path_move_way,
     output logic         [SLOTS-1:0][    INDEX_W-1:0] path_move_index,
@@ -90,7 +88,6 @@ module nfm_cmd_search
         .path_start           (path_start[s]),
         .path_issue           (path_issue[s]),
         .path_issue_walk      (path_issue_walk),
-        .path_issue_writes    (path_issue_writes[s]),
         .path_result          (path_result[s]),
         .path_result_walk     (result_walk),
         .path_result_index    (result_index),
@@ -112,7 +109,6 @@ module nfm_cmd_search
         .path_found           (path_found[s]),
         .path_set_index       (path_set_index[s]),
         .path_set_valid       (path_set_valid[s]),
-        .path_set_writes      (path_set_writes[s]),
         .path_move_next       (path_move_next[s]),
         .path_move_way        (path_move_way[s]),
         .path_move_index      (path_move_index[s]),

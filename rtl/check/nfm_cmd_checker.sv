@@ -470,11 +470,11 @@ bind nfm_cmd nfm_cmd_checker #(
     .move_drop_slot          (u_engine.move_drop_slot),
     .commit_idle             (u_engine.commit_idle),
     .plan_cycle              (u_engine.u_commit.plan_cycle),
-    .touch_newest_pending    (u_engine.touch_newest_pending),
-    .touch_store_pending     (u_engine.touch_store_pending),
-    .touch_store_slot        (u_engine.touch_store_slot),
+    .touch_newest_pending    (u_engine.u_track.touch_newest_pending),
+    .touch_store_pending     (u_engine.u_track.touch_store_pending),
+    .touch_store_slot        (u_engine.u_track.touch_store_slot),
     .slot_abandon            (u_engine.abandon),
-    .slot_abandoned          (u_engine.slot_abandoned_q),
+    .slot_abandoned          (u_engine.u_track.slot_abandoned_q),
     .commit_finish           (u_engine.commit_finish),
     .commit_status           (u_engine.commit_status)
 );

@@ -65,8 +65,9 @@ class Freed:
     async def monitor(self):
         """Abandoned searches, and places freed while a candidate read was out."""
         read = self.env.read
-        names = ("u_engine.abandon", "u_engine.slot_freed_q", "u_engine.slot_read_pending_q",
-                 "u_engine.check_valid_q", "u_engine.check_freed")
+        names = ("u_engine.abandon", "u_engine.u_track.slot_freed_q",
+                 "u_engine.slot_read_pending_q", "u_engine.u_track.check_valid_q",
+                 "u_engine.u_track.check_freed")
         abandon, freed, pending, check_valid, check_freed = (read[name] for name in names)
         while True:
             await RisingEdge(self.env.dut.clk)
