@@ -890,10 +890,11 @@ class ExactTable:
                 return entry
         return None
 
-    def allowed_outcomes(self, result):
-        """(status, place) pairs the design may report for an add the model left open."""
+    def allowed_outcomes(self, result, held=()):
+        """(status, place) pairs the design may report for an add the model left open. Stash
+        entries in held count as taken."""
         outcomes = {(DONE, place) for place in result.allowed}
-        if not any(entry is None for entry in self.stash):
+        if all(entry is not None or index in held for index, entry in enumerate(self.stash)):
             outcomes.add((INSERT_FAIL, 0))
         return outcomes
 

@@ -665,6 +665,7 @@ class PendingCommand:
     position: int = -1
     completed: int = -1
     changes_before: tuple = None
+    freed_stash: int = None
 
 
 class CommandAgent(uvm_component):
@@ -687,6 +688,8 @@ class CommandAgent(uvm_component):
         self.open_changes = defaultdict(int)
         self.open_change_count = 0
         self.checked_changes = defaultdict(int)
+        # Stash entries freed by deletes not yet completed, with their counts
+        self.stash_frees = defaultdict(int)
         self.checked_change_count = 0
 
     @property
@@ -723,12 +726,23 @@ class CommandAgent(uvm_component):
         change = data[0] in CHANGE_OPCODES
         if tag in self.pending:
             self._close(self.pending[tag])
+            if self.pending[tag].freed_stash is not None:
+                self.stash_frees[self.pending[tag].freed_stash] -= 1
         contested = change and expect == "model" and self.open_change_count > self.open_changes[rule]
+        # Stash entry that a delete frees, as the model holds it before the delete
+        freed_stash = None
+        if data[0] == m.OP_EXACT_DELETE and expect == "model":
+            where = self.env.model.exact.where.get(m.FlowKey.from_command(bytes(data)).pack())
+            if where and where[0] == "stash":
+                freed_stash = where[1]
         expected = (self.env.model.command(bytes(data), host_read_error) if expect == "model"
                     else expect)
         command = PendingCommand(tag, bytes(data), address, expected, check=check,
                                  sequence=self.sequence, contested=contested,
-                                 submitted=self.env.cycle, position=len(self.history), rule=rule)
+                                 submitted=self.env.cycle, position=len(self.history), rule=rule,
+                                 freed_stash=freed_stash)
+        if freed_stash is not None:
+            self.stash_frees[freed_stash] += 1
         self.history.append(command)
         if change:
             command.changes_before = (self.checked_change_count, self.checked_changes[rule])
@@ -771,6 +785,7 @@ class CommandAgent(uvm_component):
         self.pending.clear()
         self.open_changes.clear()
         self.open_change_count = 0
+        self.stash_frees.clear()
 
     async def run(self, data, expect="model", check=None, timeout=20000):
         command = await self.submit(data, expect, check)
@@ -786,6 +801,8 @@ class CommandAgent(uvm_component):
         if command is None:
             self.env.fail(f"completion with unknown tag {tag:#x}")
             return
+        if command.freed_stash is not None:
+            self.stash_frees[command.freed_stash] -= 1
         self._close(command)
         command.completion = header
         # Entries are read in ring order, which is the order of completion
@@ -807,7 +824,11 @@ class CommandAgent(uvm_component):
             self.env.fail(f"completion {tag:#x} length {header['length']}")
         if expected is not None and expected.status is None:
             # An exact add whose place the model leaves to the design
-            outcomes = self.env.model.exact.allowed_outcomes(m.AddResult(None, allowed=expected.allowed_places))
+            # Completions come in the order commands take effect, so a delete that has not
+            # completed took effect after this add, and its stash entry was still held
+            held = {entry for entry, count in self.stash_frees.items() if count}
+            outcomes = self.env.model.exact.allowed_outcomes(m.AddResult(None, allowed=expected.allowed_places),
+                                                             held)
             if (status, place) not in outcomes:
                 self.env.fail(f"exact add {tag:#x}: status {status} place {place}, allowed {sorted(outcomes)}")
             if status == m.DONE and (place, command.moves) not in expected.options:
