@@ -767,9 +767,10 @@ make it stale. The state kept per command slot is listed below.
      - 1
      - A slot write has fallen in a set of the search since that set's read
        left.
-   * - ``stash_written_q``
+   * - ``slot_abandoned_q``
      - 1
-     - A stash write was made since the candidate read left.
+     - The search was given up for a freed place since the candidate read
+       left.
    * - ``slot_lost_q``
      - 1
      - More writes passed the candidate read while it was out than the log
@@ -785,13 +786,12 @@ it is stored, those writes are found in a log of the last 16 writes, so the
 plan sees the table as it stands. A command that re-plans after another
 key's write therefore costs one cycle, not a second table read.
 
-``nfm_cmd_write_log`` keeps the touched and stash flags, which are cleared
-when the candidate read leaves. A slot write taken after a set is stored is
+``nfm_cmd_write_log`` keeps the touched flag, which is cleared when the
+candidate read leaves. A slot write taken after a set is stored is
 compared with every stored set of every slot in the cycle after it is taken.
 The writes made while a set's read was out are found in the log in the cycle
 after the set is stored, counted from the read's issue, so only writes that
-the read did not see set the flag. Any stash write sets the stash flag.
-No write is taken in the cycle before a plan, and no set of the planning
+the read did not see set the flag. No write is taken in the cycle before a plan, and no set of the planning
 slot is stored in that cycle, so the flags are complete when the plan uses
 them. The bound checker asserts both.
 
@@ -801,17 +801,19 @@ of writes made during a search does not count.
 * More writes passed its candidate read while it was out than the log holds
   (``slot_lost_q``).
 * An add needs a path (its candidates and the stash are full after the
-  replay), and its touched flag or its stash flag is set.
+  replay), and its touched flag is set or its search was given up.
 * A stash move finds its entry changed, or it has no free candidate slot
   after the replay and its touched flag is set. A later command on the
   move's key is caught this way. A move with a free candidate slot rests
   only on that slot and its entry, which the replay gives exactly.
 
-A search given up for a freed place (section 9.1) is ended by a slot write to
-the candidate set or by a stash write, which sets its touched or stash flag.
+A search given up for a freed place (section 9.1) sets ``slot_abandoned_q``.
 When another write takes the place again before the plan, the add therefore
 reads and plans again by the second case, and it never reports insertion
-failed for a search that did not run to its end.
+failed for a search that did not run to its end. A stash write alone leaves a
+path standing, because the walks do not read the stash and the replay keeps
+its free map exact, so a stream of modifies of stash rules does not make a
+searching add plan again.
 
 A command reads only after every older command on the same key has
 committed, so no other command can write its key while it waits, except a

@@ -1,5 +1,5 @@
 # =============================================================================
-# nfm_cmd_write_log.sby : touched and stash flags of the write log
+# nfm_cmd_write_log.sby : touched flag of the write log
 # =============================================================================
 
 # prove: unbounded proof by k-induction, 20 steps. cover: every antecedent is

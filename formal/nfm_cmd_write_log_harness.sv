@@ -1,13 +1,12 @@
 // =============================================================================
-// nfm_cmd_write_log_harness.sv : sticky touched and stash flags of the write log
+// nfm_cmd_write_log_harness.sv : sticky touched flag of the write log
 // =============================================================================
 
 // One slot reads one set, stores it some cycles later and then keeps it. A
 // slot write to the set taken after the read left must set the touched flag
-// two cycles later, once the set is stored, and any stash write after the read
-// the stash flag one cycle later. Conversely the touched flag is set only by
-// such a write or by a read that more writes passed than the log holds. A
-// write is taken in every cycle, of either kind or neither, so the log is
+// two cycles later, once the set is stored. Conversely the flag is set only
+// by such a write or by a read that more writes passed than the log holds. A
+// write is taken in every cycle, a slot write or another kind, so the log is
 // refilled within its depth and the proof closes by induction. The log
 // treats all ways and index values alike, so a set of index 0 in every way
 // and four bits of write index give every case.
@@ -18,7 +17,6 @@ module nfm_cmd_write_log_harness
     input logic clk,
 
     input logic                     log_write_slot,
-    input logic                     log_write_stash,
     input logic [  EXACT_WAY_W-1:0] log_write_way,
     input logic [EXACT_INDEX_W-1:0] log_write_index,
     input logic                     read_issue,
@@ -45,7 +43,6 @@ module nfm_cmd_write_log_harness
 
   always_comb begin
     assume (log_write_index < EXACT_INDEX_W'(16));
-    assume (!(log_write_slot && log_write_stash));
     assume (!(read_issue && read_store));
     if (!out_q) begin
       assume (!read_store);
@@ -79,7 +76,6 @@ module nfm_cmd_write_log_harness
   // ===========================================================================
 
   logic [SLOTS-1:0]                                                     slot_touched;
-  logic [SLOTS-1:0]                                                     slot_stash_written;
   logic [SLOTS-1:0][SEARCH_SETS-1:0][ EXACT_WAYS-1:0][EXACT_INDEX_W-1:0] slot_sets;
   logic [SLOTS-1:0][SEARCH_SETS-1:0]                                    slot_set_valid;
 
@@ -94,7 +90,6 @@ module nfm_cmd_write_log_harness
       .rst_n             (rst_n),
       .log_write_valid   (rst_n),
       .log_write_slot    (log_write_slot),
-      .log_write_stash   (log_write_stash),
       .log_write_way     (log_write_way),
       .log_write_index   (log_write_index),
       .slot_clear        (SLOTS'(read_issue)),
@@ -106,7 +101,6 @@ module nfm_cmd_write_log_harness
       .set_store_index   ('0),
       .set_store_writes  (since_next),
       .slot_touched      (slot_touched),
-      .slot_stash_written(slot_stash_written),
       .newest_pending    (),
       .store_pending     (),
       .store_pending_slot()
@@ -118,7 +112,6 @@ module nfm_cmd_write_log_harness
 
   logic written_q;
   logic written_late_q;
-  logic stash_q;
   logic overflow_q;
   logic held_late_q;
 
@@ -126,13 +119,11 @@ module nfm_cmd_write_log_harness
     if (!rst_n || read_issue) begin
       written_q      <= 1'b0;
       written_late_q <= 1'b0;
-      stash_q        <= 1'b0;
       overflow_q     <= 1'b0;
       held_late_q    <= 1'b0;
     end else begin
       written_q      <= written_q || (log_write_slot && log_write_index == '0);
       written_late_q <= written_q;
-      stash_q        <= stash_q || log_write_stash;
       overflow_q     <= overflow_q || (read_store && since_next > WRITE_COUNT_W'(WRITE_LOG_DEPTH));
       held_late_q    <= held_q;
     end
@@ -150,7 +141,6 @@ module nfm_cmd_write_log_harness
       if (slot_touched[0]) begin
         a_write_exact : assert (written_q || overflow_q);
       end
-      a_stash_seen : assert (slot_stash_written[0] == stash_q);
       a_other_slots : assert (slot_touched[SLOTS-1:1] == '0);
     end
   end

@@ -63,7 +63,7 @@ module nfm_cmd_track
     output logic [SLOTS-1:0][STASH_INDEX_W:0] track_commit_entry,
     output logic [SLOTS-1:0]                  track_commit_lost,
     output logic [SLOTS-1:0]                  track_commit_touched,
-    output logic [SLOTS-1:0]                  track_commit_stash_written
+    output logic [SLOTS-1:0]                  track_commit_abandoned
 );
 
   typedef struct packed {
@@ -103,10 +103,7 @@ module nfm_cmd_track
   logic [     SLOTS-1:0] slot_freed_q;
   logic [     SLOTS-1:0] slot_abandon_want;
   logic [     SLOTS-1:0] slot_abandon;
-  // Searches given up since the candidate read, read by the bound checker
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [     SLOTS-1:0] slot_abandoned_q;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                  check_valid_q;
   logic                  catch_up_q;
   logic [CMD_SLOT_W-1:0] check_slot_q;
@@ -252,7 +249,6 @@ module nfm_cmd_track
       .rst_n             (rst_n),
       .log_write_valid   (commit_track_write_valid),
       .log_write_slot    (commit_track_write_op.kind == TOP_WRITE_SLOT),
-      .log_write_stash   (commit_track_write_op.kind == TOP_WRITE_STASH),
       .log_write_way     (commit_track_write_op.way),
       .log_write_index   (INDEX_W'(commit_track_write_op.index)),
       .slot_clear        (slot_read_clear),
@@ -264,7 +260,6 @@ module nfm_cmd_track
       .set_store_index   (engine_track_result_index),
       .set_store_writes  (store_writes_next),
       .slot_touched      (track_commit_touched),
-      .slot_stash_written(track_commit_stash_written),
       .newest_pending    (touch_newest_pending),
       .store_pending     (touch_store_pending),
       .store_pending_slot(touch_store_slot)
@@ -302,5 +297,6 @@ module nfm_cmd_track
   assign track_engine_read_held = slot_read_held;
   assign track_commit_entry     = slot_entry_q;
   assign track_commit_lost      = slot_lost_q;
+  assign track_commit_abandoned = slot_abandoned_q;
 
 endmodule

@@ -16,7 +16,6 @@ module nfm_cmd_write_log
     // Table writes as the engine's output register takes them
     input logic                   log_write_valid,
     input logic                   log_write_slot,
-    input logic                   log_write_stash,
     input logic [EXACT_WAY_W-1:0] log_write_way,
     input logic [    INDEX_W-1:0] log_write_index,
 
@@ -33,7 +32,6 @@ module nfm_cmd_write_log
     input logic [WRITE_COUNT_W-1:0]              set_store_writes,
 
     output logic [     SLOTS-1:0] slot_touched,
-    output logic [     SLOTS-1:0] slot_stash_written,
     // Compares still to come, read by the bound checker
     output logic                  newest_pending,
     output logic                  store_pending,
@@ -130,26 +128,19 @@ module nfm_cmd_write_log
   // Sticky flags
   // ===========================================================================
 
-  // Both flags start again with each candidate read. A stash write changes
-  // the free map of every read, so any one since the read counts.
+  // The flag starts again with each candidate read
   logic [SLOTS-1:0] touched_q;
-  logic [SLOTS-1:0] stash_written_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      touched_q       <= '0;
-      stash_written_q <= '0;
+      touched_q <= '0;
     end else begin
       for (int s = 0; s < SLOTS; s++) begin
         if (slot_clear[s]) begin
-          touched_q[s]       <= 1'b0;
-          stash_written_q[s] <= 1'b0;
+          touched_q[s] <= 1'b0;
         end else begin
           if (newest_hit[s] || (store_hit && store_slot_q == CMD_SLOT_W'(s))) begin
             touched_q[s] <= 1'b1;
-          end
-          if (log_write_valid && log_write_stash) begin
-            stash_written_q[s] <= 1'b1;
           end
         end
       end
@@ -157,7 +148,6 @@ module nfm_cmd_write_log
   end
 
   assign slot_touched       = touched_q;
-  assign slot_stash_written = stash_written_q;
   assign newest_pending     = newest_valid_q;
   assign store_pending      = store_valid_q;
   assign store_pending_slot = store_slot_q;
