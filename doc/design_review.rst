@@ -404,10 +404,16 @@ listed in section 4.
        eight levels, one set read after another at about 10 cycles per table
        round trip, and completes with insertion failed 76 to 108 cycles after
        its fetch. A failure counts no move, so its bound is 64 cycles.
-     - None yet. Re-plans were cut to writes made after a set's own read,
-       which took the contested add from 202 to 108 cycles. Meeting 64 needs
+     - Partly fixed. Re-plans were cut to writes made after a set's own
+       read, which took the contested add from 202 to 108 cycles. A search
+       on a closed block now ends after its first level (38 to 43 cycles in
+       ``InsertFailLatency`` and ``InsertFailPlaces``, 40 to 43 under
+       line-rate lookups in ``InsertFailLineRate``). A failure outside a
+       closed block still searches every level, and meeting 64 there needs
        the bound to count search levels or a lower search depth.
-     - Top level ``ContestedAdds``, ``InsertFailLatency`` (``make test``, known failures).
+     - Top level ``InsertFailLatency``, ``InsertFailPlaces`` and
+       ``InsertFailLineRate`` (``make test``), ``ContestedAdds`` (``make
+       test``, known failure).
    * - burst-fetch-latency
      - major
      - Sixteen adds fetched in one burst without traffic. The later commands
@@ -501,14 +507,18 @@ listed in section 4.
        against 128, and 213 against 192. An add that fails after its search
        completes at 402 against 64, and an add into a stash entry freed by a
        delete 1 to 12 cycles before its fetch at 68 to 76 against 64.
-     - None yet. The commit stage takes one command at a time. Placing a
-       searching add in a freed entry at once met the stash case but broke
-       the opening of the long ``StashChurnBounds`` run, and was taken out.
-     - Top level ``SearchChurn``, ``StashDeleteAdd`` and
-       ``InsertFailPlaces`` (``make test``, known failures), the long runs of
-       ``SearchChurn`` and ``SearchChurnRecords`` (``make targets``, known
-       failures), command engine ``test_stash_freed_during_search``
-       (``make test``, known failure).
+     - Walk reads have four tags per command slot and go by the bound
+       they can still meet, so a short search is not starved by a deep one.
+       A searching add takes a place freed by a write at once. Candidate
+       reads are kept up to date write by write, so a search that outlasts
+       16 writes no longer plans again. See section 8. The commit stage
+       still takes one command at a time.
+     - Top level ``SearchChurn``, ``ReducedSearchChurn``, ``StashDeleteAdd``,
+       ``FreedWaySlot`` and ``FreedPlacesLineRate`` (``make test``), the long
+       runs of ``SearchChurn``, ``SearchChurnRecords`` and
+       ``ReducedSearchChurn`` (``make targets``), command engine
+       ``test_stash_freed_during_search`` and ``test_walk_read_order``
+       (``make test``).
    * - reset-release-untimed
      - major
      - The corner timing of ``make synth`` turned recovery and removal
@@ -924,3 +934,96 @@ that undid. The findings are listed below.
      - Section 7.3 gave the move count as 0 to 8.
      - Corrected to 0 to 3, and back to 0 to 8 with the depth restored.
      - Reading of the specification.
+
+8 Review of the Command Read Order, Freed Places and Re-Plan Check
+===================================================================
+
+Four changes to the command engine were reviewed in the same way, by a
+reviewer who had only the requirements, the specification and the
+microarchitecture: per-slot read tags with walk reads ordered by the bound
+they can still meet, the end of a search on a closed block after its first
+level, a search given up when a write frees a place of the add, and candidate
+reads kept up to date write by write with a touched flag in place of the
+count-limited write log check. The findings are listed below, with one found
+by the long runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 8 30 30 20
+
+   * - Name
+     - Severity
+     - Failing case
+     - Fix
+     - Test or run
+   * - stash-write-replan
+     - major
+     - An add searches a path with the stash full while the other slots
+       modify rules held in the stash. Every stash write made the add read
+       and plan again once its search ended, without a limit.
+     - A stash write no longer makes a plan stale, because the walks do not
+       read the stash and the replay keeps its free map exact. An add whose
+       search was given up for a freed place plans again when the place was
+       taken. A modify of a rule in a searched set still makes the add plan
+       again, because a moved rule carries the action its walk read.
+       Re-plans of that kind still have no bound (known issues).
+     - Command engine ``test_nfm_cmd_freed`` and ``test_nfm_cmd_replan``,
+       top level ``StashDeleteAdd`` and ``FreedPlacesLineRate`` (``make
+       test``), ``StashChurnBounds`` (``make targets``).
+   * - bound-counts-moves
+     - major
+     - The bound of section 7.7 counts the moves of the path found, while
+       a search takes one table round trip per level. An add that fails
+       outside a closed block, or that takes a freed place after several
+       levels of search, counts no move and misses 64 cycles.
+     - No fix in the design. A largest depth that fits 64 cycles fails too
+       many adds at 85 % load. Listed in the known issues.
+     - ``ContestedAdds``, ``CuckooDepthClamp``, ``ResetReuseSettings``
+       (``make test``, known failures) and the failed add of
+       ``SearchChurnRecords`` (``make targets``).
+   * - freed-flag-life
+     - minor
+     - The documents did not say when the freed and closed flags clear, or
+       whether a freed flag can make a slot ready before its read is stored.
+     - Both clear when the candidate read leaves or the search starts, and
+       a freed flag acts only on a slot whose search runs (section 9.1).
+     - Command engine ``test_nfm_cmd_freed`` and ``test_nfm_cmd_closed``
+       (``make test``).
+   * - tag-after-drop
+     - minor
+     - A command that enters a slot just left by a given-up search finds
+       its four tags held by dropped walk reads.
+     - Its candidate read waits for the first of them to return, at most
+       one round trip. Stated in section 9.1.
+     - Command engine ``test_nfm_cmd_freed`` (``make test``).
+   * - age-from-marker
+     - minor
+     - The read order counts a command's age from the passing of its rule
+       mark, while its bound runs from its fetch, so a command whose mark
+       waits behind queued descriptors is ordered as younger than it is.
+     - No change. The marker waits only behind an overload backlog, whose
+       latency is listed apart.
+     - ``BacklogRuleLatency`` and ``BacklogRuleWrites`` (``make test``,
+       known failures).
+   * - fence-beside-move
+     - minor
+     - A fence becomes ready while a stash move that has made no write is
+       planned, and the move commits only while no command is ready.
+     - No fault. A fence is ready only once every older slot has committed,
+       a move among them, so the move commits first.
+     - Command engine unit tests (``make test``), ``RuleRace1`` to
+       ``RuleRace3`` (``make test``).
+   * - move-entry-valid
+     - minor
+     - The move entry choice did not name the valid bit.
+     - Stated in section 9.1: a move takes the lowest-numbered valid entry.
+     - Reading of the microarchitecture.
+   * - loose-add-check
+     - minor
+     - In the long ``StashChurnBounds`` run two opening adds on a closed
+       slot tuple failed before younger deletes freed stash entries, which
+       section 13.9 allows. The testbench applies a delete when it is
+       submitted and rejected the failures.
+     - The testbench counts a stash entry freed by a delete that has not
+       completed as held when it checks a failed add.
+     - ``StashChurnBounds`` (``make targets``).

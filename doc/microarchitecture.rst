@@ -585,7 +585,9 @@ and a candidate read takes the lowest free tag of its slot. The lookup
 pipeline answers reads in order and a search starts only once its candidate
 read has returned, so a walk that needs a read finds its tag free. Only a read
 dropped with an ended search can still hold a tag, and such a tag is not
-used until that read returns.
+used until that read returns. A command that enters a slot whose four tags
+all wait for dropped reads therefore sends its candidate read up to one round
+trip late.
 
 Candidate reads go first, oldest slot first, so a short command is not held
 behind a long search. Walk reads of commands come next and stash move reads
@@ -675,7 +677,7 @@ copy of every stash entry (valid bit, key and action), taken from the stash
 writes as the output register takes them, a tried bit and a moving bit per
 entry. In a cycle where the decode stage offers no command, a slot is free, no
 fence is held and no slot holds a command on the key, the engine places a move
-of the lowest-numbered entry that is neither tried nor moving in the free
+of the lowest-numbered valid entry that is neither tried nor moving in the free
 slot. Up to two moves run at a time, so that the stash drains under a steady
 command stream, and a second move starts only while it leaves one more slot
 free. The entry choice is registered, so a move can name a rule that
