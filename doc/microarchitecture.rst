@@ -769,10 +769,12 @@ make it stale. The state kept per command slot is listed below.
      - 1
      - A slot write has fallen in a set of the search since that set's read
        left.
+   * - ``slot_searched_q``
+     - 1
+     - A search was started for the candidate read.
    * - ``slot_abandoned_q``
      - 1
-     - The search was given up for a freed place since the candidate read
-       left.
+     - That search was given up for a freed place.
    * - ``slot_lost_q``
      - 1
      - More writes passed the candidate read while it was out than the log
@@ -803,7 +805,9 @@ of writes made during a search does not count.
 * More writes passed its candidate read while it was out than the log holds
   (``slot_lost_q``).
 * An add needs a path (its candidates and the stash are full after the
-  replay), and its touched flag is set or its search was given up.
+  replay), and its touched flag is set, or no search was started for its
+  read (its candidates or the stash were free when it was read) or its
+  search was given up.
 * A stash move finds its entry changed, or it has no free candidate slot
   after the replay and its touched flag is set. A later command on the
   move's key is caught this way. A move with a free candidate slot rests

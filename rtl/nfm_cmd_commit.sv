@@ -32,7 +32,7 @@ module nfm_cmd_commit
     input  logic         [STASH_INDEX_W:0] commit_entry,
     input  logic                           commit_lost,
     input  logic                           commit_touched,
-    input  logic                           commit_abandoned,
+    input  logic                           commit_unsearched,
     input  logic                           commit_path_found,
     input  action_t                        commit_stash_action,
     input  logic                           commit_yield,
@@ -172,11 +172,12 @@ module nfm_cmd_commit
 
   // A plan reads again only when a write has changed what the replay cannot
   // redo: the path of an add with its candidates and stash full, and the
-  // entry and sets of a stash move that has no free slot. A search given up
-  // for a freed place reads again if the place was taken before the plan.
-  // Stash writes alone leave a path standing, because the walks do not read
-  // the stash and the replay keeps its free map. The flags are complete in
-  // the plan cycle, because no write is taken in the cycle before.
+  // entry and sets of a stash move that has no free slot. An add that needs a
+  // path but has no search for its read (none was started, or it was given
+  // up for a freed place that was taken again) reads again. Stash writes
+  // alone leave a path standing, because the walks do not read the stash and
+  // the replay keeps its free map. The flags are complete in the plan cycle,
+  // because no write is taken in the cycle before.
   logic plan_cycle;
   logic plan_needs_path;
   logic move_free;
@@ -188,7 +189,7 @@ module nfm_cmd_commit
       && !plan_read_q.stash_hit && !free_found && !stash_found;
   assign move_free = plan_read_q.stash_hit && !commit_found && free_found;
   assign stale = commit_lost || (stash_move && (entry_changed || (commit_touched && !move_free)))
-      || (plan_needs_path && (commit_touched || commit_abandoned));
+      || (plan_needs_path && (commit_touched || commit_unsearched));
 
   // A stash move that has made no write yet steps aside for a command that is
   // ready to commit. It keeps its read, which the stale check covers later.

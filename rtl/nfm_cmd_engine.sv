@@ -461,7 +461,7 @@ module nfm_cmd_engine
   entry_hit_t [SLOTS-1:0]             slot_entry;
   logic       [SLOTS-1:0]             slot_lost;
   logic       [SLOTS-1:0]             slot_touched;
-  logic       [SLOTS-1:0]             slot_abandoned;
+  logic       [SLOTS-1:0]             slot_unsearched;
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
@@ -512,7 +512,7 @@ module nfm_cmd_engine
       .track_commit_entry            (slot_entry),
       .track_commit_lost             (slot_lost),
       .track_commit_touched          (slot_touched),
-      .track_commit_abandoned        (slot_abandoned)
+      .track_commit_unsearched       (slot_unsearched)
   );
 
   // ===========================================================================
@@ -535,7 +535,7 @@ module nfm_cmd_engine
       .commit_entry           (slot_entry[commit_pointer]),
       .commit_lost            (slot_lost[commit_pointer]),
       .commit_touched         (slot_touched[commit_pointer]),
-      .commit_abandoned       (slot_abandoned[commit_pointer]),
+      .commit_unsearched      (slot_unsearched[commit_pointer]),
       .commit_path_found      (path_found[commit_pointer]),
       .commit_stash_action    (move_action),
       .commit_yield           (command_ready),

@@ -63,7 +63,7 @@ module nfm_cmd_track
     output logic [SLOTS-1:0][STASH_INDEX_W:0] track_commit_entry,
     output logic [SLOTS-1:0]                  track_commit_lost,
     output logic [SLOTS-1:0]                  track_commit_touched,
-    output logic [SLOTS-1:0]                  track_commit_abandoned
+    output logic [SLOTS-1:0]                  track_commit_unsearched
 );
 
   typedef struct packed {
@@ -104,6 +104,7 @@ module nfm_cmd_track
   logic [     SLOTS-1:0] slot_abandon_want;
   logic [     SLOTS-1:0] slot_abandon;
   logic [     SLOTS-1:0] slot_abandoned_q;
+  logic [     SLOTS-1:0] slot_searched_q;
   logic                  check_valid_q;
   logic                  catch_up_q;
   logic [CMD_SLOT_W-1:0] check_slot_q;
@@ -149,12 +150,17 @@ module nfm_cmd_track
     if (!rst_n) begin
       slot_freed_q     <= '0;
       slot_abandoned_q <= '0;
+      slot_searched_q  <= '0;
     end else begin
       for (int s = 0; s < SLOTS; s++) begin
         if (slot_read_clear[s]) begin
           slot_freed_q[s]     <= 1'b0;
           slot_abandoned_q[s] <= 1'b0;
+          slot_searched_q[s]  <= 1'b0;
         end else begin
+          if (engine_track_search_start[s]) begin
+            slot_searched_q[s] <= 1'b1;
+          end
           if (slot_freed_now[s] || (check_valid_q && check_slot_q == CMD_SLOT_W'(s)
                                     && check_freed)) begin
             slot_freed_q[s] <= 1'b1;
@@ -293,10 +299,13 @@ module nfm_cmd_track
   // Outputs
   // ===========================================================================
 
-  assign track_engine_abandon   = slot_abandon;
-  assign track_engine_read_held = slot_read_held;
-  assign track_commit_entry     = slot_entry_q;
-  assign track_commit_lost      = slot_lost_q;
-  assign track_commit_abandoned = slot_abandoned_q;
+  assign track_engine_abandon    = slot_abandon;
+  assign track_engine_read_held  = slot_read_held;
+  assign track_commit_entry      = slot_entry_q;
+  assign track_commit_lost       = slot_lost_q;
+
+  // No search stands for the read when none was started for it or it was
+  // given up
+  assign track_commit_unsearched = slot_abandoned_q | ~slot_searched_q;
 
 endmodule
