@@ -147,7 +147,7 @@ Every unit below is in `nfm_top` and runs in the top-level tests.
 | `nfm_parse` | Header walk at one packet per cycle: Ethernet, two VLAN tags, four MPLS labels, IPv4 with options, IPv6 with four extension headers, fragments, TCP, UDP, ICMP, ICMPv6; flow key and the 48-byte parsed-header record |
 | `nfm_pbuf` | 2,048 cells of 256 bytes in eight 1R1W banks, writers kept in different banks by a choice searched on flops, one cell link RAM, chained reads at one beat per cycle, trimming, frees from four sources into per-bank bitmaps |
 | `nfm_exact`, `nfm_wild` | Lookup arbiter with packets first and a 32-slot age limit, four H3-hashed ways of 10,240 entries, 8-entry stash, 64 ternary rules, one read point that also reports the newest rule mark, dispatch |
-| `nfm_cmd` | Command ring fetch of no more commands than there are free command slots, started by the end of the exact table clear, every opcode, a rule mark request per fetched command with every table write held until its mark has passed the read point, duplicate check, four parallel cuckoo walks up to the depth setting (at most 8), two of them taking victims from a start way given by index bits, each walk read of a command sent in the cycle of its result, candidate reads brought up to date from a log of the last 16 writes, re-plan check of each search set against the writes made after its own read, rule commands committed by rule (ring order per rule), adds into a full candidate set placed in the stash at once and moved into the ways in the background, two moves at a time, each giving up its slot to a waiting command, move count in add completions, record ranges and flushes issued beside rule commands and paced while packet updates back up, fence |
+| `nfm_cmd` | Command ring fetch of no more commands than there are free command slots, started by the end of the exact table clear, every opcode, a rule mark request per fetched command with every table write held until its mark has passed the read point, duplicate check, four parallel cuckoo walks up to the depth setting (at most 8), two of them taking victims from a start way given by index bits, four read tags per command slot with walk reads ordered by the bound they can still meet, a search on a closed slot tuple ended after its first level, a search given up when a write frees a candidate slot or a stash entry of the add, candidate reads kept up to date write by write, re-plan only when a write fell in a set that the plan rests on, rule commands committed by rule (ring order per rule), adds into a full candidate set placed in the stash at once and moved into the ways in the background, two moves at a time, each giving up its slot to a waiting command, move count in add completions, record ranges and flushes issued beside rule commands and paced while packet updates back up, fence |
 | `nfm_rcache`, `nfm_exec` | Record FIFO and arbiter (packet updates take trackers without a reserve, other sources wait while fewer than four are free, with one aged operation passed every 256 cycles), 1,024 x 8 tags in a two-stage tag pipeline (set state formed in T0, tag compare and a short action choice in T1, which never waits), 8,192-line 1R1W data array, 64 miss trackers with wait chains and a replay port (DRAM read issued from the tag stage, its address added a cycle ahead and held per tracker, tracker free at the pop of its last chained operation, 119 cycles for a chain of one, fills served in the order they return, chains closed to joins once a waiting fill has waited 1,024 cycles, a turn for the data stage after two replays), 16 parked operations for stalled sets, busy resources and records, with a set claimed by a miss that has retried twice without a way, write-back buffer, flush walker, DRAM master; NetFlow, NetFlow Extended, TCP flag counters and inter-arrival times with forwarding, export, export-and-reset, invalidate and timeouts that skip records with no packet since their reset |
 | `nfm_export` | Timeout scan over the configured record range, each check issued with an entry queue slot reserved |
 | `nfm_out` | Register slice on the buffer read data, 17 rings, entries packed on 16-byte boundaries through assembly registers, a 128-entry queue whose export slots are reserved at issue, so that export claims never wait and are refused only by a full or disabled ring, four queue slots kept from deliveries, a frame read queue as deep as the delivery slots, ring-full drops, bursts within 4 KB with completion bursts queued apart and written ahead of ring bursts, tails and interrupts on B responses, tails that move only forward over written entries, and a restart at `HEAD` after a `BASE` or `SIZE` write, whose values a ring takes only while it has no entry in flight |
@@ -566,10 +566,12 @@ reason, and a listed test that passes as an XPASS.
    limit on how often. Under one add or delete every 16 cycles at 85 % load
    the stash drains (unit test `test_stash_drain`: least 0 entries, mean
    2.60), and in the 20,000-cycle `StashChurn` run 0 to 5 entries are known
-   held after the first 2,000 cycles. A stash move gives its read tag back
-   at every walk step, so that a command's four walks find their tags, and
-   a move takes a command slot only while more slots are free than commands
-   have been requested.
+   held after the first 2,000 cycles. Stash moves keep at most three reads
+   in flight and read only while no walk read of a command waits, and a
+   move takes a command slot only while more slots are free than commands
+   have been requested. Under a steady stream of adds that search, moves
+   therefore read little, and no test measures how long the stash then
+   stays full.
 8. Sixteen flows on one cache set at line rate lose frames for overload
    (`FullSetFlows`, 6,658 of 10,350 frames), because misses on the set wait
    for its ways. Records stay correct.
