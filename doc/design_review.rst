@@ -339,10 +339,9 @@ listed in section 4.
      - An add that started its reads before a delete of another key wrote
        its slot reads and plans again. It completes 70 cycles after fetch
        with no move to count.
-     - The command's candidate read is brought up to date from a log of
-       the last 16 table writes in the cycle before its plan, so it does
-       not read again. An add that needs a path still searches again after
-       a write to its search sets (known issue).
+     - The command's candidate read is brought up to date with every table
+       write, so it does not read again. An add that needs a path still
+       searches again after a write to its search sets (known issue).
      - Top level ``RuleRace2`` (``make test``), ``ContestedAdds`` (``make test``, known failure).
    * - export-wait-stall
      - minor
@@ -578,9 +577,9 @@ The fixes changed the plan in the ways listed below.
    * - Exact table
      - 4 x 10,240 slots instead of 4 x 8,192, with the index (h x 5) >> 3.
    * - Cuckoo search
-     - Candidate reads brought up to date from a log of the last 16 table
-       writes, a re-plan when a set read by a path search has been written
-       since its read, and rejection of slots already on the path.
+     - Candidate reads brought up to date with every table write, a
+       re-plan when a set read by a path search has been written since its
+       read, and rejection of slots already on the path.
    * - Parser
      - A 256-byte window (one buffer cell) instead of 128 bytes, with the
        truncation limit stated.

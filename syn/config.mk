@@ -61,8 +61,8 @@ export SYNTH_HIERARCHICAL      ?= 1
 export SYNTH_MINIMUM_KEEP_SIZE ?= 20000
 endif
 
-# A flat nfm_cmd was still in ABC after 45 minutes, so its commit, engine and
-# search modules are kept.
+# A flat nfm_cmd was still in ABC after 45 minutes, so it is synthesized by
+# modules, and those above the keep size stay apart.
 ifeq ($(UNIT),nfm_cmd)
 export SYNTH_HIERARCHICAL      ?= 1
 export SYNTH_MINIMUM_KEEP_SIZE ?= 50000

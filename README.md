@@ -158,14 +158,14 @@ Every unit below is in `nfm_top` and runs in the top-level tests.
 Each figure below was measured by the make target named beside it, in simulated
 cycles at the 575 MHz clock. The targets are the customer's figures. The long
 runs of `make targets` take one to ten minutes of processor time each.
-All 17 were run in one run with six jobs (27 minutes, 4,455 processor
-seconds, beside CI and synthesis) on the final RTL of this release. Nine
-passed, and eight failed their completion latency checks alone and are
-listed known failures: the three seeds of `RuleUpdateRate`, `StashChurn` and
-`StashChurnBounds`, each on adds of the table fill before the traffic,
-`CompletionLatencyAllMiss`, `SearchChurn` and `SearchChurnRecords` (known
-issues 6, 25 and 30). The column "RTL" says which design each figure comes
-from. A figure of an earlier release was measured on that release's final
+All 18 were run in one run with four jobs (9.9 minutes, 1,960 processor
+seconds, beside synthesis) on the final RTL of this release. Sixteen
+passed, among them `CompletionLatencyAllMiss`, the three seeds of
+`RuleUpdateRate`, `StashChurn` and `StashChurnBounds`, which failed their
+latency checks in the previous release, and two failed their completion
+latency checks alone and are listed known failures: `SearchChurn` and
+`SearchChurnRecords` (known issue 30). The column "RTL" says which design
+each figure comes from. A figure of an earlier release was measured on that release's final
 RTL. The runs of this release report pass or fail only, so those figures
 were not read again, and every one of those runs passed again, or failed its
 latency check alone where it is listed, on this release's RTL (`make
@@ -178,7 +178,7 @@ The requirement figures are listed below.
 | No overload drop, both ports of back-to-back 64-byte wire frames, every frame a NetFlow update, 65,536 records so every access misses, 115-cycle DRAM, 20,000 cycles | 0 drops | 0 of 10,350 frames dropped, with an export issued at cycle 6,666 (done at 16,095) and a flush (`NoOverloadAllMiss`); 0 drops with a sequential record sweep (`NoOverloadSweep`) | an earlier release | `make targets` |
 | The same traffic for 3,000 cycles on a cache whose 8,192 lines are all valid and dirty (filled by an invalidate range), so every miss writes back | 0 drops | 0 of 1,552 frames dropped; at the DRAM port 0.517 reads per cycle, outstanding reads peak 61 and mean 60.0 against 64 trackers, read lifetime 115 to 116 cycles, outstanding writes peak 37; with an export of 64 records and a flush beside it also 0 drops (outstanding reads peak 63) | an earlier release | `make test` (`NoOverloadDirtyCache`, `NoOverloadDirtyCacheExport`) |
 | Rule updates at 85 % table load with lookups at full rate | one add or delete every 16 cycles, insertion failures under 1 % of adds | seeds 20261221, 20261222 and 20261223: 34,783, 34,801 and 34,809 rules (85 %), one update per 16.0 cycles, 0 insertion failures of 609, 618 and 622 adds, 0 overload drops, at most 5, 6 and 6 of 8 stash entries in use, at the reset `CUCKOO_DEPTH` of 8; every add was placed in a free slot or the stash, so no search was needed | an earlier release | `make targets` (`RuleUpdateRate`) |
-| Completion latency under full traffic | 64 cycles from fetch, plus 64 per move of the command's own path and of the older commands it waits for by rule | **missed**: `CompletionLatencyAllMiss` (the traffic of the first row for 20,000 cycles, 34,816 rules, 85.0 %): 1,251 adds and deletes at one per 16.0 cycles, 657 adds (631 with no move, 22 with one, 3 with two, 1 with three), 0 insertion failures, 0 overload drops, every completion and record equal to the model, latency at most 127 cycles, mean 32.9, 5 of 1,251 late, the worst 48 cycles past its bound (known issue 6); its 3,000-cycle run in `make test` passes. Under the lookup traffic of `RuleUpdateRate` on seeds 20261221, 20261222 and 20261223 at most 43 cycles, worst margin 21, 0 late; `StashChurn` at most 43, 0 late; `StashChurnBounds` at most 48, 1,254 rule completions after the fill, 0 late; sixteen adds and sixteen deletes in one doorbell at most 34 cycles (`BurstFetchLatency`); **missed** by an add that fails after an eight-level search (73 and 69 cycles in `InsertFailLatency`, 100 in `ContestedAdds`) and behind an overload backlog (`BacklogRuleLatency`), known issues 3 and 5; **missed** beside adds that search a path with random keys at 85 % load: `SearchChurn` 8 of 626 updates late in 10,000 cycles, the worst 207 cycles against 128, `SearchChurnRecords` 7 of 501 late, the worst 402 against 64, and an add after a stash delete 68 to 76 cycles (`StashDeleteAdd`), known issue 30 | an earlier release, and the previous release for `SearchChurn`, `SearchChurnRecords` and `StashDeleteAdd` | `make targets`, `make test` |
+| Completion latency under full traffic | 64 cycles from fetch, plus 64 per move of the command's own path and of the older commands it waits for by rule | `CompletionLatencyAllMiss` (the traffic of the first row for 20,000 cycles, 34,816 rules, 85.0 %): 1,251 adds and deletes at one per 16.0 cycles, 657 adds, all with no move, 0 insertion failures, 0 overload drops, every completion and record equal to the model, latency at most 51 cycles, mean 31.6, worst margin 13, 0 late, and 0 late in the table fill before the traffic. Under the lookup traffic of `RuleUpdateRate` on seeds 20261221, 20261222 and 20261223 at most 44 cycles, worst margin 20, 0 late; `StashChurn` at most 42, 0 late; `StashChurnBounds` at most 53, 1,254 rule completions after the fill, 0 late; sixteen adds and sixteen deletes in one doorbell at most 34 cycles (`BurstFetchLatency`). Adds that search a path with random IPv4 keys at 85 % load under line-rate lookups: `ReducedSearchChurn` at the reduced size, 626 updates in 10,000 cycles, 134 searching adds, latency at most 310, worst margin 5, 0 late; `SearchChurn` at full size **missed** by 1 of 626 updates (an add with 1 move 140 cycles after its fetch against 128) and by 5 adds of the table fill before the traffic, the worst by 19 cycles, known issue 30. Adds into a place freed during their search 28 to 32 cycles (`StashDeleteAdd`, `FreedWaySlot`), at most 34 under line-rate lookups (`FreedPlacesLineRate`); adds that fail on a closed slot tuple 38 to 39 cycles (`InsertFailLatency`, `InsertFailPlaces`), 40 to 43 under line-rate lookups (`InsertFailLineRate`). **Missed** by an add that fails after a search of every level: 239 cycles for the one failed add of `SearchChurnRecords` (8,000 cycles with all-miss record traffic, where every other update met its bound), 100 in `ContestedAdds` and 98 in `CuckooDepthClamp` and `ResetReuseSettings`, known issue 3; and behind an overload backlog (`BacklogRuleLatency`), known issue 5 | final | `make targets`, `make test` |
 | Rule commands behind a record export | as above | an add and a delete 32 cycles after fetch behind an export over 65,536 records (4,096 entries written) (`RuleCommandsBehindExport`) | an earlier release | `make targets` |
 | Command engine update rate at 85 % load (unit test, table model) | one per 16 cycles | one per 14.0 cycles, 0 of 200 adds failed | an earlier release | `make test` (`test_update_rate`) |
 | Export of 65,536 records without traffic | no slower than before the export reservations (368,136 cycles), and from fetch to completion write within 1.1 n / R + 179 cycles, where R = min(1, 61 / 115, 64 / 80) records per cycle is the rate that trackers, DRAM and host allow (136,085 cycles, test plan section 2) | 129,187 cycles from the doorbell rung after the exact table clear (0.5073 records per cycle) and 129,129 cycles from fetch to completion write, both met (`ExportRateQuiet`) | an earlier release | `make targets` |
@@ -190,7 +190,7 @@ The requirement figures are listed below.
 | One flow at line rate on both ports after a timeout scan of one record every 16 cycles for 400 cycles | no drop | 0 of 1,552 frames dropped (`HotFlowAfterBriefScan`) | an earlier release | `make test` |
 | Slow host during exports: host takes one write beat in four, all-miss traffic, timeout burst over 4,096 records and an export-and-reset of 1,024, 20,000 cycles | 0 drops, every export checked | 0 of 10,350 frames dropped, 4,096 timeout exports done by cycle 46,285 with 4,735 retries, the export-and-reset completed with ring full after 407 and its second pass sent all 1,024 (`SlowHostExports`) | an earlier release | `make targets` |
 | Host write channel stalled for 1,000 cycles during a timeout burst and a command export, all-miss traffic | 0 drops | 0 of 2,070 frames dropped (`HostWriteStall`) | an earlier release | `make test` |
-| Adds and deletes every 16 cycles at 85 % load with the stash full at the start, 20,000 cycles | every completion in its bound, failures under 1 % | `StashChurn`: 34,558 rules (84.4 %), the eight opening adds in the stash, 1,250 updates at one per 16.0 cycles, 496 adds, 0 insertion failures, 0 overload drops, 366 stash placements and 244 keys moved out, latency at most 43 cycles, worst margin 21, 0 late; 0 to 5 entries known held after the first 2,000 cycles. `StashChurnBounds`: 34,606 rules, all eight stash entries shown held in the first 1,000 cycles of the churn, 1,250 updates at one per 16.0 cycles, 520 adds, 0 insertion failures, 388 stash placements and 247 keys moved out, 1,254 rule completions after the fill checked against their bounds, latency at most 48, worst margin 21, 0 late; at most 6 entries shown held from 1,000 cycles on and at most 5 from 2,000 | an earlier release | `make targets` (`StashChurn`, `StashChurnBounds`) |
+| Adds and deletes every 16 cycles at 85 % load with the stash full at the start, 20,000 cycles | every completion in its bound, failures under 1 % | `StashChurn`: 34,604 rules (84.5 %), the eight opening adds in the stash, 1,250 updates at one per 16.0 cycles, 519 adds, 0 insertion failures, 0 overload drops, 385 stash placements and 259 keys moved out, latency at most 42 cycles, worst margin 22, 0 late. `StashChurnBounds`: 34,590 rules, six opening adds in the stash and two that failed on the full stash before the deletes that follow them in the ring took effect (section 13.9 of the specification), all eight stash entries shown held at the start of the churn, 1,250 updates at one per 16.0 cycles, 513 adds, 2 insertion failures (0.4 %), 383 stash placements and 255 keys moved out, 1,254 rule completions after the fill checked against their bounds, latency at most 53, worst margin 11, 0 late | final | `make targets` (`StashChurn`, `StashChurnBounds`) |
 
 Coverage, proofs and mutants are listed below.
 
@@ -203,7 +203,7 @@ Coverage, proofs and mutants are listed below.
 | Re-plan write log (`nfm_cmd_write_log`) | proof | unbounded (k-induction, 20 steps), pass | `make formal` |
 | Rule visibility against an abstract table (`nfm_cmd_visibility`), 2 stash entries, 2 to 4 slots per way, 3- and 4-bit keys | proof | bounded, pass: 10 cycles for the first table writes of any exact command, 18 cycles for every write of a one-move path from a full stash, 12 cycles for a background stash move into a free slot, 26 cycles for every write of a two-move path (cuckoo depth 2, table without stalls; 4 slots per way and 4-bit keys in `make formal-long`, passed at 24 cycles on the RTL before the command engine changes of this release, in 647 s and 742 s of processor time in two runs, and not run at 26 cycles) | `make formal`, `make formal-long` |
 | Per-record order into `nfm_exec` (`nfm_rcache_order`), 2 sets x 2 ways x 2 trackers, from any cache contents with dirty lines | proof | bounded, 16 cycles, pass (273 s of processor time on the final RTL, beside other jobs); order and at most one arrival per operation through write-backs; a miss parked behind the write-back of its own record reaches `nfm_exec` in a 14-step trace (`cover_writeback`); an arrival of exactly 26 cycles is reached (`response_cover`); the arrival task (`response`, 70 cycles against the bound of 1,980 cycles at this size, 74 cycles deep, an operation offered in every cycle) is **undecided**: no failure in steps 0 to 72, stopped after 47 minutes on step 73 (known issue 11) | `make formal`, `make formal-long` |
-| Mutants | 60 drawn, each caught or proved equivalent, at most two waived | 59 rows on the final RTL: 58 caught, row 30 proved equivalent (17,326 equivalence cells, `dv/mutants/equiv_30.ys`). Row 23 left the table in an earlier release because its line went with the old fetch space counter of the command engine. Rows 2 and 3 (`nfm_rx_port.sv`), 34 and 36 (`nfm_cmd_records.sv`), 53 (`nfm_out.sv`) and 59 and 60 (`nfm_exact.sv`) carry the line numbers to which the changes of this release moved their text, and rows 34 and 54 are rewritten to the same mutation of the new code (the pacing gap that counts down to zero, and the entry count compare on the slots taken). Rows 22, 26, 34, 44 and 48 name the test case that catches them, so each runs that case alone | `make mutants` |
+| Mutants | 60 drawn, each caught or proved equivalent, at most two waived | 59 rows on the final RTL: 58 caught, row 30 proved equivalent (17,326 equivalence cells, `dv/mutants/equiv_30.ys`). Row 23 left the table in an earlier release because its line went with the old fetch space counter of the command engine. Rows 22 (`nfm_cmd_search.sv`), 31, 32, 37, 38, 39 and 41 (`nfm_cmd_engine.sv`) and 40 (`nfm_cmd_commit.sv`) carry the line numbers to which the changes of this release moved their text. Rows 22, 26, 34, 44 and 48 name the test case that catches them, so each runs that case alone | `make mutants` |
 
 The coverage, proof and mutant figures come from runs of `make test`,
 `make coverage`, `make formal` and `make mutants` on the final RTL of this
@@ -229,7 +229,7 @@ have no buffer tree before placement. Its target is the same.
 | nfm_pbuf | 126,617 | 7,675 | 528 | 158,531 | +44.9 | +17.3 | +1,146.7 | +12.5 |
 | nfm_exact | 265,488 | 58,660 | 200 | 712,371 | +252.2 | +17.1 | +1,146.7 | +12.5 |
 | nfm_cmd, flat (RTL of an earlier release) | 259,034 | 32,805 | 28 | 38,196 | +87.9 | +12.0 | not timed | not timed |
-| nfm_cmd, commit, engine and search modules kept for ABC | 277,213 | 36,338 | 16 | 40,080 | -470.2, 1,217 failing endpoints, all in `u_engine`: from a walk's length register through the read selection into the need register of another walk (`u_search`) | +12.0 | +1,146.7 | +12.5 |
+| nfm_cmd, synthesized by modules (the engine, fetch and decode kept for ABC) | 223,949 | 35,677 | 16 | 34,509 | -501.6, 1,366 failing endpoints, all in `u_engine`: from the length register of one slot's walks into the need register of another slot's walks (`u_search`) | +12.1 | +1,146.7 | +12.5 |
 | nfm_rcache, reduced size (64 sets, 8 ways, 32 trackers), RTL before the E1 select change of `nfm_exec` and the packet output of the record arbiter | 94,870 | 16,496 | 60 | 24,942 | +185.4 | +0.2 | not timed | not timed |
 | nfm_rcache, full size | 277,959 | 37,757 | 546 | 185,034 | +102.5 (worst path from `m_dram_bvalid` into the spare register of `u_tag`; `u_exec` +306.6, `u_track` +251.3) | +10.8 | +1,146.7 | +12.5 |
 | nfm_exec | 21,919 | 4,405 | 0 | 3,316 | +207.2 (replay valid to replay ready, port to port) | +17.1 | +1,146.7 | +12.5 |
@@ -244,41 +244,40 @@ RESETN pin, and removal at WC is +1.0 ps in every unit: the pin needs 29.0 ps
 against the 30 ps minimum arrival of `rst_n`. The registers of `nfm_rx`,
 `nfm_csr`, `nfm_cmd`, `nfm_exact`, `nfm_out` and `nfm_rcache` whose reset
 value has 1 bits are held inverted, XOR-ed with that value or as the
-complementary quantity in this release. Setup at WC moved from the previous
-release by +85.1 ps in `nfm_rx`, +66.9 ps in `nfm_out`, +30.7 ps in
-`nfm_cmd` (same path), -5.0 ps in `nfm_exact`, +1.0 ps in `nfm_csr` and
--50.7 ps in `nfm_rcache`, whose worst path moved from the command
-operation valid input to the DRAM write response into the tag stage, a path
-that this release did not change.
+complementary quantity. Of the units, only `nfm_cmd` and `nfm_exact` (the
+walk field of the table reads) changed in this release. Setup at WC of
+`nfm_cmd` moved by -31.4 ps on the same kind of path, from -470.2 ps at
+1,217 endpoints. Fewer of its modules stayed apart in this run, because the
+commit and search modules fell below the keep size.
 
 `make synth` of `nfm_top` at full size, with the larger units kept as
-modules for ABC, was run on the previous release's RTL, before the registers
-whose reset value has 1 bits were held in forms that reset to 0 (a change of
-storage only, run in the unit runs above). It took 1 hour 53 minutes of wall
-time with `NUM_CORES=2` beside other jobs, at a peak of 7.7 GB. The timing
-script counts cells per instance before the pre-placement repair, which then
-added 164,396 buffers. The reset release is timed from the last stage of the
+modules for ABC, was run on the previous release's RTL, in which no
+flip-flop is set by the reset, before the command engine changes of this
+release. It took 50 minutes of wall time with `NUM_CORES=2` beside other
+jobs, 34 minutes of it in Yosys at a peak of 2.9 GB, and the timing step
+peaked at 4.6 GB. The timing script counts cells per instance before the
+pre-placement repair, which then added 167,682 buffers. The reset release is timed from the last stage of the
 reset synchronizer, whose output net is ideal, to every reset pin of the
 block. The per-instance figures are listed below.
 
 | Instance | Cells | Flip-flops | Macros | Setup slack WC (ps), failing endpoints | Hold slack BC (ps) | Recovery slack WC (ps) | Removal slack BC (ps) |
 |---|---|---|---|---|---|---|---|
-| nfm_top (whole block) | 1,269,462 | 201,664 | 1,410 | -476.6, 2,574 | +11.0 | +1,146.7 (`por_n` into its synchronizer, from the port budget) | +12.5 (the same path) |
-| u_rx | 41,001 | 11,017 | 96 | +245.7 | +31.1 | +1,662.8 | +13.2 |
-| u_parse | 75,232 | 15,730 | 0 | +667.3 | +46.1 | +1,675.7 | +17.9 |
-| u_pbuf | 129,523 | 7,675 | 528 | +131.9 | +36.6 | +1,675.7 | +17.9 |
-| u_exact | 260,461 | 58,660 | 200 | +614.1 | +36.2 | +1,668.6 | +13.2 |
-| u_cmd | 269,668 | 36,286 | 16 | -476.6, 1,573 (a walk's free register through the read selection into the need register of another walk, `u_search`) | +12.0 | +1,668.6 | +13.2 |
-| u_rcache | 277,454 | 39,101 | 546 | -122.6, 1,001 (the tracker's current id into the read enables of the record data RAM macros) | +11.0 | +1,668.6 | +13.2 |
-| u_export | 184 | 184 | 0 | +762.8 | +40.7 | +1,675.7 | +17.9 |
-| u_out | 145,514 | 25,671 | 24 | +125.1 | +12.4 | +1,668.6 | +13.2 |
-| u_csr | 45,206 | 7,335 | 0 | +749.7 | +29.4 | +1,668.6 | +13.2 |
+| nfm_top (whole block) | 1,268,695 | 201,664 | 1,410 | -421.6, 1,325 | +10.8 | +1,146.7 (`por_n` into its synchronizer, from the port budget) | +12.5 (the same path) |
+| u_rx | 41,001 | 11,017 | 96 | +115.9 | +31.1 | +1,662.8 | +17.9 |
+| u_parse | 75,232 | 15,730 | 0 | +653.3 | +46.1 | +1,675.7 | +17.9 |
+| u_pbuf | 130,261 | 7,675 | 528 | +101.1 | +36.7 | +1,675.7 | +17.9 |
+| u_exact | 260,759 | 58,660 | 200 | +537.5 | +36.2 | +1,675.7 | +17.9 |
+| u_cmd | 267,634 | 36,286 | 16 | -421.6, 1,325 (a walk's length register into the need register of another walk, `u_search`) | +12.0 | +1,675.7 | +17.9 |
+| u_rcache | 275,402 | 39,101 | 546 | +8.0 (the tracker's current id into the read enables of the record data RAM macros) | +10.8 | +1,675.7 | +17.9 |
+| u_export | 184 | 184 | 0 | +665.8 | +48.4 | +1,675.7 | +17.9 |
+| u_out | 146,164 | 25,671 | 24 | +112.1 | +12.4 | +1,675.7 | +17.9 |
+| u_csr | 46,753 | 7,335 | 0 | +749.0 | +29.4 | +1,675.7 | +17.9 |
 
 Removal at WC is +1.0 ps at worst in the block run, on the `por_n` input,
 so the release from the reset synchronizer is no worse at either corner.
-Removal at BC is +13.2 ps at the asynchronous-set flip-flops of that RTL and
-+17.9 ps at a reset pin. The full-size unit run of `nfm_rcache` meets the
-record cache path above (+327.8 ps in `u_data`). No electrical violation
+Removal at BC is +17.9 ps at every reset pin behind the synchronizer. The
+record cache path, which missed by 122.6 ps in the block run of the RTL
+before the previous release, passes at +8.0 ps. No electrical violation
 was left after the repair. Every array over 4,096 bits sits on macros in
 every run above, as the RAM mapping step of `make synth` reports.
 
@@ -456,22 +455,19 @@ others. An accepted failure is reported in the CI output as an xfail with its
 reason, and a listed test that passes as an XPASS.
 
 1. Timing closure is incomplete at full size. The timed `make synth` of
-   `nfm_top`, on the previous release's RTL, misses setup at WC by 476.6 ps
-   at 1,573 endpoints in the command engine (a walk's free register through
-   the read selection into the need register of another walk, `u_search`)
-   and by 122.6 ps at 1,001 endpoints in the record cache (the tracker's
-   current id into the read enables of the record data RAM macros, which the
-   full-size unit run of `nfm_rcache` meets). Every other instance passes,
-   `nfm_out` at +125.1 ps and `nfm_pbuf` at +131.9 ps. In the unit runs of
-   the final RTL at full size, `nfm_cmd`, synthesized with its commit,
-   engine and search modules kept for ABC, misses setup at WC by 470.2 ps at
-   1,217 endpoints, all in the engine: the walk reads that leave in the
-   cycle of their result put a walk's length compare into the read selection
-   and back into the need register of another walk. An earlier state of the
-   same change, at a search depth of 3, missed by 165.2 ps on the same kind
-   of path. Every other unit passes, `nfm_rcache` at +102.5 ps, `nfm_out` at
-   +157.6 ps and `nfm_pbuf` at +44.9 ps. Recovery and removal pass in every
-   run (known issue 31).
+   `nfm_top`, on the previous release's RTL, misses setup at WC by 421.6 ps
+   at 1,325 endpoints, all in the command engine (a walk's length register
+   into the need register of another walk, `u_search`). Every other
+   instance passes, the record cache at +8.0 ps, `nfm_pbuf` at +101.1 ps and
+   `nfm_out` at +112.1 ps. In the unit run of the final RTL at full size,
+   `nfm_cmd` misses setup at WC by 501.6 ps at 1,366 endpoints, all in the
+   engine, on the same kind of path: the walk state of one slot feeds the
+   read choice, which decides the need registers of the walks of every
+   slot. This release's read order and search changes made it 31.4 ps
+   worse. An earlier state of the search, at a depth of 3, missed by 165.2
+   ps on the same kind of path. Every other unit passes, `nfm_rcache` at
+   +102.5 ps, `nfm_out` at +157.6 ps and `nfm_pbuf` at +44.9 ps. Recovery and
+   removal pass in every run (known issue 31).
 2. Layout covers `nfm_export`, on the RTL of an earlier release, and
    `nfm_exec`, on the RTL of an earlier release. Both meet the sign-off of
    `make pnr`. No unit with RAM macros has been routed: the `nfm_out` run of
@@ -490,25 +486,32 @@ reason, and a listed test that passes as an XPASS.
    `nfm_exec` changes have not been laid out. The `nfm_rx` and `nfm_csr`
    runs are of earlier RTL than the final.
    So `make pnr` sign-off, and with it a release, is not reached.
-3. An exact add that finds no slot, path or stash entry searches eight
-   levels, one set read after another, and completes with insertion failed
-   73 and 69 cycles after its fetch (`InsertFailLatency`) and 100 in
-   `ContestedAdds`, where a failure counts no move and its bound is 64
-   cycles, 66 to 73 cycles on ten closed slot tuples
-   (`InsertFailPlaces`), and 98 cycles for a nine-move path at the reset
-   depth after an `rst_n` that follows use (`ResetReuseSettings`). Walk reads now leave in the cycle of their result. A largest
-   depth of 3 met the bound without traffic (56 and 57 cycles) but not under
-   line-rate traffic (64 to 66 cycles in a probe run), and a table model of
-   the specification then failed about 4 % of adds at 85 % load over a long
-   churn, so the largest depth stays at 8 (reset value 8). Meeting the bound
-   needs the bound to count search levels or search reads to get lookup
-   slots ahead of packets, which the requirements and the architecture rule
-   out. Re-plans have no bound. A priority flag that bounded them at four
-   held younger commands behind a re-planning add for its whole search
-   (a delete up to 135 cycles after fetch in `StashChurnBounds`), so it was
-   taken out, and the command engine unit test `test_replan_bound`, which
-   checks the bound, fails (listed: three to seven re-plans, up to 343
-   cycles against 192).
+3. An exact add that finds no slot, path or stash entry outside a closed
+   slot tuple searches every level, one set read after another, and
+   completes with insertion failed after its bound of 64 cycles, because a
+   failure counts no move: 100 cycles in `ContestedAdds`, 98 cycles for a
+   nine-move path at a depth setting of 15 (`CuckooDepthClamp`) and at the
+   reset depth after an `rst_n` that follows use (`ResetReuseSettings`), and
+   239 cycles for the one failed add of the long `SearchChurnRecords` run
+   under all-miss traffic. A search on a closed slot tuple ends after its
+   first level, so `InsertFailLatency`, `InsertFailPlaces` and
+   `InsertFailLineRate` pass (38 to 43 cycles). An add that takes a place
+   freed after several levels of its search counts no move either (design
+   review section 8). A largest depth of 3 met the bound without traffic
+   (56 and 57 cycles) but not under line-rate traffic (64 to 66 cycles in a
+   probe run of an earlier release), and a table model of the specification
+   then failed about 4 % of adds at 85 % load over a long churn, so the
+   largest depth stays at 8 (reset value 8). Meeting the bound needs the
+   bound to count search levels or search reads to get lookup slots ahead
+   of packets, which the requirements and the architecture rule out.
+   Re-plans have no bound. A priority flag that bounded them at four held
+   younger commands behind a re-planning add for its whole search (a delete
+   up to 135 cycles after fetch in `StashChurnBounds`), so it was taken out,
+   and the command engine unit test `test_replan_bound`, which checks the
+   bound, fails (listed: adds whose searched sets younger modifies keep
+   writing, up to 356 cycles after their fetch against 192). A stash write
+   alone no longer makes a searching add plan again.
+
 4. The fetch requests no more commands than there are free command slots
    (section 7.1 of the specification), so sixteen commands in one doorbell
    complete at most 34 cycles after their fetch (`BurstFetchLatency`). With
@@ -538,24 +541,17 @@ reason, and a listed test that passes as an XPASS.
    record port, which the testbench does not see, and it does not take off
    the cycles in which the completion ring is full. A test that fails this
    check alone is listed with the latency scope. In `make test` these are
-   `InsertFailLatency`, `ExactInsertFail`, `CuckooDepthClamp`,
-   `ResetReuseSettings` and `ContestedAdds` (known issue 3), `BacklogRuleLatency`,
-   `BacklogRuleWrites` and `WritesBehindBacklog` (known issue 5),
-   `StashDeleteAdd`, `InsertFailPlaces` and the short run of `SearchChurn`
-   (known issue 30), `CompletionAheadOfBursts` and `CompletionRingFull`,
-   whose completions
-   wait while the test holds the host write channels (up to 521 cycles) or
-   disables the completion ring (up to 3,111 cycles), waits that section
-   7.7 of the specification does not exclude, and `RuleRace1`, where an
-   exact add fetched behind two fences under traffic completes 68 cycles
-   after its fetch against 64. In `make targets` the long runs of
-   `RuleUpdateRate` (three seeds), `StashChurn` and `StashChurnBounds` each
-   have one add of the table fill before the traffic complete after its
-   bound (by 1 to 8 cycles), while their updates under traffic meet every
-   bound, and `CompletionLatencyAllMiss`, the completion target under full
-   traffic, has 5 of its 1,251 updates late, the worst by 48 cycles, and one
-   late add of its fill, and the long runs of `SearchChurn` and
-   `SearchChurnRecords` have late updates and fill adds (known issue 30). Which commands these are and why was not traced.
+   `CuckooDepthClamp`, `ResetReuseSettings` and `ContestedAdds` (known issue
+   3), `BacklogRuleLatency`, `BacklogRuleWrites` and `WritesBehindBacklog`
+   (known issue 5), `CompletionAheadOfBursts` and `CompletionRingFull`,
+   whose completions wait while the test holds the host write channels (up
+   to 521 cycles) or disables the completion ring (up to 3,111 cycles),
+   waits that section 7.7 of the specification does not exclude, and
+   `RuleRace1`, where an exact add fetched behind two fences under traffic
+   completes 68 cycles after its fetch against 64. In `make targets` these
+   are the long runs of `SearchChurn` and `SearchChurnRecords` (known
+   issues 3 and 30). The 3,000-cycle `SearchChurn` run in `make test` passes
+   and is reported as an XPASS under the same listing.
    The moves that an older command adds to the bound of a command waiting
    for it are exercised by `MovesOfWaitedCommands`, which passes (a modify
    behind a two-move add of its key 67 cycles and an add behind a fence 95
@@ -649,7 +645,7 @@ reason, and a listed test that passes as an XPASS.
     item other than its way in `nfm_rcache_tag_view`.
 17. `SearchChurn` and `SearchChurnRecords` (`make targets`) measure the
     insertion failure rate with random keys at 85 % load: 0 of 313 and 1 of
-    251 adds failed, with 80 and 103 adds searching a path. In
+    251 adds failed, with 61 and 128 adds searching a path. In
     `RuleUpdateRate`, `StashChurn` and `CompletionLatencyAllMiss` every add
     is placed in a free slot or the stash. A table model of the
     specification built for the design review (4 ways of 10,240 slots, an
@@ -744,27 +740,17 @@ reason, and a listed test that passes as an XPASS.
     `dv/unit/bench_signals.py`, which uses internals of cocotb 2.1.0 (the
     version that `dv/requirements.txt` pins), so another cocotb version
     would stop it with an error.
-25. `StashChurnBounds` passes its 20,000-cycle run (1,254 rule completions
-    after the fill, worst margin 21 cycles, 0 late). An add that reads the
-    stash full and searches still waits for its whole search when a stash
-    entry comes free meanwhile, and is then placed in that entry. With the
-    re-plan priority flag in and the largest depth at 8, adds at the start
-    of the churn and commands held behind them completed 104 to 257 cycles
-    after their fetch, and two adds reported insertion failed where the
-    testbench model expected a place. Placing a searching add in a freed
-    stash entry at once, with searches restarted on a write to a set they
-    had read and stash writes left out of the path re-plan check, met the
-    bound of an add after a stash delete (at most 33 cycles in
-    `StashDeleteAdd`), cut the late updates of the long `SearchChurn` run
-    from 8 to 4 and passed the 20,000-cycle runs of
-    `CompletionLatencyAllMiss`, `StashChurn` and `RuleUpdateRate`. But the
-    long `StashChurnBounds` run then failed its check that an opening add
-    shows every stash entry held, with opening stash placements 75 to 127
-    cycles after their fetch, so the change was taken out. The cause of
-    those failures was not found. The command engine unit test
-    `test_stash_freed_during_search` (listed: adds fetched 1 to 25 cycles
-    after a stash delete complete 152 to 189 cycles after their fetch
-    against 64) checks the behaviour.
+25. An add that reads its candidates and the stash full gives up its search
+    when a write frees one of its candidate slots or any stash entry, and
+    is placed there. `StashChurnBounds` and `StashChurn` pass their
+    20,000-cycle runs with it. In the long `StashChurnBounds` run two of the
+    eight opening adds of a closed slot tuple now take effect before the
+    deletes behind them in the ring and fail on the full stash, which
+    section 13.9 of the specification allows; the testbench counts a stash
+    entry freed by a delete that has not completed as held when it checks a
+    failed add. The command engine unit test `test_stash_freed_during_search`
+    passes (at most 43 cycles against 64).
+
 26. One flow at line rate on both ports, every frame an update of one
     record, loses frames for overload while timeout checks or record
     commands on its cache set keep the record path busy: 4,115 of 10,350
@@ -797,22 +783,22 @@ reason, and a listed test that passes as an XPASS.
     index modulo 2^20 (section 9.4). No reduced-size test names an index at
     or above `RECORD_COUNT`.
 
-30. Under one add or delete every 16 cycles at 85 % load with random keys,
-    adds that search a path, fail after a search or are placed in the stash,
-    and commands fetched behind them on other keys, complete after their
-    bound of section 7.7 of the specification. The commit stage takes one
-    command at a time, so a command waits for every write of a long path
-    ahead of it, which section 13.9 does not order it behind. In `make
-    test` the 3,000-cycle `SearchChurn` run has 1 of 2,365 commands late
-    (an add with 2 moves at 213 cycles against 192, fetched 31 cycles behind
-    an add with 4 moves). In `make targets` the 10,000-cycle run at 34,816
-    rules has 8 of 626 updates late, the worst an add with 1 move at 207
-    cycles against 128, and 21 fill adds late, up to 143 against 64, and
-    `SearchChurnRecords` (8,000 cycles with all-miss record traffic) has 7
-    of 501 updates late, the worst an add that fails after its search at
-    402 cycles against 64. An add into a stash entry freed by a delete 1 to
-    12 cycles before its fetch takes 68 to 76 cycles (`StashDeleteAdd`).
-    The reference model searches with the four walks of section 6.4.
+30. Under one add or delete every 16 cycles at 85 % load with random keys
+    and line-rate lookups, the 10,000-cycle `SearchChurn` run at 34,816
+    rules (`make targets`) has 1 of 626 updates late: an add with 1 move
+    completes 140 cycles after its fetch against 128, fetched 33 cycles
+    behind an add with 3 moves on another key. Five adds of its table fill,
+    made without traffic before the churn, are late by up to 19 cycles, and
+    two of the fill of `SearchChurnRecords` by up to 9. Which waits make
+    them late was not traced. The commit stage still takes one command at a
+    time, so a command waits for the path writes of a command on another
+    key; letting a single-write command commit beside a path was judged too
+    large for this release. The 3,000-cycle `SearchChurn` run, both
+    `ReducedSearchChurn` runs and `SearchChurnRecords` apart from its failed
+    add (known issue 3) meet every bound. A run of the short
+    `ReducedSearchChurn` at seed 20261231, outside the test list, had one
+    add placed in the stash with no move 82 cycles after its fetch against
+    64.
 
 31. The reset release is timed before placement only, with ideal reset
     nets. In the unit runs of `make synth` removal at WC passes by 1.0 ps,
