@@ -279,7 +279,7 @@ def test_contested_counts_match_scan():
 
     env = FakeEnv()
     env.cycle = 0
-    env.model = SimpleNamespace(command=lambda data, host_read_error: None)
+    env.model = SimpleNamespace(command=lambda data, host_read_error: None, exact=SimpleNamespace(where={}))
     agent = FakeSubmitter(env)
     rng = random.Random(7)
     keys = [Flow(0, number).key() for number in range(4)]
