@@ -196,9 +196,9 @@ Coverage, proofs and mutants are listed below.
 
 | Check | Target | Measured | Make target |
 |---|---|---|---|
-| Line coverage of the RTL, unit and top-level tests merged | 90 % | 4,221 of 4,225 lines (99.9 %), lowest unit `nfm_rcache` at 99.6 %; the four lines no test reaches are listed in the known issues | `make coverage` |
-| Branch coverage (if, case and conditional arms) | 90 % | 1,787 of 1,791 arms (99.8 %), lowest unit `nfm_out` and `nfm_csr` at 99.1 %; the four arms no test reaches are listed in the known issues | `make coverage` |
-| Test plan cover points | every point hit | every point hit, by 107 top-level tests | `make coverage` |
+| Line coverage of the RTL, unit and top-level tests merged | 90 % | 4,459 of 4,464 lines (99.9 %), lowest unit `nfm_rcache` at 99.6 %; the five lines no test reaches are listed in the known issues | `make coverage` |
+| Branch coverage (if, case and conditional arms) | 90 % | 1,877 of 1,882 arms (99.7 %), lowest unit `nfm_out` and `nfm_csr` at 99.1 %; the five arms no test reaches are listed in the known issues | `make coverage` |
+| Test plan cover points | every point hit | every point hit, by 111 top-level tests | `make coverage` |
 | Cuckoo path (`nfm_cmd_path`) | proof | bounded, 12 cycles, pass | `make formal` |
 | Re-plan write log (`nfm_cmd_write_log`) | proof | unbounded (k-induction, 20 steps), pass | `make formal` |
 | Rule visibility against an abstract table (`nfm_cmd_visibility`), 2 stash entries, 2 to 4 slots per way, 3- and 4-bit keys | proof | bounded, pass: 10 cycles for the first table writes of any exact command, 18 cycles for every write of a one-move path from a full stash, 12 cycles for a background stash move into a free slot, 26 cycles for every write of a two-move path (cuckoo depth 2, table without stalls; 4 slots per way and 4-bit keys in `make formal-long`, passed at 24 cycles on the RTL before the command engine changes of this release, in 647 s and 742 s of processor time in two runs, and not run at 26 cycles) | `make formal`, `make formal-long` |
@@ -227,7 +227,7 @@ have no buffer tree before placement. Its target is the same.
 | nfm_rx | 51,415 | 11,017 | 96 | 15,554 | +292.5 | +16.4 | +1,120.7 (from `por_n` through the reset gate of the receive ready synchronizer) | +12.5 |
 | nfm_parse | 75,365 | 15,730 | 0 | 10,954 | +441.5 | +17.3 | +1,146.7 | +12.5 |
 | nfm_pbuf | 126,617 | 7,675 | 528 | 158,531 | +44.9 | +17.3 | +1,146.7 | +12.5 |
-| nfm_exact | 265,488 | 58,660 | 200 | 712,371 | +252.2 | +17.1 | +1,146.7 | +12.5 |
+| nfm_exact | 266,931 | 58,674 | 200 | 712,523 | +177.3 (`cmd_exact_op_valid` to `cmd_exact_op_ready`, port to port) | +17.1 | +1,146.7 | +12.5 |
 | nfm_cmd, flat (RTL of an earlier release) | 259,034 | 32,805 | 28 | 38,196 | +87.9 | +12.0 | not timed | not timed |
 | nfm_cmd, synthesized by modules (the engine, fetch and decode kept for ABC) | 223,949 | 35,677 | 16 | 34,509 | -501.6, 1,366 failing endpoints, all in `u_engine`: from the length register of one slot's walks into the need register of another slot's walks (`u_search`) | +12.1 | +1,146.7 | +12.5 |
 | nfm_rcache, reduced size (64 sets, 8 ways, 32 trackers), RTL before the E1 select change of `nfm_exec` and the packet output of the record arbiter | 94,870 | 16,496 | 60 | 24,942 | +185.4 | +0.2 | not timed | not timed |
@@ -247,7 +247,8 @@ value has 1 bits are held inverted, XOR-ed with that value or as the
 complementary quantity. Of the units, only `nfm_cmd` and `nfm_exact` (the
 walk field of the table reads) changed in this release. Setup at WC of
 `nfm_cmd` moved by -31.4 ps on the same kind of path, from -470.2 ps at
-1,217 endpoints. Fewer of its modules stayed apart in this run, because the
+1,217 endpoints, and that of `nfm_exact` by -74.9 ps, to the op handshake
+through the lookup arbiter. Fewer of its modules stayed apart in this run, because the
 commit and search modules fell below the keep size.
 
 `make synth` of `nfm_top` at full size, with the larger units kept as
@@ -614,17 +615,23 @@ reason, and a listed test that passes as an XPASS.
     checks and command operations on any record, more freely than
     `nfm_export` and `nfm_cmd` do. The order proof (`bmc`, 16 cycles) does
     not reach the closure, whose delay is 32 cycles at that size.
-12. Four branch arms are not reached by any test: in the record cache tag
+12. Five branch arms are not reached by any test: in the record cache tag
     stage a flush step whose candidate lines are all busy (it parks and
     retries, and its line is one of the lines not reached), one arm in the
     settings commit (the commit done in the cycle of its insertion), one in
-    the ring writer of `nfm_out`, and the flush room choice of the
-    completion ring in the same writer. They are not excluded, because the
-    exclusion file works by line and the other arm of each line is reached.
-    Three more lines are counted as not reached: the default arm of the
-    command fetch state machine, which no state reaches, and the bodies of
-    two functions of the record cache package, which are evaluated only
-    when the design is elaborated. They are not excluded either.
+    the ring writer of `nfm_out`, the flush room choice of the completion
+    ring in the same writer, and in `nfm_cmd_track` the lost flag of a
+    candidate read that more writes passed while it was out than the write
+    log holds (its line is one of the lines not reached). That flag guards
+    a case the lookup pipeline does not produce, because a read is passed
+    only by the writes that enter the pipeline during its round trip, about
+    nine, against a log of 16; it was kept rather than relied on. They are
+    not excluded, because the exclusion file works by line and the other
+    arm of each line is reached. Three more lines are counted as not
+    reached: the default arm of the command fetch state machine, which no
+    state reaches, and the bodies of two functions of the record cache
+    package, which are evaluated only when the design is elaborated. They
+    are not excluded either.
 13. `nfm_wild` stores a 311-bit mask per rule where two prefix lengths and
     six field enables would do, and `nfm_ram_1rw` holds its read data during
     a write, which the macro does not need.
