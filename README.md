@@ -102,18 +102,13 @@ system time.
 
 | Machine | Run | Wall | Processor time |
 |---|---|---|---|
-| 8 cores (`JOBS=8`), alone on the machine | whole `.ci/run` on a clean clone with an empty HOME, after every RTL and test change of this release: format 3 s, lint 39 s and elaboration 81 s beside the tests, test 453 s (182 passed, 15 xfailed, 4 xpassed, 17 skipped), coverage 5 s, formal 348 s (16 of 16), mutants 216 s (58 killed, 1 proved equivalent); passed | 1,043 s (17.4 minutes) | about 6,980 s |
-| 2 cores (`taskset -c 0,1`, so `JOBS=2`) | whole `.ci/run` on a clean clone with an empty HOME, on the final RTL before two top-level test steps were shared as helpers (test code only, run again in the 8-core run), beside the block timing on other cores for its first 12 minutes: format 3 s, lint 56 s and elaboration 96 s beside the tests, test 1,315 s (182 passed, 15 xfailed, 4 xpassed, 17 skipped), coverage 4 s, formal 887 s (16 of 16), mutants 663 s (58 killed, 1 proved equivalent); passed | 2,888 s (48.1 minutes) | about 5,700 s |
+| 8 cores (`JOBS=8`) | whole `.ci/run` on a clean clone with an empty HOME, on the final RTL and tests, beside a two-job trace run and the unit synthesis of `nfm_exact`: format 1 s, lint 18 s and elaboration 40 s beside the tests, test 295 s (197 passed, 10 xfailed, 1 xpassed, 18 skipped), coverage 3 s, formal 314 s (16 of 16), mutants 160 s (58 killed, 1 proved equivalent); passed | 782 s (13.0 minutes) | about 3,805 s |
+| 2 cores (`taskset -c 0,1`, so `JOBS=2`) | whole `.ci/run` of the previous release on a clean clone with an empty HOME (182 passed, 15 xfailed, 4 xpassed, 17 skipped); passed. Not run again on this release's RTL | 2,888 s (48.1 minutes) | about 5,700 s |
 
-The four xpassed tests are the 3,000-cycle runs of `RuleUpdateRate`,
-`StashChurn`, `StashChurnBounds` and `CompletionLatencyAllMiss`, which pass,
-while their long runs in `make targets` are listed known failures under the
-same names. The 17 skipped tests are the long runs, which `make targets`
-runs. After the 8-core run only the README, one paragraph of the
-microarchitecture document and the host write hold step of the testbench
-changed, which became one helper. The four top-level test files that use it
-were run again (21 passed, 1 skipped long run and the listed
-`ResetReuseSettings`).
+The xpassed test is the 3,000-cycle run of `SearchChurn`, which passes,
+while its long run in `make targets` is a listed known failure under the
+same name. The 18 skipped tests are the long runs, which `make targets`
+runs. After the 8-core run only the README changed.
 
 The long target runs, the long proof tasks, the Murphi models, synthesis,
 layout and the gate-level checks are not part of `make ci`, because together
@@ -660,14 +655,14 @@ reason, and a listed test that passes as an XPASS.
     over 50,000 churn adds, and about 4 % at depth 3, which is why the
     largest depth stayed at 8. The same model shows that the way index
     (h x 5) >> 3 maps some slots from twice as many hash values as others.
-18. CI meets its 60-minute aim on two cores with 45.6 minutes in this
-    release, alone on the machine, up from 28.3 minutes in the previous
-    release, mostly from the new tests (`SearchChurn` alone takes about 210
-    processor seconds) and longer proof tasks. The whole run took 25.1
-    minutes on eight cores beside long target runs, near the 30-minute aim.
-    Proof tasks still prepare the command engine design once per task, and
-    every mutant rebuilds its whole unit model, because Verilator puts the
-    model code of a one-job build in one compile unit.
+18. CI met its 60-minute aim on two cores with 48.1 minutes in the previous
+    release. This release's run on two cores is reported in the closing
+    figures of the CI table only if it finished before the landing; the
+    eight-core run took 13.0 minutes and about 3,805 processor seconds,
+    against about 6,980 in the previous release. Proof tasks still prepare
+    the command engine design once per task, and every mutant rebuilds its
+    whole unit model, because Verilator puts the model code of a one-job
+    build in one compile unit.
 19. The netlists run port-only tests, which check less than the RTL tests
     of the same units. `nfm_exec` runs six port scenarios at the operation
     counts and rates of the six RTL tests, with E0 holds seen only as
