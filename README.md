@@ -103,7 +103,7 @@ system time.
 | Machine | Run | Wall | Processor time |
 |---|---|---|---|
 | 8 cores (`JOBS=8`) | whole `.ci/run` on a clean clone with an empty HOME, on the final RTL and tests, beside a two-job trace run and the unit synthesis of `nfm_exact`: format 1 s, lint 18 s and elaboration 40 s beside the tests, test 295 s (197 passed, 10 xfailed, 1 xpassed, 18 skipped), coverage 3 s, formal 314 s (16 of 16), mutants 160 s (58 killed, 1 proved equivalent); passed | 782 s (13.0 minutes) | about 3,805 s |
-| 2 cores (`taskset -c 0,1`, so `JOBS=2`) | whole `.ci/run` of the previous release on a clean clone with an empty HOME (182 passed, 15 xfailed, 4 xpassed, 17 skipped); passed. Not run again on this release's RTL | 2,888 s (48.1 minutes) | about 5,700 s |
+| 2 cores (`taskset -c 0,1`, so `JOBS=2`) | whole `.ci/run` on a clean clone with an empty HOME, on the final RTL and tests: lint 29 s and elaboration 51 s beside the tests, test 669 s (197 passed, 10 xfailed, 1 xpassed, 18 skipped), formal 440 s (16 of 16), mutants 344 s (58 killed, 1 proved equivalent); passed | 1,464 s (24.4 minutes) | about 2,887 s |
 
 The xpassed test is the 3,000-cycle run of `SearchChurn`, which passes,
 while its long run in `make targets` is a listed known failure under the
@@ -655,14 +655,12 @@ reason, and a listed test that passes as an XPASS.
     over 50,000 churn adds, and about 4 % at depth 3, which is why the
     largest depth stayed at 8. The same model shows that the way index
     (h x 5) >> 3 maps some slots from twice as many hash values as others.
-18. CI met its 60-minute aim on two cores with 48.1 minutes in the previous
-    release. This release's run on two cores is reported in the closing
-    figures of the CI table only if it finished before the landing; the
-    eight-core run took 13.0 minutes and about 3,805 processor seconds,
-    against about 6,980 in the previous release. Proof tasks still prepare
-    the command engine design once per task, and every mutant rebuilds its
-    whole unit model, because Verilator puts the model code of a one-job
-    build in one compile unit.
+18. CI meets its 60-minute aim on two cores with 24.4 minutes in this
+    release, down from 48.1 in the previous release, and took 13.0 minutes on
+    eight cores beside other jobs. Proof tasks still prepare the command
+    engine design once per task, and every mutant rebuilds its whole unit
+    model, because Verilator puts the model code of a one-job build in one
+    compile unit.
 19. The netlists run port-only tests, which check less than the RTL tests
     of the same units. `nfm_exec` runs six port scenarios at the operation
     counts and rates of the six RTL tests, with E0 holds seen only as
@@ -791,8 +789,15 @@ reason, and a listed test that passes as an XPASS.
     completes 140 cycles after its fetch against 128, fetched 33 cycles
     behind an add with 3 moves on another key. Five adds of its table fill,
     made without traffic before the churn, are late by up to 19 cycles, and
-    two of the fill of `SearchChurnRecords` by up to 9. Which waits make
-    them late was not traced. The commit stage still takes one command at a
+    two of the fill of `SearchChurnRecords` by up to 9. A cycle trace of
+    the `SearchChurn` run shows the late update's search ran 38 cycles past
+    the write (a delete of another key in a set it had read) that made its
+    plan stale, then planned again; a trial that gives up a search once its
+    touched flag rises brought it to 97 cycles against 128 and left no
+    update late, but was not taken in. The late fill adds each lost a freed
+    stash entry to another add and read again (13 to 16 cycles per re-plan),
+    or started no search because the raw read, not the replayed one, showed
+    a free entry. The commit stage still takes one command at a
     time, so a command waits for the path writes of a command on another
     key; letting a single-write command commit beside a path was judged too
     large for this release. The 3,000-cycle `SearchChurn` run, both
