@@ -81,85 +81,84 @@ module nfm_cmd_engine
     logic [STASH_INDEX_W-1:0] index;
   } entry_hit_t;
 
-  logic          [     SLOTS-1:0]                    slot_valid_q;
-  cmd_decoded_t  [     SLOTS-1:0]                    slot_cmd_q;
-  logic          [     SLOTS-1:0]                    slot_need_read_q;
+  logic          [     SLOTS-1:0]                   slot_valid_q;
+  cmd_decoded_t  [     SLOTS-1:0]                   slot_cmd_q;
+  logic          [     SLOTS-1:0]                   slot_need_read_q;
   // Read pending flags, read by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  logic          [     SLOTS-1:0]                    slot_read_pending_q;
+  logic          [     SLOTS-1:0]                   slot_read_pending_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic          [     SLOTS-1:0]                    slot_have_result_q;
-  slot_read_t    [     SLOTS-1:0]                    slot_read_q;
-  logic          [     SLOTS-1:0][WRITE_COUNT_W-1:0] slot_writes_q;
-  logic          [     SLOTS-1:0]                    slot_issued_q;
-  cmd_status_e   [     SLOTS-1:0]                    slot_status_q;
-  logic          [     SLOTS-1:0][       INFO_W-1:0] slot_info_q;
+  logic          [     SLOTS-1:0]                   slot_have_result_q;
+  slot_read_t    [     SLOTS-1:0]                   slot_read_q;
+  logic          [     SLOTS-1:0]                   slot_issued_q;
+  cmd_status_e   [     SLOTS-1:0]                   slot_status_q;
+  logic          [     SLOTS-1:0][      INFO_W-1:0] slot_info_q;
 
-  logic          [CMD_SLOT_W-1:0]                    alloc_slot;
-  logic                                              alloc_valid;
-  logic          [CMD_SLOT_W-1:0]                    commit_pointer;
-  logic          [CMD_SLOT_W-1:0]                    retire_slot;
-  logic                                              retire_ready;
-  logic                                              retire_load;
-  logic                                              records_full;
-  logic                                              records_empty;
-  logic                                              records_done_valid;
-  logic                                              records_done_take;
-  completion_t                                       records_done;
+  logic          [CMD_SLOT_W-1:0]                   alloc_slot;
+  logic                                             alloc_valid;
+  logic          [CMD_SLOT_W-1:0]                   commit_pointer;
+  logic          [CMD_SLOT_W-1:0]                   retire_slot;
+  logic                                             retire_ready;
+  logic                                             retire_load;
+  logic                                             records_full;
+  logic                                             records_empty;
+  logic                                             records_done_valid;
+  logic                                             records_done_take;
+  completion_t                                      records_done;
 
-  logic                                              result_valid;
+  logic                                             result_valid;
   // The read tag of a result is used in the read block only
   /* verilator lint_off UNUSEDSIGNAL */
-  table_result_t                                     result;
+  table_result_t                                    result;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                              completion_valid_q;
-  completion_t                                       completion_q;
+  logic                                             completion_valid_q;
+  completion_t                                      completion_q;
 
   // Commit interface
-  cmd_decoded_t                                      commit_cmd;
-  logic                                              commit_records_range;
-  logic                                              commit_records_flush;
-  logic          [     SLOTS-1:0]                    commit_ready;
-  logic                                              commit_next_valid;
-  logic          [CMD_SLOT_W-1:0]                    commit_next_slot;
-  logic                                              commit_stale;
-  logic                                              commit_finish;
-  cmd_status_e                                       commit_status;
-  logic          [    INFO_W-1:0]                    commit_info;
-  logic                                              commit_issued;
-  logic                                              commit_op_pending;
-  table_op_t                                         commit_op;
-  logic                                              write_load;
+  cmd_decoded_t                                     commit_cmd;
+  logic                                             commit_records_range;
+  logic                                             commit_records_flush;
+  logic          [     SLOTS-1:0]                   commit_ready;
+  logic                                             commit_next_valid;
+  logic          [CMD_SLOT_W-1:0]                   commit_next_slot;
+  logic                                             commit_stale;
+  logic                                             commit_finish;
+  cmd_status_e                                      commit_status;
+  logic          [    INFO_W-1:0]                   commit_info;
+  logic                                             commit_issued;
+  logic                                             commit_op_pending;
+  table_op_t                                        commit_op;
+  logic                                             write_load;
 
   // Paths, one per slot
-  logic          [     SLOTS-1:0]                    path_candidate;
-  logic          [     SLOTS-1:0]                    path_start;
-  logic          [     SLOTS-1:0]                    path_clear;
-  logic          [     SLOTS-1:0]                    path_issue;
-  logic          [     SLOTS-1:0]                    path_result;
-  logic          [     SLOTS-1:0][ CUCKOO_WALKS-1:0] path_read_need;
-  flow_key_t     [     SLOTS-1:0][ CUCKOO_WALKS-1:0] path_victim_key;
+  logic          [     SLOTS-1:0]                   path_candidate;
+  logic          [     SLOTS-1:0]                   path_start;
+  logic          [     SLOTS-1:0]                   path_clear;
+  logic          [     SLOTS-1:0]                   path_issue;
+  logic          [     SLOTS-1:0]                   path_result;
+  logic          [     SLOTS-1:0][CUCKOO_WALKS-1:0] path_read_need;
+  flow_key_t     [     SLOTS-1:0][CUCKOO_WALKS-1:0] path_victim_key;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic          [     SLOTS-1:0][ CUCKOO_WALKS-1:0] path_read_pending;
+  logic          [     SLOTS-1:0][CUCKOO_WALKS-1:0] path_read_pending;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic          [     SLOTS-1:0]                    path_searching;
-  logic          [     SLOTS-1:0]                    path_done;
-  logic          [     SLOTS-1:0]                    abandon;
-  logic          [     SLOTS-1:0][ CUCKOO_WALKS-1:0] path_read_open;
-  logic          [     SLOTS-1:0]                    path_result_issue;
-  logic          [     SLOTS-1:0]                    path_result_next;
-  flow_key_t     [     SLOTS-1:0]                    path_result_key;
-  logic          [     SLOTS-1:0]                    path_found;
-  set_index_t    [     SLOTS-1:0][  SEARCH_SETS-1:0] path_set_index;
-  logic          [     SLOTS-1:0][  SEARCH_SETS-1:0] path_set_valid;
-  logic          [     SLOTS-1:0]                    path_move_next;
-  logic          [     SLOTS-1:0][  EXACT_WAY_W-1:0] path_move_way;
-  logic          [     SLOTS-1:0][      INDEX_W-1:0] path_move_index;
-  logic          [     SLOTS-1:0]                    path_move_new_rule;
-  exact_entry_t  [     SLOTS-1:0]                    path_move_entry;
-  logic          [     SLOTS-1:0]                    path_move_last;
-  logic          [     SLOTS-1:0][       PATH_W-1:0] path_move_count;
-  logic                                              commit_move_next;
+  logic          [     SLOTS-1:0]                   path_searching;
+  logic          [     SLOTS-1:0]                   path_done;
+  logic          [     SLOTS-1:0]                   abandon;
+  logic          [     SLOTS-1:0][CUCKOO_WALKS-1:0] path_read_open;
+  logic          [     SLOTS-1:0]                   path_result_issue;
+  logic          [     SLOTS-1:0]                   path_result_next;
+  flow_key_t     [     SLOTS-1:0]                   path_result_key;
+  logic          [     SLOTS-1:0]                   path_found;
+  set_index_t    [     SLOTS-1:0][ SEARCH_SETS-1:0] path_set_index;
+  logic          [     SLOTS-1:0][ SEARCH_SETS-1:0] path_set_valid;
+  logic          [     SLOTS-1:0]                   path_move_next;
+  logic          [     SLOTS-1:0][ EXACT_WAY_W-1:0] path_move_way;
+  logic          [     SLOTS-1:0][     INDEX_W-1:0] path_move_index;
+  logic          [     SLOTS-1:0]                   path_move_new_rule;
+  exact_entry_t  [     SLOTS-1:0]                   path_move_entry;
+  logic          [     SLOTS-1:0]                   path_move_last;
+  logic          [     SLOTS-1:0][      PATH_W-1:0] path_move_count;
+  logic                                             commit_move_next;
 
   assign commit_cmd = slot_cmd_q[commit_pointer];
 
@@ -486,7 +485,6 @@ module nfm_cmd_engine
       .engine_track_slot_add         (slot_add),
       .engine_track_slot_keys        (slot_keys),
       .engine_track_slot_reads       (slot_read_q),
-      .engine_track_slot_writes      (slot_writes_q),
       .engine_track_candidate_issue  (slot_candidate_issue),
       .engine_track_walk_issue       (path_issue),
       .engine_track_walk_result_issue(path_result_issue),
@@ -668,7 +666,6 @@ module nfm_cmd_engine
       slot_need_read_q    <= '0;
       slot_read_pending_q <= '0;
       slot_have_result_q  <= '0;
-      slot_writes_q       <= '0;
       slot_issued_q       <= '0;
     end else begin
       for (int s = 0; s < SLOTS; s++) begin
@@ -713,13 +710,6 @@ module nfm_cmd_engine
             slot_read_pending_q[s] <= 1'b0;
             slot_have_result_q[s]  <= 1'b0;
           end
-        end
-
-        // Writes made since the candidate read, saturating past the log depth
-        if (read_load && read_candidate && read_slot == CMD_SLOT_W'(s)) begin
-          slot_writes_q[s] <= '0;
-        end else if (write_load && slot_writes_q[s] <= WRITE_COUNT_W'(WRITE_LOG_DEPTH)) begin
-          slot_writes_q[s] <= slot_writes_q[s] + 1'b1;
         end
       end
     end

@@ -22,14 +22,13 @@ module nfm_cmd_track
     input table_op_t commit_track_write_op,
 
     // Slot state
-    input logic      [SLOTS-1:0]                    engine_track_slot_start,
-    input logic      [SLOTS-1:0]                    engine_track_slot_valid,
-    input logic      [SLOTS-1:0]                    engine_track_slot_need_read,
-    input logic      [SLOTS-1:0]                    engine_track_slot_read_pending,
-    input logic      [SLOTS-1:0]                    engine_track_slot_add,
-    input flow_key_t [SLOTS-1:0]                    engine_track_slot_keys,
-    input logic      [SLOTS-1:0][       READ_W-1:0] engine_track_slot_reads,
-    input logic      [SLOTS-1:0][WRITE_COUNT_W-1:0] engine_track_slot_writes,
+    input logic      [SLOTS-1:0]             engine_track_slot_start,
+    input logic      [SLOTS-1:0]             engine_track_slot_valid,
+    input logic      [SLOTS-1:0]             engine_track_slot_need_read,
+    input logic      [SLOTS-1:0]             engine_track_slot_read_pending,
+    input logic      [SLOTS-1:0]             engine_track_slot_add,
+    input flow_key_t [SLOTS-1:0]             engine_track_slot_keys,
+    input logic      [SLOTS-1:0][READ_W-1:0] engine_track_slot_reads,
 
     // Reads leaving and results coming back, per slot
     input logic [      SLOTS-1:0]              engine_track_candidate_issue,
@@ -189,24 +188,33 @@ module nfm_cmd_track
   // Candidate reads and the sets each plan rests on
   // ===========================================================================
 
-  logic       [        SLOTS-1:0][CUCKOO_WALKS-1:0][WRITE_COUNT_W-1:0] walk_writes_q;
-  logic       [        SLOTS-1:0]                                      slot_lost_q;
-  entry_hit_t [        SLOTS-1:0]                                      slot_entry_q;
-  logic       [WRITE_COUNT_W-1:0]                                      store_writes;
-  logic       [WRITE_COUNT_W-1:0]                                      store_writes_next;
+  logic       [        SLOTS-1:0][WRITE_COUNT_W-1:0]                    slot_writes_q;
+  logic       [        SLOTS-1:0][ CUCKOO_WALKS-1:0][WRITE_COUNT_W-1:0] walk_writes_q;
+  logic       [        SLOTS-1:0]                                       slot_lost_q;
+  entry_hit_t [        SLOTS-1:0]                                       slot_entry_q;
+  logic       [WRITE_COUNT_W-1:0]                                       store_writes;
+  logic       [WRITE_COUNT_W-1:0]                                       store_writes_next;
   // Compares still to come, read by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                                                touch_newest_pending;
-  logic                                                                touch_store_pending;
-  logic       [   CMD_SLOT_W-1:0]                                      touch_store_slot;
+  logic                                                                 touch_newest_pending;
+  logic                                                                 touch_store_pending;
+  logic       [   CMD_SLOT_W-1:0]                                       touch_store_slot;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Writes made since each walk's read left, saturating past the log depth
+  // Writes made since the candidate read and each walk's read left,
+  // saturating past the log depth
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      slot_writes_q <= '0;
       walk_writes_q <= '0;
     end else begin
       for (int s = 0; s < SLOTS; s++) begin
+        if (engine_track_candidate_issue[s]) begin
+          slot_writes_q[s] <= '0;
+        end else if (commit_track_write_valid
+                     && slot_writes_q[s] <= WRITE_COUNT_W'(WRITE_LOG_DEPTH)) begin
+          slot_writes_q[s] <= slot_writes_q[s] + 1'b1;
+        end
         for (int n = 0; n < CUCKOO_WALKS; n++) begin
           if ((engine_track_walk_issue[s] && reads_track_walk == WALK_W'(n))
               || (engine_track_walk_result_issue[s] && reads_track_result_walk == WALK_W'(n)))
@@ -224,7 +232,7 @@ module nfm_cmd_track
   // A read and a write never leave in one cycle, so a write in the cycle of
   // the result is one more since the read
   assign store_writes = reads_track_result_store
-      ? engine_track_slot_writes[reads_track_result_slot]
+      ? slot_writes_q[reads_track_result_slot]
       : walk_writes_q[reads_track_result_slot][reads_track_result_walk];
   assign store_writes_next = (commit_track_write_valid
                               && store_writes <= WRITE_COUNT_W'(WRITE_LOG_DEPTH))
@@ -243,7 +251,7 @@ module nfm_cmd_track
       .replay_reads_next  (track_engine_read_next),
       .replay_check_valid (catch_up_q),
       .replay_check_slot  (check_slot_q),
-      .replay_check_writes(engine_track_slot_writes[check_slot_q]),
+      .replay_check_writes(slot_writes_q[check_slot_q]),
       .replay_check_freed (check_freed),
       .replay_check_lost  (check_lost)
   );

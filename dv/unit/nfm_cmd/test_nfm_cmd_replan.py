@@ -61,7 +61,7 @@ class Replan:
     async def monitor(self):
         """Largest count of writes since the candidate read of any searching slot."""
         read = self.env.read
-        writes, searching = read["u_engine.slot_writes_q"], read["u_engine.path_searching"]
+        writes, searching = read["u_engine.u_track.slot_writes_q"], read["u_engine.path_searching"]
         while True:
             await RisingEdge(self.env.dut.clk)
             if self.env.in_reset:
