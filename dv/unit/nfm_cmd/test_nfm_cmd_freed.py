@@ -111,57 +111,57 @@ def result_line(env, number, cmd):
 # =============================================================================
 
 
+async def freed_rounds(dut, seed, freed_place):
+    """Eight rounds of an add on a closed block with a younger delete behind it. freed_place
+    gives the key the delete clears and the place it frees for the add. The add must take
+    that place, and every search must be given up."""
+    env, freed = await start(dut, seed=seed)
+    cocotb.start_soon(env.producer(burst=(2, 2), gap=(0, 0)))
+    adds = []
+    for number in range(8):
+        _, new_key, holders = freed.block()
+        victim, place = freed_place(env, freed, holders)
+        add = freed.stim.exact(OP_EXACT_ADD, new_key)
+        delete = freed.stim.exact(OP_EXACT_DELETE, victim)
+        expected = freed.expected([delete, add])
+        env.add_commands([add, delete])
+        await env.wait_all(20000)
+        assert [delete.result, add.result] == expected, (number, delete.result, add.result)
+        assert add.result == (DONE, place), (number, place, add.result)
+        dut._log.info(result_line(env, number, add))
+        if place >= WAYS:
+            freed.stash_keys[place - WAYS] = new_key
+        adds.append(add)
+    env.final_checks()
+    worst = within_bound(env, adds)
+    kind = "stash entry" if place >= WAYS else "way slot"
+    dut._log.info(f"adds placed in a freed {kind}: worst {worst} cycles past 64, "
+                  f"{freed.abandons} searches given up")
+    assert freed.abandons >= len(adds), f"{freed.abandons} searches given up in {len(adds)} rounds"
+
+
 @cocotb.test()
 async def test_slot_freed_during_search(dut):
     """An add searches for a path that is longer than the largest depth, and a younger delete
     clears one of its candidate slots. The add takes the slot at once, with no move, within
     64 cycles of its fetch."""
-    env, freed = await start(dut, seed=71)
-    cocotb.start_soon(env.producer(burst=(2, 2), gap=(0, 0)))
-    adds = []
-    for number in range(8):
-        _, new_key, holders = freed.block()
+
+    def way_rule(env, freed, holders):
         way = env.rng.randrange(WAYS)
-        add = freed.stim.exact(OP_EXACT_ADD, new_key)
-        delete = freed.stim.exact(OP_EXACT_DELETE, holders[way])
-        expected = freed.expected([delete, add])
-        env.add_commands([add, delete])
-        await env.wait_all(20000)
-        assert [delete.result, add.result] == expected, (number, delete.result, add.result)
-        assert add.result == (DONE, way), (number, way, add.result)
-        dut._log.info(result_line(env, number, add))
-        adds.append(add)
-    env.final_checks()
-    worst = within_bound(env, adds)
-    dut._log.info(f"adds placed in a freed way slot: worst {worst} cycles past 64, "
-                  f"{freed.abandons} searches given up")
-    assert freed.abandons >= len(adds), f"{freed.abandons} searches given up in {len(adds)} rounds"
+        return holders[way], way
+
+    await freed_rounds(dut, 71, way_rule)
 
 
 @cocotb.test()
 async def test_stash_entry_freed_during_search(dut):
     """As above, with the younger delete clearing a stash entry. The add is placed in it."""
-    env, freed = await start(dut, seed=72)
-    cocotb.start_soon(env.producer(burst=(2, 2), gap=(0, 0)))
-    adds = []
-    for number in range(8):
-        _, new_key, _ = freed.block()
+
+    def stash_rule(env, freed, holders):
         entry = env.rng.randrange(STASH)
-        add = freed.stim.exact(OP_EXACT_ADD, new_key)
-        delete = freed.stim.exact(OP_EXACT_DELETE, freed.stash_keys[entry])
-        expected = freed.expected([delete, add])
-        env.add_commands([add, delete])
-        await env.wait_all(20000)
-        assert [delete.result, add.result] == expected, (number, delete.result, add.result)
-        assert add.result == (DONE, WAYS + entry), (number, entry, add.result)
-        dut._log.info(result_line(env, number, add))
-        freed.stash_keys[entry] = new_key
-        adds.append(add)
-    env.final_checks()
-    worst = within_bound(env, adds)
-    dut._log.info(f"adds placed in a freed stash entry: worst {worst} cycles past 64, "
-                  f"{freed.abandons} searches given up")
-    assert freed.abandons >= len(adds), f"{freed.abandons} searches given up in {len(adds)} rounds"
+        return freed.stash_keys[entry], WAYS + entry
+
+    await freed_rounds(dut, 72, stash_rule)
 
 
 @cocotb.test()
