@@ -656,6 +656,35 @@ below with the design-review findings and requirements they cover.
        failed and info 0 within 64 cycles of its fetch, and
        ``INSERT_FAIL`` must be 5.
      - Section 6.4 step 6, section 7.7, failed-search-latency.
+   * - ``ChainFailAlone``
+     - A closed slot tuple holds four rules and the stash the others of
+       the tuple, at ``CUCKOO_DEPTH`` 8. Three chains of eight rules lead
+       by eight moves from a slot X in way 0, 1 and 2 to a free slot in
+       way 3. Each chain rule has its other two slots in the tuple, and the
+       first one's next slot lies in a way that the walk from X does not
+       take, so every walk turns into the tuple and none follows the
+       chain. An add on X and the tuple's slots in the other ways must
+       complete with insertion failed and info 0, as the model gives,
+       within 64 cycles of its fetch. ``INSERT_FAIL`` must be 3, and
+       lookups on both ports of every rule and failed key check the
+       table. The test also runs at the layout size on the build of the
+       reduced top-level test.
+     - Section 6.4 steps 4 and 6, section 7.7, failed-search-latency.
+   * - ``ChainFailBeside``
+     - ``ChainFailAlone`` with an add fetched 0 to 24 cycles after each
+       failed add, at delays of 0, 4, 8, 12, 16, 20 and 24 cycles for
+       each chain. That add has its own slot in way 0, held by a rule
+       whose way 1 slot is free, so walk 0 places it after one move. Its
+       outcome must be that of the model and its completion must meet its
+       bound of 128 cycles. ``INSERT_FAIL`` must be 21.
+     - Section 6.4 steps 4 to 6, section 7.7, failed-search-latency.
+   * - ``ChainFailTraffic``
+     - ``ChainFailAlone`` while both ports look up random held rules at
+       40 % of line rate under ``KEY_CTRL`` 1.
+     - Section 6.4 step 6, section 7.7 under traffic.
+   * - ``ChainFailTrafficBeside``
+     - ``ChainFailBeside`` under the lookups of ``ChainFailTraffic``.
+     - Section 6.4 steps 4 to 6, section 7.7 under traffic.
    * - ``DeleteWithFillHeld``
      - A record rule hit from both ports, whose record's only fill is held
        for 1,500 cycles. A delete and a fence in one doorbell complete
@@ -1407,6 +1436,19 @@ sections still without a test are the split between ``OVERLOAD_NO_CELL`` and
 the timeout comparisons, a set and a clear of an ``ERR_STATUS`` bit in one
 cycle and the holding register of the counter high words. None of them shows
 at the ports in a short test.
+
+The four ``ChainFail`` tests of section 2 were run at the full size and at the
+layout size on two cores without line coverage, at 7 to 19 processor seconds
+each. In every one of them each add on a hidden chain completed with insertion
+failed and info 0, ``INSERT_FAIL`` counted it, the lookups found the table
+unchanged, and each one-move add was placed in way 0 after one move, as the
+model gives. The failed adds completed 71 to 73 cycles after their fetch alone,
+72 to 78 beside the one-move add, 75 to 82 under lookups and 72 to 89 under
+lookups beside the one-move add, beyond their bound of 64 cycles with no move,
+so the four tests fail their latency checks alone. On the same build an add
+on a closed slot tuple with no chain, in ``InsertFailPlaces``, fails 38 cycles
+after its fetch. The one-move adds completed 41 to 48 cycles after their fetch
+against 128.
 
 The record-load tests of ``make test`` start from a cache whose 8,192 lines
 are valid and dirty and run 3,000 cycles of all-miss traffic. Without

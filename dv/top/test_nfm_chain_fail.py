@@ -14,6 +14,12 @@ from cocotb.triggers import ClockCycles
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
+# The reduced module sets the model and testbench to the layout size on import in the
+# simulation, so at that size it is imported before the modules that build on them.
+REDUCED = os.environ.get("NFM_CHAIN_SIZE") == "reduced"
+if REDUCED:
+    from test_nfm_reduced_churn import ReducedSolver  # noqa: E402
+
 from nfm_stimulus import delivery_action, m  # noqa: E402
 from nfm_tb import CheckFailure, NfmBaseTest, SentFrame, report  # noqa: E402
 from test_nfm_commands import SlotPool, SlotSolver  # noqa: E402
@@ -150,7 +156,7 @@ class ChainFailAlone(NfmBaseTest):
         action = delivery_action(m.ACT_TRIM, RULE_CHANNEL, trim_len=16)
 
         # Block, chains and one-move adds
-        solver, pool = SlotSolver(rng), SlotPool(rng)
+        solver, pool = (ReducedSolver if REDUCED else SlotSolver)(rng), SlotPool(rng)
         block = ClosedBlock(solver, pool)
         chains = [HiddenChain(rng, solver, pool, block, start) for start in START_WAYS]
         rounds = [(offset, chain) for offset in (self.offsets or (None,)) for chain in chains]
@@ -167,14 +173,14 @@ class ChainFailAlone(NfmBaseTest):
         held += beside.setup_order() if beside else []
 
         # Lookups of the held rules on both ports
-        stop = []
+        stopped = []
         senders = []
         if self.traffic:
             images = [[key_frame(key, port).data for key in held] for port in range(m.PORTS)]
             traffic_rng = random.Random(self.seed + 200)
 
             def lookups(port):
-                while not stop:
+                while not stopped:
                     yield SentFrame(port, traffic_rng.choice(images[port]))
 
             senders = [cocotb.start_soon(env.rx[port].send_paced(lookups(port), env, rate=TRAFFIC_RATE))
@@ -216,7 +222,7 @@ class ChainFailAlone(NfmBaseTest):
             lines.append(line)
             await ClockCycles(env.dut.clk, ROUND_GAP)
 
-        stop.append(True)
+        stopped.append(True)
         for sender in senders:
             await sender
 
@@ -228,7 +234,8 @@ class ChainFailAlone(NfmBaseTest):
         counters = await env.finish()
         env.check(counters[m.CNT_INSERT_FAIL] == len(rounds),
                   f"INSERT_FAIL {counters[m.CNT_INSERT_FAIL]} after {len(rounds)} failed adds")
-        report(env, [f"{type(self).__name__}, block {block.slots}:"] + lines)
+        size = "reduced" if REDUCED else "full"
+        report(env, [f"{type(self).__name__} at {size} size, block {block.slots}:"] + lines)
 
     def check_outcome(self, command, what):
         expected = command.expected
@@ -276,3 +283,17 @@ if "COCOTB_TEST_MODULES" not in os.environ:
     @pytest.mark.parametrize("testcase", cocotb_tests("test_nfm_chain_fail"))
     def test_nfm_chain_fail(testcase):
         run_module("test_nfm_chain_fail", testcase=testcase)
+
+    @pytest.mark.parametrize("testcase", cocotb_tests("test_nfm_chain_fail"))
+    def test_nfm_chain_fail_reduced(testcase):
+        import nfm_runner
+        from test_nfm_reduced import reduced_sizes
+        from test_nfm_top import sources
+
+        build_root = Path(os.environ.get("NFM_BUILD_DIR", nfm_runner.REPO / "build"))
+        # Same sources, sizes and flags as test_nfm_reduced, so that the two share one build
+        nfm_runner.run(toplevel="nfm_top", test_module="test_nfm_chain_fail", sources=sources(),
+                       test_dir=Path(__file__).resolve().parent, build_name="nfm_top_reduced",
+                       parameters=reduced_sizes(), testcase=[testcase],
+                       extra_env={"NFM_REPORT_DIR": str(build_root), "NFM_CHAIN_SIZE": "reduced"},
+                       model_make_flags="OPT_FAST=-O0")
