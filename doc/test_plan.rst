@@ -581,20 +581,23 @@ below with the design-review findings and requirements they cover.
        3 while an add of a new key and a delete of a live one alternate
        every 16 cycles for 3,000 cycles, at a ``CUCKOO_DEPTH`` of 8 and a
        host read latency of 2 to 6 cycles. With the stash held full, an add
-       that finds its four slots taken must search a path. Every status
-       must agree with the model and every completion must meet its bound,
-       at least one add must search, fewer than 1 % of adds may fail and no
-       frame may be dropped for overload. Lookups of stable, live, deleted
-       and failed keys and of the closed tuple then check the table. The
-       long run fills the whole table to 34,816 rules with random keys and
-       no closed tuple, and runs 10,000 cycles.
+       that finds its four slots taken must search a path. An add that fails
+       in the fill is replaced by an add of a new key, so that the table
+       holds its full load. Every status must agree with the model and
+       every completion must meet its bound, at least one add must search,
+       at most 0.3 % of adds may fail and no frame may be dropped for
+       overload. Lookups of stable, live, deleted and failed keys and of the
+       closed tuple then check the table. The long run fills the whole
+       table to 34,816 rules with random keys and no closed tuple, and runs
+       10,000 cycles. ``SearchChurnSeed20262227`` and the three classes after
+       it are the same long run on other seeds.
      - Section 7.7 with searching adds, rule update target.
    * - ``SearchChurnRecords``
      - The long run of ``SearchChurn`` at 34,816 rules for 8,000 cycles,
        with a NetFlow record on every rule, the all-miss traffic of
        ``NoOverloadAllMiss`` in place of the stable lookups and 115-cycle
-       DRAM. After a fence and a flush every record the traffic updated
-       must equal the model in DRAM.
+       DRAM. Fewer than 1 % of adds may fail. After a fence and a flush
+       every record the traffic updated must equal the model in DRAM.
      - Section 7.7 with searching adds, no-overload target.
    * - ``ReducedSearchChurn``
      - ``SearchChurn`` on the exact table of the layout runs, four ways of
@@ -606,7 +609,9 @@ below with the design-review findings and requirements they cover.
        Adds whose slots are taken share the two other stash entries, so
        some are placed in the stash and some must search. The closed rules
        must take their six places, and the churn runs for 5,000 cycles
-       under the checks of ``SearchChurn``.
+       under the checks of ``SearchChurn``. The long run has 20,000 cycles,
+       and ``ReducedChurnSeed20264230`` and the three classes after it are
+       the same long run on other seeds.
      - Section 7.7 with searching adds at the layout size, rule update target.
    * - ``StashDeleteAdd``
      - A closed slot tuple holds four rules and the stash eight more, so
@@ -1005,10 +1010,16 @@ The long runs are enabled by ``NFM_LONG=1`` and carry the pytest marker
      - ``StashChurnBounds`` at 34,816 rules over 20,000 cycles.
    * - ``test_nfm_search_churn_long``
      - ``SearchChurn`` at 34,816 rules over 10,000 cycles.
+   * - ``test_nfm_search_churn_seeds``
+     - The same run on seeds 20262227, 20263227, 20264227 and 20265227,
+       one simulation each.
    * - ``test_nfm_search_churn_records_long``
      - ``SearchChurnRecords`` at 34,816 rules over 8,000 cycles.
    * - ``test_nfm_reduced_churn_long``
-     - ``ReducedSearchChurn`` at 870 rules over 10,000 cycles.
+     - ``ReducedSearchChurn`` at 870 rules over 20,000 cycles.
+   * - ``test_nfm_reduced_churn_seeds``
+     - The same run on seeds 20264230, 20265230, 20269230 and 20270230,
+       one simulation each.
    * - ``test_nfm_export_rate``
      - ``ExportRateQuiet`` with an export of 65,536 records, from a doorbell
        rung after the exact table clear, which must take no more than the
@@ -1042,6 +1053,18 @@ frame updates a record of its own, spread over 65,536 indices. It reports the
 overload drops, how many frames outside the hot set were dropped, and whether
 every record is a NetFlow fold of frames that reached it. Its drops are a
 measurement and do not fail the run.
+
+The churn runs of ``test_nfm_search_churn_seeds`` and
+``test_nfm_reduced_churn_seeds`` hold the rule command latency of section 7.7
+of the specification under the conditions of the requirement. The exact table
+is filled to 85 %, ``KEY_CTRL`` is 3, both ports run at line rate with frames
+on the keys of held rules, an add of a new IPv4 key with a drop action and a
+delete of a held rule alternate every 16 cycles, ``CUCKOO_DEPTH`` is 8 and the
+host answers command reads after 2 to 6 cycles. Under these conditions at most
+0.3 % of adds may fail and no frame may be dropped for overload. Each seed is
+a test class of its own, so that a failure names its seed. The seeds were
+chosen from ten per size run on this release, so that every kind of late
+command seen there shows, and at the reduced size a seed with none.
 
 A target is met when the test reports no overload drop, insertion failures
 below 1 % of adds, and every rule command completed within 64 cycles of its
@@ -1255,7 +1278,10 @@ fails its check that an add completes after at most a bounded number of
 re-plans. In ``make targets`` the long runs of ``RuleUpdateRate``,
 ``StashChurn`` and ``StashChurnBounds`` fail their latency checks alone, each
 on one add of the table fill before the traffic, and
-``CompletionLatencyAllMiss`` has 5 of its 1,251 updates late. ``FullSetFlows``
+``CompletionLatencyAllMiss`` has 5 of its 1,251 updates late. The churn runs
+of ``SearchChurn`` fail their latency checks on all five seeds and those of
+``ReducedSearchChurn`` on four of five, and ``SearchChurnSeed20264227`` also
+has 1 insertion failure in 313 adds, above 0.3 %. ``FullSetFlows``
 reports its drops and does not assert them. The checkers ignore their
 evaluation at time zero, which sees the random initial state before any
 reset. The figures of ``make targets`` measured on the final RTL of this
@@ -1332,6 +1358,31 @@ release are listed below.
        32.9, worst margin -48, 5 late. Every record and completion equal to
        the model. One add of the table fill before the traffic is late too.
      - Under 1 % failures, 64 cycles plus 64 per move, no overload drop.
+   * - ``SearchChurn``, 10,000 cycles, seeds 20261227, 20262227, 20263227,
+       20264227 and 20265227
+     - 34,816 rules (85.0 %), 626 updates at one per 16.0 cycles, 313 adds
+       on each seed, 1 to 127 of them searching, no overload drop.
+       Insertion failures 0, 0, 0, 1 (0.32 %) and 0. One update late on
+       every seed: an add with one move at 140 cycles against 128, a delete
+       at 65 against 64, an add placed in a way with no move at 66, a failed
+       add at 176 against 64 (and an add placed in the stash at 65), and an
+       add placed in the stash at 70. Adds of the table fill late 5, 1, 4, 2
+       and 7 times, placed in the stash with no move at 65 to 83 cycles, and
+       one failed fill add at 124. Every status equal to the model.
+     - At most 0.3 % failures, 64 cycles plus 64 per move, no overload
+       drop.
+   * - ``ReducedSearchChurn``, 20,000 cycles, seeds 20261230, 20264230,
+       20265230, 20269230 and 20270230
+     - 870 rules (85.0 %), 1,251 updates at one per 16.0 cycles, 626 adds
+       on each seed, 195 to 272 of them searching, insertion failures 0, 0,
+       0, 0 and 1 (0.16 %), no overload drop, no fill add late. Seed
+       20265230 meets every bound (at most 164 cycles, worst margin 5).
+       Late are an add with one move at 182 cycles against 128, an add
+       placed in a way with no move at 75 against 64, a delete at 69 against
+       64 and an add with one move at 129 against 128, and a failed add at
+       170 against 64. Every status equal to the model.
+     - At most 0.3 % failures, 64 cycles plus 64 per move, no overload
+       drop.
 
 
 In ``HotRecordSetContention`` (``make test``) every export, timeout export and

@@ -20,6 +20,10 @@ sys.path.insert(0, str(Path(__file__).resolve().parent / "common"))
 # longest of them starts first.
 LONG_FIRST = [
     "test_nfm_search_latency.py::test_nfm_search_churn_long",
+    "test_nfm_search_latency.py::test_nfm_search_churn_seeds[SearchChurnSeed20262227]",
+    "test_nfm_search_latency.py::test_nfm_search_churn_seeds[SearchChurnSeed20263227]",
+    "test_nfm_search_latency.py::test_nfm_search_churn_seeds[SearchChurnSeed20264227]",
+    "test_nfm_search_latency.py::test_nfm_search_churn_seeds[SearchChurnSeed20265227]",
     "test_nfm_search_latency.py::test_nfm_search_churn_records_long",
     "test_nfm_targets.py::test_nfm_targets_long[CompletionLatencyAllMiss]",
     "test_nfm_resets.py::test_nfm_resets",

@@ -25,7 +25,9 @@ SEED = 20261230
 LONG = os.environ.get("NFM_LONG") == "1"
 
 SHORT_CYCLES = 5000
-LONG_CYCLES = "10000"
+LONG_CYCLES = "20000"
+# Seeds of the long runs beside that of ReducedSearchChurn
+CHURN_SEEDS = (20264230, 20265230, 20269230, 20270230)
 CLOSED_STASH_RULES = 2
 
 # =============================================================================
@@ -101,6 +103,32 @@ class ReducedSearchChurn(SearchChurn):
         await super().lookups(env, [key for key in keys if key not in closed],
                               block_keys + self.closed)
 
+
+class SeededReducedChurn(ReducedSearchChurn):
+    """The long run of ReducedSearchChurn on a seed of its own, for 20,000 cycles."""
+
+    cycles = int(LONG_CYCLES)
+
+
+@pyuvm.test(skip=not LONG)
+class ReducedChurnSeed20264230(SeededReducedChurn):
+    seed = 20264230
+
+
+@pyuvm.test(skip=not LONG)
+class ReducedChurnSeed20265230(SeededReducedChurn):
+    seed = 20265230
+
+
+@pyuvm.test(skip=not LONG)
+class ReducedChurnSeed20269230(SeededReducedChurn):
+    seed = 20269230
+
+
+@pyuvm.test(skip=not LONG)
+class ReducedChurnSeed20270230(SeededReducedChurn):
+    seed = 20270230
+
 # =============================================================================
 # pytest entries
 # =============================================================================
@@ -108,7 +136,7 @@ class ReducedSearchChurn(SearchChurn):
 
 if "COCOTB_TEST_MODULES" not in os.environ:
 
-    def run_churn(extra_env=None):
+    def run_churn(extra_env=None, testcase="ReducedSearchChurn"):
         import nfm_runner
         from test_nfm_top import sources
 
@@ -118,7 +146,7 @@ if "COCOTB_TEST_MODULES" not in os.environ:
         # Same sources, sizes and flags as test_nfm_reduced, so that the two share one build
         nfm_runner.run(toplevel="nfm_top", test_module="test_nfm_reduced_churn", sources=sources(),
                        test_dir=Path(__file__).resolve().parent, build_name="nfm_top_reduced",
-                       parameters=reduced_sizes(), testcase=["ReducedSearchChurn"],
+                       parameters=reduced_sizes(), testcase=[testcase],
                        extra_env=environment, model_make_flags="OPT_FAST=-O0")
 
     def test_nfm_reduced_churn():
@@ -128,3 +156,9 @@ if "COCOTB_TEST_MODULES" not in os.environ:
     @pytest.mark.skipif(not LONG, reason="set NFM_LONG=1 for the long runs")
     def test_nfm_reduced_churn_long():
         run_churn({"NFM_TARGET_CYCLES": LONG_CYCLES})
+
+    @pytest.mark.long
+    @pytest.mark.skipif(not LONG, reason="set NFM_LONG=1 for the long runs")
+    @pytest.mark.parametrize("testcase", [f"ReducedChurnSeed{seed}" for seed in CHURN_SEEDS])
+    def test_nfm_reduced_churn_seeds(testcase):
+        run_churn(testcase=testcase)

@@ -41,8 +41,12 @@ DEFAULT_CHANNEL = 15
 RECORD_CHANNEL = 3
 FILLER_RECORD_FIRST = 200_000
 CHECKED_KEYS = 48
+# Insertion failures allowed under the conditions of the latency requirement, per 1,000 adds
+FAILURES_PER_MILLE = 3
+# Seeds of the long runs beside that of SearchChurn
+CHURN_SEEDS = (20262227, 20263227, 20264227, 20265227)
 # Runs of the long target only, never in make test
-LONG_ONLY = ("SearchChurnRecords",)
+LONG_ONLY = ("SearchChurnRecords",) + tuple(f"SearchChurnSeed{seed}" for seed in CHURN_SEEDS)
 
 
 def setting(name, default):
@@ -194,11 +198,12 @@ class SearchChurn(NfmBaseTest):
     A random key finds its four slots taken about half the time, and with the stash full
     such an add must search a path. Unless NFM_CLOSED_STASH is 0, twelve rules on one closed
     slot tuple fill four slots and the stash before the table fill, and no stash move can
-    free them. Every completion is held to its bound of section 7.7, fewer than 1 % of adds
+    free them. Every completion is held to its bound of section 7.7, at most 0.3 % of adds
     may fail, no frame may be dropped for overload, and lookups of stable, live, deleted and
     failed keys at the end must agree with the model's table."""
 
     records = False
+    failure_limit = FAILURES_PER_MILLE
     seed = SEED
     cycles = SHORT_CYCLES
     hash_bits = SHORT_HASH_BITS
@@ -245,12 +250,25 @@ class SearchChurn(NfmBaseTest):
         fill_failures = sum(1 for command in fill if command.completion["flags"] == m.INSERT_FAIL)
         live = [key for key, command in zip(filler, fill[len(stable):])
                 if command.completion["flags"] == m.DONE]
+        next_number = len(filler)
+
+        # New keys take the place of failed fill adds, so that the table holds its full load
+        for _ in range(4):
+            missing = load - len(stable) - len(live) - held
+            if missing <= 0:
+                break
+            keys = [source.key() for _ in range(missing)]
+            refill = await add_rules_open(env, [(key, self.action(next_number + number))
+                                                for number, key in enumerate(keys)])
+            next_number += missing
+            fill += refill
+            live += [key for key, command in zip(keys, refill) if command.completion["flags"] == m.DONE]
         table = len(stable) + len(live) + held
 
         # Churn under lookups at line rate
         start = env.cycle
         senders = [cocotb.start_soon(env.rx[port].send_paced(traffic[port], env)) for port in range(m.PORTS)]
-        updates, failed, deleted = await self.churn(env, rng, source, live, cycles, len(filler))
+        updates, failed, deleted = await self.churn(env, rng, source, live, cycles, next_number)
         update_cycles = env.cycle - start
         for sender in senders:
             await sender
@@ -301,6 +319,10 @@ class SearchChurn(NfmBaseTest):
             + late)
         env.check(searching > 0, "no add searched a displacement path")
         env.check(failures * 100 < len(added), f"{failures} insertion failures in {len(added)} adds")
+        if self.failure_limit is not None:
+            env.check(failures * 1000 <= self.failure_limit * len(added),
+                      f"{failures} insertion failures in {len(added)} adds, above "
+                      f"{self.failure_limit / 10} % of adds")
         env.check(overload == 0, f"{overload} overload drops during rule updates")
         env.check(window["checked"] == len(updates), f"{window['checked']} of {len(updates)} update "
                                                      f"latencies measured")
@@ -368,6 +390,36 @@ class SearchChurnRecords(SearchChurn):
 
     records = True
     hash_bits = HASH_BITS
+    failure_limit = None
+
+
+class SeededSearchChurn(SearchChurn):
+    """The long run of SearchChurn on a seed of its own, at 34,816 rules with random keys and
+    no closed slot tuple for 10,000 cycles."""
+
+    cycles = int(LONG_CYCLES)
+    hash_bits = HASH_BITS
+    closed_stash = 0
+
+
+@pyuvm.test(skip=not LONG)
+class SearchChurnSeed20262227(SeededSearchChurn):
+    seed = 20262227
+
+
+@pyuvm.test(skip=not LONG)
+class SearchChurnSeed20263227(SeededSearchChurn):
+    seed = 20263227
+
+
+@pyuvm.test(skip=not LONG)
+class SearchChurnSeed20264227(SeededSearchChurn):
+    seed = 20264227
+
+
+@pyuvm.test(skip=not LONG)
+class SearchChurnSeed20265227(SeededSearchChurn):
+    seed = 20265227
 
 # =============================================================================
 # 3. Add into a stash entry freed by a delete
@@ -550,6 +602,12 @@ if "COCOTB_TEST_MODULES" not in os.environ:
         run_module("test_nfm_search_latency", {"NFM_TARGET_CYCLES": LONG_CYCLES, "NFM_TABLE_RULES": LONG_RULES,
                                                "NFM_REGION_HASH_BITS": str(HASH_BITS), "NFM_CLOSED_STASH": "0"},
                    testcase=["SearchChurn"])
+
+    @pytest.mark.long
+    @pytest.mark.skipif(not LONG, reason="set NFM_LONG=1 for the long runs")
+    @pytest.mark.parametrize("testcase", [f"SearchChurnSeed{seed}" for seed in CHURN_SEEDS])
+    def test_nfm_search_churn_seeds(testcase):
+        run_module("test_nfm_search_latency", testcase=[testcase])
 
     @pytest.mark.long
     @pytest.mark.skipif(not LONG, reason="set NFM_LONG=1 for the long runs")
