@@ -144,6 +144,7 @@ module nfm_cmd_path_harness
   exact_entry_t [   EXACT_WAYS-1:0]                                       path_result_entry;
   logic                                                                   path_result_issue;
   logic                                                                   path_result_next;
+  logic                                                                   path_result_end;
   flow_key_t                                                              path_result_key;
   logic         [ CUCKOO_WALKS-1:0]                                       path_read_need;
   logic         [ CUCKOO_WALKS-1:0]                                       path_read_pending;
@@ -181,6 +182,7 @@ module nfm_cmd_path_harness
       .path_result_entry    (path_result_entry),
       .path_result_issue    (path_result_issue),
       .path_result_next     (path_result_next),
+      .path_result_end      (path_result_end),
       .path_result_key      (path_result_key),
       .path_read_need       (path_read_need),
       .path_read_pending    (path_read_pending),
@@ -254,6 +256,7 @@ module nfm_cmd_path_harness
   // Reads in flight, answered in issue order
   logic      [QUEUE_DEPTH-1:0][WALK_W-1:0] queue_walk_q;
   flow_key_t [QUEUE_DEPTH-1:0]             queue_key_q;
+  logic      [QUEUE_DEPTH-1:0]             queue_drop_q;
   logic      [    QUEUE_W-1:0]             queue_head_q;
   logic      [    QUEUE_W-1:0]             queue_tail_q;
   logic      [      QUEUE_W:0]             queue_count_q;
@@ -270,10 +273,11 @@ module nfm_cmd_path_harness
     end
   end
 
-  // A walk step that goes on may send its next read in the cycle of its
-  // result, in the place its result leaves
+  // A walk step that may go on can send its next read in the cycle of its
+  // result, in the place its result leaves. Such a read of a walk that ended
+  // is dropped on return, as the engine does.
   assign queue_pop = phase_q == PHASE_SEARCH && result_release && queue_count_q != '0;
-  assign path_result = queue_pop;
+  assign path_result = queue_pop && !queue_drop_q[queue_head_q];
   assign path_result_issue = path_result_next && fast_request;
   assign path_issue = phase_q == PHASE_SEARCH && issue_request && path_read_need != '0
       && queue_count_q != (QUEUE_W + 1)'(QUEUE_DEPTH) && !path_result_issue;
@@ -299,6 +303,7 @@ module nfm_cmd_path_harness
         queue_walk_q[queue_tail_q] <= path_result_issue ? path_result_walk : issue_walk;
         queue_key_q[queue_tail_q]  <= path_result_issue ? path_result_key
             : path_victim_key[issue_walk];
+        queue_drop_q[queue_tail_q] <= path_result_issue && path_result_end;
         queue_tail_q               <= queue_tail_q + 1'b1;
       end
       if (queue_pop) begin
@@ -402,6 +407,17 @@ module nfm_cmd_path_harness
   logic [CUCKOO_WALKS-1:0]                  first_closed_q;
   logic                                     first_closed;
   logic                                     early_end_q;
+  logic         [     QUEUE_W:0]            queue_live;
+
+  // Reads in flight that are not dropped
+  always_comb begin
+    queue_live = '0;
+    for (int k = 0; k < QUEUE_DEPTH; k++) begin
+      if ((QUEUE_W + 1)'(k) < queue_count_q && !queue_drop_q[queue_head_q+QUEUE_W'(k)]) begin
+        queue_live = queue_live + 1'b1;
+      end
+    end
+  end
 
   always_comb begin
     first_closed = 1'b1;
@@ -423,7 +439,7 @@ module nfm_cmd_path_harness
         first_closed_q[path_result_walk] <= first_closed;
       end
       if (path_done) begin
-        early_end_q <= path_read_pending != '0 || queue_count_q != '0;
+        early_end_q <= path_read_pending != '0 || queue_live != '0;
       end
     end
   end

@@ -147,6 +147,7 @@ module nfm_cmd_engine
   logic          [     SLOTS-1:0][CUCKOO_WALKS-1:0] path_read_open;
   logic          [     SLOTS-1:0]                   path_result_issue;
   logic          [     SLOTS-1:0]                   path_result_next;
+  logic          [     SLOTS-1:0]                   path_result_end;
   flow_key_t     [     SLOTS-1:0]                   path_result_key;
   logic          [     SLOTS-1:0]                   path_found;
   set_index_t    [     SLOTS-1:0][ SEARCH_SETS-1:0] path_set_index;
@@ -346,6 +347,7 @@ module nfm_cmd_engine
       .path_read_need        (path_read_open),
       .path_victim_key       (path_victim_key),
       .path_result_next      (path_result_next),
+      .path_result_end       (path_result_end),
       .path_result_key       (path_result_key),
       .path_done             (path_done | abandon),
       .commit_op_pending     (commit_op_pending),
@@ -431,6 +433,7 @@ module nfm_cmd_engine
       .result_entry        (result.way_entry),
       .commit_pointer      (commit_pointer),
       .path_result_next    (path_result_next),
+      .path_result_end     (path_result_end),
       .path_result_key     (path_result_key),
       .path_read_need      (path_read_need),
       .path_read_pending   (path_read_pending),

@@ -31,6 +31,7 @@ module nfm_cmd_path
     input  exact_entry_t [  EXACT_WAYS-1:0]              path_result_entry,
     input  logic                                         path_result_issue,
     output logic                                         path_result_next,
+    output logic                                         path_result_end,
     output flow_key_t                                    path_result_key,
     output logic         [CUCKOO_WALKS-1:0]              path_read_need,
     output logic         [CUCKOO_WALKS-1:0]              path_read_pending,
@@ -218,6 +219,16 @@ module nfm_cmd_path
 
   assign need_open = (opening_q != '0) ? opening_q : need_q;
 
+  // A walk whose set is full below the depth limit sends its next read in the
+  // cycle of its result, as long as no path has been found, which leaves every
+  // walk unsettled. The victim choice is left out, so that the read choice of
+  // all slots does not wait for the path compares. When every taken slot is
+  // on the path the walk ends after all, and the engine drops that read.
+  logic result_onward;
+
+  assign result_onward = path_result && !free_found && (result_length < path_depth_limit)
+      && !decide && !best_found;
+
   // ===========================================================================
   // Walk state
   // ===========================================================================
@@ -361,9 +372,8 @@ module nfm_cmd_path
   // Outputs
   // ===========================================================================
 
-  // A walk that goes on can send its next read in the cycle of its result,
-  // as long as no path has been found, which leaves every walk unsettled
-  assign path_result_next      = path_result && result_extend && !decide && !best_found;
+  assign path_result_next      = result_onward;
+  assign path_result_end       = !result_extend;
   assign path_result_key       = path_result_entry[victim_way].key;
 
   // A walk settled for the decision needs no further reads

@@ -27,6 +27,7 @@ module nfm_cmd_reads
     input  logic      [     SLOTS-1:0][CUCKOO_WALKS-1:0] path_read_need,
     input  flow_key_t [     SLOTS-1:0][CUCKOO_WALKS-1:0] path_victim_key,
     input  logic      [     SLOTS-1:0]                   path_result_next,
+    input  logic      [     SLOTS-1:0]                   path_result_end,
     input  flow_key_t [     SLOTS-1:0]                   path_result_key,
     input  logic      [     SLOTS-1:0]                   path_done,
 
@@ -445,8 +446,8 @@ module nfm_cmd_reads
   assign result_step = result_read_valid && !tag_candidate_q[result_slot][result_walk]
       && !result_dropped;
 
-  // A command's walk step that goes on sends its next read at once under its
-  // own tag, when no commit write and no candidate read wants the output
+  // A command's walk step that may go on sends its next read at once under
+  // its own tag, when no commit write and no candidate read wants the output
   // register and no slot ahead of it in the walk order waited for a read in
   // the cycle before. A stash move reads behind every command read instead.
   assign fast_load = op_load && !commit_op_taken && slot_candidate_want == '0 && result_step
@@ -476,7 +477,8 @@ module nfm_cmd_reads
   end
 
   // A walk read still in flight when its search ends is dropped on return,
-  // and so is every read of a dropped stash move
+  // and so is every read of a dropped stash move. A read sent at once for a
+  // walk step that ends after all is dropped from the start.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tag_busy_q <= '0;
@@ -490,7 +492,7 @@ module nfm_cmd_reads
                   CMD_SLOT_W'(s), WALK_W'(n)
               ))) begin
             tag_busy_q[s][n] <= 1'b1;
-            tag_drop_q[s][n] <= 1'b0;
+            tag_drop_q[s][n] <= fast_load && path_result_end[s];
           end else if (result_read_valid && result_tag == tag_of(CMD_SLOT_W'(s), WALK_W'(n))) begin
             tag_busy_q[s][n] <= 1'b0;
             tag_drop_q[s][n] <= 1'b0;

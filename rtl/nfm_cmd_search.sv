@@ -35,6 +35,7 @@ module nfm_cmd_search
     input logic [CMD_SLOT_W-1:0] commit_pointer,
 
     output logic      [SLOTS-1:0]                   path_result_next,
+    output logic      [SLOTS-1:0]                   path_result_end,
     output flow_key_t [SLOTS-1:0]                   path_result_key,
     output logic      [SLOTS-1:0][CUCKOO_WALKS-1:0] path_read_need,
     output logic      [SLOTS-1:0][CUCKOO_WALKS-1:0] path_read_pending,
@@ -94,6 +95,7 @@ module nfm_cmd_search
         .path_result_entry    (result_entry),
         .path_result_issue    (path_result_issue[s]),
         .path_result_next     (path_result_next[s]),
+        .path_result_end      (path_result_end[s]),
         .path_result_key      (path_result_key[s]),
         .path_read_need       (path_read_need[s]),
         .path_read_pending    (path_read_pending[s]),
