@@ -80,6 +80,9 @@ module nfm_cmd_path
   logic          [CUCKOO_WALKS-1:0]                                    ended_q;
   logic          [CUCKOO_WALKS-1:0]                                    free_q;
   logic          [CUCKOO_WALKS-1:0]                                    closed_q;
+  logic                                                                best_found_q;
+  logic          [      WALK_W-1:0]                                    best_walk_q;
+  logic          [      PATH_W-1:0]                                    best_length_q;
   logic                                                                searching_q;
   logic                                                                found_q;
   logic          [      WALK_W-1:0]                                    chosen_q;
@@ -174,32 +177,23 @@ module nfm_cmd_path
   // Each walk runs ahead on its own. The shortest path wins and ties go to the
   // lowest walk, so a walk that found a free slot at level L is chosen once
   // every lower walk is past level L and every higher walk past level L-1.
-  logic                    best_found;
-  logic [      WALK_W-1:0] best_walk;
-  logic [      PATH_W-1:0] best_length;
+  // The best free walk so far is kept in registers, updated by each result
+  // that finds a free slot, so that the decision and the read need of every
+  // walk start from flops instead of a compare chain over all walks.
+  logic                    result_best;
   logic [CUCKOO_WALKS-1:0] walk_settled;
   logic                    closed;
   logic                    decide;
 
-  always_comb begin
-    best_found  = 1'b0;
-    best_walk   = '0;
-    best_length = '0;
-    for (int n = 0; n < CUCKOO_WALKS; n++) begin
-      if (free_q[n] && (!best_found || length_q[n] < best_length)) begin
-        best_found  = 1'b1;
-        best_walk   = WALK_W'(n);
-        best_length = length_q[n];
-      end
-    end
-  end
+  assign result_best = free_found && (!best_found_q || result_length < best_length_q
+      || (result_length == best_length_q && path_result_walk < best_walk_q));
 
   always_comb begin
     for (int n = 0; n < CUCKOO_WALKS; n++) begin
-      if (WALK_W'(n) < best_walk) begin
-        walk_settled[n] = (ended_q[n] && !free_q[n]) || (length_q[n] > best_length);
-      end else if (WALK_W'(n) > best_walk) begin
-        walk_settled[n] = ended_q[n] || (length_q[n] >= best_length);
+      if (WALK_W'(n) < best_walk_q) begin
+        walk_settled[n] = (ended_q[n] && !free_q[n]) || (length_q[n] > best_length_q);
+      end else if (WALK_W'(n) > best_walk_q) begin
+        walk_settled[n] = ended_q[n] || (length_q[n] >= best_length_q);
       end else begin
         walk_settled[n] = 1'b1;
       end
@@ -211,7 +205,7 @@ module nfm_cmd_path
   // full set. The search then ends with no path at once. A write to the set
   // makes the plan stale, so the outcome is still that of the full walks.
   assign closed = closed_q == '1;
-  assign decide = searching_q && (closed || (best_found ? (walk_settled == '1) : (ended_q == '1)));
+  assign decide = searching_q && (closed || (best_found_q ? (walk_settled == '1) : (ended_q == '1)));
 
   // First reads go ahead of deeper ones, so that a closed block is seen even
   // while other slots hold most read tags
@@ -227,7 +221,7 @@ module nfm_cmd_path
   logic result_onward;
 
   assign result_onward = path_result && !free_found && (result_length < path_depth_limit)
-      && !decide && !best_found;
+      && !decide && !best_found_q;
 
   // ===========================================================================
   // Walk state
@@ -235,42 +229,51 @@ module nfm_cmd_path
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      searching_q <= 1'b0;
-      found_q     <= 1'b0;
-      chosen_q    <= '0;
-      length_q    <= '0;
-      need_q      <= '0;
-      opening_q   <= '0;
-      pending_q   <= '0;
-      ended_q     <= '0;
-      free_q      <= '0;
-      closed_q    <= '0;
+      searching_q   <= 1'b0;
+      found_q       <= 1'b0;
+      chosen_q      <= '0;
+      length_q      <= '0;
+      need_q        <= '0;
+      opening_q     <= '0;
+      pending_q     <= '0;
+      ended_q       <= '0;
+      free_q        <= '0;
+      closed_q      <= '0;
+      best_found_q  <= 1'b0;
+      best_walk_q   <= '0;
+      best_length_q <= '0;
     end else if (path_clear) begin
       searching_q <= 1'b0;
       need_q      <= '0;
       opening_q   <= '0;
       pending_q   <= '0;
     end else if (path_start) begin
-      searching_q <= 1'b1;
-      found_q     <= 1'b0;
-      length_q    <= {CUCKOO_WALKS{PATH_W'(1)}};
-      need_q      <= '1;
-      opening_q   <= '1;
-      pending_q   <= '0;
-      ended_q     <= '0;
-      free_q      <= '0;
-      closed_q    <= '0;
+      searching_q  <= 1'b1;
+      found_q      <= 1'b0;
+      length_q     <= {CUCKOO_WALKS{PATH_W'(1)}};
+      need_q       <= '1;
+      opening_q    <= '1;
+      pending_q    <= '0;
+      ended_q      <= '0;
+      free_q       <= '0;
+      closed_q     <= '0;
+      best_found_q <= 1'b0;
     end else if (path_candidate) begin
       found_q <= 1'b0;
     end else if (decide) begin
       // Reads still in flight are dropped by the engine
       searching_q <= 1'b0;
-      found_q     <= best_found && !closed;
-      chosen_q    <= best_walk;
+      found_q     <= best_found_q && !closed;
+      chosen_q    <= best_walk_q;
       need_q      <= '0;
       opening_q   <= '0;
       pending_q   <= '0;
     end else begin
+      if (path_result && result_best) begin
+        best_found_q  <= 1'b1;
+        best_walk_q   <= path_result_walk;
+        best_length_q <= result_length;
+      end
       for (int n = 0; n < CUCKOO_WALKS; n++) begin
         if (path_issue && path_issue_walk == WALK_W'(n)) begin
           need_q[n]    <= 1'b0;
@@ -345,7 +348,7 @@ module nfm_cmd_path
   logic [NODE_W-1:0] move_source_next;
   logic              move_start;
 
-  assign move_start       = decide && best_found && !closed;
+  assign move_start       = decide && best_found_q && !closed;
   assign move_source      = NODE_W'(move_left_q - 1'b1);
   assign move_source_next = path_move_next ? move_source - 1'b1 : move_source;
 
@@ -353,7 +356,7 @@ module nfm_cmd_path
     if (!rst_n) begin
       move_left_q <= '0;
     end else if (move_start) begin
-      move_left_q <= best_length;
+      move_left_q <= best_length_q;
     end else if (path_move_next && move_left_q != '0) begin
       move_left_q <= move_left_q - 1'b1;
     end
@@ -361,8 +364,8 @@ module nfm_cmd_path
 
   always_ff @(posedge clk) begin
     if (move_start) begin
-      move_count_q   <= best_length;
-      move_address_q <= free_address_q[best_walk];
+      move_count_q   <= best_length_q;
+      move_address_q <= free_address_q[best_walk_q];
     end else if (path_move_next && move_left_q != '0) begin
       move_address_q <= node_address_q[chosen_q][move_source];
     end
@@ -377,7 +380,7 @@ module nfm_cmd_path
   assign path_result_key       = path_result_entry[victim_way].key;
 
   // A walk settled for the decision needs no further reads
-  assign path_read_need        = decide ? '0 : best_found ? need_open & ~walk_settled : need_open;
+  assign path_read_need        = decide ? '0 : best_found_q ? need_open & ~walk_settled : need_open;
   assign path_read_pending     = pending_q;
   assign path_victim_key       = victim_key_q;
   assign path_searching        = searching_q;
