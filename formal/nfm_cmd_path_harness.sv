@@ -278,7 +278,7 @@ module nfm_cmd_path_harness
   // is dropped on return, as the engine does.
   assign queue_pop = phase_q == PHASE_SEARCH && result_release && queue_count_q != '0;
   assign path_result = queue_pop && !queue_drop_q[queue_head_q];
-  assign path_result_issue = path_result_next && fast_request;
+  assign path_result_issue = path_result && path_result_next && fast_request;
   assign path_issue = phase_q == PHASE_SEARCH && issue_request && path_read_need != '0
       && queue_count_q != (QUEUE_W + 1)'(QUEUE_DEPTH) && !path_result_issue;
   assign path_result_walk = queue_walk_q[queue_head_q];
@@ -505,6 +505,11 @@ module nfm_cmd_path_harness
       end
       if (phase_q == PHASE_DONE && path_found_q) begin
         a_new_rule_written : assert (new_rule_written_q);
+      end
+
+      // No walk asks for a read in the cycle of the decision
+      if (path_done) begin
+        a_no_need_at_decision : assert (path_read_need == '0);
       end
 
       // A search ends with no path while reads are out only on a closed block

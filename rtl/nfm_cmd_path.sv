@@ -217,11 +217,12 @@ module nfm_cmd_path
   // cycle of its result, as long as no path has been found, which leaves every
   // walk unsettled. The victim choice is left out, so that the read choice of
   // all slots does not wait for the path compares. When every taken slot is
-  // on the path the walk ends after all, and the engine drops that read.
+  // on the path the walk ends after all, and the engine drops that read. The
+  // engine qualifies the flag with the result itself.
   logic result_onward;
 
-  assign result_onward = path_result && !free_found && (result_length < path_depth_limit)
-      && !decide && !best_found_q;
+  assign result_onward = !free_found && (result_length < path_depth_limit) && !decide
+      && !best_found_q;
 
   // ===========================================================================
   // Walk state
@@ -379,8 +380,11 @@ module nfm_cmd_path
   assign path_result_end       = !result_extend;
   assign path_result_key       = path_result_entry[victim_way].key;
 
-  // A walk settled for the decision needs no further reads
-  assign path_read_need        = decide ? '0 : best_found_q ? need_open & ~walk_settled : need_open;
+  // A walk settled for the decision needs no further reads. The decision
+  // itself is left out to shorten the read choice. Once every walk has ended
+  // none needs a read, and once all are settled the mask clears every need,
+  // so only the closed block has to be masked.
+  assign path_read_need        = closed ? '0 : best_found_q ? need_open & ~walk_settled : need_open;
   assign path_read_pending     = pending_q;
   assign path_victim_key       = victim_key_q;
   assign path_searching        = searching_q;

@@ -450,7 +450,13 @@ module nfm_cmd_reads
   // its own tag, when no commit write and no candidate read wants the output
   // register and no slot ahead of it in the walk order waited for a read in
   // the cycle before. A stash move reads behind every command read instead.
-  assign fast_load = op_load && !commit_op_taken && slot_candidate_want == '0 && result_step
+  // Only stash move reads are dropped with their slot, so the slot drop is
+  // left out of the step here to keep the dispatch logic off the load.
+  logic result_walk_step;
+
+  assign result_walk_step = result_read_valid && !tag_candidate_q[result_slot][result_walk]
+      && !tag_drop_q[result_slot][result_walk];
+  assign fast_load = op_load && !commit_op_taken && slot_candidate_want == '0 && result_walk_step
       && path_result_next[result_slot] && !slot_move[result_slot] && !outranked_q[result_slot];
 
   always_comb begin
