@@ -560,18 +560,26 @@ of the slots keeps their ring order. The fetch, decode and table reads of all
 slots overlap the writes of the one that commits.
 
 The table result is registered at the engine's input, which leaves the victim
-choice and the node write a whole cycle. A command's walk step that goes on loads its
-next read into the output register in that same cycle when the register is
-free and no slot ahead of it in the walk order below waited for a read in the
-cycle before, so a walk level takes one round trip through the lookup pipeline
-(nine cycles without packets). An add first reads its key's slot set. When all four slots and the stash are full it starts one walk per way, and walk *n* leaves through way *n*. Each walk reads one slot
+choice and the node write a whole cycle. When a command's walk step finds its
+slot set full below the depth limit and no path has been found yet, the next
+read of the walk is loaded into the output register in that same cycle,
+provided the register is free and no slot ahead of it in the walk order below
+waited for a read in the cycle before. A walk level therefore takes one round
+trip through the lookup pipeline (nine cycles without packets). The load does
+not wait for the victim choice, because the on-path compares of one slot would
+otherwise reach the read choice and the walk registers of every slot. The read
+carries the key that the victim choice selects. When every taken slot of the
+set is already on the walk's path, the walk ends after all, and its read is
+marked dropped as it is loaded and discarded on return. An add first reads its key's slot set. When all four slots and the stash are full it starts one walk per way, and walk *n* leaves through way *n*. Each walk reads one slot
 set per step and runs ahead on its own. A later step of walks 0 and 1 takes
 the lowest-numbered way whose slot is not already on that walk's path. Walks
 2 and 3 take the first such way counted from the way given by the low two
 bits of the set's way 0 index, because four walks that all take low ways keep meeting the same full
 sets, and at 85 % load the stash then stays full. No path visits a slot
 twice. The shortest path wins, and a tie goes to the lowest
-walk. The decision is taken as soon as it is certain, and reads still in flight
+walk. The best free walk so far is held in registers and updated by each
+result that finds a free slot, so the decision starts from flip-flops. The
+decision is taken as soon as it is certain, and reads still in flight
 then are dropped when they return. Walk nodes are
 held in a 128 x 355-bit 1R1W RAM, read one cycle ahead of each move. The node
 write is registered, because the victim choice of the step selects its data.
