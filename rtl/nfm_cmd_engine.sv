@@ -637,6 +637,7 @@ module nfm_cmd_engine
       .order_new_conflict     (new_conflict),
       .order_records_full     (records_full),
       .order_records_empty    (records_empty),
+      .order_command_searching((path_searching & ~slot_move) != '0),
       .order_command_ready    (command_ready),
       .order_dispatch         (dispatch_fire),
       .order_alloc_valid      (alloc_valid),

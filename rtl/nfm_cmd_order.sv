@@ -22,6 +22,7 @@ module nfm_cmd_order
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                     order_records_full,
     input  logic                     order_records_empty,
+    input  logic                     order_command_searching,
     output logic                     order_command_ready,
     output logic                     order_new_conflict,
 
@@ -190,8 +191,10 @@ module nfm_cmd_order
         KIND_EXACT_ADD, KIND_EXACT_DELETE, KIND_EXACT_MODIFY: begin
           ready[s] = order_have_result[s] && !blocked;
         end
+        // A move that cleared its entry under a search would place the
+        // searching add in the stash with no move after most of its bound
         KIND_STASH_MOVE: begin
-          ready[s] = order_have_result[s];
+          ready[s] = order_have_result[s] && !order_command_searching;
         end
         KIND_WILD_ADD, KIND_WILD_DELETE, KIND_WILD_MODIFY: begin
           ready[s] = !blocked;

@@ -62,9 +62,6 @@ module nfm_cmd_reads
 
   localparam int unsigned WALKS = CUCKOO_WALKS;
   localparam int unsigned AGE_W = 10;
-  localparam int unsigned LEVEL_W = PATH_W;
-  localparam int unsigned BOUND_STEP_LSB = 6;
-  localparam int unsigned BOUND_W = AGE_W + 2;
 
   // Stash moves keep at most three reads in flight between them. A dropped
   // move therefore leaves its slot a free tag for the next candidate read.
@@ -72,8 +69,6 @@ module nfm_cmd_reads
 
   typedef logic [READ_TAG_W-1:0] read_tag_t;
   typedef logic [AGE_W-1:0] age_t;
-  typedef logic [LEVEL_W-1:0] level_t;
-  typedef logic signed [BOUND_W-1:0] bound_t;
 
   logic                                      op_valid_q;
   table_op_t                                 op_q;
@@ -88,9 +83,6 @@ module nfm_cmd_reads
 
   // Walk read order
   age_t          [SLOTS-1:0]                 age_q;
-  level_t        [SLOTS-1:0][     WALKS-1:0] level_q;
-  logic          [SLOTS-1:0][     WALKS-1:0] need_seen_q;
-  level_t        [SLOTS-1:0]                 level_min_q;
   logic          [SLOTS-1:0][     SLOTS-1:0] ahead_q;
   logic          [SLOTS-1:0]                 outranked_q;
   logic          [      1:0]                 pick_valid_q;
@@ -156,13 +148,11 @@ module nfm_cmd_reads
   // Walk read order
   // ===========================================================================
 
-  // A walk read that finds a free slot gives a path of one move more than
-  // the reads its walk has made, and each move adds 64 cycles to the bound.
-  // Walk reads therefore go by the least of 64 x level less the command's
-  // age, counted from the cycle its marker passed and held at its maximum.
-  logic [SLOTS-1:0]            slot_level_clear;
-  logic [SLOTS-1:0][WALKS-1:0] walk_issue;
-
+  // Walk reads go oldest command first. A search that has run long risks a
+  // freed place late in its life, which ends it with no move and a bound of
+  // 64 cycles already spent, while a young search still has the slack of the
+  // moves it will count. Age is counted from the cycle the command's marker
+  // passed and held at its maximum.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       age_q <= '0;
@@ -177,52 +167,19 @@ module nfm_cmd_reads
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      level_q     <= '0;
-      need_seen_q <= '0;
-      level_min_q <= '0;
-    end else begin
-      need_seen_q <= path_read_need;
-      for (int s = 0; s < SLOTS; s++) begin
-        for (int n = 0; n < WALKS; n++) begin
-          if (slot_level_clear[s]) begin
-            level_q[s][n] <= '0;
-          end else if (walk_issue[s][n] && level_q[s][n] != '1) begin
-            level_q[s][n] <= level_q[s][n] + 1'b1;
-          end
-        end
-      end
-      for (int s = 0; s < SLOTS; s++) begin
-        level_t lowest;
-        lowest = '1;
-        for (int n = 0; n < WALKS; n++) begin
-          if (need_seen_q[s][n] && level_q[s][n] < lowest) begin
-            lowest = level_q[s][n];
-          end
-        end
-        level_min_q[s] <= lowest;
-      end
-    end
-  end
-
-  // Commands go before stash moves, then the earlier bound, then the lower slot
+  // Commands go before stash moves, then the older, then the lower slot
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ahead_q <= '0;
     end else begin
       for (int i = 0; i < SLOTS; i++) begin
         for (int j = 0; j < SLOTS; j++) begin
-          bound_t bound_i;
-          bound_t bound_j;
-          bound_i = (bound_t'(level_min_q[i]) <<< BOUND_STEP_LSB) - bound_t'(age_q[i]);
-          bound_j = (bound_t'(level_min_q[j]) <<< BOUND_STEP_LSB) - bound_t'(age_q[j]);
           if (i == j) begin
             ahead_q[i][j] <= 1'b0;
           end else if (slot_move[i] != slot_move[j]) begin
             ahead_q[i][j] <= !slot_move[i];
-          end else if (bound_i != bound_j) begin
-            ahead_q[i][j] <= bound_i < bound_j;
+          end else if (age_q[i] != age_q[j]) begin
+            ahead_q[i][j] <= age_q[i] > age_q[j];
           end else begin
             ahead_q[i][j] <= i < j;
           end
@@ -463,17 +420,6 @@ module nfm_cmd_reads
   // ===========================================================================
   // Tag state
   // ===========================================================================
-
-  always_comb begin
-    for (int s = 0; s < SLOTS; s++) begin
-      slot_level_clear[s] = read_load && read_candidate && read_slot == CMD_SLOT_W'(s);
-      for (int n = 0; n < WALKS; n++) begin
-        walk_issue[s][n] = (read_load && !read_candidate &&
-                            tag_of(read_slot, walk_walk) == tag_of(CMD_SLOT_W'(s), WALK_W'(n))) ||
-            (fast_load && result_tag == tag_of(CMD_SLOT_W'(s), WALK_W'(n)));
-      end
-    end
-  end
 
   // A walk read still in flight when its search ends is dropped on return,
   // and so is every read of a dropped stash move

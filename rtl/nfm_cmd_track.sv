@@ -172,10 +172,13 @@ module nfm_cmd_track
     end
   end
 
-  // The search is given up in a cycle without a walk result or decision of
-  // its own, and no walk read of the slot goes out while it waits, so that no
-  // read tag outlives the search. Reads in flight are dropped on return.
-  assign slot_abandon_want = slot_freed_q & search_track_searching;
+  // A search is given up for a freed place, and also once a write has fallen
+  // in a set it read, because its plan would be found stale at commit and
+  // every further level is wasted. It is given up in a cycle without a walk
+  // result or decision of its own, and no walk read of the slot goes out while
+  // it waits, so that no read tag outlives the search. Reads in flight are
+  // dropped on return.
+  assign slot_abandon_want = (slot_freed_q | track_commit_touched) & search_track_searching;
   assign slot_abandon      = slot_abandon_want & ~search_track_done & ~engine_track_walk_result;
 
   always_comb begin
