@@ -898,7 +898,8 @@ An exact add runs the steps below. All the reads come before any write.
 The block moves rules out of the stash on its own, in the background. A stash
 move is started only while no command waits to start and no command in
 progress names the rule's key. Its reads go out after those of commands, and
-it starts its writes only in a cycle in which no command is ready to write. A
+it starts its writes only in a cycle in which no command is ready to write
+and no exact add searches for a displacement path. A
 move that has made no write when a command becomes ready gives way and plans
 again later, and such a move also gives up its place when a fetched command
 finds no free command slot (section 13.9). A move takes a command slot only

@@ -599,17 +599,17 @@ trip late.
 
 Candidate reads go first, oldest slot first, so a short command is not held
 behind a long search. Walk reads of commands come next and stash move reads
-last. A walk read that finds a free slot ends a path of one move more than
-the reads its walk has made, and each move adds 64 cycles to the command's
-bound. Slots with waiting walks are therefore ordered by 64 x *k* less their
-age, *k* being the fewest reads made by any of their waiting walks, and then
-by slot number. The age is counted from the cycle in which the command's
-marker passes (section 9.4) and held at 1,023. Under full traffic the lookup
-slots left by packets (about 0.48 per cycle) are shared by all searches, and
-an add that was fetched late but needs a short path goes ahead of the deeper
-levels of an older search. Within a slot, the first read of every walk
-goes ahead of the deeper reads of its other walks, so that a closed block is
-seen early.
+last. Slots with waiting walks are ordered by age, oldest first, and then by
+slot number. The age is counted from the cycle in which the command's marker
+passes (section 9.4) and held at 1,023. Under full traffic the lookup slots
+left by packets (about 0.48 per cycle) are shared by all searches. A search
+that runs long is the one most likely to meet a place freed late in its life,
+which ends it with no move and a bound of 64 cycles already spent, while a
+younger search keeps the slack of the moves it will count. A slot has at most
+four walk reads in flight, so the younger searches still get the lookup slots
+that an older one leaves within each round trip. Within a slot, the first read
+of every walk goes ahead of the deeper reads of its other walks, so that a
+closed block is seen early.
 
 The order is registered, and so are the first two waiting walks in it, which
 are chosen one cycle ahead. The second goes out when the first has already
@@ -680,6 +680,12 @@ no walk read of the slot goes out while the flag is set, so no read tag
 outlives the search. A stash move gives up its search in the same way when a
 slot of its candidate set is freed.
 
+A search is also given up once the touched flag of its slot rises (section
+9.2), that is, once a slot write has fallen in a set that one of its walks
+read after that read left. Its plan would be found stale at commit, so every
+further level would be wasted. The slot is ready to commit at once, and its
+plan reads again, or takes a place that the write freed.
+
 A stash move is an internal command of its own kind. ``nfm_cmd_stash`` keeps a
 copy of every stash entry (valid bit, key and action), taken from the stash
 writes as the output register takes them, a tried bit and a moving bit per
@@ -691,16 +697,17 @@ command stream, and a second move starts only while it leaves one more slot
 free. The entry choice is registered, so a move can name a rule that
 has just left the stash and then ends without a write. The move reads and
 searches like an add whose stash is full. Its reads go after every command
-read, and only while no walk read of a command waits or is in flight. A move
-that clears its stash entry while an add searches makes that add plan again
-(section 9.2), and moves that read beside searches did so often enough in
-``SearchChurn`` to make fill adds late. The moves keep at most three reads in
+read, and only while no walk read of a command waits or is in flight. The
+moves keep at most three reads in
 flight between them, so a dropped move leaves its slot a free tag for the
 next candidate read. Unlike a command's walk, a move's walk step reads again
 behind every command read instead of at once. The commit stage takes
-the move in a cycle in which no command is ready to commit, and a move that is
-still in its plan cycle when a command becomes ready steps back and keeps its
-read, which the re-plan check covers later. Under a steady command stream the
+the move in a cycle in which no command is ready to commit and no command
+searches for a path, and a move that is still in its plan cycle when a
+command becomes ready steps back and keeps its read, which the re-plan check
+covers later. A move that cleared its entry under a search would free a
+place for the searching add, which then takes it with no move after most of
+its bound has gone. Under a steady command stream the
 moves therefore run in the gaps between command commits. It writes the rule to
 a free slot or along its path, then clears the entry, and leaves its slot
 without a completion. The
@@ -821,8 +828,8 @@ of writes made during a search does not count.
   move's key is caught this way. A move with a free candidate slot rests
   only on that slot and its entry, which the replay gives exactly.
 
-A search given up for a freed place (section 9.1) sets ``slot_abandoned_q``.
-When another write takes the place again before the plan, the add therefore
+A search given up for a freed place or a touched set (section 9.1) sets
+``slot_abandoned_q``. When no place is free at the plan, the add therefore
 reads and plans again by the second case, and it never reports insertion
 failed for a search that did not run to its end. A stash write alone leaves a
 path standing, because the walks do not read the stash and the replay keeps

@@ -1280,9 +1280,9 @@ async def test_replan_bound(dut):
 @cocotb.test()
 async def test_walk_read_order(dut):
     """A young add with a short path beside an older add searching a long one. Walk reads go
-    by the bound each read can still meet, so the short search is not held behind the long
-    one: both complete as the model gives and within 64 cycles of fetch plus 64 per move,
-    with table operations getting 48 % of lookup slots."""
+    oldest first, and the older search has at most four reads in flight, so the short search
+    still gets lookup slots: both complete as the model gives and within 64 cycles of fetch
+    plus 64 per move, with table operations getting 48 % of lookup slots."""
     env = Env(dut, seed=71)
     env.exact.ready_chance = 0.48
     env.exact.delay = (8, 12)
