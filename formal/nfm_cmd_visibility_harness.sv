@@ -414,17 +414,20 @@ module nfm_cmd_visibility_harness
   end
 
   // The command of a table write, taken when the engine loads the operation.
-  // The move count of an exact add is in its info from the first move on.
+  // The move count of an exact add is in its info from the first move on. A
+  // command beside a path writes under its own slot.
   cmd_kind_e                writer_kind_q;
   logic      [KEY_BITS-1:0] writer_key_q;
   logic                     writer_last_q;
+  logic                     writer_side_q;
   logic      [ MOVES_W-1:0] writer_moves_q;
 
   always_ff @(posedge clk) begin
     if (u_engine.commit_op_taken) begin
-      writer_kind_q  <= u_engine.commit_cmd.kind;
-      writer_key_q   <= u_engine.commit_cmd.key.src_port[KEY_BITS-1:0];
+      writer_kind_q  <= u_engine.slot_cmd_q[u_engine.commit_op.cmd_slot].kind;
+      writer_key_q   <= u_engine.slot_cmd_q[u_engine.commit_op.cmd_slot].key.src_port[KEY_BITS-1:0];
       writer_last_q  <= u_engine.commit_finish;
+      writer_side_q  <= u_engine.u_commit.op_side_q;
       writer_moves_q <= u_engine.commit_info[INFO_MOVES_LSB+:MOVES_W];
     end
   end
@@ -625,7 +628,7 @@ module nfm_cmd_visibility_harness
         a_copies_bound : assert (copies_after <= COPIES_W'(2));
       end
       if (table_write && copies_before == COPIES_W'(2)) begin
-        a_old_copy_next : assert (copies_after == COPIES_W'(1));
+        a_old_copy_next : assert (copies_after == (writer_side_q ? COPIES_W'(2) : COPIES_W'(1)));
       end
       if (table_write && writer_last_q) begin
         a_no_dup_after_write : assert (copies_after <= COPIES_W'(1));

@@ -14,7 +14,8 @@ module nfm_cmd_commit
     localparam int unsigned COUNT_W = $clog2(RECORD_COUNT) + 1,
     localparam int unsigned INFO_W = (COUNT_W > INFO_MIN_W) ? COUNT_W : INFO_MIN_W,
     localparam int unsigned READ_W            = EXACT_WAYS * (INDEX_W + 2) + 1 + STASH_INDEX_W
-        + EXACT_STASH_DEPTH
+        + EXACT_STASH_DEPTH,
+    localparam int unsigned SLOTS = CMD_OVERLAP
 ) (
     input logic clk,
     input logic rst_n,
@@ -60,6 +61,25 @@ module nfm_cmd_commit
     input  logic                           path_move_last,
     input  logic         [     PATH_W-1:0] path_move_count,
 
+    // Commands that commit beside a path, and the sets the path rests on
+    output logic         [      SLOTS-1:0]                              side_fit,
+    input  logic                                                        side_valid,
+    input  logic         [ CMD_SLOT_W-1:0]                              side_slot,
+    // Only the kind, key and action are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  cmd_decoded_t [      SLOTS-1:0]                              side_cmds,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic         [      SLOTS-1:0][    READ_W-1:0]              side_reads,
+    input  logic         [      SLOTS-1:0]                              side_have_result,
+    input  logic         [      SLOTS-1:0]                              side_lost,
+    input  logic         [      SLOTS-1:0]                              side_mark_passed,
+    input  logic         [SEARCH_SETS-1:0][EXACT_WAYS-1:0][INDEX_W-1:0] path_set_index,
+    input  logic         [SEARCH_SETS-1:0]                              path_set_valid,
+    output logic                                                        side_finish,
+    output logic         [ CMD_SLOT_W-1:0]                              side_finish_slot,
+    output cmd_status_e                                                 side_status,
+    output logic         [     INFO_W-1:0]                              side_info,
+
     input logic result_fence,
     input logic rcache_cmd_fence_passed
 );
@@ -95,6 +115,7 @@ module nfm_cmd_commit
   commit_state_e                     commit_state_q;
   logic          [   CMD_SLOT_W-1:0] commit_pointer_q;
   logic                              op_pending_q;
+  logic                              op_side_q;
   table_op_t                         op_q;
   cmd_status_e                       op_status_q;
   logic          [       INFO_W-1:0] op_info_q;
@@ -179,12 +200,14 @@ module nfm_cmd_commit
   // the replay keeps its free map. The flags are complete in the plan cycle,
   // because no write is taken in the cycle before.
   logic plan_cycle;
+  logic move_taken;
   logic plan_needs_path;
   logic move_free;
   logic stale;
   logic move_yield;
 
   assign plan_cycle = commit_state_q == COMMIT_PLAN;
+  assign move_taken = commit_op_taken && !op_side_q;
   assign plan_needs_path = commit_cmd.kind == KIND_EXACT_ADD && !commit_found
       && !plan_read_q.stash_hit && !free_found && !stash_found;
   assign move_free = plan_read_q.stash_hit && !commit_found && free_found;
@@ -197,7 +220,7 @@ module nfm_cmd_commit
 
   assign commit_write_load = commit_op_taken && (op_q.kind inside {TOP_WRITE_SLOT, TOP_WRITE_STASH});
 
-  assign path_move_next = commit_state_q == COMMIT_MOVE && commit_op_taken && !path_move_last;
+  assign path_move_next = commit_state_q == COMMIT_MOVE && move_taken && !path_move_last;
 
   // ===========================================================================
   // Wildcard shadow
@@ -245,6 +268,142 @@ module nfm_cmd_commit
       .write_data(wild_shadow_write),
       .read_data(wild_shadow_read)
   );
+
+  // ===========================================================================
+  // Commits beside a path
+  // ===========================================================================
+
+  // A command that needs at most one write commits between two writes of an
+  // add's path when the two commute. None of its candidate slots lies in a
+  // set the path rests on, and it writes no stash valid bit, because the path
+  // rests on a full stash. The path then neither changes its outcome nor is
+  // changed by its write. It commits only in a cycle in which no write is
+  // taken, so its replayed read holds every write made.
+  slot_read_t [SLOTS-1:0] side_read;
+  logic       [SLOTS-1:0] side_apart_q;
+  logic       [SLOTS-1:0] side_settled_q;
+  logic       [SLOTS-1:0] side_write;
+  logic       [SLOTS-1:0] side_quiet;
+  logic       [SLOTS-1:0] side_found;
+  logic       [SLOTS-1:0] side_free;
+
+  function automatic logic [EXACT_WAY_W-1:0] lowest_way(input logic [EXACT_WAYS-1:0] ways);
+    logic [EXACT_WAY_W-1:0] way;
+    way = '0;
+    for (int w = EXACT_WAYS - 1; w >= 0; w--) begin
+      if (ways[w]) begin
+        way = EXACT_WAY_W'(w);
+      end
+    end
+    return way;
+  endfunction
+
+  assign side_read = side_reads;
+
+  // Registered for timing. The set indices of a slot stay those of its key,
+  // and a read counts only from the second cycle of its result, when the
+  // lost flag of its catch-up is also set.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      side_apart_q   <= '0;
+      side_settled_q <= '0;
+    end else begin
+      side_settled_q <= side_have_result;
+      for (int s = 0; s < SLOTS; s++) begin
+        side_apart_q[s] <= 1'b1;
+        for (int k = 0; k < SEARCH_SETS; k++) begin
+          for (int w = 0; w < EXACT_WAYS; w++) begin
+            if (path_set_valid[k] && path_set_index[k][w] == side_read[s].index[w]) begin
+              side_apart_q[s] <= 1'b0;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // A delete of a stash rule and an add into the stash change a stash valid
+  // bit, and an add that needs a path is never taken beside one
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      side_found[s] = side_read[s].way_match != '0;
+      side_free[s]  = side_read[s].way_valid != '1;
+      side_write[s] = 1'b0;
+      side_quiet[s] = 1'b0;
+      unique case (side_cmds[s].kind)
+        KIND_EXACT_ADD: begin
+          side_quiet[s] = side_found[s] || side_read[s].stash_hit;
+          side_write[s] = !side_quiet[s] && side_free[s];
+        end
+        KIND_EXACT_DELETE: begin
+          side_write[s] = side_found[s];
+          side_quiet[s] = !side_found[s] && !side_read[s].stash_hit;
+        end
+        KIND_EXACT_MODIFY: begin
+          side_write[s] = side_found[s] || side_read[s].stash_hit;
+          side_quiet[s] = !side_write[s];
+        end
+        default: begin
+        end
+      endcase
+      side_fit[s] = side_have_result[s] && side_settled_q[s] && side_apart_q[s] && !side_lost[s]
+          && (side_quiet[s] || (side_write[s] && side_mark_passed[s]));
+    end
+  end
+
+  logic                           side_window;
+  logic                           side_go;
+  logic                           side_load;
+  logic                           side_quiet_finish;
+  logic                           side_taken;
+  // Only the places, match and valid bits, key and action are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  slot_read_t                     side_plan;
+  cmd_decoded_t                   side_cmd;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic         [EXACT_WAY_W-1:0] side_way;
+  table_op_t                      side_op;
+  logic         [     INFO_W-1:0] side_op_info;
+  cmd_status_e                    side_quiet_status;
+
+  // Never beside a stash move, whose writes no command write may split. The
+  // path takes the gap after a side write, so the two alternate.
+  assign side_window = commit_state_q == COMMIT_MOVE && !stash_move && !op_pending_q && !op_side_q;
+  assign side_go = side_window && side_valid;
+  assign side_load = side_go && side_write[side_slot];
+  assign side_quiet_finish = side_go && side_quiet[side_slot];
+  assign side_taken = commit_op_taken && op_side_q;
+
+  assign side_plan = side_read[side_slot];
+  assign side_cmd = side_cmds[side_slot];
+  assign side_quiet_status = side_cmd.kind == KIND_EXACT_ADD ? STATUS_EXISTS : STATUS_NOT_FOUND;
+
+  always_comb begin
+    side_way             = lowest_way(side_plan.way_match);
+    side_op              = '0;
+    side_op.cmd_slot     = side_slot;
+    side_op.kind         = TOP_WRITE_SLOT;
+    side_op.entry.valid  = 1'b1;
+    side_op.entry.key    = side_cmd.key;
+    side_op.entry.action = side_cmd.action;
+    side_op.stash_index  = STASH_W'(side_plan.stash_hit_index);
+    side_op_info         = '0;
+    if (side_cmd.kind == KIND_EXACT_ADD) begin
+      side_way     = lowest_way(~side_plan.way_valid);
+      side_op_info = INFO_W'(side_way);
+    end else if (side_cmd.kind == KIND_EXACT_DELETE) begin
+      side_op.entry = '0;
+    end else if (side_plan.way_match == '0) begin
+      side_op.kind = TOP_WRITE_STASH;
+    end
+    side_op.way   = side_way;
+    side_op.index = EXACT_INDEX_W'(side_plan.index[side_way]);
+  end
+
+  assign side_finish      = side_taken || side_quiet_finish;
+  assign side_finish_slot = side_taken ? op_q.cmd_slot : side_slot;
+  assign side_status      = side_taken ? op_status_q : side_quiet_status;
+  assign side_info        = side_taken ? op_info_q : '0;
 
   // ===========================================================================
   // Plan
@@ -370,8 +529,8 @@ module nfm_cmd_commit
         op_next.index = EXACT_INDEX_W'(path_move_index);
         op_next.entry = path_move_new_rule ? new_entry : path_move_entry;
         op_info_next  = INFO_W'(path_move_way) | (INFO_W'(path_move_count) << INFO_MOVES_LSB);
-        op_load       = !op_pending_q;
-        if (commit_op_taken && path_move_last) begin
+        op_load       = !op_pending_q && !side_load;
+        if (move_taken && path_move_last) begin
           if (stash_move) begin
             op_load       = 1'b1;
             op_next.kind  = TOP_WRITE_STASH;
@@ -471,7 +630,7 @@ module nfm_cmd_commit
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       op_pending_q <= 1'b0;
-    end else if (op_load) begin
+    end else if (op_load || side_load) begin
       op_pending_q <= 1'b1;
     end else if (commit_op_taken) begin
       op_pending_q <= 1'b0;
@@ -479,8 +638,14 @@ module nfm_cmd_commit
   end
 
   always_ff @(posedge clk) begin
-    if (op_load) begin
+    if (side_load) begin
+      op_q        <= side_op;
+      op_side_q   <= 1'b1;
+      op_status_q <= STATUS_DONE;
+      op_info_q   <= side_op_info;
+    end else if (op_load) begin
       op_q        <= op_next;
+      op_side_q   <= 1'b0;
       op_status_q <= op_status_next;
       op_info_q   <= op_info_next;
     end

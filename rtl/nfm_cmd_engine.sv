@@ -129,6 +129,13 @@ module nfm_cmd_engine
   logic                                             commit_op_pending;
   table_op_t                                        commit_op;
   logic                                             write_load;
+  logic          [     SLOTS-1:0]                   side_fit;
+  logic                                             side_valid;
+  logic          [CMD_SLOT_W-1:0]                   side_slot;
+  logic                                             side_finish;
+  logic          [CMD_SLOT_W-1:0]                   side_finish_slot;
+  cmd_status_e                                      side_status;
+  logic          [    INFO_W-1:0]                   side_info;
 
   // Paths, one per slot
   logic          [     SLOTS-1:0]                   path_candidate;
@@ -556,6 +563,20 @@ module nfm_cmd_engine
       .path_move_entry        (path_move_entry[commit_pointer]),
       .path_move_last         (path_move_last[commit_pointer]),
       .path_move_count        (path_move_count[commit_pointer]),
+      .side_fit               (side_fit),
+      .side_valid             (side_valid),
+      .side_slot              (side_slot),
+      .side_cmds              (slot_cmd_q),
+      .side_reads             (slot_read_next),
+      .side_have_result       (slot_have_result_q),
+      .side_lost              (slot_lost),
+      .side_mark_passed       (slot_mark_passed_q),
+      .path_set_index         (path_set_index[commit_pointer]),
+      .path_set_valid         (path_set_valid[commit_pointer]),
+      .side_finish            (side_finish),
+      .side_finish_slot       (side_finish_slot),
+      .side_status            (side_status),
+      .side_info              (side_info),
       .result_fence           (result_valid && result.fence),
       .rcache_cmd_fence_passed(rcache_cmd_fence_passed)
   );
@@ -648,7 +669,11 @@ module nfm_cmd_engine
       .order_blocked          (slot_blocked),
       .order_commit_next_valid(commit_next_valid),
       .order_commit_next_slot (commit_next_slot),
-      .order_finish           (commit_finish && !move_end),
+      .order_side_fit         (side_fit),
+      .order_side_valid       (side_valid),
+      .order_side_slot        (side_slot),
+      .order_finish           ((commit_finish && !move_end) || side_finish),
+      .order_finish_slot      (side_finish ? side_finish_slot : commit_pointer),
       .order_retire           (retire_load),
       .order_retire_ready     (retire_ready),
       .order_retire_slot      (retire_slot)
@@ -699,7 +724,8 @@ module nfm_cmd_engine
             slot_have_result_q[s] <= 1'b1;
           end
 
-          if (commit_issued && commit_pointer == CMD_SLOT_W'(s)) begin
+          if ((commit_issued && commit_pointer == CMD_SLOT_W'(s))
+              || (side_finish && side_finish_slot == CMD_SLOT_W'(s))) begin
             slot_issued_q[s] <= 1'b1;
           end
 
@@ -726,6 +752,9 @@ module nfm_cmd_engine
       if (commit_finish && commit_pointer == CMD_SLOT_W'(s)) begin
         slot_status_q[s] <= commit_status;
         slot_info_q[s]   <= commit_info;
+      end else if (side_finish && side_finish_slot == CMD_SLOT_W'(s)) begin
+        slot_status_q[s] <= side_status;
+        slot_info_q[s]   <= side_info;
       end
     end
   end
@@ -738,10 +767,15 @@ module nfm_cmd_engine
   logic completion_free;
 
   // A completion waits until the table has taken the command's last write, so
-  // that no packet behind the completion can miss the change. Record commands
+  // that no packet behind the completion can miss the change. A write of
+  // another slot in the output register was taken after it, so a command
+  // beside a path does not wait for the path's next write. Record commands
   // and flushes have no table write and go when no rule command retires.
+  logic write_of_retire;
+
+  assign write_of_retire   = write_pending && cmd_exact_op.cmd_slot == retire_slot;
   assign completion_free   = !completion_valid_q || cmd_out_completion_ready;
-  assign retire_load       = retire_ready && !write_pending && completion_free;
+  assign retire_load       = retire_ready && !write_of_retire && completion_free;
   assign records_done_take = records_done_valid && completion_free && !retire_load;
   assign completion_fire   = cmd_out_completion_valid && cmd_out_completion_ready;
 

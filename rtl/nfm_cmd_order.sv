@@ -41,8 +41,14 @@ module nfm_cmd_order
     output logic                  order_commit_next_valid,
     output logic [CMD_SLOT_W-1:0] order_commit_next_slot,
 
+    // Command that can commit beside a path
+    input  logic [     SLOTS-1:0] order_side_fit,
+    output logic                  order_side_valid,
+    output logic [CMD_SLOT_W-1:0] order_side_slot,
+
     // Completion order
     input  logic                  order_finish,
+    input  logic [CMD_SLOT_W-1:0] order_finish_slot,
     input  logic                  order_retire,
     output logic                  order_retire_ready,
     output logic [CMD_SLOT_W-1:0] order_retire_slot
@@ -157,13 +163,17 @@ module nfm_cmd_order
   logic [SLOTS-1:0] others;
   logic [SLOTS-1:0] next_pick;
   logic [SLOTS-1:0] eligible;
+  logic [SLOTS-1:0] side_kind;
+  logic [SLOTS-1:0] side_pick;
 
   assign pending = order_valid & ~order_issued;
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
       record_kind[s] = order_cmd[s].kind inside {KIND_RECORD, KIND_FLUSH};
-      move_kind[s]   = order_cmd[s].kind == KIND_STASH_MOVE;
+      move_kind[s] = order_cmd[s].kind == KIND_STASH_MOVE;
+      side_kind[s]   = order_cmd[s].kind inside {KIND_EXACT_ADD, KIND_EXACT_DELETE,
+                                                 KIND_EXACT_MODIFY};
     end
   end
 
@@ -230,13 +240,19 @@ module nfm_cmd_order
   assign order_commit_next_valid = next_pick != '0;
   assign order_commit_next_slot  = encode(next_pick);
 
+  // Oldest command that can commit between the writes of the path at the pointer
+  assign side_pick               = oldest(ready & side_kind & order_side_fit & others, older_q);
+  assign order_side_valid        = side_pick != '0;
+  assign order_side_slot         = encode(side_pick);
+
   // ===========================================================================
   // Completion order
   // ===========================================================================
 
   // Commands finished by the commit stage complete in the order they finished,
-  // which is the order their table writes entered the lookup stream. A fence
-  // also waits for the record queue to drain.
+  // which is the order their table writes entered the lookup stream. A
+  // command beside a path finishes when its write is taken, ahead of the
+  // path's add. A fence also waits for the record queue to drain.
   logic [     SLOTS-1:0][CMD_SLOT_W-1:0] finished_q;
   logic [  CMD_SLOT_W:0]                 finished_count_q;
   logic                                  head_valid;
@@ -263,7 +279,7 @@ module nfm_cmd_order
   always_ff @(posedge clk) begin
     for (int k = 0; k < SLOTS; k++) begin
       if (order_finish && (CMD_SLOT_W + 1)'(k) == finished_count_q - (CMD_SLOT_W + 1)'(pop)) begin
-        finished_q[k] <= order_commit_pointer;
+        finished_q[k] <= order_finish_slot;
       end else if (pop && k < SLOTS - 1) begin
         finished_q[k] <= finished_q[k+1];
       end

@@ -63,6 +63,8 @@ module nfm_cmd_checker
     input logic         [CMD_OVERLAP-1:0][ CMD_OVERLAP-1:0] slot_conflict,
     input logic                                             commit_issued,
     input logic         [ CMD_SLOT_W-1:0]                   commit_pointer,
+    input logic                                             side_finish,
+    input logic         [ CMD_SLOT_W-1:0]                   side_finish_slot,
     input logic                                             retire_load,
     input logic         [ CMD_SLOT_W-1:0]                   retire_slot,
     input logic         [   CMD_SLOT_W:0]                   finished_count,
@@ -252,6 +254,7 @@ module nfm_cmd_checker
   // ===========================================================================
 
   logic [CMD_OVERLAP-1:0] issue_passes;
+  logic [CMD_OVERLAP-1:0] side_passes;
   logic [CMD_OVERLAP-1:0] record_passes;
   logic                   age_broken;
 
@@ -260,6 +263,8 @@ module nfm_cmd_checker
     for (int i = 0; i < CMD_OVERLAP; i++) begin
       issue_passes[i] = slot_valid[i] && !slot_issued[i] && slot_older[i][commit_pointer]
           && (slot_conflict[i][commit_pointer] || slot_cmd[i].kind == KIND_FENCE);
+      side_passes[i] = slot_valid[i] && !slot_issued[i] && slot_older[i][side_finish_slot]
+          && (slot_conflict[i][side_finish_slot] || slot_cmd[i].kind == KIND_FENCE);
       record_passes[i] = slot_valid[i] && !slot_issued[i] && slot_older[i][commit_pointer]
           && slot_cmd[i].kind inside {KIND_RECORD, KIND_FLUSH}
           && slot_cmd[commit_pointer].kind inside {KIND_RECORD, KIND_FLUSH};
@@ -277,6 +282,14 @@ module nfm_cmd_checker
 
   a_record_order :
   assert property (commit_issued |-> record_passes == '0);
+
+  // A command beside a path finishes alone, past no older command on its rule
+  a_side_order :
+  assert property (side_finish |-> side_passes == '0);
+
+  a_side_alone :
+  assert property (side_finish |-> !commit_issued && side_finish_slot != commit_pointer
+                   && slot_valid[side_finish_slot] && !slot_issued[side_finish_slot]);
 
   a_fence_alone :
   assert property (retire_load && slot_cmd[retire_slot].kind == KIND_FENCE
@@ -442,6 +455,8 @@ bind nfm_cmd nfm_cmd_checker #(
     .slot_conflict           (u_engine.u_order.conflict_q),
     .commit_issued           (u_engine.commit_issued),
     .commit_pointer          (u_engine.commit_pointer),
+    .side_finish             (u_engine.side_finish),
+    .side_finish_slot        (u_engine.side_finish_slot),
     .retire_load             (u_engine.retire_load),
     .retire_slot             (u_engine.retire_slot),
     .finished_count          (u_engine.u_order.finished_count_q),

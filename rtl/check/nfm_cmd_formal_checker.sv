@@ -27,9 +27,10 @@ module nfm_cmd_formal_checker
     input table_op_t cmd_exact_op,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // Commit operation loaded into the output register
+    // Commit operation loaded into the output register, and its slot
     input logic                  commit_op_taken,
-    input logic [CMD_SLOT_W-1:0] commit_pointer,
+    input logic [CMD_SLOT_W-1:0] commit_op_slot,
+    input logic                  commit_op_side,
 
     // Slot moved into the completion register
     input logic                  retire_load,
@@ -102,12 +103,14 @@ module nfm_cmd_formal_checker
   cmd_kind_e                 writer_kind_q;
   flow_key_t                 writer_key_q;
   logic      [ORDINAL_W-1:0] writer_ordinal_q;
+  logic                      writer_side_q;
 
   always_ff @(posedge clk) begin
     if (commit_op_taken) begin
-      writer_kind_q    <= shadow_kind_q[commit_pointer];
-      writer_key_q     <= shadow_key_q[commit_pointer];
-      writer_ordinal_q <= shadow_ordinal_q[commit_pointer];
+      writer_kind_q    <= shadow_kind_q[commit_op_slot];
+      writer_key_q     <= shadow_key_q[commit_op_slot];
+      writer_ordinal_q <= shadow_ordinal_q[commit_op_slot];
+      writer_side_q    <= commit_op_side;
     end
   end
 
@@ -213,21 +216,24 @@ module nfm_cmd_formal_checker
   logic                           path_same_command;
   logic                           path_revisit;
 
+  // A write of a command beside a path can go between two writes of the
+  // path, and is left out of the path's tracking
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dup_active_q <= 1'b0;
-    end else if (op_write) begin
+    end else if (op_write && !writer_side_q) begin
       dup_active_q <= watch_q && copies_next == COPIES_W'(2);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (op_write && copies_next == COPIES_W'(2)) begin
+    if (op_write && !writer_side_q && copies_next == COPIES_W'(2)) begin
       dup_ordinal_q <= writer_ordinal_q;
     end
   end
 
-  // Writes of one command are contiguous in the stream
+  // Writes of one command are contiguous in the stream, apart from those of
+  // commands beside a path
   assign path_same_command = path_open_q && path_ordinal_q == writer_ordinal_q;
 
   always_comb begin
@@ -244,14 +250,14 @@ module nfm_cmd_formal_checker
     if (!rst_n) begin
       path_open_q  <= 1'b0;
       path_valid_q <= '0;
-    end else if (op_slot_write) begin
+    end else if (op_slot_write && !writer_side_q) begin
       path_open_q  <= 1'b1;
       path_valid_q <= path_same_command ? {path_valid_q[PATH_SLOTS-2:0], 1'b1} : PATH_SLOTS'(1);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (op_slot_write) begin
+    if (op_slot_write && !writer_side_q) begin
       path_ordinal_q    <= writer_ordinal_q;
       path_address_q[0] <= '{way: cmd_exact_op.way, index: cmd_exact_op.index};
       for (int k = 1; k < PATH_SLOTS; k++) begin
@@ -281,8 +287,11 @@ module nfm_cmd_formal_checker
                    |-> op_slot_write && (watch_stash_q == '0 || writer_kind_q == KIND_STASH_MOVE));
 
   a_old_slot_next :
-  assert property (op_write && dup_active_q
+  assert property (op_write && dup_active_q && !writer_side_q
                    |-> copies_next == COPIES_W'(1) && writer_ordinal_q == dup_ordinal_q);
+
+  a_side_apart :
+  assert property (op_write && dup_active_q && writer_side_q |-> copies_next == COPIES_W'(2));
 
   a_no_dup_at_end :
   assert property (completion_fire && dup_active_q |-> completion_ordinal_q != dup_ordinal_q);
@@ -336,7 +345,8 @@ bind nfm_cmd nfm_cmd_formal_checker u_nfm_cmd_formal_checker (
     .cmd_exact_op_ready      (cmd_exact_op_ready),
     .cmd_exact_op            (cmd_exact_op),
     .commit_op_taken         (u_engine.commit_op_taken),
-    .commit_pointer          (u_engine.commit_pointer),
+    .commit_op_slot          (u_engine.commit_op.cmd_slot),
+    .commit_op_side          (u_engine.u_commit.op_side_q),
     .retire_load             (u_engine.retire_load),
     .retire_slot             (u_engine.retire_slot),
     .cmd_out_completion_valid(cmd_out_completion_valid),

@@ -28,6 +28,7 @@ module nfm_cmd_visibility_checker
     input logic         commit_op_taken,
     input cmd_decoded_t commit_cmd,
     input logic         commit_finish,
+    input logic         commit_op_side,
 
     input logic        cmd_out_completion_valid,
     input logic        cmd_out_completion_ready,
@@ -60,6 +61,7 @@ module nfm_cmd_visibility_checker
   cmd_kind_e       writer_kind_q;
   key_bits_t       writer_key_q;
   logic            writer_last_q;
+  logic            writer_side_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -80,6 +82,7 @@ module nfm_cmd_visibility_checker
       writer_kind_q <= commit_cmd.kind;
       writer_key_q  <= commit_cmd.key;
       writer_last_q <= commit_finish;
+      writer_side_q <= commit_op_side;
     end
   end
 
@@ -311,14 +314,18 @@ module nfm_cmd_visibility_checker
     end
   end
 
+  // A write of a command beside a path can go between two writes of the
+  // path, so the second copy left by the path waits for the path's next write
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       duplicates_q <= 0;
       dup_q        <= 1'b0;
     end else if (table_write) begin
       duplicates_q <= duplicates_next;
-      dup_q        <= new_entry.valid && copies(new_after) == 2;
-      dup_key_q    <= new_entry.key;
+      if (!writer_side_q) begin
+        dup_q     <= new_entry.valid && copies(new_after) == 2;
+        dup_key_q <= new_entry.key;
+      end
     end
   end
 
@@ -368,8 +375,12 @@ module nfm_cmd_visibility_checker
   else $error("rule held more than twice");
 
   a_old_copy_next :
-  assert property (table_write && dup_q |-> copies(dup_after) == 1)
+  assert property (table_write && dup_q && !writer_side_q |-> copies(dup_after) == 1)
   else $error("second copy of a moved rule outlived the next table write");
+
+  a_side_apart :
+  assert property (table_write && dup_q && writer_side_q |-> copies(dup_after) == 2)
+  else $error("write beside a path touched a rule the path is moving");
 
   a_no_dup_after_write :
   assert property (table_write && writer_last_q |-> duplicates_next == 0)
@@ -395,8 +406,9 @@ bind nfm_cmd nfm_cmd_visibility_checker u_nfm_cmd_visibility_checker (
     .cmd_exact_op_ready      (cmd_exact_op_ready),
     .cmd_exact_op            (cmd_exact_op),
     .commit_op_taken         (u_engine.commit_op_taken),
-    .commit_cmd              (u_engine.commit_cmd),
+    .commit_cmd              (u_engine.slot_cmd_q[u_engine.commit_op.cmd_slot]),
     .commit_finish           (u_engine.commit_finish),
+    .commit_op_side          (u_engine.u_commit.op_side_q),
     .cmd_out_completion_valid(cmd_out_completion_valid),
     .cmd_out_completion_ready(cmd_out_completion_ready),
     .cmd_out_completion      (cmd_out_completion),
