@@ -88,6 +88,9 @@ class ExactModel:
         self.wild = [0] * 64
         self.pending = []
         self.move_from = None
+        self.move_key = None
+        self.beside_seen = False
+        self.beside_writes = 0
         self.moves = 0
         self.stash_moves = 0
         self.stash_peak = 0
@@ -103,6 +106,8 @@ class ExactModel:
         self.wild = [0] * 64
         self.pending = []
         self.move_from = None
+        self.move_key = None
+        self.beside_seen = False
 
     _entry_key = staticmethod(entry_key)
 
@@ -124,12 +129,19 @@ class ExactModel:
                                   "stash_hit_index": stash_hit_index, "stash_free": stash_free})
 
     def _check_slot_write(self, word, where):
-        """A move copies a rule before its old place is overwritten, and no rule vanishes."""
+        """A move copies a rule before its old place is overwritten, and no rule vanishes. One
+        write of a command beside a path may come between, on another rule and another slot."""
         new_key = self._entry_key(word)
         old_key = self._entry_key(self.ways.get(where, 0))
         if self.move_from is not None and where != self.move_from:
-            self.env.fail(f"copy to a new slot not followed by a write of its old place {self.move_from}")
+            if not self.beside_allowed(where, old_key, new_key):
+                self.env.fail(f"copy to a new slot not followed by a write of its old place "
+                              f"{self.move_from}")
+            self.ways[where] = word
+            return
         self.move_from = None
+        self.move_key = None
+        self.beside_seen = False
         if new_key is not None:
             copies = [slot for slot in self.ways.slots_of(new_key) if slot != where]
             stashed = [i for i, other in enumerate(self.stash) if self._entry_key(other) == new_key]
@@ -137,6 +149,7 @@ class ExactModel:
                 self.env.fail(f"key written at {where} already in {copies} and stash {stashed}")
             if copies:
                 self.move_from = copies[0]
+                self.move_key = new_key
                 self.moves += 1
             elif stashed:
                 # A stash move: the stash entry is cleared by the next write
@@ -147,6 +160,21 @@ class ExactModel:
             visible = bool(self.ways.slots_of(old_key))
             if not visible:
                 self.env.fail(f"rule overwritten at {where} is in no other slot")
+
+    def beside_allowed(self, where, old_key, new_key):
+        """The first write between two writes of a path, which leaves the moving rule alone and
+        adds no second copy of any rule."""
+        if self.beside_seen or self.move_key is None:
+            return False
+        if self.move_key in (old_key, new_key):
+            return False
+        if new_key is not None and new_key != old_key and (
+                self.ways.slots_of(new_key) or any(self._entry_key(word) == new_key
+                                                   for word in self.stash)):
+            return False
+        self.beside_seen = True
+        self.beside_writes += 1
+        return True
 
     def _check_unique(self, word, where):
         """A write never makes a second valid copy of a key."""
@@ -182,9 +210,12 @@ class ExactModel:
                 self.env.expect_write((TOP_WRITE_SLOT, where, word))
             elif op["kind"] == TOP_WRITE_STASH:
                 word = op["entry"]
+                old_key = self._entry_key(self.stash[op["stash_index"]])
                 if self.move_from == ("stash", op["stash_index"]) and word == 0:
                     self.move_from = None
-                elif self.move_from is not None:
+                elif self.move_from is not None and (
+                        old_key is None or old_key != self._entry_key(word)
+                        or not self.beside_allowed(("stash", op["stash_index"]), old_key, old_key)):
                     self.env.fail("stash write in the middle of a move")
                 self._check_unique(word, ("stash", op["stash_index"]))
                 self.stash[op["stash_index"]] = word
@@ -453,6 +484,7 @@ class Env:
         self.commands_pulses = 0
         self.read_error_pulses = 0
         self.replans = 0
+        self.beside_commands = 0
         self.stash_moves = 0
         self.stash_move_displacements = 0
         self.fetch_cycles = []
@@ -587,25 +619,31 @@ class Env:
         self.check_order(cmd)
         got = (fields["status"], fields["info"])
         if cmd.expected is None:
-            # Stash moves made before the command took effect come first
+            # Stash moves made before the command took effect come first, and a write
+            # made between two writes of a path stands behind the path's writes
             while True:
                 trial = self.model.snapshot()
                 moved_before = trial.displacements
                 status, info, writes = trial.apply(cmd)
+                start = 0
                 seen = self.observed_writes[:len(writes)]
                 if (status, info) == got and seen == writes:
                     break
                 if not self.take_stash_move():
+                    start = self.beside_offset(writes)
+                    seen = self.observed_writes[start:start + len(writes)]
                     break
             self.model = trial
             cmd.displaced = self.model.displacements - moved_before
             cmd.writes = writes
-            for cover, write in zip(self.observed_covers[:len(writes)], writes):
+            for cover, write in zip(self.observed_covers[start:start + len(writes)], writes):
                 if cover < self.fetch_cycles[index]:
                     self.fail(f"command {index}: table write {write[:2]} entered before the "
                               f"marker of its fetch in cycle {self.fetch_cycles[index]} passed")
-            del self.observed_writes[:len(writes)]
-            del self.observed_covers[:len(writes)]
+            if start:
+                self.beside_commands += 1
+            del self.observed_writes[start:start + len(writes)]
+            del self.observed_covers[start:start + len(writes)]
             for expected, write in zip(writes, seen + [None] * len(writes)):
                 if write is None:
                     self.fail(f"command {index}: table write {expected[:2]} never made")
@@ -626,6 +664,18 @@ class Env:
         if status == INSERT_FAIL:
             self.insert_fails += 1
         self.completed += 1
+
+    def beside_offset(self, writes):
+        """Where the single write of a command that committed between two writes of a path
+        stands in the stream: behind the path writes made so far, else at the head."""
+        if len(writes) != 1 or self.observed_writes[:1] == writes:
+            return 0
+        for place, write in enumerate(self.observed_writes[:DEPTH_MAX + 2]):
+            if write == writes[0]:
+                return place
+            if write[0] != TOP_WRITE_SLOT:
+                break
+        return 0
 
     def take_stash_move(self):
         """Apply the stash move at the head of the write stream, if a whole one is there."""
