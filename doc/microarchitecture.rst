@@ -646,7 +646,7 @@ stage. ``nfm_cmd_track`` holds what each plan rests on: the freed and lost
 flags, the write counts of the walk reads, and the replay and write log of the
 re-plan check.
 
-The commit stage handles one command at a time and picks the oldest slot that
+The commit stage plans one command at a time and picks the oldest slot that
 is ready. An exact command is ready once its reads are planned, and a wildcard
 command at once. A command is held while an older one that has not yet
 committed names the same exact key or wildcard index, which is found by
@@ -654,6 +654,32 @@ comparing keys when the younger command enters its slot. A walk that takes
 longer than the commands behind it therefore does not hold them back. The
 re-plan check below covers the writes of younger commands as well as older
 ones. A fence is ready when every older command has committed.
+
+While an add writes its path, a ready command that needs at most one table
+write can commit between two of the path's writes, so a delete fetched behind
+a long path is not held for all of it. The two must commute, which the commit
+stage checks with the conditions below. The command then takes effect, and
+completes, ahead of the add.
+
+* It is an exact delete or modify that finds its rule in a way slot, a modify
+  of a stash rule, an add into a free way slot, or an add or delete that finds
+  the rule present or absent and writes nothing.
+* None of its four candidate slots lies in a set the path rests on, which are
+  the add's candidate set and every set its walks read (``path_set_index``,
+  ``path_set_valid``). The compare is registered, and a set index never
+  changes while its command holds the slot.
+* It changes no stash valid bit, because the path rests on a full stash.
+* Its plan is taken from its replayed read in a cycle in which no write is
+  taken, so the read holds every write made, and not before the second cycle
+  of its read result, when the lost flag of the catch-up is set.
+* If it writes, the marker of its fetch has passed (section 9.4), so its write
+  never holds the operation register.
+
+The oldest such command is taken in a cycle in which the add has no write
+waiting in the operation register, and the add's next write follows it, so
+writes of the path and of such commands alternate. Nothing goes between the
+writes of a stash move, and wildcard commands, adds into the stash and adds
+that need a path always wait for the commit stage.
 
 An add that is searching gives up its search once a table write made after its
 candidate read frees a place it can take at once, which is a slot of its
@@ -844,12 +870,16 @@ Younger commands are fetched meanwhile but not started. A flush is handed to
 
 Commands finished by the commit stage enter a four-entry queue of slots, and
 their completions are written in that order, which is the order of their
-table writes. Record commands and flushes complete from the record queue in
+table writes. A command beside a path (section 9.1) finishes when its write is
+taken, or in its plan cycle when it writes nothing, so it enters the queue
+ahead of the add. Record commands and flushes complete from the record queue in
 hand-over order, once the range has reported every operation or the flush is
 done. Their completions are written in cycles where no rule command
-completes. A completion of a rule command waits while a table write is still
-in the output register. A fence completes only when the record queue is empty,
-so every record command ahead of it has completed. Completions go to ``nfm_out``.
+completes. A completion of a rule command waits while its own table write is
+still in the output register. A write of another slot there was taken after
+it, so a command beside a path does not wait for the path's next write. A
+fence completes only when the record queue is empty, so every record command
+ahead of it has completed. Completions go to ``nfm_out``.
 
 9.4 Rule-Change Barrier
 -----------------------
