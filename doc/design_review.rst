@@ -543,6 +543,72 @@ listed in section 4.
        ``nfm_out`` and ``nfm_rcache``. Top level ``test_nfm_reset_reuse``
        (``make test``).
 
+   * - old-search-starved
+     - major
+     - Under the churn at 85 % load with line-rate lookups, the walk reads
+       of an old, deep search were ordered behind the shallow levels of
+       younger searches and got no lookup slot for 20 to 70 cycles. A place
+       freed late in such a search then ended it with no move, 84 and 121
+       cycles after its fetch against 64, or the search ran past the bound
+       of the path it would have found.
+     - Walk reads go oldest command first. A slot has at most four walk
+       reads in flight, so younger searches keep the slots an older one
+       leaves in each round trip.
+     - Command engine ``test_walk_read_order`` (``make test``), the churn
+       runs ``SearchChurn``, ``SearchChurnSeed*``, ``ReducedSearchChurn`` and
+       ``ReducedChurnSeed*`` (``make targets``).
+   * - stale-search-runs-on
+     - major
+     - A search whose set was written by a delete of another key ran on for
+       up to 92 cycles to its decision, was found stale at commit and then
+       read and searched again, 179 and 220 cycles after its fetch against
+       128.
+     - A search is given up once its touched flag rises, and its plan reads
+       again at once or takes the place the write freed.
+     - Command engine ``test_nfm_cmd_replan`` (``make test``), the churn runs
+       (``make targets``).
+   * - move-clears-under-search
+     - major
+     - A background stash move cleared its entry while an add searched with
+       the stash full, and the add gave up its search and took the entry
+       with no move, up to 121 cycles after its fetch against 64.
+     - A stash move starts its writes only while no add searches for a
+       path (section 6.4 of the specification).
+     - The churn runs (``make targets``), ``StashChurn`` and
+       ``StashChurnBounds`` (``make targets``).
+   * - path-holds-commit
+     - major
+     - A delete ready while an add on another key wrote a displacement path
+       waited for every write of the path, 65 and 69 cycles after its fetch
+       against 64, although section 13.9 does not order the two.
+     - A command that needs at most one table write, and whose candidate
+       slots lie in no set that the path rests on, commits between two
+       writes of the path and completes ahead of it.
+     - Command engine ``test_nfm_cmd_beside`` (``make test``),
+       ``SearchChurnSeed20262227`` and ``ReducedChurnSeed20269230`` (``make
+       targets``).
+   * - walk-read-timing
+     - major
+     - ``nfm_cmd`` missed setup at WC by 735.1 ps at 1,366 endpoints. The
+       victim choice of one slot's walk reached the read choice and, through
+       it, the walk registers of every slot.
+     - A walk whose set is full sends its next read before its victim
+       choice is known, and the read is dropped when the walk ends after
+       all. The best free walk is held in registers, and the read need no
+       longer waits for the decision.
+     - ``make synth UNIT=nfm_cmd`` at full size, ``make formal`` task
+       ``nfm_cmd_path`` with ``a_no_need_at_decision``.
+   * - failed-search-latency
+     - major
+     - An add whose only path is a chain that no walk follows completes with
+       insertion failed 71 to 89 cycles after its fetch against 64, and
+       under the churn with line-rate lookups a failed add takes up to 182
+       cycles, because a failure counts no move and its search runs one
+       lookup round trip per level.
+     - No fix in the design (known issues).
+     - Top level ``test_nfm_chain_fail`` (``make test``, known failures),
+       ``SearchChurnSeed20264227`` and ``SearchChurnRecords`` (``make
+       targets``).
 
 3 Changes to the Architecture
 =============================

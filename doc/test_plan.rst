@@ -1304,16 +1304,16 @@ while the host write channels are held and while the completion ring is
 disabled, and in ``RuleRace1`` an exact add completes 68 cycles after its fetch
 behind two fences under traffic. The command engine's ``test_replan_bound``
 fails its check that an add completes after at most a bounded number of
-re-plans. In ``make targets`` the long runs of ``RuleUpdateRate``,
-``StashChurn`` and ``StashChurnBounds`` fail their latency checks alone, each
-on one add of the table fill before the traffic, and
-``CompletionLatencyAllMiss`` has 5 of its 1,251 updates late. The churn runs
-of ``SearchChurn`` fail their latency checks on all five seeds and those of
-``ReducedSearchChurn`` on four of five. ``FullSetFlows``
+re-plans. In ``make targets`` the churn runs of ``SearchChurn`` fail their
+latency checks alone on three of five seeds, ``SearchChurnRecords`` on its
+failed add, and ``ReducedChurnSeed20265230`` on one add. ``SearchChurnSeed20265227``
+fails its check that an add searches. ``FullSetFlows``
 reports its drops and does not assert them. The checkers ignore their
 evaluation at time zero, which sees the random initial state before any
-reset. The figures of ``make targets`` measured on the final RTL of this
-release are listed below.
+reset. The figures of ``make targets`` are listed below. The rows of the
+churn runs, ``CompletionLatencyAllMiss`` and ``StashChurn`` were measured on
+the final RTL of this release, the others on the RTL of an earlier release,
+and those runs passed again on this release's RTL.
 
 .. list-table::
    :header-rows: 1
@@ -1355,11 +1355,11 @@ release are listed below.
        No overload drop. Every record consistent with the model.
      - No overload drop.
    * - ``StashChurn``, 20,000 cycles
-     - 34,624 rules (84.5 %). The eight opening adds took stash entries.
-       1,250 updates at one per 16.0 cycles, 529 adds, no insertion failure,
-       no overload drop. 398 stash placements and 263 keys moved out of the
-       stash, no path search. Latency at most 44 cycles, worst margin 20, 0
-       late. Stash entries known held 1 to 6 in the first 2,000 cycles and 0
+     - 34,618 rules (84.5 %). The eight opening adds took stash entries.
+       1,250 updates at one per 16.0 cycles, 526 adds, no insertion failure,
+       no overload drop. 396 stash placements and 277 keys moved out of the
+       stash, no path search. Latency at most 43 cycles, worst margin 21, 0
+       late. Stash entries known held 1 to 5 in the first 2,000 cycles and 0
        to 4 after.
      - Under 1 % failures, 64 cycles plus 64 per move.
    * - ``SlowHostExports``, 20,000 cycles
@@ -1381,34 +1381,32 @@ release are listed below.
    * - ``CompletionLatencyAllMiss``, 20,000 cycles
      - 34,816 rules (85.0 %), 10,350 frames on 10,350 records, every one a
        miss, no overload drop. 1,251 updates at one per 16.0 cycles, 657
-       adds (631 with no move, 22 with one, 3 with two, 1 with three), no
-       insertion failure. Update latency from fetch at most 127 cycles, mean
-       32.9, worst margin -48, 5 late. Every record and completion equal to
-       the model. One add of the table fill before the traffic is late too.
+       adds, all with no move, no insertion failure. Update latency from
+       fetch at most 50 cycles, mean 31.5, worst margin 14, 0 late, and no
+       add of the table fill late. Every record and completion equal to the
+       model.
      - Under 1 % failures, 64 cycles plus 64 per move, no overload drop.
    * - ``SearchChurn``, 10,000 cycles, seeds 20261227, 20262227, 20263227,
        20264227 and 20265227
      - 34,816 rules (85.0 %), 626 updates at one per 16.0 cycles, 313 adds
-       on each seed, 1 to 127 of them searching, no overload drop.
-       Insertion failures 0, 0, 0, 1 (0.32 %) and 0. One update late on
-       every seed: an add with one move at 140 cycles against 128, a delete
-       at 65 against 64, an add placed in a way with no move at 66, a failed
-       add at 176 against 64 (and an add placed in the stash at 65), and an
-       add placed in the stash at 70. Adds of the table fill late 5, 1, 4, 2
-       and 7 times, placed in the stash with no move at 65 to 83 cycles, and
-       one failed fill add at 124. Every status equal to the model.
+       on each seed, 61, 20, 105, 122 and 0 of them searching, no overload
+       drop. Insertion failures 0, 0, 0, 1 (0.32 %) and 0. Late are an add
+       with one move at 137 cycles against 128 on seed 20261227 and the
+       failed add of seed 20264227 at 182 against 64. On seed 20263227 one
+       add of the table fill fails after its search at 114 against 64, and
+       every other fill add meets its bound. On seed 20265227 no add
+       searches, so that run fails its check that one does. Every status
+       equal to the model.
      - Under 1 % failures, 64 cycles plus 64 per move, no overload
        drop.
    * - ``ReducedSearchChurn``, 20,000 cycles, seeds 20261230, 20264230,
        20265230, 20269230 and 20270230
      - 870 rules (85.0 %), 1,251 updates at one per 16.0 cycles, 626 adds
-       on each seed, 195 to 272 of them searching, insertion failures 0, 0,
-       0, 0 and 1 (0.16 %), no overload drop, no fill add late. Seed
-       20265230 meets every bound (at most 164 cycles, worst margin 5).
-       Late are an add with one move at 182 cycles against 128, an add
-       placed in a way with no move at 75 against 64, a delete at 69 against
-       64 and an add with one move at 129 against 128, and a failed add at
-       170 against 64. Every status equal to the model.
+       on each seed, 201 to 275 of them searching, no insertion failure, no
+       overload drop, no fill add late. Four seeds meet every bound (at most
+       259 cycles, worst margin 5). On seed 20265230 an add placed in the
+       stash with no move completes at 74 cycles against 64. Every status
+       equal to the model.
      - Under 1 % failures, 64 cycles plus 64 per move, no overload
        drop.
 
