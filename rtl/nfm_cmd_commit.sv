@@ -278,7 +278,10 @@ module nfm_cmd_commit
   // set the path rests on, and it writes no stash valid bit, because the path
   // rests on a full stash. The path then neither changes its outcome nor is
   // changed by its write. It commits only in a cycle in which no write is
-  // taken, so its replayed read holds every write made.
+  // taken. Its stored read, a cycle behind the replay for timing, then holds
+  // every write but one taken in the cycle before. That write is the path's,
+  // in a set that none of its candidate slots lies in, because a path write
+  // comes between any two side writes.
   slot_read_t [SLOTS-1:0] side_read;
   logic       [SLOTS-1:0] side_apart_q;
   logic       [SLOTS-1:0] side_settled_q;

@@ -570,7 +570,7 @@ module nfm_cmd_engine
       .side_valid             (side_valid),
       .side_slot              (side_slot),
       .side_cmds              (slot_cmd_q),
-      .side_reads             (slot_read_next),
+      .side_reads             (slot_read_q),
       .side_have_result       (slot_have_result_q),
       .side_lost              (slot_lost),
       .side_mark_passed       (slot_mark_passed_q),
