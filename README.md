@@ -102,12 +102,12 @@ system time.
 
 | Machine | Run | Wall | Processor time |
 |---|---|---|---|
-| 8 cores (`JOBS=8`) | whole `.ci/run` on a clean clone with an empty HOME, on the final RTL and tests, beside a two-job trace run and the unit synthesis of `nfm_exact`: format 1 s, lint 18 s and elaboration 40 s beside the tests, test 295 s (197 passed, 10 xfailed, 1 xpassed, 18 skipped), coverage 3 s, formal 314 s (16 of 16), mutants 160 s (58 killed, 1 proved equivalent); passed | 782 s (13.0 minutes) | about 3,805 s |
-| 2 cores (`taskset -c 0,1`, so `JOBS=2`) | whole `.ci/run` on a clean clone with an empty HOME, on the final RTL and tests: lint 29 s and elaboration 51 s beside the tests, test 669 s (197 passed, 10 xfailed, 1 xpassed, 18 skipped), formal 440 s (16 of 16), mutants 344 s (58 killed, 1 proved equivalent); passed | 1,464 s (24.4 minutes) | about 2,887 s |
+| 8 cores (`JOBS=8`) | whole `.ci/run` on a clean clone with an empty HOME, on the final RTL and tests, beside a four-job `make targets` and the unit synthesis of `nfm_cmd`: format 2 s, lint 48 s and elaboration 68 s beside the tests, test 564 s (198 passed, 18 xfailed, 1 xpassed, 26 skipped), coverage 4 s, formal 460 s (16 of 16), mutants 202 s (58 killed, 1 proved equivalent); passed | 1,246 s (20.8 minutes) | about 5,843 s |
+| 2 cores (`taskset -c 0,1`, so `JOBS=2`) | whole `.ci/run` on a clean clone with an empty HOME, on the final RTL and tests of the previous release: lint 29 s and elaboration 51 s beside the tests, test 669 s (197 passed, 10 xfailed, 1 xpassed, 18 skipped), formal 440 s (16 of 16), mutants 344 s (58 killed, 1 proved equivalent); passed. Not run on this release | 1,464 s (24.4 minutes) | about 2,887 s |
 
 The xpassed test is the 3,000-cycle run of `SearchChurn`, which passes,
 while its long run in `make targets` is a listed known failure under the
-same name. The 18 skipped tests are the long runs, which `make targets`
+same name. The 26 skipped tests are the long runs, which `make targets`
 runs. After the 8-core run only the README changed.
 
 The long target runs, the long proof tasks, the Murphi models, synthesis,
@@ -191,14 +191,14 @@ Coverage, proofs and mutants are listed below.
 
 | Check | Target | Measured | Make target |
 |---|---|---|---|
-| Line coverage of the RTL, unit and top-level tests merged | 90 % | 4,459 of 4,464 lines (99.9 %), lowest unit `nfm_rcache` at 99.6 %; the five lines no test reaches are listed in the known issues | `make coverage` |
-| Branch coverage (if, case and conditional arms) | 90 % | 1,877 of 1,882 arms (99.7 %), lowest unit `nfm_out` and `nfm_csr` at 99.1 %; the five arms no test reaches are listed in the known issues | `make coverage` |
-| Test plan cover points | every point hit | every point hit, by 111 top-level tests | `make coverage` |
+| Line coverage of the RTL, unit and top-level tests merged | 90 % | 4,501 of 4,506 lines (99.9 %), lowest unit `nfm_rcache` at 99.6 %; the five lines no test reaches are listed in the known issues | `make coverage` |
+| Branch coverage (if, case and conditional arms) | 90 % | 1,894 of 1,899 arms (99.7 %), lowest unit `nfm_out` and `nfm_csr` at 99.1 %; the five arms no test reaches are listed in the known issues | `make coverage` |
+| Test plan cover points | every point hit | every point hit, by 119 top-level tests | `make coverage` |
 | Cuckoo path (`nfm_cmd_path`) | proof | bounded, 12 cycles, pass | `make formal` |
 | Re-plan write log (`nfm_cmd_write_log`) | proof | unbounded (k-induction, 20 steps), pass | `make formal` |
 | Rule visibility against an abstract table (`nfm_cmd_visibility`), 2 stash entries, 2 to 4 slots per way, 3- and 4-bit keys | proof | bounded, pass: 10 cycles for the first table writes of any exact command, 18 cycles for every write of a one-move path from a full stash, 12 cycles for a background stash move into a free slot, 26 cycles for every write of a two-move path (cuckoo depth 2, table without stalls; 4 slots per way and 4-bit keys in `make formal-long`, passed at 24 cycles on the RTL before the command engine changes of this release, in 647 s and 742 s of processor time in two runs, and not run at 26 cycles) | `make formal`, `make formal-long` |
 | Per-record order into `nfm_exec` (`nfm_rcache_order`), 2 sets x 2 ways x 2 trackers, from any cache contents with dirty lines | proof | bounded, 16 cycles, pass (273 s of processor time on the final RTL, beside other jobs); order and at most one arrival per operation through write-backs; a miss parked behind the write-back of its own record reaches `nfm_exec` in a 14-step trace (`cover_writeback`); an arrival of exactly 26 cycles is reached (`response_cover`); the arrival task (`response`, 70 cycles against the bound of 1,980 cycles at this size, 74 cycles deep, an operation offered in every cycle) is **undecided**: no failure in steps 0 to 72, stopped after 47 minutes on step 73 (known issue 11) | `make formal`, `make formal-long` |
-| Mutants | 60 drawn, each caught or proved equivalent, at most two waived | 59 rows on the final RTL: 58 caught, row 30 proved equivalent (17,326 equivalence cells, `dv/mutants/equiv_30.ys`). Row 23 left the table in an earlier release because its line went with the old fetch space counter of the command engine. Rows 22 (`nfm_cmd_search.sv`), 31, 32, 37, 38, 39 and 41 (`nfm_cmd_engine.sv`) and 40 (`nfm_cmd_commit.sv`) carry the line numbers to which the changes of this release moved their text. Rows 22, 26, 34, 44 and 48 name the test case that catches them, so each runs that case alone | `make mutants` |
+| Mutants | 60 drawn, each caught or proved equivalent, at most two waived | 59 rows on the final RTL: 58 caught, row 30 proved equivalent (17,326 equivalence cells, `dv/mutants/equiv_30.ys`). Row 23 left the table in an earlier release because its line went with the old fetch space counter of the command engine. Rows 22 (`nfm_cmd_search.sv`), 31, 32, 37, 38, 39 and 41 (`nfm_cmd_engine.sv`), 33 (`nfm_cmd_order.sv`) and 40 (`nfm_cmd_commit.sv`) carry the line numbers to which the changes of this release moved their text. Rows 22, 26, 34, 44 and 48 name the test case that catches them, so each runs that case alone. Row 22 (the depth clamp) survived its former test `test_cuckoo` on this release's RTL, whose random table no longer needs a path longer than the depth setting, and names `test_cuckoo_depth_limit` now, which kills it | `make mutants` |
 
 The coverage, proof and mutant figures come from runs of `make test`,
 `make coverage`, `make formal` and `make mutants` on the final RTL of this
@@ -224,7 +224,7 @@ have no buffer tree before placement. Its target is the same.
 | nfm_pbuf | 126,617 | 7,675 | 528 | 158,531 | +44.9 | +17.3 | +1,146.7 | +12.5 |
 | nfm_exact | 266,931 | 58,674 | 200 | 712,523 | +177.3 (`cmd_exact_op_valid` to `cmd_exact_op_ready`, port to port) | +17.1 | +1,146.7 | +12.5 |
 | nfm_cmd, flat (RTL of an earlier release) | 259,034 | 32,805 | 28 | 38,196 | +87.9 | +12.0 | not timed | not timed |
-| nfm_cmd, synthesized by modules (the engine, fetch and decode kept for ABC) | 223,949 | 35,677 | 16 | 34,509 | -501.6, 1,366 failing endpoints, all in `u_engine`: from the length register of one slot's walks into the need register of another slot's walks (`u_search`) | +12.1 | +1,146.7 | +12.5 |
+| nfm_cmd, synthesized by modules (the engine, fetch and decode kept for ABC) | 250,915 | 35,666 | 16 | 37,454 | +117.0 (the commit state into the node write register of `u_search`) | +11.6 | +1,146.7 | +12.5 |
 | nfm_rcache, reduced size (64 sets, 8 ways, 32 trackers), RTL before the E1 select change of `nfm_exec` and the packet output of the record arbiter | 94,870 | 16,496 | 60 | 24,942 | +185.4 | +0.2 | not timed | not timed |
 | nfm_rcache, full size | 277,959 | 37,757 | 546 | 185,034 | +102.5 (worst path from `m_dram_bvalid` into the spare register of `u_tag`; `u_exec` +306.6, `u_track` +251.3) | +10.8 | +1,146.7 | +12.5 |
 | nfm_exec | 21,919 | 4,405 | 0 | 3,316 | +207.2 (replay valid to replay ready, port to port) | +17.1 | +1,146.7 | +12.5 |
@@ -239,17 +239,17 @@ RESETN pin, and removal at WC is +1.0 ps in every unit: the pin needs 29.0 ps
 against the 30 ps minimum arrival of `rst_n`. The registers of `nfm_rx`,
 `nfm_csr`, `nfm_cmd`, `nfm_exact`, `nfm_out` and `nfm_rcache` whose reset
 value has 1 bits are held inverted, XOR-ed with that value or as the
-complementary quantity. Of the units, only `nfm_cmd` and `nfm_exact` (the
-walk field of the table reads) changed in this release. Setup at WC of
-`nfm_cmd` moved by -31.4 ps on the same kind of path, from -470.2 ps at
-1,217 endpoints, and that of `nfm_exact` by -74.9 ps, to the op handshake
-through the lookup arbiter. Fewer of its modules stayed apart in this run, because the
-commit and search modules fell below the keep size.
+complementary quantity. Of the units, only `nfm_cmd` changed in this
+release. The final RTL of the previous release missed setup at WC by 735.1
+ps at 1,366 endpoints (a run of this release), from one slot's walk state
+through the read choice into the walk registers of every slot. A walk now
+sends its next read before its victim choice is known and drops it if the
+walk ends, and the best walk of a search is held in registers.
 
 `make synth` of `nfm_top` at full size, with the larger units kept as
-modules for ABC, was run on the previous release's RTL, in which no
-flip-flop is set by the reset, before the command engine changes of this
-release. It took 50 minutes of wall time with `NUM_CORES=2` beside other
+modules for ABC, was run on the RTL of an earlier release, in which no
+flip-flop is set by the reset, before the command engine changes of the
+previous release and of this one. It took 50 minutes of wall time with `NUM_CORES=2` beside other
 jobs, 34 minutes of it in Yosys at a peak of 2.9 GB, and the timing step
 peaked at 4.6 GB. The timing script counts cells per instance before the
 pre-placement repair, which then added 167,682 buffers. The reset release is timed from the last stage of the
@@ -272,8 +272,8 @@ block. The per-instance figures are listed below.
 Removal at WC is +1.0 ps at worst in the block run, on the `por_n` input,
 so the release from the reset synchronizer is no worse at either corner.
 Removal at BC is +17.9 ps at every reset pin behind the synchronizer. The
-record cache path, which missed by 122.6 ps in the block run of the RTL
-before the previous release, passes at +8.0 ps. No electrical violation
+record cache path, which missed by 122.6 ps in the block run of an older
+RTL, passes at +8.0 ps. No electrical violation
 was left after the repair. Every array over 4,096 bits sits on macros in
 every run above, as the RAM mapping step of `make synth` reports.
 
@@ -301,7 +301,7 @@ the macros over the core area. The unit layouts are listed below.
 | nfm_export | an earlier release | no size parameters | 1,168 | 0 | 43.4 % | 1,393 / 0 | 0 | +465.1 / +26.3 | +826.3 / +26.7 |
 | nfm_exec | an earlier release | no size parameters | 26,027 | 0 | 42.8 % | 27,027 / 0 | 0 | +182.2 / +18.6 | +351.1 / +22.5 |
 | nfm_csr | an earlier release | no size parameters | 40,847 after synthesis | 0 | 45 % after global routing | not finished: global routing left no overflow (18.3 % of the routing resource in use), detailed routing left 11,409 violations after its first pass and 1,103 after its second, and the run was stopped for time in the third (747 at 60 %) | | after global routing +426.1 / no hold violation | |
-| nfm_rx | the previous release | no size parameters, so at full size | 53,088 after synthesis | 96 `fakeregfile_32x46` | 43 % after clock tree synthesis | not finished: global routing left overflow on about 10,100 congested routing cells and was still in its extra iterations (15 of 30) after 1 hour 45 minutes, when the run was stopped | | after clock tree synthesis +42.5 / 0 hold violations | |
+| nfm_rx | an earlier release | no size parameters, so at full size | 53,088 after synthesis | 96 `fakeregfile_32x46` | 43 % after clock tree synthesis | not finished: global routing left overflow on about 10,100 congested routing cells and was still in its extra iterations (15 of 30) after 1 hour 45 minutes, when the run was stopped | | after clock tree synthesis +42.5 / 0 hold violations | |
 
 The `nfm_exec`, `nfm_csr` and `nfm_rx` runs used the default floorplan
 settings of the config (`CORE_UTILIZATION` 40, `PLACE_DENSITY` 0.55). The `nfm_exec` layout meets
@@ -328,7 +328,7 @@ reset by design, so flip-flops without one are counted but not checked. The
 unit's port-only tests then run on the netlist beside an output monitor. In
 both checks a control output must be known in every cycle from the first one
 after reset, and a payload output in every cycle in which its valid is high.
-The runs of this release are listed below.
+The runs are listed below.
 
 | Unit | RTL | Netlist | Reset check from all-X | Port-only tests on the netlist, with the output monitor |
 |---|---|---|---|---|
@@ -371,11 +371,11 @@ rest. The netlist runs in Verilator with only the ports of `nfm_top` visible.
 It runs without the bound checker modules, because a flat netlist has no unit
 for them to bind into. Verilator has two states, so the reset check compares
 five random initial states instead of starting from X. The netlist and the
-runs, of the previous release's RTL, are listed below.
+runs, of the RTL of an earlier release, are listed below.
 
 | Netlist | Check | Result |
 |---|---|---|
-| `nfm_top`, the previous release's RTL, default sizes: 768,052 cells, of which 579,604 generic gates (280,586 `$_MUX_`, 106,751 `$_AND_`, 95,411 `$_OR_`, 60,464 `$_XOR_`, 36,392 `$_NOT_`), 188,415 flip-flops (33,317 with an asynchronous reset, 5,280 with a synchronous reset or clear that Yosys found in the logic, 149,818 without a reset) and 33 RAM wrappers | synthesis | 584 processor seconds (831 s wall), 3.5 GB peak |
+| `nfm_top`, the RTL of an earlier release, default sizes: 768,052 cells, of which 579,604 generic gates (280,586 `$_MUX_`, 106,751 `$_AND_`, 95,411 `$_OR_`, 60,464 `$_XOR_`, 36,392 `$_NOT_`), 188,415 flip-flops (33,317 with an asynchronous reset, 5,280 with a synchronous reset or clear that Yosys found in the logic, 149,818 without a reset) and 33 RAM wrappers | synthesis | 584 processor seconds (831 s wall), 3.5 GB peak |
 | | Verilator model | 352 processor seconds to verilate (4.9 GB), 879 C++ files compiled at -O0, 1,231 processor seconds for the model and the test together. An earlier build with every net public took 6.6 GB to verilate, and one of its files compiled at -O1 took gcc past 13 GB, so both were dropped |
 | | reset check, seeds 1 to 5, 400 cycles after release each | pass: the 18 control outputs, and the 41 payload outputs while their valid was high, were the same in every cycle of the five runs; `rx_mac0_tready` rose 3 cycles after the release (RTL before the receive ready synchronizer, which adds a cycle); 10 processor seconds |
 | | `AxiErrorResponses` of `test_nfm_top` with the output monitor | pass in 13,095 cycles, with the test's own checks against the reference model. In two states the monitor cannot see an unknown output and only counts. It counted the receive handshakes in 13 cycles on port 0 and 8 on port 1, `m_host_awvalid` in 16, `m_host_wvalid` in 22, `m_host_arvalid` in 6, each DRAM channel in 1, `s_csr_rvalid` in 745 and `s_csr_bvalid` in 115 |
@@ -451,19 +451,16 @@ others. An accepted failure is reported in the CI output as an xfail with its
 reason, and a listed test that passes as an XPASS.
 
 1. Timing closure is incomplete at full size. The timed `make synth` of
-   `nfm_top`, on the previous release's RTL, misses setup at WC by 421.6 ps
-   at 1,325 endpoints, all in the command engine (a walk's length register
-   into the need register of another walk, `u_search`). Every other
-   instance passes, the record cache at +8.0 ps, `nfm_pbuf` at +101.1 ps and
-   `nfm_out` at +112.1 ps. In the unit run of the final RTL at full size,
-   `nfm_cmd` misses setup at WC by 501.6 ps at 1,366 endpoints, all in the
-   engine, on the same kind of path: the walk state of one slot feeds the
-   read choice, which decides the need registers of the walks of every
-   slot. This release's read order and search changes made it 31.4 ps
-   worse. An earlier state of the search, at a depth of 3, missed by 165.2
-   ps on the same kind of path. Every other unit passes, `nfm_rcache` at
-   +102.5 ps, `nfm_out` at +157.6 ps and `nfm_pbuf` at +44.9 ps. Recovery and
-   removal pass in every run (known issue 31).
+   `nfm_top`, on the RTL of an earlier release, misses setup at WC by 421.6
+   ps at 1,325 endpoints, all in the command engine (a walk's length
+   register into the need register of another walk, `u_search`). Every
+   other instance passes, the record cache at +8.0 ps, `nfm_pbuf` at +101.1
+   ps and `nfm_out` at +112.1 ps. In the unit run of the final RTL at full
+   size, `nfm_cmd` meets setup at WC at +117.0 ps, and every other unit
+   passes, `nfm_rcache` at +102.5 ps, `nfm_out` at +157.6 ps and `nfm_pbuf`
+   at +44.9 ps. No block run was made on the final RTL, so the block figure
+   still shows the command engine path that the unit run now meets.
+   Recovery and removal pass in every run (known issue 31).
 2. Layout covers `nfm_export`, on the RTL of an earlier release, and
    `nfm_exec`, on the RTL of an earlier release. Both meet the sign-off of
    `make pnr`. No unit with RAM macros has been routed: the `nfm_out` run of
@@ -483,30 +480,36 @@ reason, and a listed test that passes as an XPASS.
    runs are of earlier RTL than the final.
    So `make pnr` sign-off, and with it a release, is not reached.
 3. An exact add that finds no slot, path or stash entry outside a closed
-   slot tuple searches every level, one set read after another, and
+   slot tuple searches every level, one lookup round trip per level, and
    completes with insertion failed after its bound of 64 cycles, because a
    failure counts no move: 100 cycles in `ContestedAdds`, 98 cycles for a
    nine-move path at a depth setting of 15 (`CuckooDepthClamp`) and at the
    reset depth after an `rst_n` that follows use (`ResetReuseSettings`), and
-   239 cycles for the one failed add of the long `SearchChurnRecords` run
-   under all-miss traffic. A search on a closed slot tuple ends after its
-   first level, so `InsertFailLatency`, `InsertFailPlaces` and
-   `InsertFailLineRate` pass (38 to 43 cycles). An add that takes a place
-   freed after several levels of its search counts no move either (design
-   review section 8). A largest depth of 3 met the bound without traffic
-   (56 and 57 cycles) but not under line-rate traffic (64 to 66 cycles in a
-   probe run of an earlier release), and a table model of the specification
-   then failed about 4 % of adds at 85 % load over a long churn, so the
-   largest depth stays at 8 (reset value 8). Meeting the bound needs the
-   bound to count search levels or search reads to get lookup slots ahead
-   of packets, which the requirements and the architecture rule out.
-   Re-plans have no bound. A priority flag that bounded them at four held
-   younger commands behind a re-planning add for its whole search (a delete
-   up to 135 cycles after fetch in `StashChurnBounds`), so it was taken out,
-   and the command engine unit test `test_replan_bound`, which checks the
-   bound, fails (listed: adds whose searched sets younger modifies keep
-   writing, up to 356 cycles after their fetch against 192). A stash write
-   alone no longer makes a searching add plan again.
+   71 to 89 cycles for an add whose only path is a chain that no walk
+   follows (the four `ChainFail` tests, alone, beside an add of one move and
+   under lookups at 40 % of line rate). Under line-rate lookups a walk level
+   takes about two round trips, because packets go first at the lookup
+   arbiter, and such adds take longer: 161 cycles for the one failed add of
+   the long `SearchChurnRecords` run (all-miss traffic), 182 cycles for the
+   failed add of `SearchChurnSeed20264227` and 114 cycles for a failed add of
+   the table fill of `SearchChurnSeed20263227`. A search on a closed slot
+   tuple ends after its first level, so `InsertFailLatency`,
+   `InsertFailPlaces` and `InsertFailLineRate` pass (38 to 43 cycles). An
+   add that takes a place freed after several levels of its search counts no
+   move either (design review section 8). A largest depth of 3 met the bound
+   without traffic (56 and 57 cycles) but not under line-rate traffic (64 to
+   66 cycles in a probe run of an earlier release), and a table model of the
+   specification then failed about 4 % of adds at 85 % load over a long
+   churn, so the largest depth stays at 8 (reset value 8). Meeting the bound
+   needs the bound to count search levels or search reads to get lookup
+   slots ahead of packets, which the requirements and the architecture rule
+   out. Re-plans have no bound. A priority flag that bounded them at four
+   held younger commands behind a re-planning add for its whole search (a
+   delete up to 135 cycles after fetch in `StashChurnBounds`), so it was
+   taken out, and the command engine unit test `test_replan_bound`, which
+   checks the bound, fails (listed: adds whose searched sets younger
+   modifies keep writing, up to 344 cycles after their fetch against 192).
+   A stash write alone does not make a searching add plan again.
 
 4. The fetch requests no more commands than there are free command slots
    (section 7.1 of the specification), so sixteen commands in one doorbell
@@ -537,17 +540,19 @@ reason, and a listed test that passes as an XPASS.
    record port, which the testbench does not see, and it does not take off
    the cycles in which the completion ring is full. A test that fails this
    check alone is listed with the latency scope. In `make test` these are
-   `CuckooDepthClamp`, `ResetReuseSettings` and `ContestedAdds` (known issue
-   3), `BacklogRuleLatency`, `BacklogRuleWrites` and `WritesBehindBacklog`
+   `CuckooDepthClamp`, `ResetReuseSettings`, `ContestedAdds` and the four
+   `ChainFail` tests at both sizes (known issue 3), `BacklogRuleLatency`, `BacklogRuleWrites` and `WritesBehindBacklog`
    (known issue 5), `CompletionAheadOfBursts` and `CompletionRingFull`,
    whose completions wait while the test holds the host write channels (up
    to 521 cycles) or disables the completion ring (up to 3,111 cycles),
    waits that section 7.7 of the specification does not exclude, and
    `RuleRace1`, where an exact add fetched behind two fences under traffic
    completes 68 cycles after its fetch against 64. In `make targets` these
-   are the long runs of `SearchChurn` and `SearchChurnRecords` (known
-   issues 3 and 30). The 3,000-cycle `SearchChurn` run in `make test` passes
-   and is reported as an XPASS under the same listing.
+   are the long runs of `SearchChurn`, `SearchChurnRecords`,
+   `SearchChurnSeed20263227`, `SearchChurnSeed20264227` and
+   `ReducedChurnSeed20265230` (known issues 3 and 30). The 3,000-cycle
+   `SearchChurn` run in `make test` passes and is reported as an XPASS under
+   the same listing.
    The moves that an older command adds to the bound of a command waiting
    for it are exercised by `MovesOfWaitedCommands`, which passes (a modify
    behind a two-move add of its key 67 cycles and an add behind a fence 95
@@ -557,13 +562,13 @@ reason, and a listed test that passes as an XPASS.
 7. Stash moves can be dropped and restarted by waiting commands without a
    limit on how often. Under one add or delete every 16 cycles at 85 % load
    the stash drains (unit test `test_stash_drain`: least 0 entries, mean
-   2.60), and in the 20,000-cycle `StashChurn` run 0 to 5 entries are known
+   2.60), and in the 20,000-cycle `StashChurn` run 0 to 4 entries are known
    held after the first 2,000 cycles. Stash moves keep at most three reads
-   in flight and read only while no walk read of a command waits, and a
-   move takes a command slot only while more slots are free than commands
-   have been requested. Under a steady stream of adds that search, moves
-   therefore read little, and no test measures how long the stash then
-   stays full.
+   in flight and read only while no walk read of a command waits, a move
+   takes a command slot only while more slots are free than commands have
+   been requested, and a move starts no write while an add searches for a
+   path. Under a steady stream of adds that search, moves therefore read and
+   write little, and no test measures how long the stash then stays full.
 8. Sixteen flows on one cache set at line rate lose frames for overload
    (`FullSetFlows`, 6,658 of 10,350 frames), because misses on the set wait
    for its ways. Records stay correct.
@@ -655,9 +660,11 @@ reason, and a listed test that passes as an XPASS.
     over 50,000 churn adds, and about 4 % at depth 3, which is why the
     largest depth stayed at 8. The same model shows that the way index
     (h x 5) >> 3 maps some slots from twice as many hash values as others.
-18. CI meets its 60-minute aim on two cores with 24.4 minutes in this
-    release, down from 48.1 in the previous release, and took 13.0 minutes on
-    eight cores beside other jobs. Proof tasks still prepare the command
+18. CI met its 60-minute aim on two cores with 24.4 minutes in the previous
+    release, and this release was not run on two cores. On eight cores it
+    took 20.8 minutes beside a four-job `make targets` run, against 13.0
+    minutes beside lighter jobs in the previous release, with 25 more test
+    cases, eight of them in `make test`. Proof tasks still prepare the command
     engine design once per task, and every mutant rebuilds its whole unit
     model, because Verilator puts the model code of a one-job build in one
     compile unit.
@@ -784,28 +791,27 @@ reason, and a listed test that passes as an XPASS.
     or above `RECORD_COUNT`.
 
 30. Under one add or delete every 16 cycles at 85 % load with random keys
-    and line-rate lookups, the 10,000-cycle `SearchChurn` run at 34,816
-    rules (`make targets`) has 1 of 626 updates late: an add with 1 move
-    completes 140 cycles after its fetch against 128, fetched 33 cycles
-    behind an add with 3 moves on another key. Five adds of its table fill,
-    made without traffic before the churn, are late by up to 19 cycles, and
-    two of the fill of `SearchChurnRecords` by up to 9. A cycle trace of
-    the `SearchChurn` run shows the late update's search ran 38 cycles past
-    the write (a delete of another key in a set it had read) that made its
-    plan stale, then planned again; a trial that gives up a search once its
-    touched flag rises brought it to 97 cycles against 128 and left no
-    update late, but was not taken in. The late fill adds each lost a freed
-    stash entry to another add and read again (13 to 16 cycles per re-plan),
-    or started no search because the raw read, not the replayed one, showed
-    a free entry. The commit stage still takes one command at a
-    time, so a command waits for the path writes of a command on another
-    key; letting a single-write command commit beside a path was judged too
-    large for this release. The 3,000-cycle `SearchChurn` run, both
-    `ReducedSearchChurn` runs and `SearchChurnRecords` apart from its failed
-    add (known issue 3) meet every bound. A run of the short
-    `ReducedSearchChurn` at seed 20261231, outside the test list, had one
-    add placed in the stash with no move 82 cycles after its fetch against
-    64.
+    and line-rate lookups, the churn runs of `make targets`, five seeds at
+    34,816 rules for 10,000 cycles each and five at 870 rules for 20,000
+    cycles each, have two late updates besides the failed adds of known
+    issue 3: an add with 1 move 137 cycles after its fetch against 128
+    (`SearchChurn`, seed 20261227) and an add placed in the stash with no
+    move 74 cycles after its fetch against 64 (`ReducedChurnSeed20265230`).
+    Every other add, delete and table fill meets its bound. Walk reads go
+    oldest command first, a search is given up once a write falls in a set
+    it read, a stash move makes no write while an add searches, and a
+    command of one write commits between the writes of a path on another
+    rule. An add that takes a place freed late in its search still
+    completes with no move after its bound of 64 cycles, because section
+    13.9 of the specification gives it that place, and holding back the
+    delete that frees it would make the delete late instead. On seed
+    20265227 every churn add finds a free slot or stash entry, so
+    `SearchChurnSeed20265227` fails its check that an add searches a path,
+    with every command within its bound. A variant that held the level term
+    of the read order at 2, sent a stale search's read again at once and held
+    stash moves while any add that had searched was pending was run on the
+    same seeds. It gave as many late updates, the worst 219 cycles against
+    128, and was not taken.
 
 31. The reset release is timed before placement only, with ideal reset
     nets. In the unit runs of `make synth` removal at WC passes by 1.0 ps,
@@ -813,7 +819,7 @@ reason, and a listed test that passes as an XPASS.
     reset pin needs. The reset buffer tree, and the clock skew between the
     reset synchronizer and the flip-flops, are timed only in a layout, and
     only the layouts of `nfm_export` and `nfm_exec`, of earlier RTL, have
-    them. The block run of `make synth`, on the previous release's RTL,
+    them. The block run of `make synth`, on the RTL of an earlier release,
     times the release from the last stage of the reset synchronizer with
     an ideal net to every unit (recovery at WC +1,662.8 ps and removal at BC
     +13.2 ps at worst). The reset of the receive ready synchronizer is
