@@ -153,18 +153,19 @@ Every unit below is in `nfm_top` and runs in the top-level tests.
 Each figure below was measured by the make target named beside it, in simulated
 cycles at the 575 MHz clock. The targets are the customer's figures. The long
 runs of `make targets` take one to ten minutes of processor time each.
-All 18 were run in one run with four jobs (9.9 minutes, 1,960 processor
-seconds, beside synthesis) on the final RTL of this release. Sixteen
-passed, among them `CompletionLatencyAllMiss`, the three seeds of
-`RuleUpdateRate`, `StashChurn` and `StashChurnBounds`, which failed their
-latency checks in the previous release, and two failed their completion
-latency checks alone and are listed known failures: `SearchChurn` and
-`SearchChurnRecords` (known issue 30). The column "RTL" says which design
-each figure comes from. A figure of an earlier release was measured on that release's final
-RTL. The runs of this release report pass or fail only, so those figures
-were not read again, and every one of those runs passed again, or failed its
-latency check alone where it is listed, on this release's RTL (`make
-targets` above, `make test`).
+All 26 were run in one run with four jobs (27.1 minutes, 4,419 processor
+seconds, beside CI) on the final RTL of this release. Twenty passed, among
+them `CompletionLatencyAllMiss`, the three seeds of `RuleUpdateRate`,
+`StashChurn`, `StashChurnBounds`, `SearchChurnSeed20262227` and four of the
+five seeds of `ReducedSearchChurn`, and six failed and are listed known
+failures: `SearchChurn`, `SearchChurnRecords`, `SearchChurnSeed20263227`,
+`SearchChurnSeed20264227` and `ReducedChurnSeed20265230` on their latency
+checks alone (known issues 3 and 30), and `SearchChurnSeed20265227`, on
+which no add searched a path. The column "RTL" says which design each
+figure comes from. A figure of an earlier release was measured on that
+release's final RTL. Those runs were not read again for figures, and every
+one of them passed again, or failed its latency check alone where it is
+listed, on this release's RTL (`make targets` above, `make test`).
 
 The requirement figures are listed below.
 
@@ -173,7 +174,7 @@ The requirement figures are listed below.
 | No overload drop, both ports of back-to-back 64-byte wire frames, every frame a NetFlow update, 65,536 records so every access misses, 115-cycle DRAM, 20,000 cycles | 0 drops | 0 of 10,350 frames dropped, with an export issued at cycle 6,666 (done at 16,095) and a flush (`NoOverloadAllMiss`); 0 drops with a sequential record sweep (`NoOverloadSweep`) | an earlier release | `make targets` |
 | The same traffic for 3,000 cycles on a cache whose 8,192 lines are all valid and dirty (filled by an invalidate range), so every miss writes back | 0 drops | 0 of 1,552 frames dropped; at the DRAM port 0.517 reads per cycle, outstanding reads peak 61 and mean 60.0 against 64 trackers, read lifetime 115 to 116 cycles, outstanding writes peak 37; with an export of 64 records and a flush beside it also 0 drops (outstanding reads peak 63) | an earlier release | `make test` (`NoOverloadDirtyCache`, `NoOverloadDirtyCacheExport`) |
 | Rule updates at 85 % table load with lookups at full rate | one add or delete every 16 cycles, insertion failures under 1 % of adds | seeds 20261221, 20261222 and 20261223: 34,783, 34,801 and 34,809 rules (85 %), one update per 16.0 cycles, 0 insertion failures of 609, 618 and 622 adds, 0 overload drops, at most 5, 6 and 6 of 8 stash entries in use, at the reset `CUCKOO_DEPTH` of 8; every add was placed in a free slot or the stash, so no search was needed | an earlier release | `make targets` (`RuleUpdateRate`) |
-| Completion latency under full traffic | 64 cycles from fetch, plus 64 per move of the command's own path and of the older commands it waits for by rule | `CompletionLatencyAllMiss` (the traffic of the first row for 20,000 cycles, 34,816 rules, 85.0 %): 1,251 adds and deletes at one per 16.0 cycles, 657 adds, all with no move, 0 insertion failures, 0 overload drops, every completion and record equal to the model, latency at most 51 cycles, mean 31.6, worst margin 13, 0 late, and 0 late in the table fill before the traffic. Under the lookup traffic of `RuleUpdateRate` on seeds 20261221, 20261222 and 20261223 at most 44 cycles, worst margin 20, 0 late; `StashChurn` at most 42, 0 late; `StashChurnBounds` at most 53, 1,254 rule completions after the fill, 0 late; sixteen adds and sixteen deletes in one doorbell at most 34 cycles (`BurstFetchLatency`). Adds that search a path with random IPv4 keys at 85 % load under line-rate lookups: `ReducedSearchChurn` at the reduced size, 626 updates in 10,000 cycles, 134 searching adds, latency at most 310, worst margin 5, 0 late; `SearchChurn` at full size **missed** by 1 of 626 updates (an add with 1 move 140 cycles after its fetch against 128) and by 5 adds of the table fill before the traffic, the worst by 19 cycles, known issue 30. Adds into a place freed during their search 28 to 32 cycles (`StashDeleteAdd`, `FreedWaySlot`), at most 34 under line-rate lookups (`FreedPlacesLineRate`); adds that fail on a closed slot tuple 38 to 39 cycles (`InsertFailLatency`, `InsertFailPlaces`), 40 to 43 under line-rate lookups (`InsertFailLineRate`). **Missed** by an add that fails after a search of every level: 239 cycles for the one failed add of `SearchChurnRecords` (8,000 cycles with all-miss record traffic, where every other update met its bound), 100 in `ContestedAdds` and 98 in `CuckooDepthClamp` and `ResetReuseSettings`, known issue 3; and behind an overload backlog (`BacklogRuleLatency`), known issue 5 | final | `make targets`, `make test` |
+| Completion latency under full traffic | 64 cycles from fetch, plus 64 per move of the command's own path and of the older commands it waits for by rule | `CompletionLatencyAllMiss` (the traffic of the first row for 20,000 cycles, 34,816 rules, 85.0 %): 1,251 adds and deletes at one per 16.0 cycles, 657 adds, all with no move, 0 insertion failures, 0 overload drops, every completion and record equal to the model, latency at most 50 cycles, mean 31.5, worst margin 14, 0 late, and 0 late in the table fill before the traffic. Under the lookup traffic of `RuleUpdateRate` on seeds 20261221, 20261222 and 20261223 at most 44 cycles, worst margin 20, 0 late; `StashChurn` at most 43, 0 late; `StashChurnBounds` at most 54, 1,254 rule completions after the fill, 0 late; sixteen adds and sixteen deletes in one doorbell at most 34 cycles (`BurstFetchLatency`). Adds that search a path with random IPv4 keys at 85 % load under line-rate lookups: `ReducedSearchChurn` at the reduced size on five seeds, 1,251 updates in 20,000 cycles each, 201 to 275 searching adds, no insertion failure, 0 late on four seeds (latency at most 259); `SearchChurn` at full size on five seeds, 626 updates in 10,000 cycles each, 0 to 122 searching adds, 0 late on seeds 20262227, 20263227 (after its fill) and 20265227. **Missed** by two updates, an add with 1 move 137 cycles after its fetch against 128 (`SearchChurn`, seed 20261227) and an add placed in the stash with no move at 74 against 64 (`ReducedChurnSeed20265230`), known issue 30. Adds into a place freed during their search 28 to 32 cycles (`StashDeleteAdd`, `FreedWaySlot`), at most 34 under line-rate lookups (`FreedPlacesLineRate`); adds that fail on a closed slot tuple 38 to 39 cycles (`InsertFailLatency`, `InsertFailPlaces`), 40 to 43 under line-rate lookups (`InsertFailLineRate`). **Missed** by an add that fails after a search of every level: 71 to 89 cycles in the four `ChainFail` tests, 100 in `ContestedAdds`, 98 in `CuckooDepthClamp` and `ResetReuseSettings`, and under line-rate lookups 161 for the one failed add of `SearchChurnRecords` (8,000 cycles with all-miss record traffic, where every other update met its bound), 182 on `SearchChurn` seed 20264227 and 114 for a failed fill add on seed 20263227, known issue 3; and behind an overload backlog (`BacklogRuleLatency`), known issue 5 | final | `make targets`, `make test` |
 | Rule commands behind a record export | as above | an add and a delete 32 cycles after fetch behind an export over 65,536 records (4,096 entries written) (`RuleCommandsBehindExport`) | an earlier release | `make targets` |
 | Command engine update rate at 85 % load (unit test, table model) | one per 16 cycles | one per 14.0 cycles, 0 of 200 adds failed | an earlier release | `make test` (`test_update_rate`) |
 | Export of 65,536 records without traffic | no slower than before the export reservations (368,136 cycles), and from fetch to completion write within 1.1 n / R + 179 cycles, where R = min(1, 61 / 115, 64 / 80) records per cycle is the rate that trackers, DRAM and host allow (136,085 cycles, test plan section 2) | 129,187 cycles from the doorbell rung after the exact table clear (0.5073 records per cycle) and 129,129 cycles from fetch to completion write, both met (`ExportRateQuiet`) | an earlier release | `make targets` |
@@ -185,7 +186,7 @@ The requirement figures are listed below.
 | One flow at line rate on both ports after a timeout scan of one record every 16 cycles for 400 cycles | no drop | 0 of 1,552 frames dropped (`HotFlowAfterBriefScan`) | an earlier release | `make test` |
 | Slow host during exports: host takes one write beat in four, all-miss traffic, timeout burst over 4,096 records and an export-and-reset of 1,024, 20,000 cycles | 0 drops, every export checked | 0 of 10,350 frames dropped, 4,096 timeout exports done by cycle 46,285 with 4,735 retries, the export-and-reset completed with ring full after 407 and its second pass sent all 1,024 (`SlowHostExports`) | an earlier release | `make targets` |
 | Host write channel stalled for 1,000 cycles during a timeout burst and a command export, all-miss traffic | 0 drops | 0 of 2,070 frames dropped (`HostWriteStall`) | an earlier release | `make test` |
-| Adds and deletes every 16 cycles at 85 % load with the stash full at the start, 20,000 cycles | every completion in its bound, failures under 1 % | `StashChurn`: 34,604 rules (84.5 %), the eight opening adds in the stash, 1,250 updates at one per 16.0 cycles, 519 adds, 0 insertion failures, 0 overload drops, 385 stash placements and 259 keys moved out, latency at most 42 cycles, worst margin 22, 0 late. `StashChurnBounds`: 34,590 rules, six opening adds in the stash and two that failed on the full stash before the deletes that follow them in the ring took effect (section 13.9 of the specification), all eight stash entries shown held at the start of the churn, 1,250 updates at one per 16.0 cycles, 513 adds, 2 insertion failures (0.4 %), 383 stash placements and 255 keys moved out, 1,254 rule completions after the fill checked against their bounds, latency at most 53, worst margin 11, 0 late | final | `make targets` (`StashChurn`, `StashChurnBounds`) |
+| Adds and deletes every 16 cycles at 85 % load with the stash full at the start, 20,000 cycles | every completion in its bound, failures under 1 % | `StashChurn`: 34,618 rules (84.5 %), the eight opening adds in the stash, 1,250 updates at one per 16.0 cycles, 526 adds, 0 insertion failures, 0 overload drops, 396 stash placements and 277 keys moved out, latency at most 43 cycles, worst margin 21, 0 late. `StashChurnBounds`: 34,618 rules, six opening adds in the stash and two that failed on the full stash before the deletes that follow them in the ring took effect (section 13.9 of the specification), 1,250 updates at one per 16.0 cycles, 527 adds, 2 insertion failures (0.4 %), 386 stash placements and 248 keys moved out, 1,254 rule completions after the fill checked against their bounds, latency at most 54, worst margin 10, 0 late | final | `make targets` (`StashChurn`, `StashChurnBounds`) |
 
 Coverage, proofs and mutants are listed below.
 
