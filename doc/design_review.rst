@@ -601,7 +601,7 @@ listed in section 4.
    * - failed-search-latency
      - major
      - An add whose only path is a chain that no walk follows completes with
-       insertion failed 71 to 89 cycles after its fetch against 64, and
+       insertion failed 71 to 88 cycles after its fetch against 64, and
        under the churn with line-rate lookups a failed add takes up to 182
        cycles, because a failure counts no move and its search runs one
        lookup round trip per level.

@@ -1491,11 +1491,11 @@ each. In every one of them each add on a hidden chain completed with insertion
 failed and info 0, ``INSERT_FAIL`` counted it, the lookups found the table
 unchanged, and each one-move add was placed in way 0 after one move, as the
 model gives. The failed adds completed 71 to 73 cycles after their fetch alone,
-72 to 78 beside the one-move add, 75 to 82 under lookups and 72 to 89 under
+72 to 78 beside the one-move add, 75 to 82 under lookups and 72 to 88 under
 lookups beside the one-move add, beyond their bound of 64 cycles with no move,
 so the four tests fail their latency checks alone. On the same build an add
 on a closed slot tuple with no chain, in ``InsertFailPlaces``, fails 38 cycles
-after its fetch. The one-move adds completed 41 to 48 cycles after their fetch
+after its fetch. The one-move adds completed 41 to 49 cycles after their fetch
 against 128.
 
 The record-load tests of ``make test`` start from a cache whose 8,192 lines

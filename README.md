@@ -108,7 +108,7 @@ system time.
 The xpassed test is the 3,000-cycle run of `SearchChurn`, which passes,
 while its long run in `make targets` is a listed known failure under the
 same name. The 26 skipped tests are the long runs, which `make targets`
-runs. After the 8-core run only the README changed.
+runs. After the 8-core run only the README, the documents and the figures in the reasons of `dv/known_failures.txt` changed.
 
 The long target runs, the long proof tasks, the Murphi models, synthesis,
 layout and the gate-level checks are not part of `make ci`, because together
@@ -174,7 +174,7 @@ The requirement figures are listed below.
 | No overload drop, both ports of back-to-back 64-byte wire frames, every frame a NetFlow update, 65,536 records so every access misses, 115-cycle DRAM, 20,000 cycles | 0 drops | 0 of 10,350 frames dropped, with an export issued at cycle 6,666 (done at 16,095) and a flush (`NoOverloadAllMiss`); 0 drops with a sequential record sweep (`NoOverloadSweep`) | an earlier release | `make targets` |
 | The same traffic for 3,000 cycles on a cache whose 8,192 lines are all valid and dirty (filled by an invalidate range), so every miss writes back | 0 drops | 0 of 1,552 frames dropped; at the DRAM port 0.517 reads per cycle, outstanding reads peak 61 and mean 60.0 against 64 trackers, read lifetime 115 to 116 cycles, outstanding writes peak 37; with an export of 64 records and a flush beside it also 0 drops (outstanding reads peak 63) | an earlier release | `make test` (`NoOverloadDirtyCache`, `NoOverloadDirtyCacheExport`) |
 | Rule updates at 85 % table load with lookups at full rate | one add or delete every 16 cycles, insertion failures under 1 % of adds | seeds 20261221, 20261222 and 20261223: 34,783, 34,801 and 34,809 rules (85 %), one update per 16.0 cycles, 0 insertion failures of 609, 618 and 622 adds, 0 overload drops, at most 5, 6 and 6 of 8 stash entries in use, at the reset `CUCKOO_DEPTH` of 8; every add was placed in a free slot or the stash, so no search was needed | an earlier release | `make targets` (`RuleUpdateRate`) |
-| Completion latency under full traffic | 64 cycles from fetch, plus 64 per move of the command's own path and of the older commands it waits for by rule | `CompletionLatencyAllMiss` (the traffic of the first row for 20,000 cycles, 34,816 rules, 85.0 %): 1,251 adds and deletes at one per 16.0 cycles, 657 adds, all with no move, 0 insertion failures, 0 overload drops, every completion and record equal to the model, latency at most 50 cycles, mean 31.5, worst margin 14, 0 late, and 0 late in the table fill before the traffic. Under the lookup traffic of `RuleUpdateRate` on seeds 20261221, 20261222 and 20261223 at most 44 cycles, worst margin 20, 0 late; `StashChurn` at most 43, 0 late; `StashChurnBounds` at most 54, 1,254 rule completions after the fill, 0 late; sixteen adds and sixteen deletes in one doorbell at most 34 cycles (`BurstFetchLatency`). Adds that search a path with random IPv4 keys at 85 % load under line-rate lookups: `ReducedSearchChurn` at the reduced size on five seeds, 1,251 updates in 20,000 cycles each, 201 to 275 searching adds, no insertion failure, 0 late on four seeds (latency at most 259); `SearchChurn` at full size on five seeds, 626 updates in 10,000 cycles each, 0 to 122 searching adds, 0 late on seeds 20262227, 20263227 (after its fill) and 20265227. **Missed** by two updates, an add with 1 move 137 cycles after its fetch against 128 (`SearchChurn`, seed 20261227) and an add placed in the stash with no move at 74 against 64 (`ReducedChurnSeed20265230`), known issue 30. Adds into a place freed during their search 28 to 32 cycles (`StashDeleteAdd`, `FreedWaySlot`), at most 34 under line-rate lookups (`FreedPlacesLineRate`); adds that fail on a closed slot tuple 38 to 39 cycles (`InsertFailLatency`, `InsertFailPlaces`), 40 to 43 under line-rate lookups (`InsertFailLineRate`). **Missed** by an add that fails after a search of every level: 71 to 89 cycles in the four `ChainFail` tests, 100 in `ContestedAdds`, 98 in `CuckooDepthClamp` and `ResetReuseSettings`, and under line-rate lookups 161 for the one failed add of `SearchChurnRecords` (8,000 cycles with all-miss record traffic, where every other update met its bound), 182 on `SearchChurn` seed 20264227 and 114 for a failed fill add on seed 20263227, known issue 3; and behind an overload backlog (`BacklogRuleLatency`), known issue 5 | final | `make targets`, `make test` |
+| Completion latency under full traffic | 64 cycles from fetch, plus 64 per move of the command's own path and of the older commands it waits for by rule | `CompletionLatencyAllMiss` (the traffic of the first row for 20,000 cycles, 34,816 rules, 85.0 %): 1,251 adds and deletes at one per 16.0 cycles, 657 adds, all with no move, 0 insertion failures, 0 overload drops, every completion and record equal to the model, latency at most 50 cycles, mean 31.5, worst margin 14, 0 late, and 0 late in the table fill before the traffic. Under the lookup traffic of `RuleUpdateRate` on seeds 20261221, 20261222 and 20261223 at most 44 cycles, worst margin 20, 0 late; `StashChurn` at most 43, 0 late; `StashChurnBounds` at most 54, 1,254 rule completions after the fill, 0 late; sixteen adds and sixteen deletes in one doorbell at most 34 cycles (`BurstFetchLatency`). Adds that search a path with random IPv4 keys at 85 % load under line-rate lookups: `ReducedSearchChurn` at the reduced size on five seeds, 1,251 updates in 20,000 cycles each, 201 to 275 searching adds, no insertion failure, 0 late on four seeds (latency at most 259); `SearchChurn` at full size on five seeds, 626 updates in 10,000 cycles each, 0 to 122 searching adds, 0 late on seeds 20262227, 20263227 (after its fill) and 20265227. **Missed** by two updates, an add with 1 move 137 cycles after its fetch against 128 (`SearchChurn`, seed 20261227) and an add placed in the stash with no move at 74 against 64 (`ReducedChurnSeed20265230`), known issue 30. Adds into a place freed during their search 28 to 32 cycles (`StashDeleteAdd`, `FreedWaySlot`), at most 34 under line-rate lookups (`FreedPlacesLineRate`); adds that fail on a closed slot tuple 38 to 39 cycles (`InsertFailLatency`, `InsertFailPlaces`), 40 to 43 under line-rate lookups (`InsertFailLineRate`). **Missed** by an add that fails after a search of every level: 71 to 88 cycles in the four `ChainFail` tests, 100 in `ContestedAdds`, 98 in `CuckooDepthClamp` and `ResetReuseSettings`, and under line-rate lookups 161 for the one failed add of `SearchChurnRecords` (8,000 cycles with all-miss record traffic, where every other update met its bound), 182 on `SearchChurn` seed 20264227 and 114 for a failed fill add on seed 20263227, known issue 3; and behind an overload backlog (`BacklogRuleLatency`), known issue 5 | final | `make targets`, `make test` |
 | Rule commands behind a record export | as above | an add and a delete 32 cycles after fetch behind an export over 65,536 records (4,096 entries written) (`RuleCommandsBehindExport`) | an earlier release | `make targets` |
 | Command engine update rate at 85 % load (unit test, table model) | one per 16 cycles | one per 14.0 cycles, 0 of 200 adds failed | an earlier release | `make test` (`test_update_rate`) |
 | Export of 65,536 records without traffic | no slower than before the export reservations (368,136 cycles), and from fetch to completion write within 1.1 n / R + 179 cycles, where R = min(1, 61 / 115, 64 / 80) records per cycle is the rate that trackers, DRAM and host allow (136,085 cycles, test plan section 2) | 129,187 cycles from the doorbell rung after the exact table clear (0.5073 records per cycle) and 129,129 cycles from fetch to completion write, both met (`ExportRateQuiet`) | an earlier release | `make targets` |
@@ -486,7 +486,7 @@ reason, and a listed test that passes as an XPASS.
    failure counts no move: 100 cycles in `ContestedAdds`, 98 cycles for a
    nine-move path at a depth setting of 15 (`CuckooDepthClamp`) and at the
    reset depth after an `rst_n` that follows use (`ResetReuseSettings`), and
-   71 to 89 cycles for an add whose only path is a chain that no walk
+   71 to 88 cycles for an add whose only path is a chain that no walk
    follows (the four `ChainFail` tests, alone, beside an add of one move and
    under lookups at 40 % of line rate). Under line-rate lookups a walk level
    takes about two round trips, because packets go first at the lookup
