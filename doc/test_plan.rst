@@ -1485,9 +1485,9 @@ the timeout comparisons, a set and a clear of an ``ERR_STATUS`` bit in one
 cycle and the holding register of the counter high words. None of them shows
 at the ports in a short test.
 
-The four ``ChainFail`` tests of section 2 were run at the full size and at the
-layout size on two cores without line coverage, at 7 to 19 processor seconds
-each. In every one of them each add on a hidden chain completed with insertion
+The four ``ChainFail`` tests of section 2 run at the full size and at the
+layout size in ``make test``, and the figures below come from its run on the
+final RTL. In every one of them each add on a hidden chain completed with insertion
 failed and info 0, ``INSERT_FAIL`` counted it, the lookups found the table
 unchanged, and each one-move add was placed in way 0 after one move, as the
 model gives. The failed adds completed 71 to 73 cycles after their fetch alone,
