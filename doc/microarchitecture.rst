@@ -677,9 +677,13 @@ completes, ahead of the add.
   ``path_set_valid``). The compare is registered, and a set index never
   changes while its command holds the slot.
 * It changes no stash valid bit, because the path rests on a full stash.
-* Its plan is taken from its replayed read in a cycle in which no write is
-  taken, so the read holds every write made, and not before the second cycle
-  of its read result, when the lost flag of the catch-up is set.
+* Its plan is taken from its stored read, which runs one cycle behind the
+  replay for timing, in a cycle in which no write is taken, and not before
+  the second cycle of its read result, when the lost flag of the catch-up is
+  set. The stored read then holds every write but one taken in the cycle
+  before. That write is the path's own, in a set that none of the command's
+  candidate slots lies in, because a path write comes between any two such
+  commands' writes.
 * If it writes, the marker of its fetch has passed (section 9.4), so its write
   never holds the operation register.
 
