@@ -135,24 +135,25 @@ module nfm_cmd_commit
   logic          [STASH_INDEX_W-1:0] free_stash;
   exact_entry_t                      new_entry;
 
-  // Lowest matching way, lowest free way, lowest free stash entry
-  always_comb begin
-    commit_found = 1'b0;
-    match_way    = '0;
-    free_found   = 1'b0;
-    free_way     = '0;
+  function automatic logic [EXACT_WAY_W-1:0] lowest_way(input logic [EXACT_WAYS-1:0] ways);
+    logic [EXACT_WAY_W-1:0] way;
+    way = '0;
     for (int w = EXACT_WAYS - 1; w >= 0; w--) begin
-      if (plan_read_q.way_match[w]) begin
-        commit_found = 1'b1;
-        match_way    = EXACT_WAY_W'(w);
-      end
-      if (!plan_read_q.way_valid[w]) begin
-        free_found = 1'b1;
-        free_way   = EXACT_WAY_W'(w);
+      if (ways[w]) begin
+        way = EXACT_WAY_W'(w);
       end
     end
-    stash_found = 1'b0;
-    free_stash  = '0;
+    return way;
+  endfunction
+
+  // Lowest matching way, lowest free way, lowest free stash entry
+  always_comb begin
+    commit_found = plan_read_q.way_match != '0;
+    match_way    = lowest_way(plan_read_q.way_match);
+    free_found   = plan_read_q.way_valid != '1;
+    free_way     = lowest_way(~plan_read_q.way_valid);
+    stash_found  = 1'b0;
+    free_stash   = '0;
     for (int i = EXACT_STASH_DEPTH - 1; i >= 0; i--) begin
       if (plan_read_q.stash_free[i]) begin
         stash_found = 1'b1;
@@ -289,17 +290,6 @@ module nfm_cmd_commit
   logic       [SLOTS-1:0] side_quiet;
   logic       [SLOTS-1:0] side_found;
   logic       [SLOTS-1:0] side_free;
-
-  function automatic logic [EXACT_WAY_W-1:0] lowest_way(input logic [EXACT_WAYS-1:0] ways);
-    logic [EXACT_WAY_W-1:0] way;
-    way = '0;
-    for (int w = EXACT_WAYS - 1; w >= 0; w--) begin
-      if (ways[w]) begin
-        way = EXACT_WAY_W'(w);
-      end
-    end
-    return way;
-  endfunction
 
   assign side_read = side_reads;
 
