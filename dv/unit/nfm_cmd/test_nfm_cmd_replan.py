@@ -157,12 +157,7 @@ async def test_write_on_searched_set(dut):
 
 if "COCOTB_TEST_MODULES" not in os.environ:
     def test_nfm_cmd_replan():
-        sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "common"))
-        import nfm_runner
-
-        files = nfm_runner.read_file_list("nfm_cmd")
-        for checker in ("nfm_cmd_checker", "nfm_cmd_formal_checker", "nfm_cmd_visibility_checker"):
-            files.append(str(nfm_runner.RTL / "check" / f"{checker}.sv"))
+        nfm_runner, files = bench.sources()
         nfm_runner.run(
             toplevel="nfm_cmd",
             test_module="test_nfm_cmd_replan",
