@@ -102,13 +102,13 @@ system time.
 
 | Machine | Run | Wall | Processor time |
 |---|---|---|---|
-| 8 cores (`JOBS=8`) | whole `.ci/run` on a clean clone with an empty HOME, on the final RTL and tests, beside a four-job `make targets` and the unit synthesis of `nfm_cmd`: format 2 s, lint 48 s and elaboration 68 s beside the tests, test 564 s (198 passed, 18 xfailed, 1 xpassed, 26 skipped), coverage 4 s, formal 460 s (16 of 16), mutants 202 s (58 killed, 1 proved equivalent); passed | 1,246 s (20.8 minutes) | about 5,843 s |
+| 8 cores (`JOBS=8`) | whole `.ci/run` on a clean clone with an empty HOME, on the final RTL and tests, alone on the machine: format 1 s, lint 26 s and elaboration 41 s beside the tests, test 330 s (198 passed, 18 xfailed, 1 xpassed, 26 skipped), coverage 4 s, formal 331 s (16 of 16), mutants 211 s (58 killed, 1 proved equivalent); passed | 891 s (14.9 minutes) | about 5,632 s |
 | 2 cores (`taskset -c 0,1`, so `JOBS=2`) | whole `.ci/run` on a clean clone with an empty HOME, on the final RTL and tests of the previous release: lint 29 s and elaboration 51 s beside the tests, test 669 s (197 passed, 10 xfailed, 1 xpassed, 18 skipped), formal 440 s (16 of 16), mutants 344 s (58 killed, 1 proved equivalent); passed. Not run on this release | 1,464 s (24.4 minutes) | about 2,887 s |
 
 The xpassed test is the 3,000-cycle run of `SearchChurn`, which passes,
 while its long run in `make targets` is a listed known failure under the
 same name. The 26 skipped tests are the long runs, which `make targets`
-runs. After the 8-core run only the README, the documents and the figures in the reasons of `dv/known_failures.txt` changed.
+runs. After the 8-core run only the README changed.
 
 The long target runs, the long proof tasks, the Murphi models, synthesis,
 layout and the gate-level checks are not part of `make ci`, because together
@@ -663,9 +663,9 @@ reason, and a listed test that passes as an XPASS.
     (h x 5) >> 3 maps some slots from twice as many hash values as others.
 18. CI met its 60-minute aim on two cores with 24.4 minutes in the previous
     release, and this release was not run on two cores. On eight cores it
-    took 20.8 minutes beside a four-job `make targets` run, against 13.0
-    minutes beside lighter jobs in the previous release, with 25 more test
-    cases, eight of them in `make test`. Proof tasks still prepare the command
+    took 14.9 minutes alone on the machine, against 13.0 minutes beside
+    other jobs in the previous release, with 25 more test cases, eight of
+    them in `make test`. Proof tasks still prepare the command
     engine design once per task, and every mutant rebuilds its whole unit
     model, because Verilator puts the model code of a one-job build in one
     compile unit.
