@@ -192,8 +192,8 @@ Coverage, proofs and mutants are listed below.
 
 | Check | Target | Measured | Make target |
 |---|---|---|---|
-| Line coverage of the RTL, unit and top-level tests merged | 90 % | 4,501 of 4,506 lines (99.9 %), lowest unit `nfm_rcache` at 99.6 %; the five lines no test reaches are listed in the known issues | `make coverage` |
-| Branch coverage (if, case and conditional arms) | 90 % | 1,894 of 1,899 arms (99.7 %), lowest unit `nfm_out` and `nfm_csr` at 99.1 %; the five arms no test reaches are listed in the known issues | `make coverage` |
+| Line coverage of the RTL, unit and top-level tests merged | 90 % | 4,494 of 4,499 lines (99.9 %), lowest unit `nfm_rcache` at 99.6 %; the five lines no test reaches are listed in the known issues | `make coverage` |
+| Branch coverage (if, case and conditional arms) | 90 % | 1,890 of 1,895 arms (99.7 %), lowest unit `nfm_out` and `nfm_csr` at 99.1 %; the five arms no test reaches are listed in the known issues | `make coverage` |
 | Test plan cover points | every point hit | every point hit, by 119 top-level tests | `make coverage` |
 | Cuckoo path (`nfm_cmd_path`) | proof | bounded, 12 cycles, pass | `make formal` |
 | Re-plan write log (`nfm_cmd_write_log`) | proof | unbounded (k-induction, 20 steps), pass | `make formal` |
