@@ -229,7 +229,7 @@ have no buffer tree before placement. Its target is the same.
 | nfm_pbuf | 126,617 | 7,675 | 528 | 158,531 | +44.9 | +17.3 | +1,146.7 | +12.5 |
 | nfm_exact (RTL of the previous release, with `nfm_wild` before its rule groups) | 266,931 | 58,674 | 200 | 712,523 | +177.3 (`cmd_exact_op_valid` to `cmd_exact_op_ready`, port to port) | +17.1 | +1,146.7 | +12.5 |
 | nfm_cmd, flat (RTL of an earlier release) | 259,034 | 32,805 | 28 | 38,196 | +87.9 | +12.0 | not timed | not timed |
-| nfm_cmd, synthesized by modules (the engine, fetch and decode kept for ABC), RTL of the previous release | 250,915 | 35,666 | 16 | 37,454 | +117.0 (the commit state into the node write register of `u_search`) | +11.6 | +1,146.7 | +12.5 |
+| nfm_cmd, synthesized by modules (the engine, fetch and decode kept for ABC), RTL of the previous release | 249,448 | 35,666 | 16 | 37,477 | +76.4 (a best length register of one path of `u_search` into the need register of another) | +11.6 | not reported | not reported |
 | nfm_rcache, reduced size (64 sets, 8 ways, 32 trackers), RTL before the E1 select change of `nfm_exec` and the packet output of the record arbiter | 94,870 | 16,496 | 60 | 24,942 | +185.4 | +0.2 | not timed | not timed |
 | nfm_rcache, full size, RTL before the register changes of this release | 277,959 | 37,757 | 546 | 185,034 | +102.5 (worst path from `m_dram_bvalid` into the spare register of `u_tag`; `u_exec` +306.6, `u_track` +251.3) | +10.8 | +1,146.7 | +12.5 |
 | nfm_exec | 21,919 | 4,405 | 0 | 3,316 | +207.2 (replay valid to replay ready, port to port) | +17.1 | +1,146.7 | +12.5 |
@@ -547,7 +547,7 @@ reason, and a listed test that passes as an XPASS.
    `nfm_cmd_path` modules), by 109.4 ps at 522 endpoints in the record cache
    (the tracker's current id into the flush flag of the tag view) and by 8.9
    ps at one endpoint in `nfm_out` (a writer beat into the entry queue read
-   pointer). The unit runs at full size meet setup, `nfm_cmd` at +117.0 ps,
+   pointer). The unit runs at full size meet setup, `nfm_cmd` at +76.4 ps,
    `nfm_rcache` at +102.5 ps and `nfm_out` at +157.6 ps, and so does every
    other unit, `nfm_pbuf` at +44.9 ps, all on the RTL before the register
    copies of this release. No block or unit synthesis at full size was run
